@@ -1,0 +1,1006 @@
+Marias-QAE interface specification
+==================================
+
+Marias-QAE runs hash joins and sorts over column tables in host memory. Firmware
+writes 64-byte job descriptors into eight rings, rings a doorbell, and later
+finds a 64-byte completion record in a shared completion ring. The engine runs
+one job at a time on one clock. This document gives everything seen at the
+ports and in memory, and it is the reference for the testbench. Where two
+requests can meet on one register or resource, the outcome is given here, or
+the order is stated to be free.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 2,780 ps target period
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset, released synchronously inside the block
+   * - ``s_axil_aw{addr,valid,ready}``
+     - in/out
+     - 12
+     - AXI4-Lite write address (``awprot`` is not used)
+   * - ``s_axil_w{data,strb,valid,ready}``
+     - in/out
+     - 32, 4
+     - AXI4-Lite write data
+   * - ``s_axil_b{resp,valid,ready}``
+     - out/in
+     - 2
+     - AXI4-Lite write response, always OKAY
+   * - ``s_axil_ar{addr,valid,ready}``
+     - in/out
+     - 12
+     - AXI4-Lite read address
+   * - ``s_axil_r{data,resp,valid,ready}``
+     - out/in
+     - 32, 2
+     - AXI4-Lite read data, always OKAY
+   * - ``m_axi_aw*``
+     - out/in
+     - 
+     - AXI4 write address: ``awid`` (6), ``awaddr`` (48), ``awlen`` (8),
+       ``awsize`` (3), ``awburst`` (2), ``awcache`` (4), ``awprot`` (3),
+       ``awvalid``, ``awready``
+   * - ``m_axi_w*``
+     - out/in
+     - 
+     - ``wdata`` (512), ``wstrb`` (64), ``wlast``, ``wvalid``, ``wready``
+   * - ``m_axi_b*``
+     - in/out
+     - 
+     - ``bid`` (6), ``bresp`` (2), ``bvalid``, ``bready``
+   * - ``m_axi_ar*``
+     - out/in
+     - 
+     - as ``m_axi_aw*`` with the ``ar`` prefix
+   * - ``m_axi_r*``
+     - in/out
+     - 
+     - ``rid`` (6), ``rdata`` (512), ``rresp`` (2), ``rlast``, ``rvalid``,
+       ``rready``
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt
+
+Signal names carry the house suffixes (``s_axil_awaddr_i``,
+``m_axi_arvalid_o`` and so on).
+
+The AXI4 master issues INCR bursts of 64-byte beats (``awsize`` = 6) of one to
+four beats that never cross a 4 KB boundary, with ``cache`` = 4'b0011 and
+``prot`` = 3'b000. Up to 64 reads are outstanding, each with its own ID, so the
+memory may return bursts in any order and interleave beats of different IDs.
+Writes may also use several IDs. Every address that the engine reads or
+writes is derived from a descriptor and lies inside a region that the
+descriptor names. The engine never issues exclusive or locked accesses.
+
+The AXI4-Lite slave handles one read and one write at a time. AW and W may
+arrive in either order. A write whose strobes are not all set is ignored and
+answered with OKAY. Address bits [1:0] are ignored. A read of an unmapped
+address returns zero, and a write to it or to a read-only register has no
+effect. When a read and a write are accepted in the same cycle, the read
+returns the value from before the write.
+
+Clock and reset
+---------------
+
+There is one clock and one reset domain, so a reset always resets the whole
+block. ``rst_ni`` may be asserted at any time. While it is low and for the two
+cycles of the synchronizer after it rises, every ready output of the AXI4-Lite
+slave is low and the AXI4 master drives no valid and no ready. No port accepts a
+transfer while the logic behind it is in reset. A register access that is
+presented in the first cycle after ``rst_ni`` rises waits for the slave and
+then completes normally.
+
+Reset returns every register to the value in the tables below, abandons all
+outstanding AXI4 transactions, and leaves the contents of the on-chip RAMs
+undefined. The engine never depends on RAM contents left from before a reset
+or from a previous job. Because AXI4 has no way to cancel a transaction, the
+system must reset the interconnect and the memory controller together with the
+block.
+
+Registers
+---------
+
+Registers are 32 bits wide. Reset values are zero except where given.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x51414531
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - [4:0] log2 of the table entries (15 full, 11 reduced), [8] reduced
+       size set, [15:12] number of queues minus one, [31:16] version 0x0100
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - [0] enable. While clear, no descriptor is fetched and no job starts. A
+       running job still completes.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [0] a job is running, [3:1] queue of the running job, [4] device
+       fault, [5] enable
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - [0] completion, [1] device fault
+   * - 0x014
+     - ``IRQ_STATUS``
+     - RO
+     - [0] the completion ring holds unread records, [1] device fault
+   * - 0x020
+     - ``CPL_BASE_LO``
+     - RW
+     - completion ring base [31:6], bits [5:0] read as zero
+   * - 0x024
+     - ``CPL_BASE_HI``
+     - RW
+     - completion ring base [47:32] in [15:0]
+   * - 0x028
+     - ``CPL_SIZE``
+     - RW
+     - [4:0] log2 of the number of entries, 1 to 16
+   * - 0x02C
+     - ``CPL_TAIL``
+     - RO
+     - [15:0] index of the next record the engine writes
+   * - 0x030
+     - ``CPL_HEAD``
+     - RW
+     - [15:0] index of the next record firmware reads
+   * - 0x040
+     - ``FAULT_STATUS``
+     - RO
+     - [0] fault, [3:1] queue, [5:4] AXI response, [31:16] ring index of the
+       lost completion
+   * - 0x044
+     - ``FAULT_TAG``
+     - RO
+     - tag of the job whose completion was lost
+   * - 0x048
+     - ``FAULT_CLEAR``
+     - WO
+     - writing 1 to bit 0 clears the fault
+
+``irq_o`` is high while ``IRQ_ENABLE[0]`` is set and ``CPL_TAIL`` differs from
+``CPL_HEAD``, or while ``IRQ_ENABLE[1]`` is set and a device fault is latched.
+
+Writes to ``CPL_BASE_LO``, ``CPL_BASE_HI`` and ``CPL_SIZE`` take effect only
+while ``CTRL[0]`` is clear and no job is running. Otherwise they are ignored. A
+write to ``CPL_SIZE`` that takes effect also sets ``CPL_TAIL`` and ``CPL_HEAD``
+to zero, and a size outside 1 to 16 is ignored. Indices are taken modulo the
+ring size.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue q has its registers at 0x100 + 0x80 * q.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``BASE_LO``
+     - RW
+     - ring base [31:6], bits [5:0] read as zero
+   * - 0x04
+     - ``BASE_HI``
+     - RW
+     - ring base [47:32] in [15:0]
+   * - 0x08
+     - ``SIZE``
+     - RW
+     - [4:0] log2 of the number of entries, 1 to 16
+   * - 0x0C
+     - ``TAIL``
+     - RW
+     - [15:0] doorbell, the index after the last descriptor written
+   * - 0x10
+     - ``HEAD``
+     - RO
+     - [15:0] index of the next descriptor the engine takes
+   * - 0x14
+     - ``WEIGHT``
+     - RW
+     - [7:0] jobs per round, reset value 1, zero acts as one
+   * - 0x18
+     - ``CTRL``
+     - RW
+     - [0] enable. Writing 1 to [1] aborts the queue's running job. Writing 1
+       to [2] clears a halt. Bits [2:1] read as zero.
+   * - 0x1C
+     - ``QSTATUS``
+     - RO
+     - [0] halted, [1] running, [2] enabled, [15:8] status code of the last
+       completed job
+   * - 0x20
+     - ``ERR_LO``
+     - RO
+     - error detail [31:0] of the last completed job
+   * - 0x24
+     - ``ERR_HI``
+     - RO
+     - error detail [63:32]
+   * - 0x28
+     - ``TAG``
+     - RO
+     - tag of the running job, or of the last completed job
+   * - 0x30, 0x34
+     - ``ROWS_IN``
+     - RO
+     - rows read from the input tables, low and high word
+   * - 0x38, 0x3C
+     - ``ROWS_OUT``
+     - RO
+     - result records written
+   * - 0x40
+     - ``PARTS``
+     - RO
+     - partitions spilled
+   * - 0x48, 0x4C
+     - ``BYTES_RD``
+     - RO
+     - bytes read
+   * - 0x50, 0x54
+     - ``BYTES_WR``
+     - RO
+     - bytes written
+
+The counters and the error fields are written when a job of the queue
+completes and equal the values in its completion record. They do not change
+while a job runs, so a 64-bit value can only tear when a completion lands
+between the reads of its two halves, and firmware reads high, low and high
+again to detect it.
+
+``BASE_LO``, ``BASE_HI`` and ``SIZE`` take effect only while the queue is
+disabled and not running. A write to ``SIZE`` that takes effect also sets
+``TAIL`` and ``HEAD`` to zero. ``TAIL`` may be written at any time and is taken
+modulo the ring size. A queue has work when it is enabled, not halted, and
+``HEAD`` differs from ``TAIL``, so a ring of N entries holds at most N - 1
+jobs.
+
+Queues and scheduling
+---------------------
+
+Descriptor q[i] sits at ring base + 64 * i. Firmware writes the descriptor and
+then advances ``TAIL``. The engine reads the descriptor after it has seen the
+new tail, so the memory write must be visible before the register write.
+
+Queues are served in weighted round robin. A pointer moves over the queues in
+index order. The queue it points at is granted up to ``WEIGHT`` jobs in a row
+while it has work, and then the pointer moves to the next queue that has work.
+A queue without work is passed over and its unused grants are lost. With every
+queue busy, the engine therefore runs ``WEIGHT[0]`` jobs of queue 0, then
+``WEIGHT[1]`` jobs of queue 1 and so on. Which queue a job comes from is decided
+when its descriptor is fetched, so a doorbell that arrives after that decision
+waits for the next one. A change of ``WEIGHT`` takes effect from the next grant
+of that queue.
+
+While a job runs, the engine fetches the next granted descriptor in advance.
+This prefetch belongs to its own queue, not to the running job. A fetch error
+is charged to the prefetch's queue. An abort or an error of the running job
+leaves another queue's prefetch alone. A prefetch is discarded without any
+effect on its queue when that queue halts, is disabled, or has its ring
+changed before the job starts. The descriptor is then fetched again when the
+queue is next granted.
+
+``HEAD`` advances past a descriptor when its job starts, or when the
+completion of a descriptor that was rejected or could not be fetched has been
+written. A descriptor therefore yields exactly one completion, and firmware
+can treat every entry that has a completion as consumed.
+
+A job starts only after its descriptor passed the checks of the next section
+and one completion ring slot has been reserved for it. A completion for a
+descriptor that failed before its start waits for a free slot that is not
+reserved.
+
+Job descriptor
+--------------
+
+The descriptor is 64 bytes, read as eight little-endian 64-bit words. Every
+address in it must be 64-byte aligned. Reserved fields must be zero and are
+not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 20 60
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 3:0
+     - ``opcode``
+     - 0 inner join, 1 left outer, 2 right outer, 3 full outer, 4 left semi,
+       5 left anti, 6 anti with NOT IN semantics, 8 sort
+   * - 0
+     - 5:4
+     - ``fmt``
+     - result format (see Results)
+   * - 0
+     - 6
+     - ``bloom``
+     - test probe rows against a Bloom filter of the build keys
+   * - 0
+     - 31:16
+     - ``capacity``
+     - table entries the job may use, zero for all
+   * - 0
+     - 63:32
+     - ``tag``
+     - copied to the completion
+   * - 1
+     - 47:0
+     - ``build_table``
+     - address of the build table descriptor (the input table of a sort)
+   * - 1
+     - 63:48
+     - ``build_key_col``
+     - four 4-bit column indices, key column k in bits [51+4k:48+4k]
+   * - 2
+     - 47:0
+     - ``probe_table``
+     - address of the probe table descriptor
+   * - 2
+     - 63:48
+     - ``probe_key_col``
+     - four 4-bit column indices
+   * - 3
+     - 47:0
+     - ``out_base``
+     - start of the output region
+   * - 3
+     - 63:48
+     - ``key_type``
+     - four 4-bit column type codes
+   * - 4
+     - 31:0
+     - ``out_lines``
+     - size of the output region in 64-byte lines
+   * - 4
+     - 63:32
+     - ``scratch_lines``
+     - size of the scratch region in 64-byte lines
+   * - 5
+     - 47:0
+     - ``scratch_base``
+     - start of the scratch region
+   * - 5
+     - 63:48
+     - ``key_width_m1``
+     - four 4-bit fields, byte width minus one of a ``bytes`` key column
+   * - 6
+     - 47:0
+     - ``pred_addr``
+     - address of the predicate block
+   * - 6
+     - 51:48
+     - ``desc``
+     - bit k set sorts key column k descending
+   * - 6
+     - 55:52
+     - ``nulls_last``
+     - bit k set places nulls of key column k last
+   * - 6
+     - 57:56
+     - ``key_cols_m1``
+     - number of key columns minus one
+   * - 6
+     - 58
+     - ``payload_en``
+     - carry a payload column
+   * - 6
+     - 62:59
+     - ``payload_col``
+     - payload column of the build table (the input table of a sort)
+   * - 7
+     - 2:0
+     - ``pred_count``
+     - number of predicates, 0 to 4
+   * - 7
+     - 63:32
+     - ``topk``
+     - sort output limit, zero for none
+
+The join keys compare key column k of the build table (``build_key_col``) with
+key column k of the probe table (``probe_key_col``). Both must have type
+``key_type[k]``, and for ``bytes`` columns also width ``key_width_m1[k]`` + 1.
+The probe side is the left side of the join and the build side the right
+side.
+
+Checks
+~~~~~~
+
+The engine checks a descriptor in the order below and stops at the first
+failure. The job then ends with the error code given and the detail value in
+parentheses. Checks 1 to 5 run before the job starts.
+
+1. ``opcode`` is not one of the codes above: ``ERR_OPCODE`` (the opcode).
+   ``fmt`` is not allowed for the opcode: ``ERR_OPCODE`` (0x100 + ``fmt``).
+2. The opcode is sort, ``pred_count`` is not zero, or ``topk`` is not zero:
+   ``ERR_UNSUPPORTED`` (the word index, 0 or 7). These features are not built
+   yet.
+3. ``build_table``, ``probe_table`` (joins), ``out_base`` or, when
+   ``scratch_lines`` is not zero, ``scratch_base`` is not 64-byte aligned:
+   ``ERR_ALIGN`` (the word index).
+4. ``out_lines`` is zero, or ``capacity`` exceeds the table size:
+   ``ERR_REGION`` (3 or 0).
+5. A key column has an invalid type: ``ERR_KEY`` (the key column). The key
+   columns of a join need more than 16 bytes: ``ERR_KEY`` (4). A NOT IN join
+   has more than one key column: ``ERR_NOTIN`` (0).
+6. The build and then the probe table descriptor are read. A read error ends
+   the job with ``ERR_READ_RESP``. For each of them, its column count is zero
+   or above 15, a referenced column index is not below the column count, a
+   column's page stream address is not 64-byte aligned, a column's row count
+   differs from the table's, or the payload column is wider than 8 bytes:
+   ``ERR_TABLE_DESC`` (column index + 256 for the probe table, 15 for the
+   count). A key column's type or width differs from the descriptor's:
+   ``ERR_KEY`` (key column + 256 for the probe table).
+
+Predicate block
+~~~~~~~~~~~~~~~
+
+The predicate block is 64 bytes of four 16-byte entries, read only when
+``pred_count`` is not zero. Entry word 0 holds the column index in [3:0], the
+side in [4] (0 for the build or sort input table, 1 for the probe table) and
+the operation in [7:5] (0 equal, 1 not equal, 2 less, 3 less or equal,
+4 greater, 5 greater or equal, 6 is null, 7 is not null). Word 1 holds the
+constant. A row survives when all predicates on its table hold. Predicates are
+not built yet, and a descriptor with predicates is rejected.
+
+Tables
+------
+
+Table descriptor
+~~~~~~~~~~~~~~~~
+
+A table descriptor is 256 bytes: a 16-byte header followed by 15 column
+entries of 16 bytes. The engine reads all 256 bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 16 56
+
+   * - Bytes
+     - Bits
+     - Field
+     - Meaning
+   * - 0-7
+     - 31:0
+     - ``rows``
+     - rows in the table
+   * - 0-7
+     - 35:32
+     - ``num_cols``
+     - number of column entries, 1 to 15
+   * - 16c+16 word 0
+     - 47:0
+     - ``addr``
+     - start of column c's page stream, 64-byte aligned
+   * - 16c+16 word 0
+     - 51:48
+     - ``col_type``
+     - type code
+   * - 16c+16 word 0
+     - 55:52
+     - ``width_m1``
+     - byte width minus one, for ``bytes`` columns
+   * - 16c+16 word 0
+     - 56
+     - ``nullable``
+     - the column may hold nulls
+   * - 16c+16 word 1
+     - 31:0
+     - ``bytes``
+     - length of the page stream in bytes
+   * - 16c+16 word 1
+     - 63:32
+     - ``rows``
+     - rows in the column, equal to the table's
+
+.. list-table:: Column types
+   :header-rows: 1
+   :widths: 10 20 20 50
+
+   * - Code
+     - Type
+     - Value width W
+     - Notes
+   * - 0-3
+     - ``i8``, ``i16``, ``i32``, ``i64``
+     - 8, 16, 32, 64
+     - two's complement
+   * - 4-7
+     - ``u8``, ``u16``, ``u32``, ``u64``
+     - 8, 16, 32, 64
+     -
+   * - 8
+     - ``f64``
+     - 64
+     - IEEE 754 binary64 bit pattern
+   * - 9
+     - ``bytes``
+     - 8, 16, 32, 64 or 128
+     - w = ``width_m1`` + 1 bytes, held as an unsigned big-endian integer of
+       the smallest width W >= 8w, so the first byte is the most significant
+
+Column pages
+~~~~~~~~~~~~
+
+A column's page stream is a sequence of pages laid end to end. Each page
+starts on an 8-byte boundary and is a whole number of 64-bit little-endian
+words. The page lengths must add up to the stream length exactly, and the page
+row counts to the column's rows.
+
+.. list-table:: Page header (two words)
+   :header-rows: 1
+   :widths: 10 12 18 60
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 15:0
+     - ``magic``
+     - 0x5150
+   * - 0
+     - 19:16
+     - ``col_type``
+     - must equal the column's
+   * - 0
+     - 23:20
+     - ``width_m1``
+     - must equal the column's for ``bytes`` columns
+   * - 0
+     - 24
+     - ``has_nulls``
+     - a null bitmap follows the header
+   * - 0
+     - 47:32
+     - ``rows``
+     - rows in the page, at least one
+   * - 0
+     - 63:48
+     - ``values``
+     - non-null values in the page
+   * - 1
+     - 31:0
+     - ``page_bytes``
+     - length of the page including this header
+   * - 1
+     - 63:32
+     - ``first_row``
+     - row index of the page's first row within the column
+
+With ``has_nulls`` set, the header is followed by ceil(rows / 64) bitmap words,
+in which bit r (bit r mod 64 of word r / 64) is set when row r of the page is
+null. ``values`` must equal the number of clear bits among the first ``rows``
+bits. Without a bitmap, ``values`` must equal ``rows``, and a column that is
+not nullable must have no page with a bitmap. The blocks follow, ceil(values /
+16) of them, holding the non-null values in row order. Every block but the last
+holds 16 values.
+
+Block coding
+~~~~~~~~~~~~
+
+Pages and spilled partitions share one block coding. A block is a header word
+followed by ``payload_words`` words. The payload is a bit stream that starts at
+bit 0 of its first word and fills each word from bit 0 upward. Unused bits at
+its end are zero.
+
+.. list-table:: Block header
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ``mode``
+     - 0 bit-packed, 1 constant, 2 DPCM plus Rice, 3 invalid
+   * - 9:2
+     - ``param``
+     - bit width b of a bit-packed block, Rice parameter k of a Rice block
+   * - 13:10
+     - ``count_m1``
+     - values in the block minus one
+   * - 31:16
+     - ``payload_words``
+     - payload length in 64-bit words
+
+Let n be the number of values v[0] to v[n-1] of width W. A signed value is
+mapped to ``zz(v) = (v << 1) xor (v >> (W - 1))`` in W bits, with an
+arithmetic right shift, and other values map to themselves.
+
+* Bit-packed: the payload holds the n mapped values, b bits each, with
+  b <= W. A block of width zero has no payload and holds n zero values.
+* Constant: the payload holds v[0] in W bits, and every value equals it.
+  Needs W <= 64.
+* DPCM plus Rice: the payload holds v[0] in W bits, followed by a code word for
+  each i from 1 to n - 1. With d = (v[i] - v[i-1]) mod 2^W taken as a signed
+  W-bit number, m = zz(d) and q = m >> k, the code word is q zero bits, a one
+  bit, and then the k low bits of m starting with bit 0. It needs W <= 64,
+  k < W and q <= 16.
+
+``payload_words`` must equal the number of payload bits rounded up to whole
+words. A decoder reports a page format error for mode 3, a width or parameter
+out of range, a quotient above 16, a block whose count disagrees with its place
+in the page, or a payload length that disagrees with its contents.
+
+An encoder chooses the option exactly. The options are numbered bit-packed 0,
+constant 1 and Rice with parameter k as 2 + k. The cost of an option is its
+payload length in bits: n * D for bit-packed, where D is the bit depth of the
+OR of the mapped values (the position of its highest set bit plus one, zero
+when all are zero), W for constant when all values are equal, and W plus the
+sum of q + 1 + k over the code words for Rice when every q is at most 16. The
+encoder takes the option of least cost, and of those the lowest number. The
+decoder accepts any legal block, whichever option it uses.
+
+For example, the values 1000, 1001, 1003, 1003 of type ``u32`` cost 40 bits
+bit-packed (D = 10), are not constant, and cost 32 + 3 * (0 + 1 + 1) + 3 = 41
+bits as Rice with k = 1 (mapped differences 2, 4, 0). Bit-packed wins.
+
+Keys and hashing
+----------------
+
+A key is one to four columns, normalized into 16 bytes in which a plain byte
+comparison gives the SQL order. Each column contributes its bytes in key
+column order from byte 0, and unused bytes are zero. Byte 0 is the most
+significant byte of the 128-bit key.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Type
+     - Normalized bytes
+   * - signed integer
+     - the value big-endian in W / 8 bytes with the sign bit inverted
+   * - unsigned integer
+     - the value big-endian in W / 8 bytes
+   * - ``f64``
+     - -0.0 becomes +0.0 and every NaN becomes 0x7FF8000000000000. Then the
+       sign bit is inverted for a non-negative value and every bit is
+       inverted for a negative one, and the result is written big-endian in
+       8 bytes. NaN equals itself and orders above +infinity.
+   * - ``bytes``
+     - the w bytes as stored
+
+For a sort, a descending column has its value bytes inverted, and every key
+column that is nullable in its table is preceded by a null byte. The null byte
+is 0x00 for a null and 0x01 for a value when nulls come first, and 0x01 for a
+null and 0x00 for a value when ``nulls_last`` is set. The value bytes of a null
+are zero before any inversion. The null bytes count toward the 16 bytes.
+
+For a join, direction and null placement do not apply. A row whose key has a
+null in any column has its key-null flag set, its key bytes zero, and never
+compares equal to anything.
+
+The hash is the CRC-32C (Castagnoli, reflected, polynomial 0x82F63B78,
+initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF) of the 16 key bytes from byte
+0. The standard check value of the nine ASCII bytes "123456789" is 0xE3069283.
+A second hash for the Bloom filter uses the initial value 0x9E3779B9 and is
+otherwise the same. Hash bits [13:0] select the directory bucket at full size
+([9:0] in the reduced set), and partition level L uses bits [31-6L:26-6L].
+
+Joins
+-----
+
+The build table is loaded into the hash table first, and the probe table is
+then streamed against it. Row IDs are the row's position in its table. A
+result record pairs a probe row ID with a build row ID, and 0xFFFFFFFF stands
+for the missing side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Join
+     - Result multiset
+   * - inner
+     - one record per pair of probe and build rows with equal non-null keys
+   * - left outer
+     - inner, plus (probe, null) for every probe row without a match,
+       including probe rows with a null key
+   * - right outer
+     - inner, plus (null, build) for every build row without a match,
+       including build rows with a null key
+   * - full outer
+     - the union of left and right outer
+   * - left semi
+     - every probe row with at least one match, once
+   * - left anti
+     - every probe row without a match, including probe rows with a null key
+   * - NOT IN
+     - no rows when the build table has a row with a null key. Otherwise
+       every probe row when the build table is empty, and every probe row
+       with a non-null key and no match when it is not. The probe table is
+       not read when the build table holds a null key.
+
+NaN is a value and not a null under every join type, and -0.0 equals +0.0.
+The order of result records in the output region is free. The result of a job
+is a multiset.
+
+Results
+~~~~~~~
+
+Records are written from ``out_base`` upward without gaps, record i at
+``out_base`` + i * size, and no byte after the last record is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Operation
+     - ``fmt``
+     - Record
+   * - joins except semi and anti
+     - 0
+     - 8 bytes: probe row ID in bytes 0-3, build row ID in bytes 4-7
+   * - joins except semi and anti
+     - 1
+     - 16 bytes: as format 0, then the build payload in bytes 8-15, zero for
+       a null build row
+   * - semi, anti, NOT IN
+     - 0
+     - 4 bytes: probe row ID
+   * - sort
+     - 0, 1, 2
+     - 32-byte records, 16-byte (row ID, reserved, payload) pairs, or 4-byte
+       row IDs. Sort is not built yet.
+
+The payload is the raw value of the payload column, zero-extended to 64 bits,
+and zero when the column is null or ``payload_en`` is clear. When the results
+do not fit in ``out_lines`` * 64 bytes, the engine writes as many whole records
+as fit, writes nothing outside the region, and ends the job with
+``ERR_OUT_OVERFLOW``. ``ROWS_OUT`` then counts the records written.
+
+Table capacity
+~~~~~~~~~~~~~~
+
+The table holds ``capacity`` entries (all of them when zero). A distinct key
+takes one entry and its further rows take one entry each, so a build side of
+r rows fits when r entries are free. The table is full when a build row needs
+an entry that is not free. Build rows are inserted in input order, and the
+first row that finds the table full marks an exact boundary: every row before
+it is in the table and no row after it is. Null-key build rows keep their
+place in that order. Under a right or full outer join, a null-key build row is
+emitted when its insert position commits, and a null-key row after the
+boundary is not emitted by the build. The rows from the boundary onward are
+left to grace partitioning, which is not built yet, so today a full table ends
+the job with ``ERR_TABLE_FULL`` and the row ID of the first row that did not
+fit as its detail.
+
+Sort
+----
+
+A sort orders the input table by its normalized key and then by row ID, so it
+is stable and has no ties. Sort, top-K and the sort result formats are not
+built yet, and a sort descriptor is rejected with ``ERR_UNSUPPORTED``.
+
+Completions
+-----------
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+All queues share one completion ring of 64-byte records at ``CPL_BASE`` + 64 *
+i. The engine writes a record at ``CPL_TAIL`` and then advances ``CPL_TAIL``,
+after the record's write response has returned. Firmware reads records up to
+``CPL_TAIL`` and writes ``CPL_HEAD`` past them. The ring is full when
+``CPL_TAIL`` + 1 equals ``CPL_HEAD`` modulo the size. A job's completion is
+written only after every output write of the job has been acknowledged.
+
+.. list-table:: Completion record (eight words)
+   :header-rows: 1
+   :widths: 8 10 22 60
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 31:0
+     - ``tag``
+     - from the descriptor, zero when the descriptor could not be read
+   * - 0
+     - 34:32
+     - ``queue``
+     - queue number
+   * - 0
+     - 47:40
+     - ``status``
+     - zero, or the error code that ended the job
+   * - 0
+     - 63:48
+     - ``ring_index``
+     - index of the descriptor in its ring
+   * - 1
+     - 63:0
+     - ``err_detail``
+     - detail of the error
+   * - 2
+     - 63:0
+     - ``rows_in``
+     - rows read from the input tables
+   * - 3
+     - 63:0
+     - ``rows_out``
+     - result records written
+   * - 4
+     - 31:0
+     - ``parts_spilled``
+     - partitions written to scratch memory
+   * - 5
+     - 63:0
+     - ``bytes_read``
+     - bytes read by the job's data path
+   * - 6
+     - 63:0
+     - ``bytes_written``
+     - bytes written by the job's data path
+   * - 7
+     - 63:0
+     - reserved
+     - zero
+
+``rows_in`` counts every row decoded from an input table, before any
+predicate. The data path reads each column page stream it needs as the 64-byte
+lines that cover it, each once, so ``bytes_read`` is the sum of those lines
+over the columns read. Descriptor, table descriptor and completion traffic is
+not counted. ``bytes_written`` is ``rows_out`` times the record size. After an
+error or an abort, the counters hold what was done up to that point and their
+values are free.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Code
+     - Name
+     - Cause and detail
+   * - 0
+     - ``OK``
+     - 
+   * - 1
+     - ``ERR_OPCODE``
+     - unknown opcode or format
+   * - 2
+     - ``ERR_KEY``
+     - invalid key column type, key too wide, or key column type mismatch
+   * - 3
+     - ``ERR_NOTIN``
+     - NOT IN with more than one key column
+   * - 4
+     - ``ERR_ALIGN``
+     - misaligned address, detail is the descriptor word
+   * - 5
+     - ``ERR_REGION``
+     - empty output region or capacity above the table size
+   * - 6
+     - ``ERR_UNSUPPORTED``
+     - a feature that is not built yet
+   * - 7
+     - ``ERR_DESC_FETCH``
+     - SLVERR or DECERR reading the job descriptor. Detail: address in [47:0],
+       response in [49:48].
+   * - 8
+     - ``ERR_TABLE_DESC``
+     - invalid table descriptor
+   * - 9
+     - ``ERR_PAGE_FORMAT``
+     - malformed page or block. Detail: column index in [3:0], 1 in [8] for
+       the probe table, page number within the column in [47:16].
+   * - 10
+     - ``ERR_READ_RESP``
+     - SLVERR or DECERR on a data or table descriptor read, detail as for
+       code 7
+   * - 11
+     - ``ERR_WRITE_RESP``
+     - SLVERR or DECERR on an output or scratch write, detail as for code 7
+   * - 12
+     - ``ERR_OUT_OVERFLOW``
+     - results do not fit in the output region
+   * - 13
+     - ``ERR_SCRATCH_OVERFLOW``
+     - spilled partitions do not fit in the scratch region
+   * - 14
+     - ``ERR_ABORTED``
+     - aborted by firmware
+   * - 15
+     - ``ERR_TABLE_FULL``
+     - the build side does not fit in the table, detail is the row ID of the
+       first row that did not fit
+
+Any error ends its job. The engine stops issuing requests for the job, waits
+for every outstanding AXI4 transaction of the job and discards its read data,
+empties the data path, writes the completion with the first error and its
+detail, and halts the queue. A halted queue is not granted until firmware
+writes its clear bit. The table and all other job state are cleared at the
+start of every job, so the other queues see nothing of a failed job.
+
+An error on a completion write is a device fault, not a job error. The record
+is lost and ``CPL_TAIL`` does not advance. ``FAULT_STATUS`` and ``FAULT_TAG``
+latch the queue, response, ring index and tag, ``IRQ_STATUS[1]`` is set, and
+no job starts and no descriptor is fetched until firmware writes
+``FAULT_CLEAR``. The write is never retried. The queue of the lost completion
+is not halted by the fault itself.
+
+Abort
+~~~~~
+
+Writing the abort bit of a queue whose job is running ends that job with
+``ERR_ABORTED`` by the error sequence above, unless the job has already
+finished its data path and issued its completion write, in which case the
+abort has no effect. Either way the job gets exactly one completion. An abort
+of a queue without a running job has no effect. An abort never touches another
+queue's job or prefetch. When the job has already failed, its first error is
+kept.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - ``TAIL`` write in the cycle ``HEAD`` advances
+     - Both take effect. The queue has work when the new ``HEAD`` differs
+       from the new ``TAIL``.
+   * - ``CPL_HEAD`` write in the cycle ``CPL_TAIL`` advances
+     - Both take effect.
+   * - abort and the job's completion
+     - exactly one completion, as described under Abort
+   * - abort and another queue's prefetch
+     - the prefetch is unaffected
+   * - halt, disable or ring change of a queue and its own prefetch
+     - the prefetch is discarded and ``HEAD`` is unchanged
+   * - clear of a halt while the queue's completion is pending
+     - the clear takes effect when it is written. Firmware clears a halt
+       after reading the completion that reported it.
+   * - two build rows with one key
+     - both are in the table. The order of duplicate rows within a key is
+       free.
+   * - a register read and write in the same cycle
+     - the read returns the value before the write
+   * - result records of one job
+     - the order in the output region is free
