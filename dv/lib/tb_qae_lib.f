@@ -1,0 +1,2 @@
+-f rtl/lib.f
+dv/lib/tb_qae_lib.sv

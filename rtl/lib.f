@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/pkg/qae_pkg.sv
+rtl/lib/qae_lib_pkg.sv
+rtl/lib/qae_ram_macro_1p.sv
+rtl/lib/qae_ram_macro_1r1w.sv
+rtl/lib/qae_ram_1p.sv
+rtl/lib/qae_ram_1r1w.sv
+rtl/lib/qae_rst_sync.sv
+rtl/lib/qae_clk_gate.sv
+rtl/lib/qae_fifo.sv
+rtl/lib/qae_rr_arb.sv

@@ -1,0 +1,10 @@
+# Reduced-size layout of one engine instance
+include $(dir $(lastword $(MAKEFILE_LIST)))config_common.mk
+
+export DESIGN_NICKNAME = qae_reduced
+export VERILOG_DEFINES = -D QAE_SYNTH_MACROS -D QAE_REDUCED
+
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.55
+export TNS_END_PERCENT = 100

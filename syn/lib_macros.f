@@ -1,0 +1,2 @@
+-f rtl/lib.f
+-f syn/models/models.f
