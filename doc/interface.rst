@@ -145,8 +145,8 @@ Global registers
    * - 0x00C
      - ``STATUS``
      - RO
-     - [0] a job is running, [3:1] queue of the running job, [4] device
-       fault, [5] enable
+     - [0] a job is running or its completion is being written, [3:1] its
+       queue (zero when [0] is clear), [4] device fault, [5] enable
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -193,7 +193,7 @@ Global registers
 ``CPL_HEAD``, or while ``IRQ_ENABLE[1]`` is set and a device fault is latched.
 
 Writes to ``CPL_BASE_LO``, ``CPL_BASE_HI`` and ``CPL_SIZE`` take effect only
-while ``CTRL[0]`` is clear and no job is running. Otherwise they are ignored. A
+while ``CTRL[0]`` and ``STATUS[0]`` are clear. Otherwise they are ignored. A
 write to ``CPL_SIZE`` that takes effect also sets ``CPL_TAIL`` and ``CPL_HEAD``
 to zero, and a size outside 1 to 16 is ignored. Indices are taken modulo the
 ring size.
@@ -306,7 +306,8 @@ queue busy, the engine therefore runs ``WEIGHT[0]`` jobs of queue 0, then
 ``WEIGHT[1]`` jobs of queue 1 and so on. Which queue a job comes from is decided
 when its descriptor is fetched, so a doorbell that arrives after that decision
 waits for the next one. A change of ``WEIGHT`` takes effect from the next grant
-of that queue.
+of that queue. When no queue has work, the pointer and its grant count keep
+their values.
 
 While a job runs, the engine fetches the next granted descriptor in advance.
 This prefetch belongs to its own queue, not to the running job. A fetch error
@@ -461,14 +462,25 @@ parentheses. Checks 1 to 5 run before the job starts.
 5. A key column has an invalid type: ``ERR_KEY`` (the key column). The key
    columns of a join need more than 16 bytes: ``ERR_KEY`` (4). A NOT IN join
    has more than one key column: ``ERR_NOTIN`` (0).
-6. The build and then the probe table descriptor are read. A read error ends
-   the job with ``ERR_READ_RESP``. For each of them, its column count is zero
-   or above 15, a referenced column index is not below the column count, a
-   column's page stream address is not 64-byte aligned, a column's row count
-   differs from the table's, or the payload column is wider than 8 bytes:
-   ``ERR_TABLE_DESC`` (column index + 256 for the probe table, 15 for the
-   count). A key column's type or width differs from the descriptor's:
-   ``ERR_KEY`` (key column + 256 for the probe table).
+6. The build table descriptor is read, and then the probe table descriptor
+   when the build table passed. For each table the first failing condition of
+   this list ends the job, and every detail of the probe table has 256 added:
+
+   * a read error: ``ERR_READ_RESP`` (detail as for code 7)
+   * a column count of zero: ``ERR_TABLE_DESC`` (15)
+   * a referenced column index (key columns in key order, then the payload
+     column) not below the column count: ``ERR_TABLE_DESC`` (that index)
+   * a column below the count whose page stream address is not 64-byte
+     aligned: ``ERR_TABLE_DESC`` (the lowest such column)
+   * a column below the count whose row count differs from the table's:
+     ``ERR_TABLE_DESC`` (the lowest such column)
+   * a payload column with an invalid type or wider than 8 bytes:
+     ``ERR_TABLE_DESC`` (the payload column)
+   * a key column whose type, or width for a ``bytes`` column, differs from
+     the descriptor's: ``ERR_KEY`` (the lowest such key column)
+
+The ``bloom`` flag is accepted and does not change the results. The Bloom
+filter is not built yet.
 
 Predicate block
 ~~~~~~~~~~~~~~~
@@ -787,7 +799,10 @@ The payload is the raw value of the payload column, zero-extended to 64 bits,
 and zero when the column is null or ``payload_en`` is clear. When the results
 do not fit in ``out_lines`` * 64 bytes, the engine writes as many whole records
 as fit, writes nothing outside the region, and ends the job with
-``ERR_OUT_OVERFLOW``. ``ROWS_OUT`` then counts the records written.
+``ERR_OUT_OVERFLOW``. The data path still runs to its end, so every whole
+record that fits is written, and ``ROWS_OUT`` counts the records written. A
+later error stops the job by the error sequence but keeps
+``ERR_OUT_OVERFLOW``.
 
 Table capacity
 ~~~~~~~~~~~~~~
@@ -803,7 +818,9 @@ emitted when its insert position commits, and a null-key row after the
 boundary is not emitted by the build. The rows from the boundary onward are
 left to grace partitioning, which is not built yet, so today a full table ends
 the job with ``ERR_TABLE_FULL`` and the row ID of the first row that did not
-fit as its detail.
+fit as its detail. The full table is reported when the build phase has
+finished, so a page format error in the build table after the boundary row is
+reported instead.
 
 Sort
 ----
@@ -960,8 +977,13 @@ An error on a completion write is a device fault, not a job error. The record
 is lost and ``CPL_TAIL`` does not advance. ``FAULT_STATUS`` and ``FAULT_TAG``
 latch the queue, response, ring index and tag, ``IRQ_STATUS[1]`` is set, and
 no job starts and no descriptor is fetched until firmware writes
-``FAULT_CLEAR``. The write is never retried. The queue of the lost completion
-is not halted by the fault itself.
+``FAULT_CLEAR``. The write is never retried. While a fault is latched no
+completion is written, and a job that ends meanwhile keeps its record until
+the clear. The queue status registers still take the lost record, an error
+status in it still halts the queue, and ``HEAD`` still advances past a
+rejected descriptor whose completion was lost. ``FAULT_CLEAR`` clears
+``FAULT_STATUS[0]``, and the other fields keep their values until the next
+fault.
 
 Abort
 ~~~~~
@@ -1000,6 +1022,13 @@ Where requests meet
    * - two build rows with one key
      - both are in the table. The order of duplicate rows within a key is
        free.
+   * - clear of a halt in the cycle the halt is set
+     - the halt stays set
+   * - ``TAIL`` written back onto ``HEAD`` while the descriptor at ``HEAD``
+       waits to start
+     - the descriptor is discarded and ``HEAD`` is unchanged
+   * - several job errors detected in the same cycle
+     - which of them is reported is free
    * - a register read and write in the same cycle
      - the read returns the value before the write
    * - result records of one job

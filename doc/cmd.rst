@@ -1,0 +1,283 @@
+qae_cmd design note
+===================
+
+qae_cmd is the control unit of the engine. It holds the register file behind
+the AXI4-Lite slave, picks the next descriptor from the eight rings, checks
+it, runs the job through the data path and writes one completion record for
+every descriptor it takes. Everything firmware can see is specified in the
+interface specification. This note explains how the unit is built and which
+readings of the specification we chose where it leaves room.
+
+Structure
+---------
+
+.. code-block:: text
+
+      AXI4-Lite
+          |
+     qae_cmd_axil --> qae_cmd_regs ---- queue state, events ----+
+                          |                                     |
+                     qae_cmd_sched (WRR)                        |
+                          | grant                               |
+                     qae_cmd_fetch --- qae_cmd_check (1 to 5)    |
+                          |     \                                |
+            RdCmd <-- qae_cmd_rdport    rejection                |
+                          |              \                       |
+                     qae_cmd_tbl (6)      qae_cmd_cpl --> WrCmd  |
+                          |              /                       |
+                     qae_cmd_seq --------  start, abort <--------+
+                          |
+                    data path units, qae_axi job control
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Contents
+   * - ``qae_cmd_axil``
+     - AXI4-Lite slave. One read and one write are held at a time, AW and W
+       in either order. A write is committed the cycle after its last
+       handshake and a read samples the register file the cycle after its AR
+       handshake, so a read and a write accepted in one cycle return the old
+       value. Ready outputs come from flops only and stay low in reset and in
+       the first cycle after it.
+   * - ``qae_cmd_regs``
+     - Global and queue registers, per-queue status of the last completion,
+       HEAD, TAIL, halt bits, CPL_TAIL and the fault registers. It applies
+       the events of the other modules (job start, completion written or
+       lost) in the same cycle as firmware writes, so a doorbell and a HEAD
+       advance in one cycle both take effect.
+   * - ``qae_cmd_sched``
+     - Weighted round robin. It grants one queue whenever the fetch slot is
+       empty, the engine is enabled and no device fault is latched.
+   * - ``qae_cmd_fetch``
+     - The fetch slot. It reads the granted descriptor, runs checks 1 to 5 in
+       ``qae_cmd_check``, and then holds the descriptor until the sequencer
+       can start it or hands a rejection to the completion writer.
+   * - ``qae_cmd_rdport``
+     - The RdCmd client, shared by the fetch slot and the table reader, with
+       one request outstanding at a time. The table reader has priority.
+   * - ``qae_cmd_tbl``
+     - Reads one 256-byte table descriptor, runs check 6 on it and keeps the
+       scan configuration of the build and the probe side.
+   * - ``qae_cmd_seq``
+     - The job sequencer with its phases, error latch and flush sequence.
+   * - ``qae_cmd_cpl``
+     - The completion writer with the slot reservation and the device fault.
+
+Descriptor flow
+---------------
+
+The scheduler keeps a pointer and a count of the grants the pointed queue got
+in its current turn. A queue has work when it is enabled, not halted, its HEAD
+differs from its TAIL, and it is not the queue of a running job that has
+already failed. At each grant the pointer stays if its queue has work and the
+count is below its weight (zero counts as one), and otherwise it moves to the
+next queue with work in index order, with a count of one. When no queue has
+work the pointer and the count keep their values, so a queue that gets work
+again before any other continues its turn.
+
+The granted queue's HEAD is the ring index of the descriptor, and the slot
+reads the line at base + 64 * HEAD. Because the slot is the only place a
+descriptor waits before it starts, there is never more than one descriptor of
+a queue in flight whose HEAD has not advanced, and a queue cannot be granted
+twice for the same index.
+
+A descriptor that passes checks 1 to 5 waits in the slot until the sequencer
+is idle, the engine is enabled, no fault is latched and one completion ring
+slot can be reserved. Then the job starts, HEAD advances and the queue's TAG
+register takes the tag. A rejected descriptor, or one whose fetch failed,
+waits for a free slot that is not reserved and goes to the completion writer.
+HEAD advances when that completion write has ended.
+
+The slot drops its descriptor, without touching HEAD, in any cycle in which
+its queue is halted or disabled before the job starts or the rejection write
+is issued. A ring change needs the queue disabled, so it is covered by the
+same test. A fetch that is still outstanding when this happens is marked and
+thrown away when its data returns. Nothing else reaches the slot: an abort or
+an error of the running job only acts on the sequencer, and RdCmd reads are
+never dropped by qae_axi.
+
+Checks
+------
+
+Checks 1 to 5 take two cycles in ``qae_cmd_check``. The first stage registers
+one flag per condition, and the second picks the first failing condition in
+the order of the specification. Check 6 runs in ``qae_cmd_tbl`` while the
+table descriptor streams in. Each beat is registered and then checked entry
+by entry, the first misaligned column and the first column with a wrong row
+count are kept, and the referenced key and payload columns are captured. One
+cycle after the last beat the result is picked in this order:
+
+#. read error (``ERR_READ_RESP``)
+#. column count zero (detail 15)
+#. a referenced column index not below the count, key columns in key order
+   and then the payload column (detail: the index)
+#. a column below the count with a misaligned page stream (lowest column)
+#. a column below the count whose row count differs from the table's
+   (lowest column)
+#. a payload column wider than 8 bytes or with a type code above 9
+#. a key column whose type, or width for ``bytes``, differs from the
+   descriptor (``ERR_KEY``, lowest key column)
+
+The probe table adds 256 to every detail of check 6. The build table is read
+and checked first, and the probe table is only read when the build table
+passed.
+
+Job sequencer
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - What happens
+   * - ``SeqInit``
+     - Pulses ``hash_clear_o``, ``out_start_o`` and ``cnt_clear_o``. The
+       output configuration is already set at the start edge.
+   * - ``SeqTblBuild``, ``SeqTblProbe``
+     - Reads and checks the two table descriptors while the table clears.
+   * - ``SeqClearWait``
+     - Waits for ``hash_ready_i``.
+   * - ``SeqBuildCfg``, ``SeqBuild``
+     - Sets the build scan, keynorm and hash configuration, pulses
+       ``pd_start_o`` and ``hash_start_o`` (``PhaseBuild``), and waits for
+       both done pulses.
+   * - ``SeqBuildEnd``
+     - A full table ends the job with ``ERR_TABLE_FULL``. A NOT IN join with
+       a null build key skips the probe. Otherwise the NOT IN probe keeps
+       null probe keys only when the build inserted no row.
+   * - ``SeqProbeCfg``, ``SeqProbe``
+     - The same for the probe table, with ``payload_en`` clear.
+   * - ``SeqScan``
+     - Right and full outer joins only: ``PhaseScan`` and its done pulse.
+   * - ``SeqDrain``
+     - Waits until qae_out has pulsed done once for every hash phase and
+       the job clients of qae_axi are idle.
+   * - ``SeqFlush``
+     - The error sequence, described below.
+   * - ``SeqCplReq``, ``SeqCplWait``
+     - Hands the record to the completion writer and waits for the write to
+       end.
+
+The hash configuration follows the join type as in the table below. The
+capacity is the descriptor's, or the table size when it is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Join
+     - Flags set
+   * - inner
+     - ``emit_match``
+   * - left outer
+     - ``emit_match``, ``emit_unmatched_probe``, ``keep_null_probe``
+   * - right outer
+     - ``emit_match``, ``set_match_bits``, ``emit_null_build``,
+       ``scan_unmatched_only``
+   * - full outer
+     - the union of left and right outer
+   * - semi
+     - ``first_match_only``
+   * - anti
+     - ``emit_unmatched_probe``, ``keep_null_probe``
+   * - NOT IN
+     - ``emit_unmatched_probe``, and ``keep_null_probe`` when the build
+       inserted no row
+
+Semi, anti and NOT IN joins write format 2 (probe row IDs) to qae_out. The
+scan configuration puts the key columns in key order into slots 0 to
+``key_cols_m1`` and the payload column after them, and a page error detail
+maps the slot back to the table column.
+
+Errors, abort and drain
+-----------------------
+
+Every error of a running job goes into one latch, and the first one wins.
+Errors that arrive in the same cycle are taken in this order: table
+descriptor, read response, write response, page format, table full, abort,
+output overflow. Read errors count from every client except RdCmd, whose
+errors reach the job only through the table reader. Write errors count from
+WrOut and WrPart.
+
+An output overflow is latched but does not stop the job. qae_out keeps
+consuming results and writes every whole record that fits, including the
+last partial line at the end of each phase, so we let the phases finish and
+report ``ERR_OUT_OVERFLOW`` with ROWS_OUT as counted by qae_out. Every other
+error stops the job at once:
+
+#. ``flush_o`` rises, and the data path drops its work and issues nothing.
+#. One cycle later ``axi_abort_o`` pulses, so that a request accepted in the
+   cycle ``flush_o`` rose is still dropped by qae_axi.
+#. We wait until the read clients RdPagedec, RdSpill and RdMerge, the write
+   clients WrOut and WrPart, and the table reader are idle.
+#. ``flush_o`` falls and the completion goes out with the first error.
+
+ROWS_OUT of a stopped job is taken when the error is latched, because the
+flush clears the counter in qae_out.
+
+A job that ends normally waits in ``SeqDrain`` for the same idle signals. We
+accept an idle signal only once it has stayed high for four cycles
+(``SettleCycles``). An error report of qae_axi can arrive a cycle or two
+after the client goes idle, and we want to see it before the completion is
+written.
+
+An abort acts on the running job until its completion has been handed to the
+writer, including the time it waits behind a rejection. After that it has no
+effect. An abort that arrives after another error keeps the first error.
+
+Completions and faults
+----------------------
+
+The writer puts one record at a time at CPL_BASE + 64 * CPL_TAIL as a single
+beat. A job reserves one ring slot when it starts, and a rejection can only
+be written when the ring has room for it and the reservation. When both are
+waiting, the job's record goes first. The write ends when WrCmd has gone busy
+and then stayed idle for four cycles. Without an error response CPL_TAIL
+advances. With one, the record is lost and the fault registers latch the
+queue, the response, the descriptor's ring index and the tag.
+
+Either way the queue status registers take the record, a nonzero status halts
+the queue, and HEAD advances past a rejected descriptor. Advancing HEAD after
+a lost rejection keeps the rule that a descriptor is consumed exactly once, so
+the write is never repeated. While a fault is latched no descriptor is
+fetched, no job starts and no completion is written. A running job that ends
+meanwhile keeps its record until FAULT_CLEAR.
+
+Decisions
+---------
+
+The following points are not fixed by the interface specification, and we
+chose them as follows.
+
+* STATUS[0] and QSTATUS[1] are set from the start of a job until its
+  completion write has ended, and also while the completion of a rejected
+  descriptor is being written. The completion ring registers and a queue's
+  ring registers take effect only when the respective bit is clear.
+* Rejections are written only while CTRL[0] is set, like job starts, so
+  firmware sees no completion traffic once it has cleared CTRL[0] and STATUS
+  shows no job.
+* A halt clear written in the cycle the halt is set has no effect.
+* FAULT_CLEAR clears FAULT_STATUS[0]. The other fault fields keep their
+  values until the next fault.
+* A TAIL written back onto HEAD while the descriptor at HEAD waits in the
+  fetch slot drops that descriptor, so HEAD never passes TAIL.
+* The Bloom flag is accepted and ignored. The filter only removes probe rows
+  that cannot match, so results are the same without it.
+* The table-full check is made when the build phase has finished, so a page
+  error after the boundary row is reported instead of ``ERR_TABLE_FULL``.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/cmd`` drives the slave with a firmware model
+and replaces qae_axi and the data path with simple models (memory with
+random latency and error injection, and units that answer starts with done
+pulses after random delays). Its tests are listed in
+``dv/unit/cmd/tests.txt``: register access rules, WRR order against a
+round-by-round model, every join type's configuration, checks 1 to 6 with
+their details, data path errors, abort in four phases, the device fault, a
+full completion ring, prefetch discard and reset in the middle of a job.

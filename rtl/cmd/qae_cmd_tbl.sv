@@ -1,0 +1,310 @@
+// Table descriptor reader and check 6
+//
+// We read the 256-byte table descriptor of one side as four beats. Each beat
+// is registered and then checked column by column against the header, while
+// the referenced key and payload columns are captured into the scan
+// configuration of that side. After the last beat one cycle picks the first
+// failing condition in the order of the check.
+module qae_cmd_tbl
+  import qae_pkg::*;
+  import qae_cmd_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      start_i,
+    input  logic                      side_i,
+    // Only the table, key and payload fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_desc_t                 desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      busy_o,
+    output logic                      done_o,
+    output logic                      fail_o,
+    output job_err_t                  err_o,
+    output scan_cfg_t                 build_scan_o,
+    output scan_cfg_t                 probe_scan_o,
+    output logic                      rd_valid_o,
+    input  logic                      rd_ready_i,
+    output line_addr_t                rd_addr_o,
+    input  logic                      beat_valid_i,
+    input  logic       [AxiDataW-1:0] beat_data_i,
+    input  logic                      rd_done_i,
+    input  logic                      rd_err_i,
+    input  logic       [        63:0] rd_err_detail_i
+);
+
+  `include "qae_assert.svh"
+
+  localparam int unsigned Refs = MaxKeyCols + 1;
+  localparam int unsigned PayloadRef = MaxKeyCols;
+  localparam int unsigned EntryW = 128;
+  localparam int unsigned ColIdxW = 4;
+  localparam logic [3:0] MaxPayloadWidthM1 = 4'd7;
+  localparam logic [ColIdxW-1:0] CountDetail = 4'd15;
+
+  typedef enum logic [1:0] {
+    TblIdle,
+    TblReq,
+    TblData,
+    TblEval
+  } tbl_state_e;
+
+  typedef struct packed {
+    logic [31:0] rows;
+    logic [3:0]  num_cols;
+  } tbl_hdr_t;
+
+  tbl_state_e                             state_q;
+  logic                                   side_q;
+  logic       [         1:0]              beat_idx_q;
+  logic                                   stage_valid_q;
+  logic       [         1:0]              stage_idx_q;
+  logic       [AxiDataW-1:0]              stage_data_q;
+  tbl_hdr_t                               hdr_q;
+  logic                                   align_fail_q;
+  logic       [ ColIdxW-1:0]              align_col_q;
+  logic                                   rows_fail_q;
+  logic       [ ColIdxW-1:0]              rows_col_q;
+  col_entry_t [    Refs-1:0]              cap_q;
+  scan_cfg_t                              build_scan_q;
+  scan_cfg_t                              probe_scan_q;
+
+  // Referenced columns of this side
+  logic       [    Refs-1:0][ColIdxW-1:0] ref_col;
+  logic       [    Refs-1:0]              ref_used;
+  logic                                   payload_used;
+
+  always_comb begin
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      ref_col[k]  = side_q ? desc_i.probe_key_col[k] : desc_i.build_key_col[k];
+      ref_used[k] = (2'(k) <= desc_i.key_cols_m1);
+    end
+    payload_used = !side_q && desc_i.payload_en;
+    ref_col[PayloadRef] = desc_i.payload_col;
+    ref_used[PayloadRef] = payload_used;
+  end
+
+  // Request
+  assign rd_addr_o = side_q ? desc_i.probe_table[AxiAddrW-1:LineShift]
+                            : desc_i.build_table[AxiAddrW-1:LineShift];
+
+  // Stage 2: check the entries of one beat
+  tbl_hdr_t                                        hdr;
+  col_entry_t [TblEntriesPerBeat-1:0]              entry;
+  logic       [TblEntriesPerBeat-1:0]              is_col;
+  logic       [TblEntriesPerBeat-1:0][ColIdxW-1:0] col_idx;
+  logic       [TblEntriesPerBeat-1:0]              misaligned;
+  logic       [TblEntriesPerBeat-1:0]              rows_bad;
+  logic                                            beat_align_fail;
+  logic       [          ColIdxW-1:0]              beat_align_col;
+  logic                                            beat_rows_fail;
+  logic       [          ColIdxW-1:0]              beat_rows_col;
+
+  always_comb begin
+    hdr = hdr_q;
+    if (stage_idx_q == 2'd0) begin
+      hdr.rows     = stage_data_q[31:0];
+      hdr.num_cols = stage_data_q[35:32];
+    end
+
+    beat_align_fail = 1'b0;
+    beat_align_col  = '0;
+    beat_rows_fail  = 1'b0;
+    beat_rows_col   = '0;
+    for (int j = TblEntriesPerBeat - 1; j >= 0; j--) begin
+      entry[j] = stage_data_q[EntryW*j+:EntryW];
+      is_col[j] = (stage_idx_q != 2'd0) || (j != 0);
+      col_idx[j] = ColIdxW'({stage_idx_q, 2'(j)} - 4'd1);
+      misaligned[j] = is_col[j] && (col_idx[j] < hdr.num_cols) && (entry[j].addr[5:0] != '0);
+      rows_bad[j] = is_col[j] && (col_idx[j] < hdr.num_cols) && (entry[j].rows != hdr.rows);
+      if (misaligned[j]) begin
+        beat_align_fail = 1'b1;
+        beat_align_col  = col_idx[j];
+      end
+      if (rows_bad[j]) begin
+        beat_rows_fail = 1'b1;
+        beat_rows_col  = col_idx[j];
+      end
+    end
+  end
+
+  // Final check, first failure wins
+  logic                count_bad;
+  logic     [Refs-1:0] ref_bad;
+  logic     [Refs-1:0] key_bad;
+  logic                payload_bad;
+  logic                fail;
+  job_err_t            result;
+  logic     [    63:0] side_offset;
+
+  always_comb begin
+    count_bad = (hdr_q.num_cols == '0);
+    for (int r = 0; r < Refs; r++) begin
+      ref_bad[r] = ref_used[r] && (ref_col[r] >= hdr_q.num_cols);
+    end
+    key_bad = '0;
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      key_bad[k] = ref_used[k] && ((cap_q[k].col_type != desc_i.key_type[k])
+          || ((desc_i.key_type[k] == 4'(TypeBytes)) && (cap_q[k].width_m1 != desc_i.key_width_m1[k])));
+    end
+    payload_bad = payload_used && (!is_valid_type(cap_q[PayloadRef].col_type) ||
+                                   ((cap_q[PayloadRef].col_type == 4'(TypeBytes)) &&
+                                    (cap_q[PayloadRef].width_m1 > MaxPayloadWidthM1)));
+
+    side_offset = side_q ? ProbeDetail : 64'd0;
+    fail = 1'b1;
+    result.code = ErrTableDesc;
+    result.detail = '0;
+    if (rd_err_i) begin
+      result.code   = ErrReadResp;
+      result.detail = rd_err_detail_i;
+    end else if (count_bad) begin
+      result.detail = 64'(CountDetail) + side_offset;
+    end else if (ref_bad != '0) begin
+      for (int r = Refs - 1; r >= 0; r--) begin
+        if (ref_bad[r]) result.detail = 64'(ref_col[r]) + side_offset;
+      end
+    end else if (align_fail_q) begin
+      result.detail = 64'(align_col_q) + side_offset;
+    end else if (rows_fail_q) begin
+      result.detail = 64'(rows_col_q) + side_offset;
+    end else if (payload_bad) begin
+      result.detail = 64'(ref_col[PayloadRef]);
+    end else if (key_bad != '0) begin
+      result.code = ErrKey;
+      for (int k = MaxKeyCols - 1; k >= 0; k--) begin
+        if (key_bad[k]) result.detail = 64'(k) + side_offset;
+      end
+    end else begin
+      fail = 1'b0;
+      result.code = ErrNone;
+    end
+  end
+
+  // Scan configuration of this side: key columns, then the payload
+  scan_cfg_t scan;
+
+  always_comb begin
+    scan = '0;
+    scan.rows = hdr_q.rows;
+    scan.num_cols = (ColSlotW + 1)'(desc_i.key_cols_m1) + (ColSlotW + 1)'(1)
+        + (ColSlotW + 1)'(payload_used);
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      if (ref_used[k]) scan.col[k] = to_cfg(cap_q[k]);
+    end
+    if (payload_used) scan.col[{1'b0, desc_i.key_cols_m1}+3'd1] = to_cfg(cap_q[PayloadRef]);
+  end
+
+  // The row count was checked already and the rest is reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic col_cfg_t to_cfg(col_entry_t e);
+    /* verilator lint_on UNUSEDSIGNAL */
+    col_cfg_t c;
+    c.col_type = col_type_e'(e.col_type);
+    c.width_m1 = e.width_m1;
+    c.nullable = e.nullable;
+    c.addr     = e.addr;
+    c.bytes    = e.bytes;
+    return c;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= TblIdle;
+      side_q        <= 1'b0;
+      beat_idx_q    <= '0;
+      stage_valid_q <= 1'b0;
+      stage_idx_q   <= '0;
+      stage_data_q  <= '0;
+      hdr_q         <= '0;
+      align_fail_q  <= 1'b0;
+      align_col_q   <= '0;
+      rows_fail_q   <= 1'b0;
+      rows_col_q    <= '0;
+      cap_q         <= '0;
+      build_scan_q  <= '0;
+      probe_scan_q  <= '0;
+      rd_valid_o    <= 1'b0;
+      done_o        <= 1'b0;
+      fail_o        <= 1'b0;
+      err_o         <= '{code: ErrNone, detail: '0};
+    end else begin
+      done_o <= 1'b0;
+
+      // Stage 1: register the beat
+      stage_valid_q <= beat_valid_i && (state_q == TblData);
+      if (beat_valid_i && (state_q == TblData)) begin
+        stage_data_q <= beat_data_i;
+        stage_idx_q  <= beat_idx_q;
+        beat_idx_q   <= beat_idx_q + 1'b1;
+      end
+
+      // Stage 2: header, sticky failures, captures
+      if (stage_valid_q) begin
+        if (stage_idx_q == 2'd0) hdr_q <= hdr;
+        if (beat_align_fail && !align_fail_q) begin
+          align_fail_q <= 1'b1;
+          align_col_q  <= beat_align_col;
+        end
+        if (beat_rows_fail && !rows_fail_q) begin
+          rows_fail_q <= 1'b1;
+          rows_col_q  <= beat_rows_col;
+        end
+        for (int r = 0; r < Refs; r++) begin
+          for (int j = 0; j < TblEntriesPerBeat; j++) begin
+            if (is_col[j] && (col_idx[j] == ref_col[r])) cap_q[r] <= entry[j];
+          end
+        end
+      end
+
+      unique case (state_q)
+        TblIdle: begin
+          if (start_i) begin
+            side_q       <= side_i;
+            beat_idx_q   <= '0;
+            hdr_q        <= '0;
+            align_fail_q <= 1'b0;
+            rows_fail_q  <= 1'b0;
+            cap_q        <= '0;
+            rd_valid_o   <= 1'b1;
+            state_q      <= TblReq;
+          end
+        end
+        TblReq: begin
+          if (rd_ready_i) begin
+            rd_valid_o <= 1'b0;
+            state_q    <= TblData;
+          end
+        end
+        TblData: begin
+          if (rd_done_i) state_q <= TblEval;
+        end
+        TblEval: begin
+          done_o <= 1'b1;
+          fail_o <= fail;
+          err_o  <= result;
+          if (!fail) begin
+            if (side_q) probe_scan_q <= scan;
+            else build_scan_q <= scan;
+          end
+          state_q <= TblIdle;
+        end
+        default: state_q <= TblIdle;
+      endcase
+    end
+  end
+
+  assign busy_o = (state_q != TblIdle);
+  assign build_scan_o = build_scan_q;
+  assign probe_scan_o = probe_scan_q;
+
+  // Assertions
+  `QAE_ASSERT(tbl_start_idle, start_i |-> (state_q == TblIdle))
+  `QAE_ASSERT(tbl_four_beats,
+              (rd_done_i && (state_q == TblData) && !rd_err_i) |-> (beat_idx_q == 2'd0))
+  `QAE_ASSERT(tbl_no_stage_at_eval, (state_q == TblEval) |-> !stage_valid_q)
+  `QAE_ASSERT_KNOWN(tbl_done_known, done_o)
+  `QAE_COVER(tbl_fail, done_o && fail_o && (err_o.code == ErrTableDesc))
+  `QAE_COVER(tbl_key_mismatch, done_o && fail_o && (err_o.code == ErrKey))
+
+endmodule
