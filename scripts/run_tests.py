@@ -18,7 +18,7 @@ LOG_DIR = os.path.join(TEST_DIR, "logs")
 DEFAULT_TIMEOUT = 300
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
              "--x-initial", "unique", "-j", "0", "--timescale", "1ns/1ps"]
-WAIVERS = "rtl/lint_waivers.vlt"
+WAIVERS = ["rtl/lint_waivers.vlt", "dv/tb_waivers.vlt"]
 PERF_LINE = re.compile(r"^PERF\s+(\S+)\s+(\S+)\s+target\s+(>=|<=|>|<|==)\s+(\S+)\s*$")
 SIMULATOR_LINE = re.compile(r"^- (\S+:\d+: Verilog \$finish|S i m u l a t i o n|Verilator:)")
 
@@ -99,7 +99,7 @@ def build(key, directory):
         with open(log_path, "w") as log:
             log.write("missing " + " ".join(missing) + "\n")
         return key, "missing " + " ".join(missing)
-    command = VERILATOR + ["--top-module", top, "-Mdir", directory, WAIVERS, "-f", filelist]
+    command = VERILATOR + ["--top-module", top, "-Mdir", directory] + WAIVERS + ["-f", filelist]
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()

@@ -1,0 +1,131 @@
+Marias-QAE architecture
+=======================
+
+The engine runs one job at a time through a single streaming data path on one
+clock. qae_cmd fetches descriptors from eight rings, sequences the phases of a
+job and writes its completion. qae_axi carries every memory access of the
+block. Rows flow from qae_pagedec through qae_keynorm into qae_hash, and join
+results leave through qae_out. The units for filtering, Bloom filtering,
+partitioning, spilling and sorting have their places in this flow and are not
+built yet.
+
+.. code-block:: text
+
+               AXI4-Lite                                   AXI4 512-bit
+                   |                                            |
+               qae_cmd  <---- descriptors, completions ---->  qae_axi
+     (rings, WRR, checks, sequencer)                    (read ROB, writer)
+                   | phase control                        |         ^
+                   v                                      v         |
+     qae_pagedec -> [qae_filter] -> qae_keynorm -> [qae_bloom] -> qae_hash -> qae_out
+                                                    |
+                                                    +-> [qae_part] <-> [qae_spill]
+                                                    +-> [qae_rungen] -> [qae_merge] -> qae_out
+
+   Units in brackets are not built yet.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 24
+
+   * - Unit
+     - Job
+     - Rate per cycle
+   * - qae_cmd
+     - registers, rings, weighted round robin, descriptor prefetch and
+       checks, job sequencer, completion writer, interrupt, abort and error
+       isolation
+     - one job at a time
+   * - qae_axi
+     - read engine with up to 64 outstanding bursts and a reorder buffer,
+       write engine, 4 KB splits, error reports, byte counters
+     - 64 B read and 64 B write
+   * - qae_pagedec
+     - page parsing, three block modes, null expansion, row assembly over up
+       to nine columns
+     - two lanes of 4 values
+   * - qae_keynorm
+     - order-preserving normalization to 16 bytes, two CRC-32C hashes
+     - 4 rows
+   * - qae_hash
+     - table, inserts, probes, reorder buffer, match bits, table scan
+     - 2 inserts or 4 probes
+   * - qae_out
+     - join results to 256-byte write bursts
+     - 4 results
+
+Streams between units are valid/ready with four lanes per beat, packed from
+lane 0, and an end-of-stream marker on the last beat of a phase. The types sit
+in ``qae_pkg``. Every data path unit has a ``flush_i`` input with which qae_cmd
+empties it when a job ends early.
+
+Sizes come in two sets chosen by the ``QAE_REDUCED`` define: the full set
+(32,768 table entries, 64 outstanding reads) and a reduced set (2,048 entries,
+16 outstanding reads) that ``make pnr`` lays out. Both come from the same RTL.
+
+Decisions that differ from the first plan
+-----------------------------------------
+
+Each of these was taken for the reason given. The second review of the plan
+found the first four.
+
+Nine columns per table
+   A job may read four key columns, four predicate columns and a payload
+   column, so qae_pagedec has nine column contexts and the row carries nine
+   value slots. Eight would have refused a legal job.
+
+Head advance of rejected descriptors
+   ``HEAD`` also advances when the completion of a descriptor that was
+   rejected or could not be fetched is written. Otherwise a bad descriptor
+   would be fetched again after every clear, and a descriptor whose fetch
+   failed once could run twice after firmware resubmitted it.
+
+Prefetch of a halted queue
+   A queue that halts drops its prefetched descriptor, and the scheduler
+   picks another queue. Holding it would either break the halt or leave the
+   engine idle while other queues have work.
+
+Null-key build rows in insert order
+   Null-key build rows pass through the insert commit order of qae_hash and
+   are emitted when their position commits. A row after a full-table boundary
+   is squashed with the inserts and met again by the restart, so it is emitted
+   exactly once.
+
+Merge look-ahead
+   A merge node that emits two records per cycle keeps at least twice as many
+   candidates per input as its comparator has stages. With only as many
+   candidates as stages, random runs reach about 1.5 records per cycle against
+   a target of 1.8. qae_merge is not built yet, and this rule is its
+   requirement.
+
+Bounded Rice quotient
+   A Rice option is legal only when every quotient of its block is at most 16.
+   A code word is then at most 80 bits, four code words fit a 320-bit window,
+   and a decoder lane takes a fixed number of pipeline stages. The encoder's
+   exact choice runs over the legal options only. Because costs grow quickly
+   below the block's bit depth minus five, the bound rarely changes the choice.
+
+Client reads of at most one burst
+   A read client asks for one to four beats at a time and steps its own
+   addresses. This keeps the reorder-buffer credit rule simple (a client asks
+   only for what it has room for) and lets qae_axi deal only with 4 KB splits.
+
+Per-queue status at completion
+   The per-queue counters are written when a job completes and hold the values
+   of its completion record. Updating them live would need a snapshot scheme
+   for every 64-bit counter of eight queues, and firmware polls the completion
+   ring for progress anyway.
+
+References
+----------
+
+The block coding takes the DPCM plus Rice coding with exact option selection
+and the OR-reduced bit depth from "An Efficient VLSI Architecture of Parallel
+Bit Plane Encoder Based on CCSDS IDC" (sections 3.1, DC encoder, and 3.2.5,
+Entropy Encoder Module). The compaction of sparse valid bits into a dense
+64-bit stream comes from the output shifter of the high-speed CCSDS 122.0-B-1
+image compression architecture with region-of-interest support (section
+Output Module). Neither paper's wavelet transform or image format is used.

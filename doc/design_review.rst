@@ -1,0 +1,151 @@
+Design review
+=============
+
+The plan was reviewed twice before any design work, each time by reviewers who
+had no part in it and got only the requirements and the plan. They worked
+concrete cases through it and reported only faults they could show. The
+table keeps each failing case, its severity, what was changed, and the test
+that covers it. A test named here is in the suite. Where the part is not built
+yet, the rule is in the specification and the case is in the test plan.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Capacity 8 filled by rows A A B C D. A new key E and a younger A
+       arrive together, E fails and the younger A commits, so the table is
+       no prefix of the input and a restart repeats A or loses E.
+     - high
+     - Inserts take entries and commit in arrival order. The first failure
+       squashes every younger insert before it writes, and the restart
+       begins at the failed row.
+     - ``join_cap`` (capacity boundary at the top level) and the qae_hash
+       unit test ``hash_boundary_pair``
+   * - 2
+     - A grace left outer join emits a null-key probe row in the histogram
+       pass and again in the scatter pass. Bloom-rejected probe rows and
+       null-key build rows under right outer do the same.
+     - high
+     - Histogram passes only count, and rows emitted at once are emitted in
+       exactly one pass.
+     - not built yet (grace partitioning and Bloom filter). In the test plan.
+   * - 3
+     - The partition writer cannot reach 90% of the write port: one 64-bit
+       word per cycle from the packer, one buffer per partition, one decode
+       lane.
+     - high
+     - The packer emits a whole beat per cycle, a pool of 16 spare buffers
+       is swapped in on fill, and qae_pagedec has two four-value lanes.
+     - two decode lanes: ``perf_pagedec_2col``. Packer and buffers not built
+       yet.
+   * - 4
+     - Reload of a spilled partition parses one dense stream and decodes one
+       record per cycle.
+     - high
+     - Every field of a group is its own block with its length in the group
+       header, so four decoders run side by side.
+     - not built yet (qae_spill). In the test plan.
+   * - 5
+     - NaN keys: sqlite3 stores NaN as NULL and NumPy has NaN unequal to
+       itself, so plain oracles disagree with the specification.
+     - high
+     - NaN stays a value that equals itself and orders above +infinity. The
+       oracles encode keys by the specification's rules, and sqlite3 gets
+       NaN as the text 'NaN'.
+     - ``join_f64`` against the reference model and both oracles. Sort is
+       not built yet.
+   * - 6
+     - A prefetch of queue 5 gets DECERR while queue 2 runs. The error aborts
+       queue 2's job and halts queue 2.
+     - high
+     - A prefetch belongs to its own queue and is charged there.
+     - ``cmd_prefetch``
+   * - 7
+     - A completion write returns SLVERR, and the job error path rewrites the
+       slot forever or advances the tail over a stale record.
+     - high
+     - A completion write error is a device fault with its own register,
+       interrupt cause and clear. The write is never retried.
+     - ``cmd_fault``
+   * - 8
+     - Every key appears twice and four-entry stripes make a two-row key use
+       five entries, so builds overflow early.
+     - medium
+     - Stripes grow 1, 2, then 4 entries.
+     - ``join_every_key_twice_full`` and ``join_single_key_chain``
+   * - 9
+     - 32,768 rows of one key insert at about 0.25 rows per cycle because
+       each waits for the previous write-back.
+     - medium
+     - Younger inserts of a key take the forwarded stripe state.
+     - ``perf_build_single``
+   * - 10
+     - A 160-bit compare in three slices with one-step look-ahead lets a merge
+       node decide every third cycle.
+     - medium
+     - Every merge node keeps as many candidates ahead as its comparator has
+       stages (extended by the second review, case 5).
+     - not built yet (qae_merge). In the test plan.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Right outer join with a full table. Row 32,768 has a new key and row
+       32,769 a null key. The null row is emitted at once, the insert of row
+       32,768 then fails, and the restart meets row 32,769 again and emits
+       it twice.
+     - high
+     - Null-key build rows pass through the insert commit order and are
+       emitted when they commit. Those after the failed row are squashed
+       with it.
+     - qae_hash unit test ``hash_null_after_overflow``. The restart itself
+       belongs to grace partitioning, which is not built yet.
+   * - 2
+     - Queue 2 (weight 2) holds jobs A and B and B is prefetched while A
+       runs. A fails and queue 2 halts. Holding B stalls the engine although
+       queue 5 has work.
+     - high
+     - A halting queue drops its prefetch, and the scheduler moves on. The
+       descriptor is fetched again after the clear.
+     - ``cmd_prefetch``
+   * - 3
+     - A descriptor that fails its checks is fetched again after every
+       clear, and a transient fetch error can make a resubmitted job run
+       twice.
+     - high
+     - ``HEAD`` also advances when the completion of a rejected or
+       unfetchable descriptor is written.
+     - ``cmd_checks`` and ``cmd_errors``
+   * - 4
+     - Four key columns, four predicates and a payload need nine columns but
+       the plan allowed eight.
+     - medium
+     - Nine columns per table.
+     - ``pagedec_9col`` (qae_pagedec unit test). Predicates are not built
+       yet.
+   * - 5
+     - Three candidates per input with three comparator stages give about
+       1.5 merged records per cycle against the target of 1.8.
+     - medium
+     - Nodes that emit two records per cycle keep at least twice as many
+       candidates per input as comparator stages.
+     - not built yet (qae_merge). In the test plan.
