@@ -1,0 +1,316 @@
+qae_pagedec design note
+=======================
+
+qae_pagedec reads the page streams of up to nine columns of one table and
+hands out decoded rows, four per beat. The page and block formats are those of
+the interface specification (Tables, Column pages and Block coding). We fetch
+every stream line once into a shared stream buffer, split the streams into
+blocks in one parser, decode the blocks in two lanes of four values per cycle
+and zip the columns back into rows together with their null bits.
+
+Structure
+---------
+
+.. code-block:: text
+
+   RdPagedec <-- qae_pagedec_fetch --> stream buffer (256 x 512)
+                                             |
+  qae_pagedec_check <-- qae_pagedec_parse --- null entries --> qae_pagedec_nullbuf
+                                       |           |                          (9 x 1,024 x 72)
+                       blocks, lines   |           |  reservations                 |
+                                       v           v                               v
+                     qae_pagedec_lane x 2    qae_pagedec_store x 9      qae_pagedec_nulls x 9
+                     (+ qae_pagedec_recon)    (16 x 512 each)                       |
+                                       |           ^                               |
+                                       +-- quads --+                               |
+                                                   |                               |
+                                                   +----> qae_pagedec_rows <-------+
+                                                                 |
+                                                             row beats
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``qae_pagedec_fetch``
+     - Line requests of one to four beats under per-column credit, and the
+       writes of returning lines into the column's buffer region.
+   * - ``qae_pagedec_parse``
+     - Page headers, bitmap words and block headers of the active column,
+       block dispatch to the lanes and value store reservations.
+   * - ``qae_pagedec_check``
+     - Every format check that does not need the decoded values, one to two
+       cycles behind the parser, and the per-column done flags.
+   * - ``qae_pagedec_lane``
+     - Descriptor FIFO, payload line FIFO, two block contexts and the two
+       locate stages.
+   * - ``qae_pagedec_recon``
+     - Field extraction, zigzag inverse and DPCM reconstruction of a lane.
+   * - ``qae_pagedec_store``
+     - Value store of one column and its eight-value head buffer.
+   * - ``qae_pagedec_nullbuf``
+     - Null entry rings of all columns in one RAM.
+   * - ``qae_pagedec_nulls``
+     - Null bit expander of one column.
+   * - ``qae_pagedec_rows``
+     - Row assembler and the row output register.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Description
+   * - ``start_i``, ``cfg_i``
+     - in
+     - Start pulse and the table (``scan_cfg_t``). ``cfg_i`` must stay stable
+       until ``done_o`` or a flush.
+   * - ``rd_req_*``, ``rd_data_*``
+     - out/in
+     - Read client. ``rd_data_ready_o`` is always high.
+   * - ``row_valid_o``, ``row_ready_i``, ``row_o``
+     - out/in
+     - Row beats (``row_beat_t``).
+   * - ``rows_o``
+     - out
+     - Rows in the beat taken this cycle, 0 to 4.
+   * - ``done_o``
+     - out
+     - One-cycle pulse when the eos beat is taken.
+   * - ``err_o``, ``err_detail_o``
+     - out
+     - Page format error, sticky until ``start_i`` or ``flush_i``. The
+       detail holds the column slot in [3:0] and the page number within the
+       column in [47:16]. Bit 8 is left for qae_cmd to mark the probe table.
+
+Fetch and the stream buffer
+---------------------------
+
+Each slot reads exactly the 64-byte lines that cover ``[addr, addr +
+bytes)``, each once, in order. The 256-line stream buffer is cut into equal
+regions, one per slot: 256 lines for one column, 128 for two, 64 for up to
+four, 32 for up to eight and 16 for nine. A request of up to four lines is
+issued only when the slot's region has room for all of them, counting lines
+in flight, so returning data never waits. The read tag is ``{epoch, slot}``.
+The epoch steps at every start, and lines with another epoch, or more lines
+than were asked for, are dropped. With 256 lines in flight one column keeps
+its rate at the 200-cycle memory latency of the targets.
+
+Parser
+------
+
+The parser works on one column at a time. It keeps a three-line window of the
+active stream and a saved context for every column: state, word and line
+position, page number, rows left, the next expected ``first_row``, values
+left in the page, bitmap rows left and the page end. One item is handled per
+cycle, namely two header words, one bitmap word or one block header. A block
+header reserves the block's quads in the column's value store, hands a
+descriptor to a lane and forwards the payload lines to it, one line per
+cycle. When the payload ends inside a line, the next header is taken from the
+same line in the same cycle, so header parsing costs no cycle of its own in
+steady state.
+
+A column is left for the next eligible one (round robin) when it waits for
+memory, for value store space or for null ring space, but never in the middle
+of a payload. A switch costs about two cycles to refill the window.
+
+Even slots prefer lane 0 and odd slots lane 1. A block goes to the other lane
+only when the preferred lane cannot take it. With two columns each lane then
+serves one column, and both lanes rarely write one value store in the same
+cycle. With one column, blocks spill over to the second lane when the first
+one is backed up. The line that ends one block and starts the next is pushed
+twice when both blocks go to one lane.
+
+Decode lanes
+------------
+
+A lane holds two block contexts and issues one group of up to four values per
+cycle. The groups of a block map one to one onto the quads reserved for it.
+The first locate stage cuts a 512-bit window at the context's cursor from the
+two payload lines at its head.
+
+* Bit-packed groups find their fields at offsets 0, b, 2b and 3b, so the
+  cursor moves by 4b at once and a context can issue every cycle. Width zero
+  needs no payload.
+* Constant groups repeat the first W bits of the payload.
+* Rice groups need the four code word lengths before the cursor can move, and
+  a chain of four leading-one searches is too long for one cycle at
+  2,780 ps. We split it: the first stage finds the first two code words (the
+  first value and one code word in the first group), the second stage the
+  other two, and only then does the context's cursor move. The two contexts
+  take turns, so a lane still issues four values per cycle when it holds two
+  Rice blocks. Each search looks at 17 bits, and the second code word's
+  search is done for all 17 possible quotients of the first and then
+  selected.
+
+``qae_pagedec_recon`` then extracts the four fields with their quotients,
+inverts the zigzag mapping of signed bit-packed values and of Rice
+differences, forms the prefix sums of the four differences in two stages and
+adds the running value of the context in a third. Every group takes the same
+number of cycles, so quads of one lane leave in issue order. A lane stalls
+only when the other lane writes the same value store in the same cycle.
+
+Value stores and nulls
+----------------------
+
+Each column has a 16-quad value store. Because quads are reserved at
+dispatch, a lane never waits for space, and blocks of one column may be
+decoded out of order by the two lanes. Quads are read back in order into an
+eight-value head buffer.
+
+A page's bitmap comes before all of its values, so the bitmap of a whole page
+must wait on chip until its rows are assembled. The null ring of a column
+therefore holds 1,024 entries, enough for a 65,535-row page. An entry is a
+bitmap word with its row count, or a run of non-null rows for a page without
+a bitmap. The expander turns entries into a null bit queue from which the
+assembler takes up to four bits per cycle.
+
+Row assembler
+-------------
+
+A beat is built when every column has the null bits of the beat's rows and
+the values of its non-null rows at its head. Row r of a beat gets the next
+value of its column when its null bit is clear, and value 0 with
+``is_null`` set otherwise. Values are the raw bits zero-extended, with
+signed values back in two's complement in their low W bits. Slots at and
+above ``num_cols`` carry value 0 and ``is_null`` 0. The beat with the last
+row carries eos. It waits until every column has passed its stream end
+checks, so ``done_o`` never follows a malformed table. A table of zero rows
+gives one eos beat with no valid lane.
+
+Format errors
+-------------
+
+Every check of the interface specification is made. The first error stops the
+parser and the lanes, no new beat is formed, and ``err_o`` stays set until the
+unit is flushed or started again. A beat that was already shown stays valid
+until it is taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Check
+     - Where
+     - Page number reported
+   * - magic, type, width of a ``bytes`` column, rows zero, bitmap on a
+       column that is not nullable, values against rows, ``page_bytes`` not
+       a whole number of words or below 16, ``first_row``, page rows above
+       the rows left, page end beyond the stream
+     - checker, one cycle after the header
+     - the page
+   * - values against the clear bits of the bitmap
+     - checker, two cycles after the last bitmap word
+     - the page
+   * - mode 3, count against its place, b > W, constant or Rice with W > 64,
+       k >= W, ``payload_words`` of a bit-packed or constant block, block or
+       bitmap word past the page end
+     - checker, one cycle after the header
+     - the page
+   * - page content against ``page_bytes``
+     - checker, one cycle after the page end
+     - the page
+   * - quotient above 16, Rice payload words against the bits used
+     - lane, second locate stage
+     - the page
+   * - stream longer than its pages, or more rows than the pages hold
+     - checker, after the last page
+     - number of pages read
+   * - stream ending inside a page, or a page with more rows than are left
+     - checker, one cycle after that page's header
+     - the page
+
+Flush, start and reset
+----------------------
+
+``flush_i`` and ``start_i`` clear all control state like a synchronous reset.
+During a flush the unit drives no valid, issues no request and takes and
+drops every read beat. A start is taken in the cycle after the flush falls.
+Lines of the flushed job that arrive later carry the old epoch and are
+dropped. RAM contents are never cleared, and nothing reads a RAM word before
+writing it in the same job.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Storage
+     - Size
+     - Organization
+   * - stream buffer
+     - 128 Kbit
+     - 256 x 512, one read and one write port
+   * - value stores
+     - 72 Kbit
+     - 9 x (16 x 512), one read and one write port
+   * - null rings
+     - 648 Kbit
+     - 9,216 x 72, one read and one write port
+   * - lane line FIFOs
+     - 8 Kbit flops
+     - 2 x 8 lines
+   * - head buffers, null bits, windows, stages
+     - about 25 Kbit flops
+     -
+
+The null rings are the largest item. Their size follows from the 16-bit page
+row count of the format, and a smaller page limit in the format would shrink
+them in proportion.
+
+Throughput
+----------
+
+The lanes are sized for a row rate of min(4, 8 / columns). The unit
+testbench measures it for one and two columns with the memory at 200 cycles
+of latency, 64 bytes per cycle and no other backpressure, on 40,000 rows in
+pages of 1,024 rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Test
+     - Table
+     - Rows per cycle
+     - Target
+   * - ``perf_pagedec_1col``
+     - one ``u64`` column, bit-packed, 64-bit values
+     - 3.92
+     - 3.6
+   * - ``perf_pagedec_2col``
+     - two ``u64`` columns, bit-packed, 32-bit values
+     - 3.76
+     - 3.6
+
+With two columns the parser switches column about every two blocks, and the
+window refill after each switch is what keeps the rate below 4.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/pagedec``) has its own page encoder in SV
+classes, written from the specification. It encodes every type and width with
+the exact option choice and with forced bit-packed (minimal and full width),
+constant and Rice blocks, and it injects each format error at a random page of
+a random column. A read responder returns lines in request order after a
+random latency with random gaps, and the row consumer applies random
+backpressure. The scoreboard checks every row (values, nulls, row IDs), lane
+packing, eos, ``rows_o`` and ``done_o``, and for an error the exact detail
+value. Tests are listed in ``dv/unit/pagedec/tests.txt``: every type and mode,
+1, 2, 5 and 9 columns, nulls, small and large pages, zero rows, flush and
+reset in mid-table followed by a new start, both rates and one test per
+format error.
+
+Verilator lint with ``-Wall`` and slang are clean, and a Yosys elaboration
+finds no latch, logic loop or undriven net. The unit was not synthesized on
+its own, so the timing of the parser's one-cycle item step and of the locate
+stages is an estimate.

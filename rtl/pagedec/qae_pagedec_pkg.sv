@@ -1,0 +1,166 @@
+// Types and sizes internal to the page decoder
+package qae_pagedec_pkg;
+  import qae_pkg::*;
+
+  // Stream buffer
+  localparam int unsigned LineW = AxiDataW;
+  localparam int unsigned BufLines = 256;
+  localparam int unsigned BufAddrW = $clog2(BufLines);
+  localparam int unsigned SlotW = 4;
+  localparam int unsigned LineCntW = 27;
+  localparam int unsigned WordPosW = LineCntW + 3;
+
+  // Decode lanes and value stores
+  localparam int unsigned NumLanes = 2;
+  localparam int unsigned LaneLines = 8;
+  localparam int unsigned LaneDescs = 4;
+  localparam int unsigned MaxPayloadWords = 32;
+  localparam int unsigned StoreQuads = 16;
+  localparam int unsigned QuadW = $clog2(StoreQuads);
+  localparam int unsigned HeadValues = 8;
+  localparam int unsigned NullBits = 128;
+  localparam int unsigned NullEntries = 3;
+  localparam int unsigned NullWords = 1024;
+  localparam int unsigned NullAddrW = $clog2(MaxCols * NullWords);
+
+  // Epoch carried in the upper read tag bits
+  localparam int unsigned EpochW = RdTagW - SlotW;
+
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [LineCntW-1:0] line_cnt_t;
+  typedef logic [WordPosW-1:0] word_pos_t;
+  typedef logic [LineW-1:0] line_t;
+  typedef logic [ValueW-1:0] value_t;
+
+  // One block handed to a decode lane
+  typedef struct packed {
+    slot_t            slot;
+    blk_mode_e        mode;
+    logic [7:0]       param;
+    logic [4:0]       count;
+    logic [5:0]       words;
+    logic [2:0]       start;
+    logic [2:0]       lines;
+    logic [7:0]       width;
+    logic             is_signed;
+    logic [QuadW-1:0] quad;
+    logic [31:0]      page;
+  } lane_desc_t;
+
+  // Null bits of one column: a bitmap word with its row count, or a run of
+  // non-null rows whose length sits in bits[15:0]
+  typedef struct packed {
+    logic        is_run;
+    logic [6:0]  count;
+    logic [63:0] bits;
+  } null_ent_t;
+
+  // Four decoded values for one quad of a column value store
+  typedef struct packed {
+    slot_t                        slot;
+    logic [QuadW-1:0]             quad;
+    logic [2:0]                   count;
+    logic [Lanes-1:0][ValueW-1:0] value;
+  } quad_wr_t;
+
+  // One group of up to four values located in a lane window
+  typedef struct packed {
+    logic                  ctx;
+    blk_mode_e             mode;
+    logic                  first;
+    logic [2:0]            count;
+    logic [7:0]            width;
+    logic [5:0]            k;
+    logic                  is_signed;
+    slot_t                 slot;
+    logic [QuadW-1:0]      quad;
+    logic [Lanes-1:0][8:0] shift;
+    logic [Lanes-1:0][7:0] len;
+    logic [Lanes-1:0][4:0] quot;
+    line_t                 win;
+  } grp_t;
+
+  // Format check events from the parser
+  typedef struct packed {
+    logic        valid;
+    slot_t       slot;
+    logic [31:0] page;
+  } chk_ev_t;
+
+  typedef struct packed {
+    chk_ev_t     ev;
+    page_hdr_t   hdr;
+    word_pos_t   pos;
+    word_pos_t   page_end;
+    logic [31:0] rows_left;
+    logic [31:0] next_row;
+  } phdr_chk_t;
+
+  typedef struct packed {
+    chk_ev_t     ev;
+    blk_hdr_t    hdr;
+    word_pos_t   pos;
+    word_pos_t   page_end;
+    logic [15:0] values_left;
+  } bhdr_chk_t;
+
+  typedef struct packed {
+    chk_ev_t     ev;
+    logic [63:0] word;
+    logic        first;
+    logic        last;
+    logic        over;
+    logic [15:0] rows;
+    logic [15:0] values;
+  } bm_chk_t;
+
+  typedef struct packed {
+    chk_ev_t   ev;
+    word_pos_t pos;
+    word_pos_t page_end;
+  } pend_chk_t;
+
+  typedef struct packed {
+    chk_ev_t   ev;
+    word_pos_t pos;
+  } send_chk_t;
+
+  // Where a detected page format error points
+  typedef struct packed {
+    slot_t       slot;
+    logic [31:0] page;
+  } err_loc_t;
+
+  // Stream buffer line address of a slot: the buffer is cut into 2^region_log2
+  // equal regions, one per slot.
+  function automatic logic [BufAddrW-1:0] buf_addr(slot_t slot, logic [BufAddrW-1:0] line,
+                                                   logic [2:0] region_log2);
+    logic [BufAddrW-1:0] addr;
+    for (int i = 0; i < BufAddrW; i++) begin
+      if (i >= BufAddrW - int'(region_log2)) begin
+        addr[i] = slot[i-(BufAddrW-int'(region_log2))];
+      end else begin
+        addr[i] = line[i];
+      end
+    end
+    return addr;
+  endfunction
+
+  // Regions needed for a column count
+  function automatic logic [2:0] region_log2(logic [ColSlotW:0] num_cols);
+    if (num_cols <= 1) return 3'd0;
+    else if (num_cols <= 2) return 3'd1;
+    else if (num_cols <= 4) return 3'd2;
+    else if (num_cols <= 8) return 3'd3;
+    else return 3'd4;
+  endfunction
+
+  // Trailing zeros of a 17-bit field, 17 when it has no set bit
+  function automatic logic [4:0] tz17(logic [16:0] bits);
+    tz17 = 5'd17;
+    for (int i = 16; i >= 0; i--) begin
+      if (bits[i]) tz17 = 5'(i);
+    end
+  endfunction
+
+endpackage

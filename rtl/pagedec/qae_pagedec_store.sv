@@ -1,0 +1,139 @@
+// Value store of one column: reserved quads in a RAM and a head buffer.
+// The parser reserves the quads of a block when it dispatches it, so a lane
+// never waits for space and blocks of one column may finish out of order.
+// Quads are read back in order into an eight-value head buffer that the row
+// assembler takes up to four values from per cycle.
+`include "qae_assert.svh"
+
+module qae_pagedec_store
+  import qae_pkg::*;
+  import qae_pagedec_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                clear_i,
+    // Reservation by the parser
+    input  logic                                resv_i,
+    input  logic   [           2:0]             resv_quads_i,
+    output logic   [     QuadW-1:0]             resv_ptr_o,
+    output logic                                space_o,
+    // Quad writes from the lanes
+    input  logic                                wr_i,
+    input  logic   [     QuadW-1:0]             wr_quad_i,
+    input  logic   [           2:0]             wr_count_i,
+    input  logic   [     Lanes-1:0][ValueW-1:0] wr_value_i,
+    // Head buffer
+    output value_t [HeadValues-1:0]             head_o,
+    output logic   [           3:0]             head_count_o,
+    input  logic   [           2:0]             pop_i
+);
+
+  localparam int unsigned PtrW = QuadW + 1;
+  localparam int unsigned QuadBits = Lanes * ValueW;
+
+  logic [PtrW-1:0] resv_q, rd_q;
+  logic [StoreQuads-1:0]      written_q;
+  logic [StoreQuads-1:0][2:0] count_q;
+
+  logic                       re;
+  logic [  QuadBits-1:0]      rdata;
+  logic                       inflight_q;
+  logic [           2:0]      in_count_q;
+
+  value_t [HeadValues-1:0] head_q, head_d;
+  logic [3:0] hcnt_q, hcnt_d;
+
+  logic [PtrW-1:0] used;
+  logic [     3:0] kept;
+  logic [     3:0] incoming;
+
+  assign used = resv_q - rd_q;
+  assign space_o = used <= PtrW'(StoreQuads - BlockValues / Lanes);
+  assign resv_ptr_o = resv_q[QuadW-1:0];
+
+  // Next quad goes to the head when all its values fit after this cycle
+  assign kept = hcnt_q - 4'(pop_i);
+  assign incoming = inflight_q ? 4'(in_count_q) : 4'd0;
+  assign re = written_q[rd_q[QuadW-1:0]] &&
+              (kept + incoming + 4'(count_q[rd_q[QuadW-1:0]]) <= 4'(HeadValues));
+
+  qae_ram_1r1w #(
+      .Width(QuadBits),
+      .Depth(StoreQuads)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .re_i   (re),
+      .raddr_i(rd_q[QuadW-1:0]),
+      .rdata_o(rdata),
+      .we_i   (wr_i),
+      .waddr_i(wr_quad_i),
+      .wdata_i(wr_value_i)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_q     <= '0;
+      rd_q       <= '0;
+      written_q  <= '0;
+      count_q    <= '0;
+      inflight_q <= 1'b0;
+      in_count_q <= '0;
+      hcnt_q     <= '0;
+    end else if (clear_i) begin
+      resv_q     <= '0;
+      rd_q       <= '0;
+      written_q  <= '0;
+      count_q    <= '0;
+      inflight_q <= 1'b0;
+      in_count_q <= '0;
+      hcnt_q     <= '0;
+    end else begin
+      if (resv_i) resv_q <= resv_q + PtrW'(resv_quads_i);
+      if (wr_i) begin
+        written_q[wr_quad_i] <= 1'b1;
+        count_q[wr_quad_i]   <= wr_count_i;
+      end
+      if (re) begin
+        written_q[rd_q[QuadW-1:0]] <= 1'b0;
+        rd_q <= rd_q + 1'b1;
+      end
+      inflight_q <= re;
+      in_count_q <= count_q[rd_q[QuadW-1:0]];
+      hcnt_q     <= hcnt_d;
+    end
+  end
+
+  // Head buffer: drop the popped values, append the quad read last cycle
+  always_comb begin
+    logic [2:0] src;
+    logic [3:0] arr;
+    head_d = head_q;
+    for (int i = 0; i < HeadValues; i++) begin
+      src = 3'(i) + pop_i;
+      arr = 4'(i) - kept;
+      if (4'(i) < kept) begin
+        head_d[i] = head_q[src];
+      end else if (inflight_q && arr < 4'(in_count_q)) begin
+        head_d[i] = rdata[ValueW*arr[1:0]+:ValueW];
+      end
+    end
+    hcnt_d = kept + incoming;
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_d;
+  end
+
+  assign head_o       = head_q;
+  assign head_count_o = hcnt_q;
+
+  // Checks
+  `QAE_ASSERT(pop_bound_a, 4'(pop_i) <= hcnt_q)
+  `QAE_ASSERT(head_bound_a, hcnt_q <= 4'(HeadValues))
+  `QAE_ASSERT(resv_bound_a, used <= PtrW'(StoreQuads))
+  `QAE_ASSERT(write_free_a, wr_i |-> !written_q[wr_quad_i])
+  `QAE_ASSERT(
+      write_reserved_a,
+      wr_i |-> ((PtrW'(wr_quad_i) - rd_q) & PtrW'(StoreQuads - 1)) < used || used == PtrW'(StoreQuads))
+
+endmodule
