@@ -140,7 +140,7 @@ Second review
        the plan allowed eight.
      - medium
      - Nine columns per table.
-     - ``pagedec_9col`` (qae_pagedec unit test). Predicates are not built
+     - ``pagedec_cols_9`` (qae_pagedec unit test). Predicates are not built
        yet.
    * - 5
      - Three candidates per input with three comparator stages give about

@@ -807,12 +807,16 @@ later error stops the job by the error sequence but keeps
 Table capacity
 ~~~~~~~~~~~~~~
 
-The table holds ``capacity`` entries (all of them when zero). A distinct key
-takes one entry and its further rows take one entry each, so a build side of
-r rows fits when r entries are free. The table is full when a build row needs
-an entry that is not free. Build rows are inserted in input order, and the
-first row that finds the table full marks an exact boundary: every row before
-it is in the table and no row after it is. Null-key build rows keep their
+The table holds ``capacity`` entries (all of them when zero), handed out in
+build order. A distinct key takes one entry. Its further rows fill duplicate
+stripes of one, two and then four entries, and a stripe is allocated whole when
+the previous one is full, so a key with n rows takes n entries rounded up to
+1, 2, 4, 8, 12, 16 and so on. At the top of the table a stripe is cut to the
+entries left, so one key can fill every entry. The table is full when a build
+row needs a new key entry or a new stripe and no entry is free. Build rows are
+inserted in input order, and the first row that finds the table full marks an
+exact boundary: every row before it is in the table and no row after it is.
+Null-key build rows keep their
 place in that order. Under a right or full outer join, a null-key build row is
 emitted when its insert position commits, and a null-key row after the
 boundary is not emitted by the build. The rows from the boundary onward are
@@ -1021,7 +1025,7 @@ Where requests meet
        after reading the completion that reported it.
    * - two build rows with one key
      - both are in the table. The order of duplicate rows within a key is
-       free.
+       free. The entries they take depend only on the build order.
    * - clear of a halt in the cycle the halt is set
      - the halt stays set
    * - ``TAIL`` written back onto ``HEAD`` while the descriptor at ``HEAD``

@@ -1,0 +1,428 @@
+Hash table unit
+===============
+
+qae_hash holds the build side of a join in an on-chip table and answers probes
+against it. The table has TableEntries entries of 256 bits in sixteen
+single-port entry banks, entry e in bank e[3:0], and a separate sixteen-bank
+directory of DirBuckets bucket heads, bucket b in bank b[3:0]. Beside every
+entry bank sits a narrow side RAM with one read and one write port. The bucket
+of a key is hash[DirIdxW-1:0].
+
+Everything that reads the table goes through walk lanes. A lane carries probes,
+insert lookups and scan buckets along key chains and duplicate stripes. The
+insert path puts build rows into the table two per cycle in arrival order, and
+the reorder buffer puts probe and scan results back into probe order. This
+note describes how the pieces fit, the formats in the RAMs, and why the queues
+have the sizes they have.
+
+::
+
+                  key beats                                   res beats
+                      |                                           ^
+          +-----------+------------+                              |
+          |                        |                        +-----+------+
+     insert path             probe dispatch --- slots ----> |  reorder   |
+   (window, commit,                |                        |   buffer   |
+    allocator, writes)             |          scan -------> | 256 slots  |
+          |   \                    |            |           +-----^------+
+          |    walks               v            v                 | groups
+          |     \----------->  walk lanes x8, 8 contexts each ----+
+          |                     |                      |
+          | writes first        | reads                | reads
+          v                     v                      v
+     16 entry banks + side RAMs              16 directory banks
+
+Source files
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Contents
+   * - qae_hash_pkg.sv
+     - sizes, entry formats and the types passed between the submodules
+   * - qae_hash.sv
+     - phase control, probe dispatch, lane dispatch, output FIFO, wiring
+   * - qae_hash_walk.sv
+     - one walk lane with its contexts, request registers and decision stage
+   * - qae_hash_bank.sv
+     - one entry bank and its side RAM, with the lane arbiter
+   * - qae_hash_dir.sv
+     - the directory banks, their arbiters and the clear sweep
+   * - qae_hash_ins.sv
+     - insert window, key and bucket compare, walk dispatch
+   * - qae_hash_commit.sv
+     - commit of build rows, forwarding, null-key build results, build status
+   * - qae_hash_alloc.sv
+     - bump allocator
+   * - qae_hash_wset.sv
+     - write sets of committed inserts
+   * - qae_hash_rob.sv
+     - reorder buffer
+   * - qae_hash_scan.sv
+     - directory scan
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Port
+     - Dir
+     - Meaning
+   * - clk_i, rst_ni
+     - in
+     - clock and active-low asynchronous reset
+   * - flush_i
+     - in
+     - level, clears all control state while high, takes and drops every key
+       beat and drives no result
+   * - clear_i
+     - in
+     - pulse at job start that empties the directory and resets the allocator
+       and the build status
+   * - ready_o
+     - out
+     - the clear sweep has finished and no phase runs
+   * - start_i, phase_i, cfg_i
+     - in
+     - start of a build, probe or scan phase, with phase_i and cfg_i stable
+       until done_o
+   * - key_valid_i, key_ready_o, key_i
+     - in/out
+     - build or probe rows, four lanes per beat
+   * - res_valid_o, res_ready_i, res_o
+     - out/in
+     - results, four lanes per beat, one beat with eos ends every phase
+   * - done_o
+     - out
+     - pulse when the eos beat of the phase is taken
+   * - full_o, full_row_o
+     - out
+     - an insert found no free entry, and its row ID, both held until clear_i
+   * - build_rows_o, build_null_o
+     - out
+     - non-null rows inserted and whether a null-key row was committed, since
+       clear_i
+
+Table formats
+-------------
+
+Bit positions are given at full size (EntryIdxW = 15). In the reduced set the
+index fields are 11 bits wide and the spare field grows.
+
+.. list-table:: Key entry
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - key
+     - 127:0
+     - normalized key
+   * - row
+     - 159:128
+     - row ID of the first row with this key
+   * - payload
+     - 223:160
+     - its payload
+   * - next
+     - 238:224
+     - next key of the bucket, the entry's own index at the end of the chain
+   * - stripe
+     - 253:239
+     - newest duplicate stripe, the entry's own index when there is none
+   * - spare
+     - 255:254
+     - zero
+
+.. list-table:: Duplicate entry
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - row
+     - 31:0
+     - row ID
+   * - payload
+     - 95:32
+     - payload
+   * - next
+     - 110:96
+     - first entry of the next older stripe (first entry of a stripe only)
+   * - next_valid
+     - 111
+     - an older stripe exists (first entry of a stripe only)
+   * - next_size_m1
+     - 113:112
+     - size of the older stripe minus one (first entry of a stripe only)
+   * - spare
+     - 255:114
+     - zero
+
+A directory entry is 16 bits, the head index in [14:0] and a valid bit in
+[15]. The side word of a key entry is 5 bits: fill_m1 in [1:0] (rows in the
+newest stripe minus one), size_m1 in [3:2] (entries of the newest stripe minus
+one) and the match bit in [4]. Side words of duplicate entries are never
+written or read, so the entry kind is implied by how a walk reached the
+entry and is not stored.
+
+Duplicate stripes
+~~~~~~~~~~~~~~~~~
+
+The first row of a key lives in its key entry. Further rows go into stripes,
+runs of consecutive entries allocated together and therefore in different
+banks. The first stripe of a key has one entry, the second two, and every later
+one four. The key entry points at the newest stripe, and only the newest stripe
+can have free entries. A key with two rows uses exactly two entries, and one
+key can fill the whole table (1 + 1 + 2 + 4 x 8,191 = 32,768), because at the
+top of the table a stripe is cut to the entries that are left. A cut stripe is
+always the newest one, since nothing can be allocated after it.
+
+A row that finds room in the newest stripe writes its duplicate entry and the
+fill in the side word. A row that finds the stripe full allocates the next
+stripe, writes its first entry with the link to the older stripe, and rewrites
+the key entry with the new stripe pointer. The key entry is written whole, so
+the commit keeps the unchanging part of every key entry (row, payload, next)
+at hand, which we call the key body.
+
+Walk lanes
+----------
+
+There are WalkLanes = 8 lanes with WalkCtx = 8 contexts each. A context holds
+one walk: its kind, slot, key, current address and, for stripes, the mask of
+entries still to read. Every cycle a lane presents at most one directory read
+and one entry request. An entry request names a base entry and a mask of up to
+four consecutive entries, so a stripe is read in one step and each of the four
+banks grants its own entry. A partly granted stripe keeps its remaining mask in
+the request register. Responses return at a fixed latency::
+
+  cycle   g        g+1      g+2                   g+3
+  entry   grant    RAM      bank register,        decide, next request
+                            lane mux, key compare  may load at once
+  dir     grant    RAM      bank register, decide
+
+A walk that has just learned its next address loads the request register in
+the same cycle when the register is free, so a chain step takes four cycles.
+Otherwise it waits in its context and a round-robin pick among ready contexts
+refills the register.
+
+An entry request is presented only when the lane's group FIFO has room for one
+group per response in flight, and a probe or scan request only when the walk's
+slot has enough free result columns for what the step can return. A stripe
+step needs one column per entry, a key step one.
+
+Banks serve one access per cycle. In an entry bank a commit write goes first
+and then one lane, picked round robin. In a directory bank the clear sweep goes
+first, then a commit write, then a scan read, then a lane. A side RAM takes one
+write per cycle on its own port, from the commit during a build and from match
+bit updates during a probe, and a write to the row being read is forwarded into
+the read data.
+
+Inserts
+-------
+
+Build rows enter two per cycle and take sequence numbers in arrival order. A
+row sits in one of InsWindow = 64 window slots until it commits, so a new row
+enters only when the row a window ahead of it has committed.
+
+::
+
+  I1  compare key and bucket with every row in the window (registered)
+  I2  pick the youngest older row of the same key and of the same bucket
+  W   rows without an older row of their key are sent on a walk, in order
+  ..  walk: directory read, then the key chain
+  C   commit two rows in order: forward, allocate, form the writes
+  S   write sets go out, entries first, bucket heads last
+
+A row whose key appears earlier in the window takes that row's outcome and never
+reads the table. This is what lets 32,768 inserts of one key run at two per
+cycle: every one of them forwards from the row before it. Any other row walks
+its bucket. It may start only when every row more than a window ahead of it has
+been written (the write gate), so the walk sees every older row that the window
+compare cannot. Rows inside the window that the walk may have missed never
+carry its key, and the one that decides its bucket head is named by the bucket
+compare.
+
+At commit each row gets its key state from the youngest older row of its key
+(or from its walk) and its bucket head from the youngest older row of its
+bucket (or from its walk). The second row of a pair takes both from the first
+row of the same cycle when that row is its predecessor. Then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Case
+     - Entries
+     - Writes
+   * - new key
+     - 1
+     - key entry (next = bucket head), side word, bucket head
+   * - room in the newest stripe
+     - 0
+     - duplicate entry, side word (fill)
+   * - newest stripe full or none
+     - 1, 2 or 4
+     - first stripe entry with the older link, key entry, side word
+   * - null key
+     - 0
+     - none, and the row is emitted as (null, row, payload) under emit_null_build
+
+The allocator hands out entries in index order to both rows of a pair, the
+second after the first. The first row that needs an entry when none is left
+marks the boundary. It and every younger row are squashed before they write,
+even a row that needs no entry, full_o rises with the row's ID, and the rest of
+the build input is taken and dropped until eos. So the table holds exactly the
+rows before the failed one, and a null-key row after the boundary is neither
+emitted nor counted.
+
+The writes of a committed pair form a write set. Two write sets are held, and
+they go to the banks ahead of every read. The younger set only uses a bank the
+older set has nothing left for, and bucket heads go out only when no entry
+write of their set or an older set is left, so a walker that finds a new head
+also finds every key entry behind it. When both rows of a pair write the same
+word (the same side word, key entry or bucket head), the younger row's copy
+wins. The write gate counts a set as written when its last write has gone out.
+
+Probes and the reorder buffer
+-----------------------------
+
+A probe beat takes one reorder-buffer slot per row, in lane order, and every row
+with a key also takes a lane. Null-key rows finish at dispatch with one
+(probe, null) result or none. A probe walk reads the bucket head and the key
+chain, stops at the first key match, and then reads one stripe per step.
+Probes for other keys never touch a long stripe chain.
+
+.. list-table:: Probe outcome by configuration
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Results
+   * - match, emit_match
+     - one per build row of the key
+   * - match, first_match_only
+     - one, with the key entry's row
+   * - match, set_match_bits
+     - match bit set through the side write port if it was clear
+   * - no match, emit_unmatched_probe
+     - (probe, null, 0)
+   * - null key, keep_null_probe
+     - (probe, null, 0)
+
+The buffer has RobSlots = 256 slots. Each slot has RobCols = 8 result columns
+used as a ring, in 32 small RAMs (four slot banks by eight columns), with the
+column rotated by slot group so that neighbouring slots write different RAMs.
+A walk writes results only into free columns of its own slot. Release takes up
+to four results per cycle from the four oldest slots, in order, and passes a
+slot only when its walk has finished and every result has left. A probe with
+more than eight results therefore holds its walk until its slot is the oldest
+and then streams through its eight columns, with two stripes in flight.
+
+Match bits and scan
+-------------------
+
+A match bit lives in the side word of the key entry. It is cleared when the key
+entry is allocated, so only the directory needs the clear sweep
+(DirRows = 1,024 cycles at full size). A scan reads one row of every directory
+bank at a time and hands each bucket with a valid head to a lane as a walk with
+its own slot. The walk visits every key of the chain and, when the key's match
+bit is clear or scan_unmatched_only is not set, emits (null, row, payload) for
+the key entry and every stripe.
+
+Sizes and why
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Parameter
+     - Value
+     - Reason
+   * - WalkLanes
+     - 8
+     - four probes per cycle need about nine bank reads per cycle, and a lane
+       presents one entry and one directory request per cycle
+   * - WalkCtx
+     - 8
+     - a probe walks for 10 to 30 cycles, so about 40 walks are in flight
+   * - GroupDepth
+     - 8
+     - covers the responses a lane can have in flight at full rate
+   * - RobSlots
+     - 256
+     - slots are held from dispatch until release, and chain tails of 30 cycles
+       at four probes per cycle need well over 128 of them (128 gave 3.4
+       probes per cycle, 256 gives 3.9)
+   * - RobCols
+     - 8
+     - lets a streaming probe keep two stripes in flight (four columns gave
+       0.57 results per cycle, eight give 1.0)
+   * - InsWindow
+     - 64
+     - rows wait in order for the slowest walk, with walk tails near 30 cycles
+       (32 gave 1.74 rows per cycle on a uniform build, 64 gives 1.99)
+
+The window keys are kept in flops because every row is compared with all of
+them each cycle (64 x 128 bits). The two key-body arrays of the window (walk
+results and commit records, 64 x 111 bits each) are also flops, since up to
+eight lanes write walk results in one cycle and the commit reads two records at
+random.
+
+Phases, flush and clear
+-----------------------
+
+start_i begins a phase when the unit is idle. A build ends when its eos beat has
+been taken, every row has committed and every write set has gone out. A probe
+or scan ends when every slot has been released. The unit then sends one beat
+with eos and no lanes, and done_o pulses when that beat is taken.
+
+flush_i clears every control register, so walks, slots, windows and write sets
+are dropped, and the unit is idle in the cycle after flush_i falls. RAM contents
+are left as they are, and the next job clears the directory. clear_i must be
+given with no phase running.
+
+Measured in the unit testbench
+------------------------------
+
+These figures come from tb_hash_smoke with full key beats and the result port
+always ready, unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Setup
+     - Result
+   * - uniform build, 16,384 distinct 8-byte keys
+     - 1.99 rows per cycle
+   * - 32,768 rows of one key (fills the table)
+     - 1.99 rows per cycle
+   * - uniform probe at 50% load, one match per probe
+     - 3.91 probes per cycle
+   * - same, result port ready 90% of cycles
+     - 3.57 probes per cycle
+   * - one key on 10% of build rows, each key probed once
+     - 2.73 probes per cycle (2.55 with 90% ready)
+   * - one probe with 32,768 matches
+     - 1.0 result per cycle
+
+Limits
+------
+
+A stripe chain is a linked list, and the next stripe is known only when the
+first entry of the current one has been read, so a streaming probe reads one
+stripe per chain step. With two stripes in flight this gives one result per
+cycle, short of four. Raising it would take links that skip several stripes.
+
+The commit of a pair (forwarding, allocation, write forming) is a long
+single-cycle path and has not been through synthesis yet.

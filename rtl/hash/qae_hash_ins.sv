@@ -1,0 +1,457 @@
+`include "qae_assert.svh"
+
+// Insert path of the hash table
+//
+// Build rows take sequence numbers in arrival order and sit in a window of
+// InsWindow slots until they commit. On entry each row is compared with the
+// rows ahead of it in the window, which finds the youngest older row of the
+// same key and of the same bucket. A row with an older row of its key takes
+// that row's outcome and never reads the table. Any other row walks its
+// bucket, but only once every row more than a window ahead of it has been
+// written, so the walk misses nothing outside the window. Rows then commit
+// two per cycle in order: the allocator hands out entries, stripe state and
+// bucket heads are forwarded from older rows, and the first row that finds
+// the table full squashes itself and everything after it.
+module qae_hash_ins
+  import qae_pkg::*;
+  import qae_hash_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      flush_i,
+    input  logic                                      clear_i,
+    input  logic                                      start_i,
+    input  logic                                      active_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the capacity and the null-row flag matter to the insert path
+    input  hash_cfg_t                                 cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                      key_valid_i,
+    output logic                                      key_ready_o,
+    input  key_beat_t                                 key_i,
+    input  logic       [      LaneW:0]                lanes_ready_i,
+    output logic       [          1:0]                walk_valid_o,
+    output walk_new_t  [          1:0]                walk_o,
+    input  logic       [WalkLanes-1:0]                wres_valid_i,
+    input  logic       [WalkLanes-1:0][ InsSlotW-1:0] wres_slot_i,
+    input  ins_walk_t  [WalkLanes-1:0]                wres_walk_i,
+    input  key_body_t  [WalkLanes-1:0]                wres_body_i,
+    input  logic                                      res_space_i,
+    output logic                                      res_valid_o,
+    output res_beat_t                                 res_o,
+    output logic       [HashBanks-1:0]                ent_we_o,
+    output logic       [HashBanks-1:0][ BankRowW-1:0] ent_row_o,
+    output logic       [HashBanks-1:0][EntryBits-1:0] ent_data_o,
+    output logic       [HashBanks-1:0]                side_we_o,
+    output logic       [HashBanks-1:0][ BankRowW-1:0] side_row_o,
+    output side_t      [HashBanks-1:0]                side_data_o,
+    output logic       [HashBanks-1:0]                dir_we_o,
+    output logic       [HashBanks-1:0][  DirRowW-1:0] dir_row_o,
+    output dir_entry_t [HashBanks-1:0]                dir_data_o,
+    output logic                                      input_done_o,
+    output logic                                      idle_o,
+    output logic                                      full_o,
+    output row_id_t                                   full_row_o,
+    output logic       [         31:0]                build_rows_o,
+    output logic                                      build_null_o
+);
+
+  typedef ins_slot_t slot_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The slot is the low part of the sequence number
+  function automatic slot_t slot_of(ins_seq_t seq);
+    return seq[InsSlotW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Window storage
+  // ---------------------------------------------------------------------------
+
+  logic      [     KeyW-1:0] hist_key_q                                    [InsWindow];
+  bucket_t                   hist_bucket_q                                 [InsWindow];
+  logic      [InsWindow-1:0] hist_valid_q;
+
+  logic      [InsWindow-1:0] in_null_q;
+  row_id_t                   in_row_q                                      [InsWindow];
+  logic      [ PayloadW-1:0] in_payload_q                                  [InsWindow];
+  logic      [InsWindow-1:0] kp_valid_q;
+  slot_t                     kp_slot_q                                     [InsWindow];
+  logic      [InsWindow-1:0] bp_valid_q;
+  slot_t                     bp_slot_q                                     [InsWindow];
+  logic      [InsWindow-1:0] need_walk_q;
+  logic      [InsWindow-1:0] walk_done_q;
+
+  ins_walk_t                 walk_q                                        [InsWindow];
+  key_body_t                 walk_body_q                                   [InsWindow];
+
+  ins_seq_t                  in_seq_q;  // next sequence number to hand out
+  ins_seq_t                  ent_seq_q;  // rows past the window compare
+  ins_seq_t                  walk_seq_q;  // next row to send on a walk
+  ins_seq_t                  res_seq_q;  // next row to commit
+  ins_seq_t                  performed;
+  logic                      full;
+
+  logic                      eos_q;
+  logic                      half_q;
+
+  // ---------------------------------------------------------------------------
+  // Input, two rows per cycle
+  // ---------------------------------------------------------------------------
+
+  logic      [          1:0] take_valid;
+  key_rec_t  [          1:0] take_rec;
+  logic                      more_rows;
+  logic      [          2:0] take_count;
+  logic                      room;
+  logic                      dropping;
+  logic                      beat_done;
+  logic                      enter;
+
+  assign dropping = full;
+
+  always_comb begin
+    take_valid = half_q ? key_i.valid[3:2] : key_i.valid[1:0];
+    take_rec[0] = half_q ? key_i.rec[2] : key_i.rec[0];
+    take_rec[1] = half_q ? key_i.rec[3] : key_i.rec[1];
+    more_rows = !half_q && key_i.valid[2];
+    take_count = 3'(take_valid[0]) + 3'(take_valid[1]);
+    room = (32'(ins_seq_t'(in_seq_q - res_seq_q)) + 32'(take_count)) <= InsWindow;
+  end
+
+  assign beat_done = key_valid_i && active_i && !eos_q && (dropping || room) && !more_rows;
+  assign key_ready_o = beat_done;
+  assign enter = key_valid_i && active_i && !eos_q && !dropping && room;
+
+  // ---------------------------------------------------------------------------
+  // Window compare
+  // ---------------------------------------------------------------------------
+
+  logic     [1:0]                i1_valid_q;
+  key_rec_t [1:0]                i1_rec_q;
+  ins_seq_t                      i1_seq_q;
+
+  logic     [1:0]                i2_valid_q;
+  logic     [1:0]                i2_null_q;
+  row_id_t  [1:0]                i2_row_q;
+  logic     [1:0][ PayloadW-1:0] i2_payload_q;
+  ins_seq_t                      i2_seq_q;
+  logic     [1:0][InsWindow-1:0] i2_key_hit_q;
+  logic     [1:0][InsWindow-1:0] i2_bucket_hit_q;
+  logic                          i2_partner_key_q;
+  logic                          i2_partner_bucket_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i1_valid_q <= '0;
+      i2_valid_q <= '0;
+      half_q     <= 1'b0;
+    end else if (flush_i || clear_i || start_i) begin
+      i1_valid_q <= '0;
+      i2_valid_q <= '0;
+      half_q     <= 1'b0;
+    end else begin
+      i1_valid_q <= enter ? take_valid : 2'b00;
+      i2_valid_q <= i1_valid_q;
+      if (key_valid_i && active_i && !eos_q && (dropping || room)) half_q <= more_rows;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    i1_rec_q <= take_rec;
+    i1_seq_q <= in_seq_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      for (int unsigned j = 0; j < InsWindow; j++) begin
+        logic outside;
+        // The slot of the row itself holds the row a window older
+        outside = (slot_t'(j) == slot_of(i1_seq_q + ins_seq_t'(i))) ||
+            (i == 1 && slot_t'(j) == slot_of(i1_seq_q));
+        i2_key_hit_q[i][j] <= hist_valid_q[j] && !outside && (hist_key_q[j] == i1_rec_q[i].key);
+        i2_bucket_hit_q[i][j] <= hist_valid_q[j] && !outside
+                                 && (hist_bucket_q[j] == i1_rec_q[i].hash[DirIdxW-1:0]);
+      end
+      i2_null_q[i]    <= i1_rec_q[i].key_null;
+      i2_row_q[i]     <= i1_rec_q[i].row_id;
+      i2_payload_q[i] <= i1_rec_q[i].payload;
+    end
+    i2_partner_key_q <= !i1_rec_q[0].key_null && (i1_rec_q[0].key == i1_rec_q[1].key);
+    i2_partner_bucket_q <= !i1_rec_q[0].key_null
+                        && (i1_rec_q[0].hash[DirIdxW-1:0] == i1_rec_q[1].hash[DirIdxW-1:0]);
+    i2_seq_q <= i1_seq_q;
+  end
+
+  // History of keys by slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_valid_q <= '0;
+    end else if (flush_i || clear_i || start_i) begin
+      hist_valid_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < 2; i++) begin
+        if (i1_valid_q[i]) begin
+          hist_valid_q[slot_of(i1_seq_q+ins_seq_t'(i))] <= !i1_rec_q[i].key_null;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (i1_valid_q[i]) begin
+        hist_key_q[slot_of(i1_seq_q+ins_seq_t'(i))]    <= i1_rec_q[i].key;
+        hist_bucket_q[slot_of(i1_seq_q+ins_seq_t'(i))] <= i1_rec_q[i].hash[DirIdxW-1:0];
+      end
+    end
+  end
+
+  // Youngest older hit of a row
+  function automatic logic [InsSlotW:0] youngest(logic [InsWindow-1:0] hits, ins_seq_t seq);
+    logic [InsSlotW:0] found;
+    found = '0;
+    for (int k = InsWindow - 1; k >= 1; k--) begin
+      slot_t s;
+      s = slot_of(seq - ins_seq_t'(k));
+      if (hits[s]) found = {1'b1, s};
+    end
+    return found;
+  endfunction
+
+  logic [1:0][InsSlotW:0] i2_key_pred;
+  logic [1:0][InsSlotW:0] i2_bucket_pred;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      i2_key_pred[i] = youngest(i2_key_hit_q[i], i2_seq_q + ins_seq_t'(i));
+      i2_bucket_pred[i] = youngest(i2_bucket_hit_q[i], i2_seq_q + ins_seq_t'(i));
+    end
+    if (i2_partner_key_q) i2_key_pred[1] = {1'b1, slot_of(i2_seq_q)};
+    if (i2_partner_bucket_q) i2_bucket_pred[1] = {1'b1, slot_of(i2_seq_q)};
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (i2_null_q[i]) begin
+        i2_key_pred[i] = '0;
+        i2_bucket_pred[i] = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk dispatch in order, behind the write gate
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] walk_step;
+  logic [1:0] walk_send;
+
+  always_comb begin
+    logic go_on;
+    logic [LaneW:0] sent;
+    go_on = !dropping;
+    sent = '0;
+    walk_step = '0;
+    walk_send = '0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      ins_seq_t seq;
+      logic present;
+      logic gate;
+      seq = walk_seq_q + ins_seq_t'(k);
+      present = ins_seq_t'(seq - walk_seq_q) < ins_seq_t'(ent_seq_q - walk_seq_q);
+      gate = 32'(ins_seq_t'(seq - performed)) < InsWindow;
+      if (go_on && present) begin
+        if (!need_walk_q[slot_of(seq)]) begin
+          walk_step[k] = 1'b1;
+        end else if (gate && (sent < lanes_ready_i)) begin
+          walk_step[k] = 1'b1;
+          walk_send[k] = 1'b1;
+          sent = sent + 1'b1;
+        end else begin
+          go_on = 1'b0;
+        end
+      end else begin
+        go_on = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    walk_valid_o = '0;
+    walk_o = '0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      logic  idx;
+      slot_t s;
+      idx = (k == 1) && walk_send[0];
+      s   = slot_of(walk_seq_q + ins_seq_t'(k));
+      if (walk_send[k]) begin
+        walk_valid_o[idx] = 1'b1;
+        walk_o[idx].kind = WalkInsert;
+        walk_o[idx].slot = SlotW'(s);
+        walk_o[idx].key = hist_key_q[s];
+        walk_o[idx].bucket = hist_bucket_q[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+
+  logic  [1:0] res_ready;
+  logic        commit_go;
+  logic  [1:0] resolve;
+  slot_t [1:0] res_slot;
+  logic        wset_ready;
+  logic        wset_empty;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      ins_seq_t seq;
+      seq = res_seq_q + ins_seq_t'(k);
+      res_slot[k] = slot_of(seq);
+      if (dropping) begin
+        res_ready[k] = ins_seq_t'(seq - res_seq_q) < ins_seq_t'(ent_seq_q - res_seq_q);
+      end else begin
+        res_ready[k] = (ins_seq_t'(seq - res_seq_q) < ins_seq_t'(walk_seq_q - res_seq_q))
+                     && walk_done_q[res_slot[k]];
+      end
+    end
+    commit_go  = dropping || (wset_ready && res_space_i);
+    resolve[0] = commit_go && res_ready[0];
+    resolve[1] = resolve[0] && res_ready[1];
+  end
+
+  qae_hash_commit u_commit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .clear_i     (clear_i),
+      .start_i     (start_i),
+      .cfg_i       (cfg_i),
+      .resolve_i   (resolve),
+      .slot_i      (res_slot),
+      .seq_i       (res_seq_q),
+      .key_i       (hist_key_q),
+      .bucket_i    (hist_bucket_q),
+      .null_i      (in_null_q),
+      .row_i       (in_row_q),
+      .payload_i   (in_payload_q),
+      .kp_valid_i  (kp_valid_q),
+      .kp_slot_i   (kp_slot_q),
+      .bp_valid_i  (bp_valid_q),
+      .bp_slot_i   (bp_slot_q),
+      .walk_i      (walk_q),
+      .walk_body_i (walk_body_q),
+      .ready_o     (wset_ready),
+      .empty_o     (wset_empty),
+      .performed_o (performed),
+      .res_valid_o (res_valid_o),
+      .res_o       (res_o),
+      .ent_we_o    (ent_we_o),
+      .ent_row_o   (ent_row_o),
+      .ent_data_o  (ent_data_o),
+      .side_we_o   (side_we_o),
+      .side_row_o  (side_row_o),
+      .side_data_o (side_data_o),
+      .dir_we_o    (dir_we_o),
+      .dir_row_o   (dir_row_o),
+      .dir_data_o  (dir_data_o),
+      .full_o      (full),
+      .full_row_o  (full_row_o),
+      .build_rows_o(build_rows_o),
+      .build_null_o(build_null_o)
+  );
+
+  assign full_o = full;
+
+  // ---------------------------------------------------------------------------
+  // Window state
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_seq_q    <= '0;
+      ent_seq_q   <= '0;
+      walk_seq_q  <= '0;
+      res_seq_q   <= '0;
+      walk_done_q <= '0;
+      need_walk_q <= '0;
+      eos_q       <= 1'b0;
+    end else if (flush_i || clear_i || start_i) begin
+      in_seq_q    <= '0;
+      ent_seq_q   <= '0;
+      walk_seq_q  <= '0;
+      res_seq_q   <= '0;
+      walk_done_q <= '0;
+      need_walk_q <= '0;
+      eos_q       <= 1'b0;
+    end else begin
+      if (enter) in_seq_q <= in_seq_q + ins_seq_t'(take_count);
+      if (beat_done && key_i.eos) eos_q <= 1'b1;
+
+      for (int unsigned i = 0; i < 2; i++) begin
+        if (i2_valid_q[i]) begin
+          slot_t s;
+          s = slot_of(i2_seq_q + ins_seq_t'(i));
+          need_walk_q[s] <= !i2_null_q[i] && !i2_key_pred[i][InsSlotW];
+          walk_done_q[s] <= i2_null_q[i] || i2_key_pred[i][InsSlotW];
+        end
+      end
+      ent_seq_q  <= ent_seq_q + ins_seq_t'(i2_valid_q[0]) + ins_seq_t'(i2_valid_q[1]);
+
+      walk_seq_q <= walk_seq_q + ins_seq_t'(walk_step[0]) + ins_seq_t'(walk_step[1]);
+      if (dropping) walk_seq_q <= ent_seq_q;
+
+      for (int unsigned l = 0; l < WalkLanes; l++) begin
+        if (wres_valid_i[l]) walk_done_q[wres_slot_i[l]] <= 1'b1;
+      end
+
+      res_seq_q <= res_seq_q + ins_seq_t'(resolve[0]) + ins_seq_t'(resolve[1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (i2_valid_q[i]) begin
+        slot_t s;
+        s = slot_of(i2_seq_q + ins_seq_t'(i));
+        in_null_q[s]    <= i2_null_q[i];
+        in_row_q[s]     <= i2_row_q[i];
+        in_payload_q[s] <= i2_payload_q[i];
+        kp_valid_q[s]   <= i2_key_pred[i][InsSlotW];
+        kp_slot_q[s]    <= i2_key_pred[i][InsSlotW-1:0];
+        bp_valid_q[s]   <= i2_bucket_pred[i][InsSlotW];
+        bp_slot_q[s]    <= i2_bucket_pred[i][InsSlotW-1:0];
+      end
+    end
+
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      if (wres_valid_i[l]) begin
+        walk_q[wres_slot_i[l]]      <= wres_walk_i[l];
+        walk_body_q[wres_slot_i[l]] <= wres_body_i[l];
+      end
+    end
+
+  end
+
+  assign input_done_o = eos_q;
+  assign idle_o = (i1_valid_q == '0) && (i2_valid_q == '0) && (res_seq_q == in_seq_q) && wset_empty;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `QAE_ASSERT(WindowBound, 32'(ins_seq_t'(in_seq_q - res_seq_q)) <= InsWindow)
+  `QAE_ASSERT(ResolveBehindWalks, 32'(ins_seq_t'(walk_seq_q - res_seq_q)) <= InsWindow)
+  // Younger write sets may pass an older one held on a busy bank, so the
+  // performed pointer can trail the commit by up to a window
+  `QAE_ASSERT(PerformedBehindCommit, 32'(ins_seq_t'(res_seq_q - performed)) <= InsWindow)
+  `QAE_ASSERT(WalkGate, (walk_send[0] |-> 32'(ins_seq_t'(walk_seq_q - performed)) < InsWindow))
+  `QAE_ASSERT(NoWalkResultForIdleSlot, (wres_valid_i[0]) |-> need_walk_q[wres_slot_i[0]])
+  `QAE_ASSERT(ResultSpace, res_valid_o |-> res_space_i)
+  `QAE_COVER(KeyForward, resolve[0] && kp_valid_q[res_slot[0]])
+  `QAE_COVER(PartnerForward,
+             resolve[1] && kp_valid_q[res_slot[1]] && kp_slot_q[res_slot[1]] == res_slot[0])
+  `QAE_COVER(GateStall, !dropping && ins_seq_t'(ent_seq_q - walk_seq_q) != '0 && walk_step == '0)
+
+endmodule

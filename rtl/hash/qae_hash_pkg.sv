@@ -1,0 +1,151 @@
+// Internal types of the hash table unit
+package qae_hash_pkg;
+
+  import qae_pkg::*;
+
+  // Table geometry
+  localparam int unsigned BankRowW = $clog2(BankEntries);
+  localparam int unsigned DirRows = DirBuckets / HashBanks;
+  localparam int unsigned DirRowW = $clog2(DirRows);
+
+  // Walk lanes and their contexts
+  localparam int unsigned WalkLanes = 8;
+  localparam int unsigned LaneW = $clog2(WalkLanes);
+  localparam int unsigned WalkCtx = 8;
+  localparam int unsigned CtxW = $clog2(WalkCtx);
+  localparam int unsigned GroupDepth = 8;
+
+  // Reorder buffer
+  localparam int unsigned RobSlots = 256;
+  localparam int unsigned SlotW = $clog2(RobSlots);
+  localparam int unsigned RobBanks = 4;  // slots released per cycle
+  localparam int unsigned RobCols = 8;  // result columns of a slot
+  localparam int unsigned RobColW = $clog2(RobCols);
+  localparam int unsigned RobPosW = RobColW + 1;
+  localparam int unsigned RobRows = RobSlots / RobBanks;
+  localparam int unsigned RobRowW = $clog2(RobRows);
+  localparam int unsigned GroupRes = 4;  // results of one walk step
+
+  // Insert window
+  localparam int unsigned InsWindow = 64;
+  localparam int unsigned InsSlotW = $clog2(InsWindow);
+  localparam int unsigned InsSeqW = InsSlotW + 2;
+
+  typedef logic [EntryIdxW-1:0] entry_idx_t;
+  typedef logic [DirIdxW-1:0] bucket_t;
+  typedef logic [InsSeqW-1:0] ins_seq_t;
+  typedef logic [InsSlotW-1:0] ins_slot_t;
+
+  // Table entries
+  localparam int unsigned KeySpareW = EntryBits - KeyW - 32 - PayloadW - 2 * EntryIdxW;
+  localparam int unsigned DupSpareW = EntryBits - 32 - PayloadW - EntryIdxW - 3;
+
+  typedef struct packed {
+    logic [KeySpareW-1:0] spare;
+    entry_idx_t           stripe;   // newest duplicate stripe, own index when none
+    entry_idx_t           next;     // next key of the bucket, own index at the end
+    logic [PayloadW-1:0]  payload;
+    row_id_t              row;
+    logic [KeyW-1:0]      key;
+  } key_entry_t;
+
+  // Only the first entry of a stripe carries the link to the older stripe.
+  typedef struct packed {
+    logic [DupSpareW-1:0] spare;
+    logic [1:0]           next_size_m1;
+    logic                 next_valid;
+    entry_idx_t           next;
+    logic [PayloadW-1:0]  payload;
+    row_id_t              row;
+  } dup_entry_t;
+
+  typedef struct packed {
+    logic       valid;
+    entry_idx_t head;
+  } dir_entry_t;
+
+  localparam int unsigned DirBits = $bits(dir_entry_t);
+
+  // Side word of a key entry, meaningless for duplicate entries
+  typedef struct packed {
+    logic       match;
+    logic [1:0] size_m1;  // newest stripe
+    logic [1:0] fill_m1;
+  } side_t;
+
+  localparam int unsigned SideBits = $bits(side_t);
+
+  // Fields of a key entry that never change after it is written
+  typedef struct packed {
+    entry_idx_t          next;
+    logic [PayloadW-1:0] payload;
+    row_id_t             row;
+  } key_body_t;
+
+  // Walks
+  typedef enum logic [1:0] {
+    WalkProbe  = 2'd0,
+    WalkInsert = 2'd1,
+    WalkScan   = 2'd2
+  } walk_kind_e;
+
+  typedef struct packed {
+    walk_kind_e       kind;
+    logic [SlotW-1:0] slot;
+    logic [KeyW-1:0]  key;
+    bucket_t          bucket;
+    logic             at_key;  // scan: start at head, skip the directory
+    entry_idx_t       head;
+  } walk_new_t;
+
+  typedef enum logic [1:0] {
+    ReqKey    = 2'd0,
+    ReqStripe = 2'd1,
+    ReqEnd    = 2'd2
+  } ent_op_e;
+
+  // Result of an insert walk over the table as it was read
+  typedef struct packed {
+    logic       found;
+    entry_idx_t kidx;
+    entry_idx_t stripe;
+    side_t      side;
+    logic       head_valid;
+    entry_idx_t head;
+  } ins_walk_t;
+
+  // Results of one walk step on their way to the reorder buffer
+  typedef struct packed {
+    row_id_t             row;
+    logic [PayloadW-1:0] payload;
+  } build_res_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0]          slot;
+    logic [RobPosW-1:0]        pos;         // ring position of res[0]
+    logic [2:0]                count;
+    build_res_t [GroupRes-1:0] res;
+    logic                      synth;       // one result (probe, null, 0)
+    logic                      done;
+    logic                      match_we;
+    entry_idx_t                match_idx;
+    side_t                     match_side;
+  } rob_group_t;
+
+  // Stripe growth: 1, 2, then 4 entries
+  function automatic logic [1:0] next_stripe_m1(logic has_stripe, logic [1:0] size_m1);
+    if (!has_stripe) return 2'd0;
+    if (size_m1 == 2'd0) return 2'd1;
+    return 2'd3;
+  endfunction
+
+  function automatic logic [3:0] fill_mask(logic [1:0] count_m1);
+    unique case (count_m1)
+      2'd0: fill_mask = 4'b0001;
+      2'd1: fill_mask = 4'b0011;
+      2'd2: fill_mask = 4'b0111;
+      default: fill_mask = 4'b1111;
+    endcase
+  endfunction
+
+endpackage

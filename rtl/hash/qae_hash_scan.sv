@@ -1,0 +1,120 @@
+`include "qae_assert.svh"
+
+// Table scan
+//
+// Reads one row of every directory bank at a time, sixteen buckets, and
+// hands each bucket with a valid head to the walk lanes as a scan walk with
+// its own reorder-buffer slot. The walks do the rest: every key of the
+// chain, its match bit and its stripes.
+module qae_hash_scan
+  import qae_pkg::*;
+  import qae_hash_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       flush_i,
+    input  logic                       start_i,
+    output logic                       dir_req_o,
+    output logic       [  DirRowW-1:0] dir_row_o,
+    input  logic                       dir_gnt_i,
+    input  dir_entry_t [HashBanks-1:0] dir_data_i,
+    input  logic       [      LaneW:0] lanes_ready_i,
+    input  logic       [      SlotW:0] rob_free_i,
+    output logic       [          3:0] walk_valid_o,
+    output walk_new_t  [          3:0] walk_o,
+    output logic                       done_o
+);
+
+  typedef enum logic [1:0] {
+    ScanIdle = 2'd0,
+    ScanRead = 2'd1,
+    ScanWait = 2'd2,
+    ScanSend = 2'd3
+  } scan_state_e;
+
+  scan_state_e                 state_q;
+  logic        [  DirRowW-1:0] row_q;
+  logic                        last_row_q;
+  logic        [          1:0] wait_q;
+  logic        [HashBanks-1:0] pending_q;
+  entry_idx_t  [HashBanks-1:0] head_q;
+
+  logic        [          2:0] limit;
+  logic        [HashBanks-1:0] sent;
+
+  always_comb begin
+    logic [2:0] count;
+    limit = 3'd4;
+    if (32'(lanes_ready_i) < 32'(limit)) limit = 3'(lanes_ready_i);
+    if (32'(rob_free_i) < 32'(limit)) limit = 3'(rob_free_i);
+    count = '0;
+    sent = '0;
+    walk_valid_o = '0;
+    walk_o = '0;
+    if (state_q == ScanSend) begin
+      for (int unsigned b = 0; b < HashBanks; b++) begin
+        if (pending_q[b] && count < limit) begin
+          sent[b] = 1'b1;
+          walk_valid_o[count[1:0]] = 1'b1;
+          walk_o[count[1:0]].kind = WalkScan;
+          walk_o[count[1:0]].at_key = 1'b1;
+          walk_o[count[1:0]].head = head_q[b];
+          count = count + 3'd1;
+        end
+      end
+    end
+  end
+
+  assign dir_req_o = state_q == ScanRead;
+  assign dir_row_o = row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= ScanIdle;
+      row_q      <= '0;
+      last_row_q <= 1'b0;
+      wait_q     <= '0;
+      pending_q  <= '0;
+    end else if (flush_i) begin
+      state_q   <= ScanIdle;
+      pending_q <= '0;
+    end else if (start_i) begin
+      state_q    <= ScanRead;
+      row_q      <= '0;
+      last_row_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        ScanRead: begin
+          if (dir_gnt_i) begin
+            state_q    <= ScanWait;
+            wait_q     <= 2'd0;
+            last_row_q <= row_q == DirRowW'(DirRows - 1);
+            row_q      <= row_q + 1'b1;
+          end
+        end
+        ScanWait: begin
+          wait_q <= wait_q + 1'b1;
+          if (wait_q == 2'd1) begin
+            for (int unsigned b = 0; b < HashBanks; b++) begin
+              pending_q[b] <= dir_data_i[b].valid;
+              head_q[b]    <= dir_data_i[b].head;
+            end
+            state_q <= ScanSend;
+          end
+        end
+        ScanSend: begin
+          pending_q <= pending_q & ~sent;
+          if ((pending_q & ~sent) == '0) state_q <= last_row_q ? ScanIdle : ScanRead;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign done_o = state_q == ScanIdle;
+
+  `QAE_ASSERT(WalksPacked, ((walk_valid_o + 1'b1) & walk_valid_o) == '0)
+  `QAE_ASSERT(WalksWithinLimit, 32'($countones(walk_valid_o)) <= 32'(limit))
+  `QAE_COVER(FullRow, state_q == ScanWait && wait_q == 2'd1 && dir_data_i[0].valid)
+
+endmodule

@@ -1,0 +1,774 @@
+`include "qae_assert.svh"
+
+// One walk lane of the hash table
+//
+// A lane keeps several walks (probes, insert lookups, scan buckets) in
+// contexts and issues at most one directory read and one entry request per
+// cycle on their behalf. Responses come back at a fixed latency, are compared
+// against the context key one stage later, and then move the walk along its
+// key chain and duplicate stripes. Results leave in groups through a FIFO
+// toward the reorder buffer, and an entry request is only issued when that
+// FIFO and the walk's reorder-buffer columns have room for what it can return.
+module qae_hash_walk
+  import qae_pkg::*;
+  import qae_hash_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      flush_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A lane reads only the probe and scan flags of the configuration
+    input  hash_cfg_t                                 cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                      new_valid_i,
+    input  walk_new_t                                 new_i,
+    output logic                                      new_ready_o,
+    output logic                                      idle_o,
+    input  logic       [    SlotW-1:0]                rob_head_i,
+    input  logic       [  RobPosW-1:0]                rob_head_rel_i,
+    output logic                                      dir_req_o,
+    output bucket_t                                   dir_bucket_o,
+    input  logic                                      dir_gnt_i,
+    input  dir_entry_t [HashBanks-1:0]                dir_data_i,
+    output logic                                      ent_req_o,
+    output entry_idx_t                                ent_base_o,
+    output logic       [          3:0]                ent_mask_o,
+    input  logic       [          3:0]                ent_gnt_i,
+    input  logic       [HashBanks-1:0][EntryBits-1:0] ent_data_i,
+    input  side_t      [HashBanks-1:0]                ent_side_i,
+    output logic                                      group_valid_o,
+    input  logic                                      group_ready_i,
+    output rob_group_t                                group_o,
+    output logic                                      ins_valid_o,
+    output logic       [ InsSlotW-1:0]                ins_slot_o,
+    output ins_walk_t                                 ins_walk_o,
+    output key_body_t                                 ins_body_o
+);
+
+  typedef enum logic [2:0] {
+    CtxIdle   = 3'd0,
+    CtxDir    = 3'd1,
+    CtxKey    = 3'd2,
+    CtxStripe = 3'd3,
+    CtxEnd    = 3'd4,
+    CtxWait   = 3'd5
+  } ctx_state_e;
+
+  localparam int unsigned GroupCountW = $clog2(GroupDepth + 1);
+
+  // Contexts
+  ctx_state_e                   state_q        [WalkCtx];
+  walk_kind_e                   kind_q         [WalkCtx];
+  logic       [      SlotW-1:0] slot_q         [WalkCtx];
+  logic       [       KeyW-1:0] key_q          [WalkCtx];
+  bucket_t                      bucket_q       [WalkCtx];
+  entry_idx_t                   addr_q         [WalkCtx];
+  logic       [            3:0] mask_q         [WalkCtx];
+  logic       [    WalkCtx-1:0] issuing_q;
+  logic       [            2:0] pend_q         [WalkCtx];
+  logic       [    RobPosW-1:0] wpos_q         [WalkCtx];
+  logic       [    WalkCtx-1:0] nxt_valid_q;
+  entry_idx_t                   nxt_q          [WalkCtx];
+  logic       [            1:0] nxt_size_q     [WalkCtx];
+  logic       [    WalkCtx-1:0] scan_more_q;
+  entry_idx_t                   scan_next_q    [WalkCtx];
+  logic       [    WalkCtx-1:0] head_valid_q;
+  entry_idx_t                   head_q         [WalkCtx];
+
+  // Request registers
+  logic                         dir_valid_q;
+  logic       [       CtxW-1:0] dir_ctx_q;
+  bucket_t                      dir_bucket_q;
+  logic                         ent_valid_q;
+  ent_op_e                      ent_op_q;
+  logic       [       CtxW-1:0] ent_ctx_q;
+  entry_idx_t                   ent_base_q;
+  logic       [            3:0] ent_mask_q;
+
+  // Response pipelines
+  logic                         d1_valid_q;
+  logic       [       CtxW-1:0] d1_ctx_q;
+  logic       [   BankSelW-1:0] d1_bank_q;
+  logic                         d2_valid_q;
+  logic       [       CtxW-1:0] d2_ctx_q;
+  logic       [   BankSelW-1:0] d2_bank_q;
+
+  logic                         p1_valid_q;
+  ent_op_e                      p1_op_q;
+  logic       [       CtxW-1:0] p1_ctx_q;
+  logic       [   BankSelW-1:0] p1_bank_q;
+  logic       [            3:0] p1_gnt_q;
+  logic                         p2_valid_q;
+  ent_op_e                      p2_op_q;
+  logic       [       CtxW-1:0] p2_ctx_q;
+  logic       [   BankSelW-1:0] p2_bank_q;
+  logic       [            3:0] p2_gnt_q;
+  logic                         p3_valid_q;
+  ent_op_e                      p3_op_q;
+  logic       [       CtxW-1:0] p3_ctx_q;
+  logic       [            3:0] p3_gnt_q;
+  logic                         p3_eq_q;
+  logic       [  EntryBits-1:0] p3_first_q;
+  side_t                        p3_side_q;
+  build_res_t [            3:0] p3_dup_q;
+
+  logic       [GroupCountW-1:0] inflight_q;
+  logic       [GroupCountW-1:0] group_count;
+  logic                         group_in_ready;
+  logic                         allow_ent;
+
+  // ---------------------------------------------------------------------------
+  // Context selection
+  // ---------------------------------------------------------------------------
+
+  logic       [    WalkCtx-1:0] idle_vec;
+  logic       [    WalkCtx-1:0] dir_cand;
+  logic       [    WalkCtx-1:0] ent_cand;
+  logic       [       CtxW-1:0] new_ctx;
+
+  function automatic logic [2:0] popcount4(logic [3:0] bits);
+    return 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
+  endfunction
+
+  always_comb begin
+    new_ctx = '0;
+    for (int c = WalkCtx - 1; c >= 0; c--) begin
+      idle_vec[c] = state_q[c] == CtxIdle;
+      if (idle_vec[c]) new_ctx = CtxW'(c);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < WalkCtx; c++) begin
+      logic [RobPosW-1:0] occupied;
+      logic [2:0] need;
+      occupied = wpos_q[c] - ((slot_q[c] == rob_head_i) ? rob_head_rel_i : '0);
+      unique case (state_q[c])
+        CtxStripe: need = popcount4(mask_q[c]);
+        CtxKey:    need = (kind_q[c] == WalkInsert) ? 3'd0 : 3'd1;
+        CtxEnd:    need = (kind_q[c] == WalkInsert) ? 3'd0 : 3'd1;
+        default:   need = 3'd0;
+      endcase
+      dir_cand[c] = (state_q[c] == CtxDir) && !issuing_q[c];
+      ent_cand[c] = (state_q[c] inside {CtxKey, CtxStripe, CtxEnd}) && !issuing_q[c]
+                  && ((kind_q[c] == WalkInsert) || (RobPosW'(RobCols) - occupied >= RobPosW'(need)));
+    end
+  end
+
+  assign new_ready_o = idle_vec != '0;
+
+  logic [WalkCtx-1:0] dir_pick;
+  logic [   CtxW-1:0] dir_pick_idx;
+  logic [WalkCtx-1:0] ent_pick;
+  logic [   CtxW-1:0] ent_pick_idx;
+
+  `QAE_ASSERT_ONEHOT0(DirPickOneHot, dir_pick)
+  `QAE_ASSERT_ONEHOT0(EntPickOneHot, ent_pick)
+  logic dir_load;
+  logic ent_load;
+
+  qae_rr_arb #(
+      .N(WalkCtx)
+  ) u_dir_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (dir_cand),
+      .advance_i(dir_load),
+      .gnt_o    (dir_pick),
+      .gnt_idx_o(dir_pick_idx)
+  );
+
+  qae_rr_arb #(
+      .N(WalkCtx)
+  ) u_ent_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ent_cand),
+      .advance_i(ent_load),
+      .gnt_o    (ent_pick),
+      .gnt_idx_o(ent_pick_idx)
+  );
+
+  // Two views of the first entry word, each reading its own fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  key_entry_t                p3_key;
+  dup_entry_t                p3_head_dup;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      dec_valid;
+  ctx_state_e                dec_state;
+  entry_idx_t                dec_addr;
+  logic       [         3:0] dec_mask;
+  logic                      dec_capture_next;
+  logic                      dec_set_scan;
+  logic                      dec_done;
+  rob_group_t                dec_group;
+  logic                      dec_group_valid;
+  logic                      dec_ins_valid;
+  ins_walk_t                 dec_ins_walk;
+  key_body_t                 dec_ins_body;
+  logic       [         2:0] p3_pend_after;
+  logic                      p3_issuing_after;
+
+  logic                      dec_applies;
+  logic                      dec_continues;
+  logic                      dec_credit;
+  logic       [         2:0] dec_count;
+  logic                      dec_synth;
+  logic                      dec_match_we;
+  build_res_t [GroupRes-1:0] stripe_res;
+  logic       [         2:0] stripe_count;
+
+
+  // ---------------------------------------------------------------------------
+  // Request registers and grants
+  // ---------------------------------------------------------------------------
+
+  logic                      dir_taken;
+  logic       [         3:0] ent_gnt;
+  logic                      ent_any_gnt;
+  logic                      ent_finished;
+  logic       [         3:0] ent_rest;
+
+  assign allow_ent = (32'(group_count) + 32'(inflight_q)) < GroupDepth;
+
+  dir_entry_t d2_head;
+  logic       d2_ins_done;
+  logic       dir_free;
+  logic       dir_fast;
+  logic       ent_free;
+  logic       ent_fast_dec;
+  logic       ent_fast_dir;
+  logic       ent_fast_new;
+
+  assign d2_head = dir_data_i[d2_bank_q];
+
+  // An insert that finds its bucket empty is finished by the directory
+  // response itself when the entry response leaves the result port free.
+  assign d2_ins_done = d2_valid_q && !d2_head.valid && (kind_q[d2_ctx_q] == WalkInsert)
+                     && !(dec_valid && dec_ins_valid);
+
+  assign dir_req_o = dir_valid_q;
+  assign dir_bucket_o = dir_bucket_q;
+  assign dir_taken = dir_valid_q && dir_gnt_i;
+  assign dir_free = !dir_valid_q || dir_taken;
+  assign dir_load = dir_free && (dir_cand != '0);
+
+  // A new walk goes straight into a free directory register
+  assign dir_fast = dir_free && (dir_cand == '0) && new_valid_i && new_ready_o && !new_i.at_key;
+
+  assign ent_req_o = ent_valid_q && allow_ent && (ent_op_q != ReqEnd);
+  assign ent_base_o = ent_base_q;
+  assign ent_mask_o = ent_mask_q;
+  assign ent_gnt = ent_req_o ? (ent_gnt_i & ent_mask_q) : 4'b0000;
+  assign ent_any_gnt = (ent_op_q == ReqEnd) ? (ent_valid_q && allow_ent) : (ent_gnt != '0);
+  assign ent_rest = ent_mask_q & ~ent_gnt;
+  assign ent_finished = ent_any_gnt && ((ent_op_q == ReqEnd) || (ent_rest == '0));
+  assign ent_free = !ent_valid_q || ent_finished;
+
+  // A walk that has just learned its next address skips the context queue:
+  // first a decided entry response, then a directory response, then a new
+  // walk that starts at a key.
+  assign ent_fast_dec = ent_free && dec_valid && dec_continues && dec_credit;
+  assign ent_fast_dir = ent_free && !ent_fast_dec && d2_valid_q && d2_head.valid;
+  assign ent_fast_new = ent_free && !ent_fast_dec && !ent_fast_dir && (ent_cand == '0)
+                      && new_valid_i && new_ready_o && new_i.at_key;
+  assign ent_load = ent_free && !ent_fast_dec && !ent_fast_dir && (ent_cand != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_valid_q  <= 1'b0;
+      dir_ctx_q    <= '0;
+      dir_bucket_q <= '0;
+      ent_valid_q  <= 1'b0;
+      ent_op_q     <= ReqKey;
+      ent_ctx_q    <= '0;
+      ent_base_q   <= '0;
+      ent_mask_q   <= '0;
+    end else if (flush_i) begin
+      dir_valid_q <= 1'b0;
+      ent_valid_q <= 1'b0;
+    end else begin
+      if (dir_load) begin
+        dir_valid_q  <= 1'b1;
+        dir_ctx_q    <= dir_pick_idx;
+        dir_bucket_q <= bucket_q[dir_pick_idx];
+      end else if (dir_fast) begin
+        dir_valid_q  <= 1'b1;
+        dir_ctx_q    <= new_ctx;
+        dir_bucket_q <= new_i.bucket;
+      end else if (dir_taken) begin
+        dir_valid_q <= 1'b0;
+      end
+
+      if (ent_fast_dec) begin
+        ent_valid_q <= 1'b1;
+        ent_ctx_q   <= p3_ctx_q;
+        ent_base_q  <= dec_addr;
+        ent_op_q    <= (dec_state == CtxStripe) ? ReqStripe : ReqKey;
+        ent_mask_q  <= (dec_state == CtxStripe) ? dec_mask : 4'b0001;
+      end else if (ent_fast_dir) begin
+        ent_valid_q <= 1'b1;
+        ent_ctx_q   <= d2_ctx_q;
+        ent_base_q  <= d2_head.head;
+        ent_op_q    <= ReqKey;
+        ent_mask_q  <= 4'b0001;
+      end else if (ent_fast_new) begin
+        ent_valid_q <= 1'b1;
+        ent_ctx_q   <= new_ctx;
+        ent_base_q  <= new_i.head;
+        ent_op_q    <= ReqKey;
+        ent_mask_q  <= 4'b0001;
+      end else if (ent_load) begin
+        ent_valid_q <= 1'b1;
+        ent_ctx_q   <= ent_pick_idx;
+        ent_base_q  <= addr_q[ent_pick_idx];
+        unique case (state_q[ent_pick_idx])
+          CtxStripe: begin
+            ent_op_q   <= ReqStripe;
+            ent_mask_q <= mask_q[ent_pick_idx];
+          end
+          CtxKey: begin
+            ent_op_q   <= ReqKey;
+            ent_mask_q <= 4'b0001;
+          end
+          default: begin
+            ent_op_q   <= ReqEnd;
+            ent_mask_q <= 4'b0000;
+          end
+        endcase
+      end else if (ent_finished) begin
+        ent_valid_q <= 1'b0;
+      end else begin
+        ent_mask_q <= ent_rest;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response pipelines
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      inflight_q <= '0;
+    end else if (flush_i) begin
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      inflight_q <= '0;
+    end else begin
+      d1_valid_q <= dir_taken;
+      d2_valid_q <= d1_valid_q;
+      p1_valid_q <= ent_any_gnt;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
+      inflight_q <= inflight_q + GroupCountW'(ent_any_gnt) - GroupCountW'(p3_valid_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    d1_ctx_q  <= dir_ctx_q;
+    d1_bank_q <= dir_bucket_q[BankSelW-1:0];
+    d2_ctx_q  <= d1_ctx_q;
+    d2_bank_q <= d1_bank_q;
+    p1_op_q   <= ent_op_q;
+    p1_ctx_q  <= ent_ctx_q;
+    p1_bank_q <= ent_base_q[BankSelW-1:0];
+    p1_gnt_q  <= ent_gnt;
+    p2_op_q   <= p1_op_q;
+    p2_ctx_q  <= p1_ctx_q;
+    p2_bank_q <= p1_bank_q;
+    p2_gnt_q  <= p1_gnt_q;
+  end
+
+  // Entry data of each stripe position, then the key compare
+  logic  [3:0][EntryBits-1:0] p2_entry;
+  side_t                      p2_side;
+
+  always_comb begin
+    for (int unsigned j = 0; j < 4; j++) begin
+      logic [BankSelW-1:0] bank;
+      bank = p2_bank_q + BankSelW'(j);
+      p2_entry[j] = ent_data_i[bank];
+    end
+    p2_side = ent_side_i[p2_bank_q];
+  end
+
+  always_ff @(posedge clk_i) begin
+    p3_op_q    <= p2_op_q;
+    p3_ctx_q   <= p2_ctx_q;
+    p3_gnt_q   <= p2_gnt_q;
+    p3_eq_q    <= p2_entry[0][KeyW-1:0] == key_q[p2_ctx_q];
+    p3_first_q <= p2_entry[0];
+    p3_side_q  <= p2_side;
+    for (int unsigned j = 0; j < 4; j++) begin
+      p3_dup_q[j] <= build_res_t'({p2_entry[j][31:0], p2_entry[j][32+:PayloadW]});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision on an entry response
+  // ---------------------------------------------------------------------------
+
+  assign p3_key = key_entry_t'(p3_first_q);
+  assign p3_head_dup = dup_entry_t'(p3_first_q);
+  assign dec_valid = p3_valid_q;
+
+  // Outstanding parts of the context after this cycle
+  assign p3_pend_after = pend_q[p3_ctx_q] - 3'd1
+                       + 3'((ent_any_gnt && ent_ctx_q == p3_ctx_q) ? 1 : 0);
+  assign p3_issuing_after = issuing_q[p3_ctx_q] && !(ent_finished && ent_ctx_q == p3_ctx_q);
+
+  always_comb begin
+    logic             has_stripe;
+    logic             last_key;
+    logic             emit;
+    logic             stripe_complete;
+    logic             next_valid;
+    entry_idx_t       next_idx;
+    logic       [1:0] next_size;
+    walk_kind_e       kind;
+    entry_idx_t       addr;
+
+    kind = kind_q[p3_ctx_q];
+    emit = 1'b0;
+    addr = addr_q[p3_ctx_q];
+    has_stripe = p3_key.stripe != addr;
+    last_key = p3_key.next == addr;
+
+    dec_state = CtxWait;
+    dec_addr = addr;
+    dec_mask = mask_q[p3_ctx_q];
+    dec_capture_next = 1'b0;
+    dec_set_scan = 1'b0;
+    dec_done = 1'b0;
+    dec_group_valid = 1'b0;
+    dec_ins_valid = 1'b0;
+
+    dec_count = '0;
+    dec_synth = 1'b0;
+    dec_match_we = 1'b0;
+
+    dec_ins_walk = '0;
+    dec_ins_walk.kidx = addr;
+    dec_ins_walk.stripe = p3_key.stripe;
+    dec_ins_walk.side = p3_side_q;
+    dec_ins_walk.head_valid = head_valid_q[p3_ctx_q];
+    dec_ins_walk.head = head_q[p3_ctx_q];
+    dec_ins_body = '{next: p3_key.next, payload: p3_key.payload, row: p3_key.row};
+
+    stripe_complete = (p3_pend_after == 3'd0) && !p3_issuing_after;
+    next_valid = p3_gnt_q[0] ? p3_head_dup.next_valid : nxt_valid_q[p3_ctx_q];
+    next_idx = p3_gnt_q[0] ? p3_head_dup.next : nxt_q[p3_ctx_q];
+    next_size = p3_gnt_q[0] ? p3_head_dup.next_size_m1 : nxt_size_q[p3_ctx_q];
+
+    unique case (p3_op_q)
+      ReqKey: begin
+        unique case (kind)
+          WalkInsert: begin
+            if (p3_eq_q || last_key) begin
+              dec_ins_valid = 1'b1;
+              dec_ins_walk.found = p3_eq_q;
+              dec_done = 1'b1;
+            end else begin
+              dec_state = CtxKey;
+              dec_addr  = p3_key.next;
+            end
+          end
+          WalkProbe: begin
+            if (p3_eq_q) begin
+              dec_group_valid = 1'b1;
+              dec_match_we = cfg_i.set_match_bits && !p3_side_q.match;
+              if (cfg_i.first_match_only) begin
+                dec_count = 3'd1;
+                dec_done  = 1'b1;
+              end else if (cfg_i.emit_match) begin
+                dec_count = 3'd1;
+                if (has_stripe) begin
+                  dec_state = CtxStripe;
+                  dec_addr  = p3_key.stripe;
+                  dec_mask  = fill_mask(p3_side_q.fill_m1);
+                end else begin
+                  dec_done = 1'b1;
+                end
+              end else begin
+                dec_done = 1'b1;
+              end
+            end else if (last_key) begin
+              dec_group_valid = 1'b1;
+              dec_count = 3'(cfg_i.emit_unmatched_probe);
+              dec_synth = cfg_i.emit_unmatched_probe;
+              dec_done = 1'b1;
+            end else begin
+              dec_state = CtxKey;
+              dec_addr  = p3_key.next;
+            end
+          end
+          default: begin
+            emit = !cfg_i.scan_unmatched_only || !p3_side_q.match;
+            dec_count = 3'(emit);
+            if (emit && has_stripe) begin
+              dec_state = CtxStripe;
+              dec_addr = p3_key.stripe;
+              dec_mask = fill_mask(p3_side_q.fill_m1);
+              dec_set_scan = 1'b1;
+            end else if (!last_key) begin
+              dec_state = CtxKey;
+              dec_addr  = p3_key.next;
+            end else begin
+              dec_done = 1'b1;
+            end
+            dec_group_valid = emit || dec_done;
+          end
+        endcase
+      end
+
+      ReqStripe: begin
+        dec_count = stripe_count;
+        dec_capture_next = p3_gnt_q[0];
+        dec_state = p3_issuing_after ? CtxStripe : CtxWait;
+        if (stripe_complete) begin
+          if (next_valid) begin
+            dec_state = CtxStripe;
+            dec_addr  = next_idx;
+            dec_mask  = fill_mask(next_size);
+          end else if (kind == WalkScan && scan_more_q[p3_ctx_q]) begin
+            dec_state = CtxKey;
+            dec_addr  = scan_next_q[p3_ctx_q];
+          end else begin
+            dec_done = 1'b1;
+          end
+        end
+        dec_group_valid = (stripe_count != '0) || dec_done;
+      end
+
+      default: begin
+        if (kind == WalkInsert) begin
+          dec_ins_valid = 1'b1;
+        end else begin
+          dec_group_valid = 1'b1;
+          dec_count = 3'(kind == WalkProbe && cfg_i.emit_unmatched_probe);
+          dec_synth = kind == WalkProbe && cfg_i.emit_unmatched_probe;
+        end
+        dec_done = 1'b1;
+      end
+    endcase
+
+    if (dec_done) dec_state = CtxIdle;
+  end
+
+  // The group leaving with this response
+  always_comb begin
+    dec_group = '0;
+    dec_group.slot = slot_q[p3_ctx_q];
+    dec_group.pos = wpos_q[p3_ctx_q];
+    dec_group.count = dec_count;
+    if (p3_op_q == ReqStripe) begin
+      dec_group.res = stripe_res;
+    end else begin
+      dec_group.res[0] = '{row: p3_key.row, payload: p3_key.payload};
+    end
+    dec_group.synth = dec_synth;
+    dec_group.done = dec_done;
+    dec_group.match_we = dec_match_we;
+    dec_group.match_idx = addr_q[p3_ctx_q];
+    dec_group.match_side = '{
+        match: 1'b1,
+        size_m1: p3_side_q.size_m1,
+        fill_m1: p3_side_q.fill_m1
+    };
+  end
+
+  // Granted stripe entries packed from result 0
+  always_comb begin
+    stripe_res   = '0;
+    stripe_count = popcount4(p3_gnt_q);
+    for (int unsigned o = 0; o < GroupRes; o++) begin
+      for (int unsigned j = 0; j < 4; j++) begin
+        logic [2:0] ahead;
+        ahead = '0;
+        for (int unsigned i = 0; i < j; i++) ahead = ahead + 3'(p3_gnt_q[i]);
+        if (p3_gnt_q[j] && ahead == 3'(o)) stripe_res[o] = p3_dup_q[j];
+      end
+    end
+  end
+
+  // A partial stripe response leaves the walk where it is
+  assign dec_applies   = !(p3_op_q == ReqStripe && p3_issuing_after && !dec_done);
+  assign dec_continues = dec_applies && (dec_state inside {CtxKey, CtxStripe});
+
+  always_comb begin
+    logic [RobPosW-1:0] occupied;
+    logic [2:0] need;
+    occupied = wpos_q[p3_ctx_q] + RobPosW'(dec_count)
+             - ((slot_q[p3_ctx_q] == rob_head_i) ? rob_head_rel_i : '0);
+    need = (dec_state == CtxStripe) ? popcount4(dec_mask) : 3'd1;
+    dec_credit = (kind_q[p3_ctx_q] == WalkInsert)
+               || (RobPosW'(RobCols) - occupied >= RobPosW'(need));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context updates
+  // ---------------------------------------------------------------------------
+
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < WalkCtx; c++) begin
+        state_q[c] <= CtxIdle;
+        pend_q[c]  <= '0;
+        wpos_q[c]  <= '0;
+      end
+      issuing_q <= '0;
+    end else if (flush_i) begin
+      for (int unsigned c = 0; c < WalkCtx; c++) begin
+        state_q[c] <= CtxIdle;
+        pend_q[c]  <= '0;
+        wpos_q[c]  <= '0;
+      end
+      issuing_q <= '0;
+    end else begin
+      // New walk
+      if (new_valid_i && new_ready_o) begin
+        state_q[new_ctx] <= new_i.at_key ? CtxKey : CtxDir;
+        pend_q[new_ctx] <= '0;
+        wpos_q[new_ctx] <= '0;
+        issuing_q[new_ctx] <= dir_fast || ent_fast_new;
+      end
+
+      // Loads and grants
+      if (dir_load) issuing_q[dir_pick_idx] <= 1'b1;
+      if (ent_load) issuing_q[ent_pick_idx] <= 1'b1;
+      if (ent_fast_dir) issuing_q[d2_ctx_q] <= 1'b1;
+      if (dir_taken) begin
+        issuing_q[dir_ctx_q] <= 1'b0;
+        state_q[dir_ctx_q]   <= CtxWait;
+      end
+      if (ent_finished) begin
+        issuing_q[ent_ctx_q] <= 1'b0;
+        state_q[ent_ctx_q]   <= CtxWait;
+      end
+      if (ent_any_gnt && !(p3_valid_q && p3_ctx_q == ent_ctx_q)) begin
+        pend_q[ent_ctx_q] <= pend_q[ent_ctx_q] + 3'd1;
+      end
+
+      // Directory response
+      if (d2_valid_q) begin
+        if (d2_head.valid) state_q[d2_ctx_q] <= CtxKey;
+        else state_q[d2_ctx_q] <= d2_ins_done ? CtxIdle : CtxEnd;
+      end
+
+      // Entry response
+      if (dec_valid) begin
+        pend_q[p3_ctx_q] <= p3_pend_after;
+        wpos_q[p3_ctx_q] <= wpos_q[p3_ctx_q] + RobPosW'(dec_count);
+        if (dec_applies) state_q[p3_ctx_q] <= dec_state;
+        if (ent_fast_dec) issuing_q[p3_ctx_q] <= 1'b1;
+      end
+    end
+  end
+
+  // Walk fields, meaningful only while the context is busy
+  always_ff @(posedge clk_i) begin
+    if (new_valid_i && new_ready_o) begin
+      kind_q[new_ctx]       <= new_i.kind;
+      slot_q[new_ctx]       <= new_i.slot;
+      key_q[new_ctx]        <= new_i.key;
+      bucket_q[new_ctx]     <= new_i.bucket;
+      addr_q[new_ctx]       <= new_i.head;
+      mask_q[new_ctx]       <= 4'b0001;
+      nxt_valid_q[new_ctx]  <= 1'b0;
+      scan_more_q[new_ctx]  <= 1'b0;
+      head_valid_q[new_ctx] <= 1'b0;
+    end
+
+    if (d2_valid_q) begin
+      addr_q[d2_ctx_q]       <= d2_head.head;
+      head_valid_q[d2_ctx_q] <= d2_head.valid;
+      head_q[d2_ctx_q]       <= d2_head.head;
+    end
+
+    if (dec_valid) begin
+      addr_q[p3_ctx_q] <= dec_addr;
+      mask_q[p3_ctx_q] <= dec_mask;
+      if (dec_capture_next) begin
+        nxt_valid_q[p3_ctx_q] <= p3_head_dup.next_valid;
+        nxt_q[p3_ctx_q]       <= p3_head_dup.next;
+        nxt_size_q[p3_ctx_q]  <= p3_head_dup.next_size_m1;
+      end
+      if (dec_set_scan) begin
+        scan_more_q[p3_ctx_q] <= p3_key.next != addr_q[p3_ctx_q];
+        scan_next_q[p3_ctx_q] <= p3_key.next;
+      end
+      // A new stripe starts without a known successor
+      if (p3_op_q == ReqStripe && dec_state == CtxStripe && !p3_issuing_after) begin
+        nxt_valid_q[p3_ctx_q] <= 1'b0;
+      end
+      if (p3_op_q == ReqKey && dec_state == CtxStripe) begin
+        nxt_valid_q[p3_ctx_q] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  qae_fifo #(
+      .T    (rob_group_t),
+      .Depth(GroupDepth)
+  ) u_groups (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (dec_valid && dec_group_valid),
+      .in_ready_o (group_in_ready),
+      .in_data_i  (dec_group),
+      .out_valid_o(group_valid_o),
+      .out_ready_i(group_ready_i),
+      .out_data_o (group_o),
+      .count_o    (group_count)
+  );
+
+  always_comb begin
+    ins_valid_o = (dec_valid && dec_ins_valid) || d2_ins_done;
+    ins_slot_o  = slot_q[p3_ctx_q][InsSlotW-1:0];
+    ins_walk_o  = dec_ins_walk;
+    ins_body_o  = dec_ins_body;
+    if (d2_ins_done) begin
+      ins_slot_o = slot_q[d2_ctx_q][InsSlotW-1:0];
+      ins_walk_o = '0;
+    end
+  end
+
+  assign idle_o = (idle_vec == '1) && !group_valid_o && !dir_valid_q && !ent_valid_q
+                && !d1_valid_q && !d2_valid_q && !p1_valid_q && !p2_valid_q && !p3_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `QAE_ASSERT(GroupFits, (dec_valid && dec_group_valid) |-> group_in_ready)
+  `QAE_ASSERT(OneResponsePerContext, !(d2_valid_q && p3_valid_q && d2_ctx_q == p3_ctx_q))
+  `QAE_ASSERT(ResponseToWaitingContext, d2_valid_q |-> (state_q[d2_ctx_q] == CtxWait))
+  `QAE_ASSERT(NewWalkNotRunning, !(new_valid_i && new_ready_o && d2_valid_q && d2_ctx_q == new_ctx))
+  `QAE_ASSERT(GroupCount, (dec_valid && dec_group_valid) |-> (dec_group.count <= 3'd4))
+  `QAE_ASSERT(InflightBound, 32'(inflight_q) <= GroupDepth)
+  // Handshake, with a flush allowed to drop the group
+  `QAE_ASSERT(
+      GroupOutStable,
+      (group_valid_o && !group_ready_i && !flush_i) |=> (flush_i || (group_valid_o && $stable
+      (group_o))))
+  `QAE_ASSERT_KNOWN(DirReqKnown, dir_req_o)
+  `QAE_ASSERT_KNOWN(EntReqKnown, ent_req_o)
+  `QAE_COVER(StripePartial, ent_any_gnt && !ent_finished)
+  `QAE_COVER(CreditStall, ent_valid_q && !allow_ent)
+
+endmodule
