@@ -24,17 +24,17 @@ module qae_hash_commit
     input  logic       [          1:0]                resolve_i,
     input  ins_slot_t  [          1:0]                slot_i,
     input  ins_seq_t                                  seq_i,
-    input  logic       [     KeyW-1:0]                key_i       [InsWindow],
-    input  bucket_t                                   bucket_i    [InsWindow],
+    input  logic       [InsWindow-1:0][     KeyW-1:0] key_i,
+    input  bucket_t    [InsWindow-1:0]                bucket_i,
     input  logic       [InsWindow-1:0]                null_i,
-    input  row_id_t                                   row_i       [InsWindow],
-    input  logic       [ PayloadW-1:0]                payload_i   [InsWindow],
+    input  row_id_t    [InsWindow-1:0]                row_i,
+    input  logic       [InsWindow-1:0][ PayloadW-1:0] payload_i,
     input  logic       [InsWindow-1:0]                kp_valid_i,
-    input  ins_slot_t                                 kp_slot_i   [InsWindow],
+    input  ins_slot_t  [InsWindow-1:0]                kp_slot_i,
     input  logic       [InsWindow-1:0]                bp_valid_i,
-    input  ins_slot_t                                 bp_slot_i   [InsWindow],
-    input  ins_walk_t                                 walk_i      [InsWindow],
-    input  key_body_t                                 walk_body_i [InsWindow],
+    input  ins_slot_t  [InsWindow-1:0]                bp_slot_i,
+    input  ins_walk_t  [InsWindow-1:0]                walk_i,
+    input  key_body_t  [InsWindow-1:0]                walk_body_i,
     output logic                                      ready_o,
     output logic                                      empty_o,
     output ins_seq_t                                  performed_o,
@@ -68,12 +68,12 @@ module qae_hash_commit
     entry_idx_t head;
   } rec_t;
 
-  rec_t             rec_q        [InsWindow];
-  key_body_t        rec_body_q   [InsWindow];
-  logic             full_q;
-  row_id_t          full_row_q;
-  logic      [31:0] build_rows_q;
-  logic             build_null_q;
+  rec_t      [InsWindow-1:0] rec_q;
+  key_body_t [InsWindow-1:0] rec_body_q;
+  logic                      full_q;
+  row_id_t                   full_row_q;
+  logic      [         31:0] build_rows_q;
+  logic                      build_null_q;
 
   // What a row sees before it commits
   typedef struct packed {

@@ -69,45 +69,45 @@ module qae_hash_ins
   // Window storage
   // ---------------------------------------------------------------------------
 
-  logic      [     KeyW-1:0] hist_key_q                                    [InsWindow];
-  bucket_t                   hist_bucket_q                                 [InsWindow];
-  logic      [InsWindow-1:0] hist_valid_q;
+  logic      [InsWindow-1:0][    KeyW-1:0] hist_key_q;
+  bucket_t   [InsWindow-1:0]               hist_bucket_q;
+  logic      [InsWindow-1:0]               hist_valid_q;
 
-  logic      [InsWindow-1:0] in_null_q;
-  row_id_t                   in_row_q                                      [InsWindow];
-  logic      [ PayloadW-1:0] in_payload_q                                  [InsWindow];
-  logic      [InsWindow-1:0] kp_valid_q;
-  slot_t                     kp_slot_q                                     [InsWindow];
-  logic      [InsWindow-1:0] bp_valid_q;
-  slot_t                     bp_slot_q                                     [InsWindow];
-  logic      [InsWindow-1:0] need_walk_q;
-  logic      [InsWindow-1:0] walk_done_q;
+  logic      [InsWindow-1:0]               in_null_q;
+  row_id_t   [InsWindow-1:0]               in_row_q;
+  logic      [InsWindow-1:0][PayloadW-1:0] in_payload_q;
+  logic      [InsWindow-1:0]               kp_valid_q;
+  slot_t     [InsWindow-1:0]               kp_slot_q;
+  logic      [InsWindow-1:0]               bp_valid_q;
+  slot_t     [InsWindow-1:0]               bp_slot_q;
+  logic      [InsWindow-1:0]               need_walk_q;
+  logic      [InsWindow-1:0]               walk_done_q;
 
-  ins_walk_t                 walk_q                                        [InsWindow];
-  key_body_t                 walk_body_q                                   [InsWindow];
+  ins_walk_t [InsWindow-1:0]               walk_q;
+  key_body_t [InsWindow-1:0]               walk_body_q;
 
-  ins_seq_t                  in_seq_q;  // next sequence number to hand out
-  ins_seq_t                  ent_seq_q;  // rows past the window compare
-  ins_seq_t                  walk_seq_q;  // next row to send on a walk
-  ins_seq_t                  res_seq_q;  // next row to commit
-  ins_seq_t                  performed;
-  logic                      full;
+  ins_seq_t                                in_seq_q;  // next sequence number to hand out
+  ins_seq_t                                ent_seq_q;  // rows past the window compare
+  ins_seq_t                                walk_seq_q;  // next row to send on a walk
+  ins_seq_t                                res_seq_q;  // next row to commit
+  ins_seq_t                                performed;
+  logic                                    full;
 
-  logic                      eos_q;
-  logic                      half_q;
+  logic                                    eos_q;
+  logic                                    half_q;
 
   // ---------------------------------------------------------------------------
   // Input, two rows per cycle
   // ---------------------------------------------------------------------------
 
-  logic      [          1:0] take_valid;
-  key_rec_t  [          1:0] take_rec;
-  logic                      more_rows;
-  logic      [          2:0] take_count;
-  logic                      room;
-  logic                      dropping;
-  logic                      beat_done;
-  logic                      enter;
+  logic      [          1:0]               take_valid;
+  key_rec_t  [          1:0]               take_rec;
+  logic                                    more_rows;
+  logic      [          2:0]               take_count;
+  logic                                    room;
+  logic                                    dropping;
+  logic                                    beat_done;
+  logic                                    enter;
 
   assign dropping = full;
 
