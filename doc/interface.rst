@@ -900,9 +900,12 @@ written only after every output write of the job has been acknowledged.
      - zero
 
 ``rows_in`` counts every row decoded from an input table, before any
-predicate. The data path reads each column page stream it needs as the 64-byte
-lines that cover it, each once, so ``bytes_read`` is the sum of those lines
-over the columns read. Descriptor, table descriptor and completion traffic is
+predicate. The data path reads one page stream per column use: the key
+columns in key order and then the payload column of the build table, and the
+key columns of the probe table. A column that serves twice, such as a key
+column that is also the payload column, is read twice. Each stream is read as
+the 64-byte lines that cover it, each once, so ``bytes_read`` is the sum of
+those lines over the column uses. Descriptor, table descriptor and completion traffic is
 not counted. ``bytes_written`` is ``rows_out`` times the record size. After an
 error or an abort, the counters hold what was done up to that point and their
 values are free.

@@ -1,0 +1,360 @@
+// Marias-QAE engine: command unit, AXI engines and the join data path
+`include "qae_assert.svh"
+
+module qae_top
+  import qae_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+
+  // AXI4-Lite slave
+  input  logic [AxilAddrW-1:0] s_axil_awaddr_i,
+  input  logic                 s_axil_awvalid_i,
+  output logic                 s_axil_awready_o,
+  input  logic [AxilDataW-1:0] s_axil_wdata_i,
+  input  logic [3:0]           s_axil_wstrb_i,
+  input  logic                 s_axil_wvalid_i,
+  output logic                 s_axil_wready_o,
+  output logic [1:0]           s_axil_bresp_o,
+  output logic                 s_axil_bvalid_o,
+  input  logic                 s_axil_bready_i,
+  input  logic [AxilAddrW-1:0] s_axil_araddr_i,
+  input  logic                 s_axil_arvalid_i,
+  output logic                 s_axil_arready_o,
+  output logic [AxilDataW-1:0] s_axil_rdata_o,
+  output logic [1:0]           s_axil_rresp_o,
+  output logic                 s_axil_rvalid_o,
+  input  logic                 s_axil_rready_i,
+
+  // AXI4 master
+  output logic [AxiIdW-1:0]    m_axi_awid_o,
+  output logic [AxiAddrW-1:0]  m_axi_awaddr_o,
+  output logic [7:0]           m_axi_awlen_o,
+  output logic [2:0]           m_axi_awsize_o,
+  output logic [1:0]           m_axi_awburst_o,
+  output logic [3:0]           m_axi_awcache_o,
+  output logic [2:0]           m_axi_awprot_o,
+  output logic                 m_axi_awvalid_o,
+  input  logic                 m_axi_awready_i,
+  output logic [AxiDataW-1:0]  m_axi_wdata_o,
+  output logic [AxiStrbW-1:0]  m_axi_wstrb_o,
+  output logic                 m_axi_wlast_o,
+  output logic                 m_axi_wvalid_o,
+  input  logic                 m_axi_wready_i,
+  input  logic [AxiIdW-1:0]    m_axi_bid_i,
+  input  logic [1:0]           m_axi_bresp_i,
+  input  logic                 m_axi_bvalid_i,
+  output logic                 m_axi_bready_o,
+  output logic [AxiIdW-1:0]    m_axi_arid_o,
+  output logic [AxiAddrW-1:0]  m_axi_araddr_o,
+  output logic [7:0]           m_axi_arlen_o,
+  output logic [2:0]           m_axi_arsize_o,
+  output logic [1:0]           m_axi_arburst_o,
+  output logic [3:0]           m_axi_arcache_o,
+  output logic [2:0]           m_axi_arprot_o,
+  output logic                 m_axi_arvalid_o,
+  input  logic                 m_axi_arready_i,
+  input  logic [AxiIdW-1:0]    m_axi_rid_i,
+  input  logic [AxiDataW-1:0]  m_axi_rdata_i,
+  input  logic [1:0]           m_axi_rresp_i,
+  input  logic                 m_axi_rlast_i,
+  input  logic                 m_axi_rvalid_i,
+  output logic                 m_axi_rready_o,
+
+  output logic                 irq_o
+);
+
+  logic rst_n;
+
+  // AXI client ports
+  logic     [NumRdClients-1:0] rd_req_valid;
+  logic     [NumRdClients-1:0] rd_req_ready;
+  rd_req_t  [NumRdClients-1:0] rd_req;
+  logic     [NumRdClients-1:0] rd_data_valid;
+  logic     [NumRdClients-1:0] rd_data_ready;
+  rd_data_t [NumRdClients-1:0] rd_data;
+  logic     [NumRdClients-1:0] rd_idle;
+  logic     [NumWrClients-1:0] wr_req_valid;
+  logic     [NumWrClients-1:0] wr_req_ready;
+  wr_req_t  [NumWrClients-1:0] wr_req;
+  logic     [NumWrClients-1:0] wr_data_valid;
+  logic     [NumWrClients-1:0] wr_data_ready;
+  wr_data_t [NumWrClients-1:0] wr_data;
+  logic     [NumWrClients-1:0] wr_idle;
+  logic                        rd_err_valid;
+  logic     [RdClientW-1:0]    rd_err_client;
+  axi_err_t                    rd_err;
+  logic                        wr_err_valid;
+  logic     [WrClientW-1:0]    wr_err_client;
+  axi_err_t                    wr_err;
+  logic                        axi_abort;
+  logic                        cnt_clear;
+  logic     [63:0]             bytes_rd;
+  logic     [63:0]             bytes_wr;
+
+  // Data path control
+  logic         flush;
+  logic         pd_start;
+  scan_cfg_t    pd_cfg;
+  logic         pd_done;
+  logic         pd_err;
+  logic [63:0]  pd_err_detail;
+  logic [2:0]   pd_rows;
+  keynorm_cfg_t kn_cfg;
+  logic         hash_clear;
+  logic         hash_ready;
+  logic         hash_start;
+  phase_e       hash_phase;
+  hash_cfg_t    hash_cfg;
+  logic         hash_done;
+  logic         hash_full;
+  row_id_t      hash_full_row;
+  logic [31:0]  hash_build_rows;
+  logic         hash_build_null;
+  logic         out_start;
+  out_cfg_t     out_cfg;
+  logic         out_done;
+  logic         out_err;
+  logic [63:0]  out_rows;
+
+  // Streams
+  logic      row_valid;
+  logic      row_ready;
+  row_beat_t row;
+  logic      key_valid;
+  logic      key_ready;
+  key_beat_t key;
+  logic      res_valid;
+  logic      res_ready;
+  res_beat_t res;
+
+  qae_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  qae_cmd u_cmd (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .s_axil_awaddr_i  (s_axil_awaddr_i),
+    .s_axil_awvalid_i (s_axil_awvalid_i),
+    .s_axil_awready_o (s_axil_awready_o),
+    .s_axil_wdata_i   (s_axil_wdata_i),
+    .s_axil_wstrb_i   (s_axil_wstrb_i),
+    .s_axil_wvalid_i  (s_axil_wvalid_i),
+    .s_axil_wready_o  (s_axil_wready_o),
+    .s_axil_bresp_o   (s_axil_bresp_o),
+    .s_axil_bvalid_o  (s_axil_bvalid_o),
+    .s_axil_bready_i  (s_axil_bready_i),
+    .s_axil_araddr_i  (s_axil_araddr_i),
+    .s_axil_arvalid_i (s_axil_arvalid_i),
+    .s_axil_arready_o (s_axil_arready_o),
+    .s_axil_rdata_o   (s_axil_rdata_o),
+    .s_axil_rresp_o   (s_axil_rresp_o),
+    .s_axil_rvalid_o  (s_axil_rvalid_o),
+    .s_axil_rready_i  (s_axil_rready_i),
+    .irq_o            (irq_o),
+    .rd_req_valid_o   (rd_req_valid[RdCmd]),
+    .rd_req_ready_i   (rd_req_ready[RdCmd]),
+    .rd_req_o         (rd_req[RdCmd]),
+    .rd_data_valid_i  (rd_data_valid[RdCmd]),
+    .rd_data_ready_o  (rd_data_ready[RdCmd]),
+    .rd_data_i        (rd_data[RdCmd]),
+    .wr_req_valid_o   (wr_req_valid[WrCmd]),
+    .wr_req_ready_i   (wr_req_ready[WrCmd]),
+    .wr_req_o         (wr_req[WrCmd]),
+    .wr_data_valid_o  (wr_data_valid[WrCmd]),
+    .wr_data_ready_i  (wr_data_ready[WrCmd]),
+    .wr_data_o        (wr_data[WrCmd]),
+    .rd_idle_i        (rd_idle),
+    .wr_idle_i        (wr_idle),
+    .rd_err_valid_i   (rd_err_valid),
+    .rd_err_client_i  (rd_err_client),
+    .rd_err_i         (rd_err),
+    .wr_err_valid_i   (wr_err_valid),
+    .wr_err_client_i  (wr_err_client),
+    .wr_err_i         (wr_err),
+    .axi_abort_o      (axi_abort),
+    .cnt_clear_o      (cnt_clear),
+    .bytes_rd_i       (bytes_rd),
+    .bytes_wr_i       (bytes_wr),
+    .flush_o          (flush),
+    .pd_start_o       (pd_start),
+    .pd_cfg_o         (pd_cfg),
+    .pd_done_i        (pd_done),
+    .pd_err_i         (pd_err),
+    .pd_err_detail_i  (pd_err_detail),
+    .pd_rows_i        (pd_rows),
+    .kn_cfg_o         (kn_cfg),
+    .hash_clear_o     (hash_clear),
+    .hash_ready_i     (hash_ready),
+    .hash_start_o     (hash_start),
+    .hash_phase_o     (hash_phase),
+    .hash_cfg_o       (hash_cfg),
+    .hash_done_i      (hash_done),
+    .hash_full_i      (hash_full),
+    .hash_full_row_i  (hash_full_row),
+    .hash_build_rows_i(hash_build_rows),
+    .hash_build_null_i(hash_build_null),
+    .out_start_o      (out_start),
+    .out_cfg_o        (out_cfg),
+    .out_done_i       (out_done),
+    .out_err_i        (out_err),
+    .out_rows_i       (out_rows)
+  );
+
+  qae_axi u_axi (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .abort_i        (axi_abort),
+    .cnt_clear_i    (cnt_clear),
+    .bytes_rd_o     (bytes_rd),
+    .bytes_wr_o     (bytes_wr),
+    .rd_req_valid_i (rd_req_valid),
+    .rd_req_ready_o (rd_req_ready),
+    .rd_req_i       (rd_req),
+    .rd_data_valid_o(rd_data_valid),
+    .rd_data_ready_i(rd_data_ready),
+    .rd_data_o      (rd_data),
+    .rd_idle_o      (rd_idle),
+    .wr_req_valid_i (wr_req_valid),
+    .wr_req_ready_o (wr_req_ready),
+    .wr_req_i       (wr_req),
+    .wr_data_valid_i(wr_data_valid),
+    .wr_data_ready_o(wr_data_ready),
+    .wr_data_i      (wr_data),
+    .wr_idle_o      (wr_idle),
+    .rd_err_valid_o (rd_err_valid),
+    .rd_err_client_o(rd_err_client),
+    .rd_err_o       (rd_err),
+    .wr_err_valid_o (wr_err_valid),
+    .wr_err_client_o(wr_err_client),
+    .wr_err_o       (wr_err),
+    .m_axi_awid_o   (m_axi_awid_o),
+    .m_axi_awaddr_o (m_axi_awaddr_o),
+    .m_axi_awlen_o  (m_axi_awlen_o),
+    .m_axi_awsize_o (m_axi_awsize_o),
+    .m_axi_awburst_o(m_axi_awburst_o),
+    .m_axi_awcache_o(m_axi_awcache_o),
+    .m_axi_awprot_o (m_axi_awprot_o),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_wdata_o  (m_axi_wdata_o),
+    .m_axi_wstrb_o  (m_axi_wstrb_o),
+    .m_axi_wlast_o  (m_axi_wlast_o),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_bid_i    (m_axi_bid_i),
+    .m_axi_bresp_i  (m_axi_bresp_i),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .m_axi_arid_o   (m_axi_arid_o),
+    .m_axi_araddr_o (m_axi_araddr_o),
+    .m_axi_arlen_o  (m_axi_arlen_o),
+    .m_axi_arsize_o (m_axi_arsize_o),
+    .m_axi_arburst_o(m_axi_arburst_o),
+    .m_axi_arcache_o(m_axi_arcache_o),
+    .m_axi_arprot_o (m_axi_arprot_o),
+    .m_axi_arvalid_o(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_rid_i    (m_axi_rid_i),
+    .m_axi_rdata_i  (m_axi_rdata_i),
+    .m_axi_rresp_i  (m_axi_rresp_i),
+    .m_axi_rlast_i  (m_axi_rlast_i),
+    .m_axi_rvalid_i (m_axi_rvalid_i),
+    .m_axi_rready_o (m_axi_rready_o)
+  );
+
+  qae_pagedec u_pagedec (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .flush_i        (flush),
+    .start_i        (pd_start),
+    .cfg_i          (pd_cfg),
+    .rd_req_valid_o (rd_req_valid[RdPagedec]),
+    .rd_req_ready_i (rd_req_ready[RdPagedec]),
+    .rd_req_o       (rd_req[RdPagedec]),
+    .rd_data_valid_i(rd_data_valid[RdPagedec]),
+    .rd_data_ready_o(rd_data_ready[RdPagedec]),
+    .rd_data_i      (rd_data[RdPagedec]),
+    .row_valid_o    (row_valid),
+    .row_ready_i    (row_ready),
+    .row_o          (row),
+    .rows_o         (pd_rows),
+    .done_o         (pd_done),
+    .err_o          (pd_err),
+    .err_detail_o   (pd_err_detail)
+  );
+
+  qae_keynorm u_keynorm (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .flush_i    (flush),
+    .cfg_i      (kn_cfg),
+    .row_valid_i(row_valid),
+    .row_ready_o(row_ready),
+    .row_i      (row),
+    .key_valid_o(key_valid),
+    .key_ready_i(key_ready),
+    .key_o      (key)
+  );
+
+  qae_hash u_hash (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .flush_i     (flush),
+    .clear_i     (hash_clear),
+    .ready_o     (hash_ready),
+    .start_i     (hash_start),
+    .phase_i     (hash_phase),
+    .cfg_i       (hash_cfg),
+    .key_valid_i (key_valid),
+    .key_ready_o (key_ready),
+    .key_i       (key),
+    .res_valid_o (res_valid),
+    .res_ready_i (res_ready),
+    .res_o       (res),
+    .done_o      (hash_done),
+    .full_o      (hash_full),
+    .full_row_o  (hash_full_row),
+    .build_rows_o(hash_build_rows),
+    .build_null_o(hash_build_null)
+  );
+
+  qae_out u_out (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .flush_i        (flush),
+    .start_i        (out_start),
+    .cfg_i          (out_cfg),
+    .res_valid_i    (res_valid),
+    .res_ready_o    (res_ready),
+    .res_i          (res),
+    .wr_req_valid_o (wr_req_valid[WrOut]),
+    .wr_req_ready_i (wr_req_ready[WrOut]),
+    .wr_req_o       (wr_req[WrOut]),
+    .wr_data_valid_o(wr_data_valid[WrOut]),
+    .wr_data_ready_i(wr_data_ready[WrOut]),
+    .wr_data_o      (wr_data[WrOut]),
+    .done_o         (out_done),
+    .err_o          (out_err),
+    .rows_o         (out_rows)
+  );
+
+  // Clients not built yet: partition writer, spill reload and merge prefetch
+  assign rd_req_valid[RdSpill]  = 1'b0;
+  assign rd_req[RdSpill]        = '0;
+  assign rd_data_ready[RdSpill] = 1'b1;
+  assign rd_req_valid[RdMerge]  = 1'b0;
+  assign rd_req[RdMerge]        = '0;
+  assign rd_data_ready[RdMerge] = 1'b1;
+  assign wr_req_valid[WrPart]   = 1'b0;
+  assign wr_req[WrPart]         = '0;
+  assign wr_data_valid[WrPart]  = 1'b0;
+  assign wr_data[WrPart]        = '0;
+
+  `QAE_ASSERT_KNOWN(irq_known_a, irq_o, clk_i, rst_n)
+  `QAE_ASSERT(burst_len_a, !m_axi_awvalid_o || m_axi_awlen_o < 8'(AxiMaxBeats), clk_i, rst_n)
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/top/qae_top.sv
