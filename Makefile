@@ -14,7 +14,7 @@ FLOW_HOME ?=
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
        QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 
-.PHONY: lint elab test perf synth pnr mutants clean
+.PHONY: lint elab cases test perf synth pnr mutants clean
 
 lint:
 	$(PYTHON) scripts/lint.py
@@ -22,10 +22,14 @@ lint:
 elab:
 	$(PYTHON) scripts/elab.py
 
-test:
+# Join cases and their sqlite3 and NumPy oracle results, read by the tests
+cases:
+	$(PYTHON) dv/oracle/gen_cases.py --cases dv/tests/cases --out build/cases
+
+test: cases
 	$(PYTHON) scripts/run_tests.py $(if $(TESTS),--filter '$(TESTS)')
 
-perf:
+perf: cases
 	$(PYTHON) scripts/run_tests.py --filter '^perf_'
 
 mutants:
