@@ -1,0 +1,435 @@
+Marias-QAE verification
+=======================
+
+The top-level testbench drives the engine the way firmware does. A firmware
+model writes tables, descriptors and ring pointers into a host memory model and
+into the AXI4-Lite registers, and the engine reads and writes that memory
+through its AXI4 master port. Every expected value comes from the interface
+specification (``doc/interface.rst``) through code of the testbench, never from
+the design. The testbench was written from the specification, the port list of
+``qae_top`` and the shared package only.
+
+Testbench
+---------
+
+.. code-block:: text
+
+   +------------------- tb_qae_top -----------------------------------+
+   |                                                                  |
+   |   system tests ----> qae_fw ----> qae_axil_if ----> s_axil       |
+   |   join tests         |   |                            qae_top    |
+   |                      |   +--> qae_page_enc              |        |
+   |                      v                                  | m_axi  |
+   |               qae_mem_store <------- qae_axi_mem <------+        |
+   |                                                                  |
+   |   clock, reset, watchdog, reset port monitor                     |
+   +------------------------------------------------------------------+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Contents
+   * - ``dv/tb/qae_env_pkg.sv``
+     - ``qae_mem_store`` (sparse host memory, fault rules, write windows,
+       address watches, traffic statistics), ``qae_page_enc`` (page encoder)
+       and ``qae_fw`` (firmware model)
+   * - ``dv/tb/qae_axi_mem.sv``
+     - AXI4 slave on the engine's master port
+   * - ``dv/tb/qae_axil_if.sv``
+     - AXI4-Lite master interface with register read and write tasks
+   * - ``dv/tb/qae_tb_pkg.sv``
+     - tables, jobs and results shared by the models and the tests
+   * - ``dv/tb/qae_ref_pkg.sv``
+     - transaction-level reference model of joins, used by the join tests
+   * - ``dv/top/tb_qae_top.sv``
+     - harness: clock, reset, ``qae_top``, memory model, watchdog and test
+       dispatch
+   * - ``dv/top/qae_sys_tests.svh``
+     - system tests of the command path
+   * - ``dv/top/tb_qae_enc.sv``, ``dv/top/tb_qae_mem.sv``
+     - self-tests of the page encoder and of the memory model, which run
+       without the design
+
+Host memory model
+~~~~~~~~~~~~~~~~~
+
+The memory is a sparse array of 64-byte lines. A line nobody has written reads
+as a fixed pattern derived from its address, so a consumer that relies on zero
+padding, or a writer that touches bytes past its last record, shows up. Writes
+of the firmware model go straight into the array. Writes of the engine go
+through ``qae_axi_mem`` and reach the array when their write response is
+taken, so firmware that reads the output before the response arrives sees the
+old contents.
+
+.. list-table:: Memory model settings
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Setting
+     - Default
+     - Effect
+   * - ``latency``
+     - 200
+     - cycles from an accepted AR to its first R beat, and from a complete
+       write burst to its B response
+   * - ``ready_pct``
+     - 90
+     - percentage of cycles in which each of ARREADY, AWREADY and WREADY is
+       high, drawn independently every cycle
+   * - ``valid_pct``
+     - 90
+     - percentage of cycles in which RVALID or BVALID is offered when a
+       response is due
+   * - ``add_error``
+     - none
+     - SLVERR or DECERR for every burst that overlaps an address range, for a
+       number of bursts or forever
+
+Read bursts are returned in a random order among those that are due, and every
+R beat is drawn afresh, so beats of different IDs interleave. Bursts of one ID
+keep their order. An errored read burst returns all of its beats with the
+error response. An errored write burst is answered with the error and never
+reaches memory. A reset drops every outstanding transaction, because the
+specification asks the system to reset the interconnect together with the
+block.
+
+The model checks every request of the engine and fails the test on the first
+violation:
+
+* INCR bursts of 64-byte beats (``size`` 6), ``len`` at most 3, line-aligned
+  addresses, no burst across a 4 KB boundary, ``cache`` 4'b0011 and ``prot``
+  0.
+* A read ID is not reused while its burst is outstanding, and no more than
+  ``RdSlots`` reads are outstanding.
+* Each write burst carries exactly ``awlen`` + 1 W beats with WLAST on the
+  last. W may lead AW.
+* Valid stays high with a stable payload until it is taken, and valids and
+  readies are never X out of reset.
+* Every W beat with a strobe set lies inside a window the firmware model
+  opened (the completion ring and the output region of each job).
+
+The same handshake and burst rules are also written as concurrent assertions
+in the model.
+
+Firmware model
+~~~~~~~~~~~~~~
+
+``qae_fw`` places the completion ring and the eight descriptor rings above
+4 GB (ring base 0x7A00_0000_0000) so that the high base registers are used,
+and allocates tables and output regions from a heap behind them with random
+gaps, so streams start at varying offsets within 4 KB pages. The main calls
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Call
+     - Action
+   * - ``init(cpl_log2)``
+     - disables the engine, programs the completion ring, every queue ring
+       (64 entries, weight 1, enabled), both interrupt enables, and enables
+       the engine
+   * - ``prepare(job)``
+     - encodes both tables, writes the table descriptors, sizes the output
+       region for the worst case when ``out_lines`` is zero, and builds the
+       descriptor, which a test may still change
+   * - ``place(q, sub)``
+     - writes the descriptor at the queue's tail and rings the doorbell
+   * - ``submit``, ``run_job``
+     - ``prepare`` and ``place``, then wait and read the results
+   * - ``drain()``
+     - reads every record up to ``CPL_TAIL`` and writes ``CPL_HEAD``
+   * - ``status(q)``
+     - reads the per-queue status registers, 64-bit values high, low, high
+
+Every completion record that ``drain`` reads is checked before a test looks
+at it: it must name a descriptor that was placed and has not completed yet,
+carry that descriptor's tag (zero after a failed fetch), have its reserved
+fields zero, and have been issued only after the write responses of all its
+output lines. While the ring holds records, ``IRQ_STATUS[0]`` and ``irq_o``
+must be set.
+
+Page encoder
+~~~~~~~~~~~~
+
+``qae_page_enc`` lays a column out as pages of ``page_rows`` rows. A page of a
+nullable column gets a bitmap when it holds a null (or always, when
+``always_bitmap`` is set). Every block takes the option of least cost, and of
+those the lowest number, over bit-packed, constant and Rice with every legal
+parameter. ``enc_mode`` 0, 1 or 2 forces bit-packed, constant or the cheapest
+legal Rice option where that mode is legal, and the exact choice otherwise,
+so a test can make the decoder see each mode. Columns of other types than
+``bytes`` get ``width_m1`` zero in the page header and the table descriptor.
+
+Harness
+~~~~~~~
+
+``tb_qae_top`` holds reset for a random 5 to 40 cycles at the start, then runs
+the test named by ``+test=``. ``sys_*`` tests are in ``qae_sys_tests.svh``.
+``join_*`` and ``perf_*`` names go to ``run_join_test`` of
+``qae_join_tests.svh``, which is compiled in with ``+define+QAE_JOIN_TESTS``.
+While ``rst_ni`` is low and for the two synchronizer cycles after it rises, a
+monitor checks on every clock edge (and 1 ns after ``rst_ni`` falls) that
+every AXI4-Lite ready output is low and that the master drives no valid and no
+ready. The power-up reset is checked from its second clock edge only. Flops
+start from random values, and one whose reset net happens to start low sees no
+falling edge in simulation, so it takes its reset value at the first clock
+edge. Every later reset is checked in full. A watchdog fails the test after ``+max_cycles=`` cycles (3,000,000 by
+default). ``+seed=`` seeds ``$urandom``.
+
+The AXI4-Lite master drives on the falling clock edge, presents AW and W in a
+random order with a random gap of up to three cycles, and takes B and R with
+10% random backpressure.
+
+Running the tests
+-----------------
+
+Each line of ``dv/top/tests.txt`` names a test, its file list, its top module
+and its plusargs. Every test runs under Verilator with ``--binary --timing
+--assert``, random initial state (``--x-assign unique --x-initial unique``,
+``+verilator+rand+reset+2``) and a fixed seed. A test prints ``TEST PASSED`` as
+its last line, or ``TEST FAILED:`` with the reason and stops with ``$fatal``.
+
+System tests
+------------
+
+Every system test runs with the default memory model (200-cycle latency, 10%
+ready backpressure, 90% response valid), and none needs a shorter latency. The
+expected result of each join comes from ``expect_join``, a pairwise
+computation of the join's relational definition in the test file, and the
+expected counters from the rules of the Completions section of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``sys_regs``
+     - Reset value of every global and queue register (``WEIGHT`` 1,
+       ``CONFIG`` from the size set). Writes to every read-only register and
+       to unmapped addresses have no effect, unmapped addresses read zero,
+       address bits [1:0] are ignored, and writes without all four strobes
+       are ignored. Field widths and read-as-zero bits of the RW registers,
+       sizes outside 1 to 16 ignored, ``CPL_SIZE`` and ``SIZE`` writes that
+       clear tail and head, ring registers locked while the engine or queue is
+       enabled. ``irq_o`` follows ``IRQ_ENABLE[0]`` and ``CPL_HEAD`` !=
+       ``CPL_TAIL``. A read accepted no later than a write to the same
+       register returns the old value (40 tries, with AW and W presented
+       together).
+   * - ``sys_join``
+     - Three inner joins end to end on three queues: u64 keys with nulls and
+       8-byte results; i32 keys over several pages, forced Rice blocks and
+       16-byte results with payload; two key columns (u16 and 3-byte
+       ``bytes``, nullable) in other column positions, forced bit-packed
+       blocks. Records as a multiset, ``rows_in``, ``rows_out``,
+       ``bytes_read``, ``bytes_written``, the per-queue status registers,
+       ``CPL_TAIL`` and ``HEAD``, and that no byte past the last record was
+       written.
+   * - ``sys_wrr``
+     - Weights 1, 2, 3, 1, 4, 0, 2, 1 and 3, 5, 6, 2, 8, 3, 4, 1 jobs, all
+       queued before the engine is enabled. The completion order must equal
+       the order the scheduling rules give from a pointer at queue 0: up to
+       ``WEIGHT`` jobs of a queue in a row (zero as one), then the next queue
+       with work, and queues that run dry are passed over. Every job's result
+       and each queue's ring order and final ``HEAD`` are checked.
+   * - ``sys_bad_ring``
+     - Queue 5's ring answers DECERR while queues 0, 2 and 7 have two jobs
+       each. Queue 5 completes with ``ERR_DESC_FETCH``, tag zero, detail of
+       the descriptor address with response 3, is halted and has ``HEAD``
+       past the entry. The other queues' jobs all complete correctly and
+       stay unhalted. A new entry waits while the queue is halted and runs
+       after the clear.
+   * - ``sys_cpl_fault``
+     - SLVERR on the write of completion slot 1. ``FAULT_STATUS`` (queue,
+       response, ring index), ``FAULT_TAG``, ``IRQ_STATUS[1]``,
+       ``STATUS[4]`` and ``irq_o`` (with and without ``IRQ_ENABLE[1]``),
+       ``CPL_TAIL`` held, the record never appears, the slot is written once.
+       Three jobs placed during the fault are not fetched for 4,000 cycles.
+       After ``FAULT_CLEAR`` they run and complete in slots 1 to 3, and the
+       queue of the lost completion was never halted.
+   * - ``sys_abort``
+     - Abort of an idle queue and of a queue whose job has not started (both
+       without effect). Abort during the build of a 4,000-row table (the
+       probe side is never read, another queue's waiting job runs normally),
+       during the probe of a 4,000-row table, and while 16,000 result
+       records are written: each ends with ``ERR_ABORTED``, a halt and one
+       completion, and the queue runs a correct job after the clear. Twelve
+       aborts swept from the start of the probe to past the end of a small
+       job each yield exactly one completion, either ``ERR_ABORTED`` or OK
+       with correct results, and the test prints how many found the job
+       finished.
+   * - ``sys_cpl_full``
+     - A ring of four completion slots and five jobs. After three records the
+       engine writes nothing more, ``HEAD`` stays at 3, no job runs and the
+       fourth job's table is not read. Each move of ``CPL_HEAD`` lets exactly
+       one more job through. ``irq_o`` is high while records wait and low
+       once the ring is read.
+   * - ``sys_race``
+     - A second doorbell written 0 to 31 cycles after the descriptor of the
+       job before it returned, across the cycle in which ``HEAD`` advances:
+       both jobs run once and ``HEAD`` ends at ``TAIL``. Then ``CPL_HEAD``
+       written across the cycle in which ``CPL_TAIL`` advances (16 offsets
+       around the B response of the completion write): both take effect and
+       ``IRQ_STATUS[0]`` stays set for the record left.
+   * - ``sys_page_err``
+     - One job on each of the eight queues, with SLVERR on every read of queue
+       4's probe key stream. Queue 4 ends with ``ERR_READ_RESP`` whose detail
+       names a burst that failed, and halts. The other seven complete with
+       correct results and stay unhalted. The same job runs correctly on
+       queue 4 after the clear.
+   * - ``sys_desc_checks``
+     - 44 descriptors, one per case of checks 1 to 6, including the order of
+       the checks and two legal edge cases (an empty scratch region with a
+       misaligned base, ``capacity`` equal to the table size). Each failure
+       has its code and detail, ``rows_out`` zero, no output write, a halted
+       queue, status registers equal to the completion and ``HEAD`` past the
+       entry. A descriptor rejected by checks 1 to 5 never has its table
+       descriptors read.
+   * - ``sys_reset``
+     - Three rounds of eight jobs on four queues interrupted by a reset of 3 to
+       30 cycles at a random time within a cycle. A register read and a
+       register write presented in the first cycle after ``rst_ni`` rises
+       complete correctly, registers hold their reset values, and a job on
+       fresh rings returns correct results.
+   * - ``sys_halt_prefetch``
+     - Queue 2 with weight 2 holds jobs A and B, queue 5 jobs C and D. A fails
+       (SLVERR on a build page, then in a second round a rejected opcode). C
+       and D complete, B does not run while queue 2 is halted and ``HEAD``
+       rests at B, and B runs exactly once after the clear.
+   * - ``sys_reject_ring``
+     - Entries 0 to 6 of queue 1, entry 5 with a misaligned output base.
+       Entry 5 completes with ``ERR_ALIGN`` (3), ``HEAD`` moves to 6, entry 6
+       waits for the clear and then runs, entry 5 never completes again and
+       its tables are never read. The same with an entry whose descriptor
+       fetch fails once.
+
+Environment self-tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``env_enc``
+     - 145 columns of every type (``bytes`` of 1, 2, 3, 5, 8, 9 and 16 bytes),
+       seven value shapes, random page sizes, nulls and forced modes are
+       encoded and read back by a separate bit-serial decoder in
+       ``tb_qae_enc``, which checks every header field, payload length,
+       padding bit and value. For the exact choice it recomputes the cost of
+       every option and checks the block's option and bit width. The worked
+       example of the specification (1000, 1001, 1003, 1003) costs 40 bits
+       bit-packed and 41 bits as Rice with k = 1.
+   * - ``env_mem``
+     - A random master of its own reads and writes through the memory model:
+       data and RLAST of every beat, bursts completed out of order and beats
+       interleaved, first beat no earlier than the latency, ARREADY high in
+       80 to 97% of cycles, partial strobes, W ahead of AW, SLVERR and DECERR
+       rules and their counts, no response after a reset, and reports of a
+       4 KB crossing, a length of five beats, a wrong size, a FIXED burst and
+       an early WLAST.
+
+Cover points
+------------
+
+The tests print or check the following, and a test fails where its cover
+point is marked as required.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Cover point
+     - Test
+     - Required
+   * - bursts returned out of order, beats of two IDs interleaved
+     - ``env_mem``
+     - yes
+   * - blocks of each mode, width-zero blocks, pages with a bitmap
+     - ``env_enc``
+     - yes
+   * - read accepted in the cycle of a write to the same register
+     - ``sys_regs``
+     - printed
+   * - abort landing after the data path finished
+     - ``sys_abort``
+     - either outcome is checked
+   * - every error code 1 to 12 and 14 reached through the ports
+     - ``sys_desc_checks``, ``sys_page_err``, ``sys_abort``
+     - yes
+
+Design review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Row
+     - Case
+     - Covered by
+   * - 1
+     - capacity boundary with a younger insert
+     - join tests (grace joins are not built, so the boundary is checked as
+       ``ERR_TABLE_FULL`` with its row ID)
+   * - 2
+     - null keys emitted once under grace outer joins
+     - join tests, once grace partitioning exists
+   * - 3
+     - partition write bandwidth
+     - ``make perf``, once qae_part exists
+   * - 4
+     - reload rate of spilled partitions
+     - qae_spill unit test, once qae_spill exists
+   * - 5
+     - NaN, -0.0 and +0.0 keys
+     - join tests against both oracles
+   * - 6
+     - bad prefetch on one queue while others run
+     - ``sys_bad_ring``, ``sys_page_err``
+   * - 7
+     - SLVERR on a completion write
+     - ``sys_cpl_fault``
+   * - 8
+     - duplicate stripes use two entries for two rows
+     - join tests (capacity)
+   * - 9
+     - insert rate of one hot key
+     - ``make perf``
+   * - 10
+     - merge node look-ahead
+     - qae_merge unit test, once qae_merge exists
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Case
+     - Change
+     - Covered by
+   * - 1
+     - nine column slots per table
+     - join tests with four key columns and a payload
+   * - 2
+     - a halted queue drops its prefetch
+     - ``sys_halt_prefetch``
+   * - 3
+     - ``HEAD`` moves past a rejected descriptor
+     - ``sys_reject_ring``, ``sys_desc_checks``, ``sys_bad_ring``
+   * - 4
+     - null-key build rows in insert order
+     - join tests (right and full outer with null build keys)
+
+Join and performance tests
+--------------------------
+
+The join, capacity and performance tests run in the same harness and are
+registered in ``dv/top/join/tests.txt``. They compare each result with the
+reference model of ``dv/tb/qae_ref_pkg.sv`` and with the sqlite3 and NumPy
+oracles of ``dv/oracle``.

@@ -1,0 +1,197 @@
+Join verification
+=================
+
+Every join result of the engine is checked three ways. A transaction-level
+reference model in SystemVerilog classes computes the expected completion and
+result multiset of each job. For the generated cases, Python's sqlite3 and
+NumPy compute the same join independently from the same tables, and the
+engine's records must equal both. The model and the tests were written from
+the interface specification without reading the RTL.
+
+Reference model
+---------------
+
+``qae_ref_model`` (package ``qae_ref_pkg``) takes a ``qae_job`` and returns a
+``qae_result`` with the status, the error detail, the records and the
+counters. It works in the order the engine does.
+
+1. Descriptor checks 1 to 5 run on the descriptor that the firmware model
+   would write for the job, and check 6 on the two table descriptors.
+2. Build rows are normalized and inserted in input order. Every non-null row
+   takes one table entry, so with capacity C the (C + 1)-th non-null row ends
+   the job with ``ERR_TABLE_FULL`` and its row ID. Null-key rows take no entry.
+3. Probe rows are matched by their 16-byte normalized key. The seven join
+   types follow the result table of the specification, including null-key
+   rows on either side and the three NOT IN cases.
+4. ``rows_in``, ``rows_out``, ``bytes_read`` (the 64-byte lines covering each
+   column stream read, each column once) and ``bytes_written`` are derived.
+   A NOT IN job whose build side holds a null key reads no probe column.
+
+The package also holds the key normalization for joins and sorts (sign flip,
+double total order, bytes, null bytes and direction), the bitwise CRC-32C and
+``same_multiset``. Records are brought to one canonical form before they are
+compared, so a 4-byte record reads as (probe row, null row, zero payload) and a
+format 0 record has a zero payload.
+
+The self-test ``tb_qae_ref`` needs no design. It checks the model against
+hand-worked values (the CRC-32C check value and two published vectors, every
+normalization rule, descriptor checks with their details, every join type on a
+five-row table, capacity boundaries, counters), against 400 keys normalized
+and hashed in Python, and against both oracles on every generated case.
+
+Oracles and cases
+-----------------
+
+Case specifications are small JSON files in ``dv/tests/cases``. A case gives
+the join type, the key columns, the result format and either explicit rows or
+a recipe: table sizes, seed, duplicate distribution (``unique``, ``each:N``,
+``uniform``, ``single`` or ``hot:F``), null ratio, probe match ratio, special
+doubles and page layout. A case may carry a hand-worked expectation, which
+both oracles must reproduce.
+
+``dv/oracle/gen_cases.py`` writes for each case into ``build/cases/<case>``
+the tables (``case.txt``) and the two expected results
+(``expected_sqlite.txt``, ``expected_numpy.txt``), and fails when the oracles
+disagree with each other or with a hand-worked expectation. It is run from the
+repository root.
+
+.. code-block:: sh
+
+   python3 dv/oracle/gen_cases.py --cases dv/tests/cases --out build/cases
+
+The sqlite3 oracle states each join in SQL (``JOIN``, ``NOT EXISTS``, SQL's own
+``NOT IN`` and ``UNION ALL`` for the outer joins) over typed values. Doubles go
+in with -0.0 as 0.0 and every NaN as the text ``'NaN'``, so NaN equals itself
+and never equals a number. The NumPy oracle normalizes the keys to 16 bytes by
+the specification's rules and joins with ``unique``, ``argsort`` and
+``searchsorted``. The two therefore share no key comparison. The SV reader
+``qae_ref_case`` loads both file kinds.
+
+Join tests
+----------
+
+Join tests run in ``tb_qae_top`` through the firmware model on a memory with
+200-cycle latency and 10% ready deassertion, rotating over the eight queues.
+Each job's completion is compared with the reference model (status, detail,
+``rows_in``, ``rows_out``, ``bytes_read``, ``bytes_written`` and the record
+multiset) and with both oracle files, and the queue's status registers must
+equal the completion. After ``ERR_OUT_OVERFLOW`` the records written must be a
+sub-multiset of the expected ones and their count the number that fit, and no
+byte outside the output region may change. ``join_<prefix>`` runs every
+generated case whose name starts with the prefix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Cases
+   * - ``join_hand``
+     - five-row tables worked by hand for all seven join types with null keys
+       on both sides, empty build and probe sides, NOT IN with and without a
+       null build key, and doubles (-0.0 against +0.0, NaN payloads, infinities)
+   * - ``join_cap``
+     - capacity one short of the build (table full on the last insert), an
+       exact fit, the boundary pair (capacity 5 with rows A A B C D E A, and
+       capacity 8 with A A A B C D E F G A), three rows of one key plus five
+       keys in eight entries, and null rows that take no entry
+   * - ``join_inner``
+     - unique keys, duplicates, every key twice, payload types and a payload
+       column that is also the key column
+   * - ``join_nulls``, ``join_f64``
+     - every join type with null keys on two-column keys, and with doubles
+       including -0.0, +0.0 and several NaN payloads
+   * - ``join_not_in``
+     - NOT IN with a normal build, an empty build, a build with a null key and
+       NaN keys
+   * - ``join_type_i``, ``join_type_u``, ``join_type_f64``, ``join_type_bytes``
+     - each integer type, doubles, and bytes keys of widths 1 to 16
+   * - ``join_multi``
+     - two to four key columns of mixed types filling up to 16 bytes
+   * - ``join_outer``, ``join_semi``, ``join_anti``
+     - outer, semi and anti joins over duplicate keys with nullable payloads
+   * - ``join_out_overflow``
+     - output regions of one to three lines for 8-, 16- and 4-byte records
+   * - ``join_pages``
+     - short pages and forced bit-packed, constant and Rice blocks
+   * - ``join_rand_s1`` to ``join_rand_s4``
+     - random joins of 1,500 and 2,000 rows on fixed seeds
+   * - ``join_single_key_chain``
+     - one key on all 32,768 entries (capacity 0), probed by an inner join, and
+       emitted by the unmatched scan of a full outer join
+   * - ``join_every_key_twice_full``
+     - 16,384 keys of two rows each, filling the table exactly
+   * - ``join_last_insert_full``
+     - 32,769 unique non-null keys among null rows, full on the last insert,
+       and the same build less its last row
+   * - ``join_random_1`` to ``join_random_4``, ``join_random_large``
+     - tables generated in the testbench on fixed seeds, with random join type,
+       one to four key columns of any type, nulls, payload types, page sizes
+       and block modes, checked against the reference model
+
+Table sizes follow the package's table size, so the reduced build runs the
+same tests at 2,048 entries.
+
+Performance tests
+-----------------
+
+The performance tests use the same memory setting and check their results
+like any join test. A rate counts rows accepted by the hash table
+(``key_valid`` and ``key_ready``, times the number of valid lanes of ``key``)
+in one phase of ``hash_phase``, divided by the cycles from the first to the
+last such transfer. Each prints ``PERF <name> <value> target <op> <value>``
+and passes only when its results are correct and the figure meets its target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Setup
+     - Target
+   * - ``perf_probe_uniform``
+     - 16,384 unique random u64 build keys, every key probed twice, 8-byte
+       results
+     - probe rate at least 3.6
+   * - ``perf_probe_skewed``
+     - as uniform, but one key on 10% of the build rows and every distinct key
+       probed twice, run after the uniform case
+     - probe rate above half the uniform figure
+   * - ``perf_build_single``
+     - 32,768 build rows of one key, semi join
+     - build rate at least 1.8
+
+The uniform and skewed build rates are printed with ``target none``.
+
+Current results
+---------------
+
+All reference model self-tests pass, and the two oracles agree on all 94
+generated cases. Every join and performance test has been run at full size on
+the complete design with Verilator, random initial state and assertions on.
+The reduced size has not been run yet. The measured figures are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Figure
+     - Value
+     - Target
+   * - uniform probe rate
+     - 3.86 to 3.88
+     - at least 3.6
+   * - skewed probe rate
+     - 2.70
+     - above half the uniform figure (1.93)
+   * - single-key build rate
+     - 2.00
+     - at least 1.8
+   * - uniform and skewed build rates
+     - 1.95 and 1.97
+     - none
+
+Two design faults are open, and ``dv/top/join/tests.txt`` marks their tests as
+known. In ``join_cap`` the table fills early once a key reaches its third row,
+and in ``join_inner`` a build column that is both key and payload is counted
+twice in ``bytes_read``.

@@ -1,0 +1,527 @@
+// Transaction-level reference model of the join engine
+// Classes share the package file, so the file name cannot match them.
+// Descriptor structs are read in part on purpose.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+package qae_ref_pkg;
+  import qae_pkg::*;
+  import qae_tb_pkg::*;
+
+  // CRC-32C, bitwise
+  function automatic bit [31:0] crc32c_update(bit [31:0] crc, byte unsigned data);
+    crc ^= 32'(data);
+    for (int i = 0; i < 8; i++) begin
+      crc = crc[0] ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [31:0] crc32c(byte unsigned data[$], bit [31:0] seed = HashSeed);
+    bit [31:0] crc = seed;
+    foreach (data[i]) crc = crc32c_update(crc, data[i]);
+    return crc ^ 32'hFFFF_FFFF;
+  endfunction
+
+  // Hash of the 16 key bytes from byte 0, the most significant
+  function automatic bit [31:0] key_hash(bit [KeyW-1:0] key, bit [31:0] seed = HashSeed);
+    byte unsigned data[$];
+    for (int b = 0; b < KeyBytes; b++) data.push_back(key[KeyW-1-8*b-:8]);
+    return crc32c(data, seed);
+  endfunction
+
+  // Column widths
+  function automatic int unsigned type_value_bits(col_type_e col_type, int unsigned width);
+    return int'(value_bits(col_type, 4'(width - 1)));
+  endfunction
+
+  function automatic int unsigned column_key_bytes(col_type_e col_type, int unsigned width);
+    if (col_type == TypeBytes) return width;
+    return type_value_bits(col_type, width) / 8;
+  endfunction
+
+  function automatic bit [127:0] width_mask(int unsigned bits);
+    return (bits >= 128) ? '1 : ((128'd1 << bits) - 128'd1);
+  endfunction
+
+  // Doubles: -0.0 is +0.0 and every NaN is one NaN
+  function automatic bit [63:0] f64_canonical(bit [63:0] raw);
+    if (raw == 64'h8000_0000_0000_0000) return '0;
+    if (raw[62:52] == '1 && raw[51:0] != '0) return 64'h7FF8_0000_0000_0000;
+    return raw;
+  endfunction
+
+  // Normalized bytes of one non-null column value, right-aligned
+  function automatic bit [127:0] norm_column(col_type_e col_type, int unsigned width,
+                                             bit [127:0] raw);
+    int unsigned bits = type_value_bits(col_type, width);
+    bit [63:0] d;
+    raw &= width_mask(bits);
+    unique case (col_type)
+      TypeI8, TypeI16, TypeI32, TypeI64: raw[bits-1] = ~raw[bits-1];
+      TypeF64: begin
+        d   = f64_canonical(raw[63:0]);
+        d   = d[63] ? ~d : {1'b1, d[62:0]};
+        raw = {64'd0, d};
+      end
+      TypeBytes: raw &= width_mask(8 * width);
+      default: ;
+    endcase
+    return raw;
+  endfunction
+
+  // Key packing: column bytes from byte 0, zero fill
+  class qae_key_packer;
+    bit [KeyW-1:0] key;
+    int unsigned used;
+
+    function new();
+      key  = '0;
+      used = 0;
+    endfunction
+
+    function void put(bit [127:0] value, int unsigned bytes);
+      for (int b = 0; b < int'(bytes); b++) begin
+        if (used < KeyBytes) key[KeyW-1-8*used-:8] = value[8*(bytes-1-b)+:8];
+        used++;
+      end
+    endfunction
+  endclass
+
+  // Join key of one row: any null column makes the key null, with zero bytes
+  function automatic void join_key(qae_job job, bit probe_side, int unsigned row,
+                                   output bit [KeyW-1:0] key, output bit key_null);
+    qae_key_packer packer = new();
+    qae_table      table_h = probe_side ? job.probe : job.build;
+    key_null = 1'b0;
+    for (int k = 0; k < int'(job.key_cols); k++) begin
+      qae_column col = table_h.cols[probe_side?job.probe_key_col[k] : job.build_key_col[k]];
+      if (col.is_null[row]) key_null = 1'b1;
+      packer.put(norm_column(job.key_type[k], job.key_width[k], col.value[row]), column_key_bytes(
+                 job.key_type[k], job.key_width[k]));
+    end
+    key = key_null ? '0 : packer.key;
+  endfunction
+
+  // Sort key of one row of the input table, with direction and null bytes.
+  // Returns 0 when the key needs more than 16 bytes.
+  function automatic bit sort_key(qae_job job, int unsigned row, output bit [KeyW-1:0] key);
+    qae_key_packer packer = new();
+    for (int k = 0; k < int'(job.key_cols); k++) begin
+      qae_column col = job.build.cols[job.build_key_col[k]];
+      int unsigned bytes = column_key_bytes(job.key_type[k], job.key_width[k]);
+      bit [127:0] value = '0;
+      if (col.nullable) packer.put(128'(col.is_null[row] ^ !job.nulls_last[k]), 1);
+      if (!col.is_null[row]) value = norm_column(job.key_type[k], job.key_width[k], col.value[row]);
+      if (job.desc[k]) value = ~value & width_mask(8 * bytes);
+      packer.put(value, bytes);
+    end
+    key = packer.key;
+    return packer.used <= KeyBytes;
+  endfunction
+
+  function automatic bit is_probe_only_op(opcode_e op);
+    return op inside {OpJoinSemi, OpJoinAnti, OpJoinNotIn};
+  endfunction
+
+  function automatic int unsigned record_bytes(qae_job job);
+    if (is_probe_only_op(job.op)) return 4;
+    return (job.fmt == 1) ? 16 : 8;
+  endfunction
+
+  // One canonical record per format, so results of any source compare
+  function automatic tb_res_t canon_record(qae_job job, tb_res_t rec);
+    if (is_probe_only_op(job.op)) begin
+      rec.build_row = NullRowId;
+      rec.payload   = '0;
+    end else if (job.fmt != 1) begin
+      rec.payload = '0;
+    end
+    return rec;
+  endfunction
+
+  function automatic string record_text(tb_res_t rec);
+    return
+        $sformatf("(probe %0h, build %0h, payload %0h)", rec.probe_row, rec.build_row, rec.payload);
+  endfunction
+
+  class qae_ref_model;
+    int unsigned table_entries = TableEntries;
+
+    // Descriptor as the firmware lays it out, with aligned stand-in addresses
+    function job_desc_t make_desc(qae_job job);
+      job_desc_t d = '0;
+      d.opcode      = 4'(job.op);
+      d.fmt         = 2'(job.fmt);
+      d.bloom       = job.bloom;
+      d.capacity    = 16'(job.capacity);
+      d.tag         = job.tag;
+      d.build_table = 48'h1000;
+      d.probe_table = 48'h2000;
+      d.out_base    = 48'h10_0000;
+      d.out_lines   = (job.out_lines == 0) ? 32'd1 : job.out_lines;
+      d.key_cols_m1 = 2'(job.key_cols - 1);
+      d.payload_en  = job.payload_en;
+      d.payload_col = 4'(job.payload_col);
+      d.topk        = job.topk;
+      for (int k = 0; k < MaxKeyCols; k++) begin
+        d.build_key_col[k] = 4'(job.build_key_col[k]);
+        d.probe_key_col[k] = 4'(job.probe_key_col[k]);
+        d.key_type[k]      = 4'(job.key_type[k]);
+        d.desc[k]          = job.desc[k];
+        d.nulls_last[k]    = job.nulls_last[k];
+        if (job.key_type[k] == TypeBytes) d.key_width_m1[k] = 4'(job.key_width[k] - 1);
+      end
+      return d;
+    endfunction
+
+    function table_desc_t make_table_desc(qae_table table_h);
+      table_desc_t t = '0;
+      t.rows     = table_h.rows();
+      t.num_cols = 4'(table_h.cols.size());
+      foreach (table_h.cols[c]) begin
+        if (c >= MaxTableCols) break;
+        t.col[c].addr = 48'(table_h.cols[c].stream_addr);
+        t.col[c].col_type = 4'(table_h.cols[c].col_type);
+        t.col[c].width_m1 = (table_h.cols[c].col_type == TypeBytes) ?
+            4'(table_h.cols[c].width - 1) : 4'd0;
+        t.col[c].nullable = table_h.cols[c].nullable;
+        t.col[c].bytes = table_h.cols[c].stream_bytes;
+        t.col[c].rows = table_h.cols[c].value.size();
+      end
+      return t;
+    endfunction
+
+    function bit fmt_allowed(bit [3:0] opcode, bit [1:0] fmt);
+      if (opcode == 4'(OpSort)) return fmt <= 2'd2;
+      if (is_probe_only_op(opcode_e'(opcode))) return fmt == 2'd0;
+      return fmt <= 2'd1;
+    endfunction
+
+    // Checks 1 to 5, on the descriptor alone
+    function void check_desc(job_desc_t d, output bit [7:0] status, output bit [63:0] detail);
+      int unsigned key_bytes = 0;
+      bit          is_join = (d.opcode != 4'(OpSort));
+      status = ErrNone;
+      detail = '0;
+
+      if (!(d.opcode inside {[4'd0 : 4'd6], 4'd8})) begin
+        status = ErrOpcode;
+        detail = 64'(d.opcode);
+        return;
+      end
+      if (!fmt_allowed(d.opcode, d.fmt)) begin
+        status = ErrOpcode;
+        detail = 64'h100 + 64'(d.fmt);
+        return;
+      end
+
+      if (!is_join || d.pred_count != 0 || d.topk != 0) begin
+        status = ErrUnsupported;
+        detail = is_join ? 64'd7 : 64'd0;
+        return;
+      end
+
+      if (d.build_table[5:0] != 0 || (is_join && d.probe_table[5:0] != 0) ||
+          d.out_base[5:0] != 0 || (d.scratch_lines != 0 && d.scratch_base[5:0] != 0)) begin
+        status = ErrAlign;
+        if (d.build_table[5:0] != 0) detail = 64'd1;
+        else if (is_join && d.probe_table[5:0] != 0) detail = 64'd2;
+        else if (d.out_base[5:0] != 0) detail = 64'd3;
+        else detail = 64'd5;
+        return;
+      end
+
+      if (d.out_lines == 0) begin
+        status = ErrRegion;
+        detail = 64'd3;
+        return;
+      end
+      if (32'(d.capacity) > table_entries) begin
+        status = ErrRegion;
+        detail = 64'd0;
+        return;
+      end
+
+      for (int k = 0; k <= int'(d.key_cols_m1); k++) begin
+        if (!is_valid_type(d.key_type[k])) begin
+          status = ErrKey;
+          detail = 64'(k);
+          return;
+        end
+        key_bytes += int'(key_col_bytes(col_type_e'(d.key_type[k]), d.key_width_m1[k]));
+      end
+      if (key_bytes > KeyBytes) begin
+        status = ErrKey;
+        detail = 64'd4;
+        return;
+      end
+      if (d.opcode == 4'(OpJoinNotIn) && d.key_cols_m1 != 0) begin
+        status = ErrNotIn;
+        detail = 64'd0;
+        return;
+      end
+    endfunction
+
+    // Check 6 on one table descriptor
+    function void check_table(job_desc_t d, table_desc_t t, bit probe_side, output bit [7:0] status,
+                              output bit [63:0] detail);
+      bit [63:0] side = probe_side ? 64'd256 : 64'd0;
+      int        refs                                [$];
+      status = ErrNone;
+      detail = '0;
+
+      // The 4-bit count field cannot exceed 15
+      if (t.num_cols == 0) begin
+        status = ErrTableDesc;
+        detail = side + 64'd15;
+        return;
+      end
+
+      for (int k = 0; k <= int'(d.key_cols_m1); k++) begin
+        refs.push_back(probe_side ? int'(d.probe_key_col[k]) : int'(d.build_key_col[k]));
+      end
+      if (!probe_side && d.payload_en) refs.push_back(int'(d.payload_col));
+      foreach (refs[i]) begin
+        if (refs[i] >= int'(t.num_cols)) begin
+          status = ErrTableDesc;
+          detail = side + 64'(refs[i]);
+          return;
+        end
+      end
+
+      for (int c = 0; c < int'(t.num_cols); c++) begin
+        if (t.col[c].addr[5:0] != 0 || t.col[c].rows != t.rows) begin
+          status = ErrTableDesc;
+          detail = side + 64'(c);
+          return;
+        end
+      end
+
+      if (!probe_side && d.payload_en && value_bits(
+              col_type_e'(t.col[d.payload_col].col_type), t.col[d.payload_col].width_m1
+          ) > 8'd64) begin
+        status = ErrTableDesc;
+        detail = 64'(d.payload_col);
+        return;
+      end
+
+      for (int k = 0; k <= int'(d.key_cols_m1); k++) begin
+        col_entry_t col = t.col[refs[k]];
+        if (col.col_type != d.key_type[k] ||
+            (col.col_type == 4'(TypeBytes) && col.width_m1 != d.key_width_m1[k])) begin
+          status = ErrKey;
+          detail = side + 64'(k);
+          return;
+        end
+      end
+    endfunction
+
+    // Lines covering the stream of every column use, a column used twice
+    // counting twice
+    function longint unsigned column_lines_bytes(qae_table table_h, int unsigned cols[$]);
+      longint unsigned total = 0;
+      foreach (cols[i]) begin
+        qae_column col;
+        longint unsigned first, last;
+        col = table_h.cols[cols[i]];
+        if (col.stream_bytes == 0) continue;
+        first = col.stream_addr / 64;
+        last  = (col.stream_addr + 64'(col.stream_bytes) - 1) / 64;
+        total += 64 * (last - first + 1);
+      end
+      return total;
+    endfunction
+
+    function bit [63:0] payload_of(qae_job job, int unsigned row);
+      qae_column col;
+      if (!job.payload_en || job.fmt != 1) return '0;
+      col = job.build.cols[job.payload_col];
+      if (col.is_null[row]) return '0;
+      return 64'(col.value[row] & width_mask(type_value_bits(col.col_type, col.width)));
+    endfunction
+
+    function void emit(qae_result res, qae_job job, bit [31:0] probe_row, bit [31:0] build_row);
+      tb_res_t rec;
+      rec.probe_row = probe_row;
+      rec.build_row = build_row;
+      rec.payload   = (build_row == NullRowId) ? '0 : payload_of(job, build_row);
+      res.rec.push_back(canon_record(job, rec));
+    endfunction
+
+    // Expected outcome of a join job
+    function qae_result run(qae_job job);
+      qae_result              res = new();
+      job_desc_t              d = make_desc(job);
+      bit          [     7:0] status;
+      bit          [    63:0] detail;
+      int unsigned            capacity;
+      int unsigned            used = 0;
+      int unsigned            build_rows = job.build.rows();
+      int unsigned            probe_rows = job.probe.rows();
+      bit                     build_null = 1'b0;
+      bit                     probe_read;
+      int unsigned            bmap                          [bit [KeyW-1:0]] [$];
+      bit                     matched                       [bit [KeyW-1:0]];
+      int unsigned            stripes                       [bit [KeyW-1:0]];
+      int unsigned            room                          [bit [KeyW-1:0]];
+      bit          [KeyW-1:0] key;
+      bit                     key_null;
+      int unsigned            build_cols                    [$];
+      int unsigned            probe_cols                    [$];
+      int unsigned            fit;
+
+      // Descriptor and table descriptor checks
+      check_desc(d, status, detail);
+      if (status == ErrNone) check_table(d, make_table_desc(job.build), 1'b0, status, detail);
+      if (status == ErrNone) check_table(d, make_table_desc(job.probe), 1'b1, status, detail);
+      if (status != ErrNone) begin
+        res.status     = status;
+        res.err_detail = detail;
+        return res;
+      end
+
+      // Build with the capacity boundary. A new key takes one entry, and its
+      // further rows fill stripes of 1, 2, then 4 entries that are allocated
+      // whole and cut at the capacity.
+      capacity = (job.capacity == 0) ? table_entries : job.capacity;
+      for (int unsigned r = 0; r < build_rows; r++) begin
+        int unsigned need;
+        join_key(job, 1'b0, r, key, key_null);
+        if (key_null) begin
+          build_null = 1'b1;
+          continue;
+        end
+        if (!bmap.exists(key)) need = 1;
+        else if (room[key] > 0) need = 0;
+        else need = (stripes[key] == 0) ? 1 : (stripes[key] == 1) ? 2 : 4;
+        if (need > 0 && used >= capacity) begin
+          res.status     = ErrTableFull;
+          res.err_detail = 64'(r);
+          return res;
+        end
+        if (!bmap.exists(key)) begin
+          used++;
+          stripes[key] = 0;
+          room[key] = 0;
+        end else if (need == 0) begin
+          room[key]--;
+        end else begin
+          int unsigned grant;
+          grant = (capacity - used < need) ? capacity - used : need;
+          used += grant;
+          stripes[key]++;
+          room[key] = grant - 1;
+        end
+        bmap[key].push_back(r);
+      end
+
+      // Probe
+      probe_read = !(job.op == OpJoinNotIn && build_null);
+      for (int unsigned p = 0; p < probe_rows && probe_read; p++) begin
+        join_key(job, 1'b1, p, key, key_null);
+        if (key_null) begin
+          if (job.op inside {OpJoinLeftOuter, OpJoinFullOuter, OpJoinAnti})
+            emit(res, job, p, NullRowId);
+          else if (job.op == OpJoinNotIn && build_rows == 0) emit(res, job, p, NullRowId);
+        end else if (bmap.exists(key)) begin
+          matched[key] = 1'b1;
+          if (job.op inside {OpJoinInner, OpJoinLeftOuter, OpJoinRightOuter, OpJoinFullOuter}) begin
+            foreach (bmap[key][i]) emit(res, job, p, bmap[key][i]);
+          end else if (job.op == OpJoinSemi) begin
+            emit(res, job, p, NullRowId);
+          end
+        end else if (job.op inside {OpJoinLeftOuter, OpJoinFullOuter, OpJoinAnti, OpJoinNotIn}) begin
+          emit(res, job, p, NullRowId);
+        end
+      end
+
+      // Unmatched build rows
+      if (job.op inside {OpJoinRightOuter, OpJoinFullOuter}) begin
+        for (int unsigned r = 0; r < build_rows; r++) begin
+          join_key(job, 1'b0, r, key, key_null);
+          if (key_null || !matched.exists(key)) emit(res, job, NullRowId, r);
+        end
+      end
+
+      // Counters
+      for (int k = 0; k < int'(job.key_cols); k++) begin
+        build_cols.push_back(job.build_key_col[k]);
+        probe_cols.push_back(job.probe_key_col[k]);
+      end
+      if (job.payload_en) build_cols.push_back(job.payload_col);
+      res.rows_in = 64'(build_rows) + (probe_read ? 64'(probe_rows) : 64'd0);
+      res.bytes_read = column_lines_bytes(job.build, build_cols) +
+          (probe_read ? column_lines_bytes(job.probe, probe_cols) : 0);
+      res.rows_out = 64'(res.rec.size());
+      if (job.out_lines != 0) begin
+        fit = job.out_lines * 64 / record_bytes(job);
+        if (res.rec.size() > fit) begin
+          res.status   = ErrOutOverflow;
+          res.rows_out = 64'(fit);
+        end
+      end
+      res.bytes_written = res.rows_out * record_bytes(job);
+      return res;
+    endfunction
+
+    // Result records of any source in canonical form
+    function qae_result canon(qae_job job, qae_result res);
+      qae_result out = new();
+      out.status        = res.status;
+      out.err_detail    = res.err_detail;
+      out.rows_in       = res.rows_in;
+      out.rows_out      = res.rows_out;
+      out.bytes_read    = res.bytes_read;
+      out.bytes_written = res.bytes_written;
+      foreach (res.rec[i]) out.rec.push_back(canon_record(job, res.rec[i]));
+      return out;
+    endfunction
+
+    // Multiset relations of the records; the records must be canonical
+    function bit compare_records(qae_result part, qae_result whole, bit exact, output string why);
+      int unsigned count                [tb_res_t];
+      int          missing = 0;
+      int          extra = 0;
+      string       example_missing = "";
+      string       example_extra = "";
+      foreach (whole.rec[i]) count[whole.rec[i]]++;
+      foreach (part.rec[i]) begin
+        if (count.exists(part.rec[i]) && count[part.rec[i]] != 0) begin
+          count[part.rec[i]]--;
+        end else begin
+          if (extra == 0) example_extra = record_text(part.rec[i]);
+          extra++;
+        end
+      end
+      if (exact) begin
+        foreach (count[rec]) begin
+          if (count[rec] != 0) begin
+            if (missing == 0) example_missing = record_text(rec);
+            missing += count[rec];
+          end
+        end
+      end
+      why = "";
+      if (extra != 0) why = $sformatf("%0d unexpected record(s), first %s", extra, example_extra);
+      if (missing != 0) begin
+        why = {
+          why,
+          (why == "") ? "" : "; ",
+          $sformatf("%0d missing record(s), first %s", missing, example_missing)
+        };
+      end
+      if (why != "")
+        why = $sformatf("%s (%0d records against %0d)", why, part.rec.size(), whole.rec.size());
+      return (extra == 0) && (missing == 0);
+    endfunction
+
+    function bit same_multiset(qae_result a, qae_result b, output string why);
+      return compare_records(a, b, 1'b1, why);
+    endfunction
+
+    function bit sub_multiset(qae_result part, qae_result whole, output string why);
+      return compare_records(part, whole, 1'b0, why);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,768 @@
+// Self-test of the join reference model against hand-worked cases and the oracles
+// Descriptor structs and file fields are read in part on purpose.
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_qae_ref;
+  import qae_pkg::*;
+  import qae_tb_pkg::*;
+  import qae_ref_pkg::*;
+  import qae_ref_case_pkg::*;
+
+  localparam bit [31:0] N = NullRowId;
+
+  logic         clk;
+  longint       cycles;
+  longint       max_cycles = 100_000;
+  int unsigned  errors = 0;
+  int unsigned  checks = 0;
+  string        test_name = "";
+  string        case_root = "build/cases";
+
+  qae_ref_model model = new();
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Watchdog
+  initial begin
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles >= max_cycles) begin
+        $display("TEST FAILED: watchdog after %0d cycles", cycles);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("check failed: %s", what);
+    end
+  endfunction
+
+  // Table and job builders
+  function automatic qae_column int_column(col_type_e col_type, longint values[$], bit nulls[$]);
+    qae_column col = new(col_type, 8, 1'b0);
+    foreach (values[i]) begin
+      bit is_null = (i < nulls.size()) ? nulls[i] : 1'b0;
+      col.nullable |= is_null;
+      col.push(128'(values[i]) & ((128'd1 << type_value_bits(col_type, 8)) - 1), is_null);
+    end
+    return col;
+  endfunction
+
+  function automatic qae_job one_key_job(
+      opcode_e op, int unsigned fmt, col_type_e key_type, longint build_keys[$], bit build_nulls[$],
+      longint probe_keys[$], bit probe_nulls[$], longint payloads[$] = {});
+    qae_job job = new();
+    bit     none        [$];
+    job.op = op;
+    job.fmt = fmt;
+    job.key_cols = 1;
+    job.key_type[0] = key_type;
+    job.key_width[0] = 8;
+    job.build = new("build");
+    job.probe = new("probe");
+    job.build.cols.push_back(int_column(key_type, build_keys, build_nulls));
+    job.probe.cols.push_back(int_column(key_type, probe_keys, probe_nulls));
+    if (payloads.size() != 0) begin
+      job.payload_en  = 1'b1;
+      job.payload_col = 1;
+      job.build.cols.push_back(int_column(TypeU64, payloads, none));
+    end
+    return job;
+  endfunction
+
+  function automatic qae_result records(bit [31:0] triples[$]);
+    qae_result res = new();
+    for (int i = 0; i + 2 < triples.size(); i += 3) begin
+      tb_res_t rec;
+      rec.probe_row = triples[i];
+      rec.build_row = triples[i+1];
+      rec.payload   = 64'(triples[i+2]);
+      res.rec.push_back(rec);
+    end
+    return res;
+  endfunction
+
+  function automatic void check_job(string what, qae_job job, bit [7:0] status, bit [63:0] detail,
+                                    bit [31:0] triples[$] = {});
+    qae_result got = model.run(job);
+    string     why;
+    check(got.status == status && got.err_detail == detail, $sformatf(
+          "%s: status %0d detail %0h, expected %0d %0h",
+          what,
+          got.status,
+          got.err_detail,
+          status,
+          detail
+          ));
+    if (status == ErrNone) begin
+      bit same = model.same_multiset(got, records(triples), why);
+      check(same, {what, ": ", why});
+      check(got.rows_out == 64'(triples.size() / 3), $sformatf(
+            "%s: rows_out %0d", what, got.rows_out));
+    end
+  endfunction
+
+  // CRC-32C
+  function automatic void push_text(ref byte unsigned data[$], input string text);
+    for (int i = 0; i < text.len(); i++) data.push_back(text[i]);
+  endfunction
+
+  task automatic test_crc();
+    byte unsigned data[$];
+    bit [KeyW-1:0] key;
+    push_text(data, "123456789");
+    check(crc32c(data) == 32'hE306_9283, $sformatf("check value %h", crc32c(data)));
+    data = {};
+    check(crc32c(data) == 32'h0, "empty input");
+    // 32 zero bytes, a published CRC-32C test vector
+    repeat (32) data.push_back(8'h00);
+    check(crc32c(data) == 32'h8A91_36AA, $sformatf("32 zero bytes %h", crc32c(data)));
+    data = {};
+    repeat (32) data.push_back(8'hFF);
+    check(crc32c(data) == 32'h62A8_AB43, $sformatf("32 0xFF bytes %h", crc32c(data)));
+    // Byte 0 of the key is hashed first
+    key = '0;
+    key[KeyW-1-:72] = {"123456789"};
+    data = {};
+    push_text(data, "123456789");
+    repeat (7) data.push_back(8'h00);
+    check(key_hash(key) == crc32c(data), "key byte order");
+    check(key_hash(key, Hash2Seed) == crc32c(data, Hash2Seed), "second seed");
+    check(key_hash(key) != key_hash(key, Hash2Seed), "seeds differ");
+  endtask
+
+  // Normalization
+  task automatic test_keynorm();
+    qae_job               job;
+    qae_column            col;
+    bit        [KeyW-1:0] key;
+    bit                   key_null;
+    bit                   ok;
+
+    check(norm_column(TypeI8, 8, 128'hFF) == 128'h7F, "i8 -1");
+    check(norm_column(TypeI8, 8, 128'h80) == 128'h00, "i8 -128");
+    check(norm_column(TypeI32, 8, 128'd5) == 128'h8000_0005, "i32 5");
+    check(norm_column(TypeI64, 8, 128'hFFFF_FFFF_FFFF_FFFE) == 128'h7FFF_FFFF_FFFF_FFFE, "i64 -2");
+    check(norm_column(TypeU16, 8, 128'h1234) == 128'h1234, "u16");
+    check(norm_column(TypeU64, 8, 128'h8000_0000_0000_0001) == 128'h8000_0000_0000_0001, "u64");
+    check(norm_column(TypeF64, 8, 128'h0) == 128'h8000_0000_0000_0000, "+0.0");
+    check(norm_column(TypeF64, 8, 128'h8000_0000_0000_0000) == 128'h8000_0000_0000_0000, "-0.0");
+    check(norm_column(TypeF64, 8, 128'h3FF0_0000_0000_0000) == 128'hBFF0_0000_0000_0000, "1.0");
+    check(norm_column(TypeF64, 8, 128'hBFF0_0000_0000_0000) == 128'h400F_FFFF_FFFF_FFFF, "-1.0");
+    check(norm_column(TypeF64, 8, 128'h7FF0_0000_0000_0000) == 128'hFFF0_0000_0000_0000, "+inf");
+    check(norm_column(TypeF64, 8, 128'hFFF0_0000_0000_0000) == 128'h000F_FFFF_FFFF_FFFF, "-inf");
+    check(norm_column(TypeF64, 8, 128'h7FF8_0000_0000_0000) == 128'hFFF8_0000_0000_0000, "NaN");
+    check(norm_column(TypeF64, 8, 128'hFFF0_0000_0000_0001) == 128'hFFF8_0000_0000_0000,
+          "negative signaling NaN");
+    check(norm_column(TypeF64, 8, 128'h7FFF_FFFF_FFFF_FFFF) == 128'hFFF8_0000_0000_0000,
+          "NaN all ones");
+    check(norm_column(TypeBytes, 3, 128'hAB_CDEF) == 128'hAB_CDEF, "bytes 3");
+    check(norm_column(TypeBytes, 16, '1) == '1, "bytes 16");
+
+    // Order: -inf < -1 < 0 < 1 < inf < NaN
+    check(norm_column(TypeF64, 8, 128'hFFF0_0000_0000_0000) < norm_column(
+          TypeF64, 8, 128'hBFF0_0000_0000_0000) && norm_column(TypeF64, 8, 128'hBFF0_0000_0000_0000
+          ) < norm_column(TypeF64, 8, 128'h0) && norm_column(TypeF64, 8, 128'h0) < norm_column(
+          TypeF64, 8, 128'h3FF0_0000_0000_0000) && norm_column(TypeF64, 8, 128'h3FF0_0000_0000_0000
+          ) < norm_column(TypeF64, 8, 128'h7FF0_0000_0000_0000) && norm_column(
+          TypeF64, 8, 128'h7FF0_0000_0000_0000) < norm_column(TypeF64, 8, 128'h7FF0_0000_0000_0001),
+          "double order");
+
+    // Packing: i16 -2, u8 7, bytes 2 0x0102
+    job = new();
+    job.key_cols = 3;
+    job.key_type[0] = TypeI16;
+    job.key_type[1] = TypeU8;
+    job.key_type[2] = TypeBytes;
+    job.key_width[0] = 8;
+    job.key_width[1] = 8;
+    job.key_width[2] = 2;
+    job.build = new("build");
+    col = new(TypeI16, 8, 1'b1);
+    col.push(128'hFFFE);
+    col.push(128'h0, 1'b1);
+    job.build.cols.push_back(col);
+    col = new(TypeU8, 8, 1'b0);
+    col.push(128'h07);
+    col.push(128'h07);
+    job.build.cols.push_back(col);
+    col = new(TypeBytes, 2, 1'b0);
+    col.push(128'h0102);
+    col.push(128'h0102);
+    job.build.cols.push_back(col);
+    job.build_key_col[0] = 0;
+    job.build_key_col[1] = 1;
+    job.build_key_col[2] = 2;
+    join_key(job, 1'b0, 0, key, key_null);
+    check(key == 128'h7FFE_0701_0200_0000_0000_0000_0000_0000 && !key_null, $sformatf(
+          "packed key %h", key));
+    join_key(job, 1'b0, 1, key, key_null);
+    check(key == '0 && key_null, "null in one column");
+
+    // Sort keys: null bytes, direction
+    job.desc[0] = 1'b0;
+    job.nulls_last[0] = 1'b0;
+    ok = sort_key(job, 0, key);
+    check(ok && key == 128'h01_7FFE_07_0102_0000_0000_0000_0000_0000, $sformatf(
+          "sort key asc nulls first %h", key));
+    ok = sort_key(job, 1, key);
+    check(ok && key == 128'h00_0000_07_0102_0000_0000_0000_0000_0000, $sformatf(
+          "sort key null first %h", key));
+    job.nulls_last[0] = 1'b1;
+    ok = sort_key(job, 1, key);
+    check(ok && key == 128'h01_0000_07_0102_0000_0000_0000_0000_0000, $sformatf(
+          "sort key null last %h", key));
+    job.desc[0] = 1'b1;
+    ok = sort_key(job, 0, key);
+    check(ok && key == 128'h00_8001_07_0102_0000_0000_0000_0000_0000, $sformatf(
+          "sort key desc %h", key));
+    ok = sort_key(job, 1, key);
+    check(ok && key == 128'h01_FFFF_07_0102_0000_0000_0000_0000_0000, $sformatf(
+          "sort key desc null last %h", key));
+    job.desc[2] = 1'b1;
+    ok = sort_key(job, 0, key);
+    check(ok && key == 128'h00_8001_07_FEFD_0000_0000_0000_0000_0000, $sformatf(
+          "sort key desc bytes %h", key));
+    job.key_width[2] = 13;
+    check(!sort_key(job, 0, key), "sort key of 17 bytes");
+  endtask
+
+  // Descriptor checks 1 to 6
+  task automatic check_desc_case(string what, job_desc_t d, bit [7:0] status, bit [63:0] detail);
+    bit [ 7:0] got_status;
+    bit [63:0] got_detail;
+    model.check_desc(d, got_status, got_detail);
+    check(got_status == status && got_detail == detail, $sformatf(
+          "%s: %0d/%0h, expected %0d/%0h", what, got_status, got_detail, status, detail));
+  endtask
+
+  task automatic check_table_case(string what, job_desc_t d, table_desc_t build_t,
+                                  table_desc_t probe_t, bit [7:0] status, bit [63:0] detail);
+    bit [ 7:0] got_status;
+    bit [63:0] got_detail;
+    model.check_table(d, build_t, 1'b0, got_status, got_detail);
+    if (got_status == ErrNone) model.check_table(d, probe_t, 1'b1, got_status, got_detail);
+    check(got_status == status && got_detail == detail, $sformatf(
+          "%s: %0d/%0h, expected %0d/%0h", what, got_status, got_detail, status, detail));
+  endtask
+
+  task automatic test_checks();
+    job_desc_t base, d;
+    table_desc_t bt, pt, t;
+
+    base = '0;
+    base.opcode = 4'(OpJoinInner);
+    base.build_table = 48'h1000;
+    base.probe_table = 48'h2000;
+    base.out_base = 48'h4000;
+    base.out_lines = 32'd4;
+    base.key_type[0] = 4'(TypeU64);
+    base.build_key_col[0] = 4'd0;
+    base.probe_key_col[0] = 4'd1;
+    check_desc_case("good", base, ErrNone, 0);
+
+    // 1
+    d = base;
+    d.opcode = 4'd7;
+    check_desc_case("opcode 7", d, ErrOpcode, 7);
+    d.opcode = 4'd15;
+    d.pred_count = 3'd1;
+    check_desc_case("opcode 15 before predicates", d, ErrOpcode, 15);
+    d = base;
+    d.fmt = 2'd2;
+    check_desc_case("inner fmt 2", d, ErrOpcode, 'h102);
+    d.opcode = 4'(OpJoinSemi);
+    d.fmt = 2'd1;
+    check_desc_case("semi fmt 1", d, ErrOpcode, 'h101);
+    d.opcode = 4'(OpJoinNotIn);
+    d.fmt = 2'd0;
+    check_desc_case("not in fmt 0", d, ErrNone, 0);
+    d.opcode = 4'(OpSort);
+    d.fmt = 2'd3;
+    check_desc_case("sort fmt 3", d, ErrOpcode, 'h103);
+
+    // 2
+    d.fmt = 2'd2;
+    check_desc_case("sort", d, ErrUnsupported, 0);
+    d = base;
+    d.pred_count = 3'd2;
+    check_desc_case("predicates", d, ErrUnsupported, 7);
+    d = base;
+    d.topk = 32'd10;
+    check_desc_case("topk", d, ErrUnsupported, 7);
+
+    // 3
+    d = base;
+    d.build_table = 48'h1008;
+    d.out_base = 48'h4004;
+    check_desc_case("build table", d, ErrAlign, 1);
+    d = base;
+    d.probe_table = 48'h2020;
+    check_desc_case("probe table", d, ErrAlign, 2);
+    d = base;
+    d.out_base = 48'h4001;
+    d.out_lines = 0;
+    check_desc_case("out base before region", d, ErrAlign, 3);
+    d = base;
+    d.scratch_base = 48'h8010;
+    check_desc_case("scratch base unused", d, ErrNone, 0);
+    d.scratch_lines = 32'd1;
+    check_desc_case("scratch base", d, ErrAlign, 5);
+
+    // 4
+    d = base;
+    d.out_lines = 0;
+    check_desc_case("empty output", d, ErrRegion, 3);
+    d = base;
+    d.capacity = 16'(TableEntries + 1);
+    check_desc_case("capacity above table", d, ErrRegion, 0);
+    d.capacity = 16'(TableEntries);
+    check_desc_case("capacity of the table", d, ErrNone, 0);
+
+    // 5
+    d = base;
+    d.key_cols_m1 = 2'd1;
+    d.key_type[1] = 4'd10;
+    check_desc_case("type 10", d, ErrKey, 1);
+    d.key_type[1] = 4'd15;
+    d.key_type[0] = 4'd12;
+    check_desc_case("first bad column", d, ErrKey, 0);
+    d = base;
+    d.key_cols_m1 = 2'd2;
+    d.key_type[1] = 4'(TypeU64);
+    d.key_type[2] = 4'(TypeBytes);
+    d.key_width_m1[2] = 4'd0;
+    check_desc_case("17 bytes", d, ErrKey, 4);
+    d.key_type[0] = 4'(TypeU32);
+    d.key_width_m1[2] = 4'd3;
+    check_desc_case("16 bytes", d, ErrNone, 0);
+    d = base;
+    d.opcode = 4'(OpJoinNotIn);
+    d.key_cols_m1 = 2'd1;
+    d.key_type[1] = 4'(TypeU8);
+    check_desc_case("not in two columns", d, ErrNotIn, 0);
+
+    // 6
+    bt = '0;
+    bt.rows = 32'd100;
+    bt.num_cols = 4'd3;
+    for (int c = 0; c < 3; c++) begin
+      bt.col[c].addr = 48'h10000 + 48'(c * 'h1000);
+      bt.col[c].col_type = 4'(TypeU64);
+      bt.col[c].rows = 32'd100;
+    end
+    pt = bt;
+    pt.rows = 32'd50;
+    for (int c = 0; c < 3; c++) pt.col[c].rows = 32'd50;
+    d = base;
+    d.payload_en = 1'b1;
+    d.payload_col = 4'd2;
+    check_table_case("good tables", d, bt, pt, ErrNone, 0);
+    t = bt;
+    t.num_cols = 4'd0;
+    check_table_case("no columns", d, t, pt, ErrTableDesc, 15);
+    t = pt;
+    t.num_cols = 4'd0;
+    check_table_case("probe no columns", d, bt, t, ErrTableDesc, 256 + 15);
+    t = bt;
+    t.num_cols = 4'd2;
+    check_table_case("payload beyond count", d, t, pt, ErrTableDesc, 2);
+    t = pt;
+    t.num_cols = 4'd1;
+    check_table_case("probe key beyond count", d, bt, t, ErrTableDesc, 256 + 1);
+    t = bt;
+    t.col[1].addr = 48'h11020;
+    check_table_case("stream address", d, t, pt, ErrTableDesc, 1);
+    t = pt;
+    t.col[2].rows = 32'd49;
+    check_table_case("probe row count", d, bt, t, ErrTableDesc, 256 + 2);
+    t = bt;
+    t.col[2].col_type = 4'(TypeBytes);
+    t.col[2].width_m1 = 4'd8;
+    check_table_case("payload of 9 bytes", d, t, pt, ErrTableDesc, 2);
+    t.col[2].width_m1 = 4'd7;
+    check_table_case("payload of 8 bytes", d, t, pt, ErrNone, 0);
+    t = bt;
+    t.col[0].col_type = 4'(TypeI64);
+    check_table_case("build key type", d, t, pt, ErrKey, 0);
+    d.key_cols_m1 = 2'd1;
+    d.key_type[1] = 4'(TypeBytes);
+    d.key_width_m1[1] = 4'd3;
+    d.build_key_col[1] = 4'd1;
+    d.probe_key_col[1] = 4'd2;
+    t = pt;
+    t.col[2].col_type = 4'(TypeBytes);
+    t.col[2].width_m1 = 4'd3;
+    bt.col[1].col_type = 4'(TypeBytes);
+    bt.col[1].width_m1 = 4'd3;
+    check_table_case("bytes keys", d, bt, t, ErrNone, 0);
+    t.col[2].width_m1 = 4'd4;
+    check_table_case("probe key width", d, bt, t, ErrKey, 256 + 1);
+  endtask
+
+  // Join semantics, worked by hand
+  task automatic test_join_hand();
+    longint        bk        [$] = '{10, 20, 0, 20, 40};
+    bit            bn        [$] = '{0, 0, 1, 0, 0};
+    longint        pk        [$] = '{20, 0, 30, 10, 20};
+    bit            pn        [$] = '{0, 1, 0, 0, 0};
+    longint        pay       [$] = '{100, 200, 300, 400, 500};
+    bit     [31:0] inner     [$] = '{0, 1, 200, 0, 3, 400, 3, 0, 100, 4, 1, 200, 4, 3, 400};
+    bit     [31:0] left_only [$] = '{1, N, 0, 2, N, 0};
+    bit     [31:0] right_only[$] = '{N, 2, 300, N, 4, 500};
+    qae_job        job;
+    longint        empty     [$];
+    bit            no_nulls  [$];
+
+    check_job("inner", one_key_job(OpJoinInner, 1, TypeI32, bk, bn, pk, pn, pay), ErrNone, 0,
+              inner);
+    check_job("left", one_key_job(OpJoinLeftOuter, 1, TypeI32, bk, bn, pk, pn, pay), ErrNone, 0, {
+              inner, left_only});
+    check_job("right", one_key_job(OpJoinRightOuter, 1, TypeI32, bk, bn, pk, pn, pay), ErrNone, 0, {
+              inner, right_only});
+    check_job("full", one_key_job(OpJoinFullOuter, 1, TypeI32, bk, bn, pk, pn, pay), ErrNone, 0, {
+              inner, left_only, right_only});
+    check_job("inner fmt 0", one_key_job(OpJoinInner, 0, TypeI32, bk, bn, pk, pn, pay), ErrNone, 0,
+              '{0, 1, 0, 0, 3, 0, 3, 0, 0, 4, 1, 0, 4, 3, 0});
+    check_job("semi", one_key_job(OpJoinSemi, 0, TypeI32, bk, bn, pk, pn), ErrNone, 0,
+              '{0, N, 0, 3, N, 0, 4, N, 0});
+    check_job("anti", one_key_job(OpJoinAnti, 0, TypeI32, bk, bn, pk, pn), ErrNone, 0,
+              '{1, N, 0, 2, N, 0});
+    job = one_key_job(OpJoinNotIn, 0, TypeI32, bk, bn, pk, pn);
+    check_job("not in, null build key", job, ErrNone, 0);
+    check(model.run(job).rows_in == 5, "not in with a null build key reads no probe rows");
+    check_job("not in", one_key_job(OpJoinNotIn, 0, TypeI32, '{10, 20, 20, 40}, no_nulls, pk, pn),
+              ErrNone, 0, '{2, N, 0});
+    check_job("not in, empty build", one_key_job(OpJoinNotIn, 0, TypeI32, empty, no_nulls, pk, pn),
+              ErrNone, 0, '{0, N, 0, 1, N, 0, 2, N, 0, 3, N, 0, 4, N, 0});
+    check_job("anti, empty build", one_key_job(OpJoinAnti, 0, TypeI32, empty, no_nulls, pk, pn),
+              ErrNone, 0, '{0, N, 0, 1, N, 0, 2, N, 0, 3, N, 0, 4, N, 0});
+    check_job("right, empty probe", one_key_job(
+              OpJoinRightOuter, 0, TypeI32, bk, bn, empty, no_nulls), ErrNone, 0,
+              '{N, 0, 0, N, 1, 0, N, 2, 0, N, 3, 0, N, 4, 0});
+
+    // Doubles: -0.0 equals +0.0, NaN payloads are one value, -inf is not +inf
+    check_job("doubles", one_key_job(
+              OpJoinInner,
+              0,
+              TypeF64,
+              '{
+                  64'h0,
+                  64'h7FF8_0000_0000_0000,
+                  64'hFFF0_0000_0000_0000,
+                  64'h3FF8_0000_0000_0000,
+                  64'hFFF0_0000_0000_0001
+              },
+              no_nulls,
+              '{
+                  64'h8000_0000_0000_0000,
+                  64'h7FF0_0000_0000_0001,
+                  64'h7FF0_0000_0000_0000,
+                  64'h3FF8_0000_0000_0000,
+                  64'h0
+              },
+              '{0, 0, 0, 0, 1}
+              ), ErrNone, 0, '{0, 0, 0, 1, 1, 0, 1, 4, 0, 3, 3, 0});
+    check_job("doubles not in", one_key_job(
+              OpJoinNotIn,
+              0,
+              TypeF64,
+              '{64'h8000_0000_0000_0000, 64'h7FF8_0000_0000_0000},
+              no_nulls,
+              '{64'h0, 64'hFFF8_0000_0000_0001, 64'h3FF0_0000_0000_0000},
+              no_nulls
+              ), ErrNone, 0, '{2, N, 0});
+
+    // Signed and unsigned of the same bits are separate key types
+    check_job("i8 keys", one_key_job(
+              OpJoinInner, 0, TypeI8, '{-1, 1, -128}, no_nulls, '{255, 128, 1}, no_nulls), ErrNone,
+              0, '{0, 0, 0, 1, 2, 0, 2, 1, 0});
+  endtask
+
+  // Capacity: a key takes one entry and its further rows whole stripes of
+  // 1, 2, then 4 entries, so three rows of a key take four entries
+  task automatic test_capacity();
+    longint a = 'hA, b = 'hB, c = 'hC, d = 'hD, e = 'hE, f = 'hF, g = 'h10, h = 'h11;
+    bit     no_nulls[$];
+    qae_job job;
+
+    job = one_key_job(OpJoinInner, 0, TypeU32, '{a, a, b, c, d, e, a}, no_nulls, '{a}, no_nulls);
+    job.capacity = 5;
+    check_job("boundary pair", job, ErrTableFull, 5);
+    job = one_key_job(OpJoinInner, 0, TypeU32, '{a, a, a, b, c, d, e, f, g, a}, no_nulls, '{a},
+                      no_nulls);
+    job.capacity = 8;
+    check_job("boundary pair of 8", job, ErrTableFull, 7);
+    job = one_key_job(OpJoinInner, 0, TypeU32, '{a, a, a, b, c, d, e, f}, no_nulls, '{a, f, h},
+                      no_nulls);
+    job.capacity = 9;
+    check_job("three rows of a key and five keys in 9", job, ErrNone, 0,
+              '{0, 0, 0, 0, 1, 0, 0, 2, 0, 1, 7, 0});
+    job = one_key_job(
+        OpJoinRightOuter,
+        0,
+        TypeU32,
+        '{a, 0, b, 0, c, d, 0, e},
+        '{0, 1, 0, 1, 0, 0, 1, 0},
+        '{a},
+        no_nulls
+    );
+    job.capacity = 4;
+    check_job("nulls take no entry", job, ErrTableFull, 7);
+    job.capacity = 5;
+    check_job("nulls take no entry, fits", job, ErrNone, 0,
+              '{0, 0, 0, N, 1, 0, N, 2, 0, N, 3, 0, N, 4, 0, N, 5, 0, N, 6, 0, N, 7, 0});
+    job = one_key_job(OpJoinAnti, 0, TypeU32, '{a, b}, no_nulls, '{a, c}, no_nulls);
+    job.capacity = 1;
+    check_job("anti overflows too", job, ErrTableFull, 1);
+    job.capacity = 0;
+    check_job("capacity zero is the whole table", job, ErrNone, 0, '{1, N, 0});
+  endtask
+
+  // Counters
+  task automatic test_counters();
+    longint    bk      [$] = '{1, 2, 3, 4, 5};
+    longint    pk      [$] = '{2, 3, 9, 9, 9};
+    bit        no_nulls[$];
+    qae_job    job;
+    qae_result res;
+
+    job = one_key_job(OpJoinInner, 1, TypeU64, bk, no_nulls, pk, no_nulls, '{7, 7, 7, 7, 7});
+    job.build.cols.push_back(int_column(TypeU64, bk, no_nulls));
+    job.build.cols[0].stream_addr = 'h1000;
+    job.build.cols[0].stream_bytes = 100;
+    job.build.cols[1].stream_addr = 'h2000;
+    job.build.cols[1].stream_bytes = 64;
+    job.build.cols[2].stream_addr = 'h3000;
+    job.build.cols[2].stream_bytes = 1000;
+    job.probe.cols[0].stream_addr = 'h4000;
+    job.probe.cols[0].stream_bytes = 65;
+    res = model.run(job);
+    check(
+        res.rows_in == 10 && res.rows_out == 2 && res.bytes_written == 32 &&
+          res.bytes_read == 128 + 64 + 128,
+        $sformatf(
+        "inner counters %0d %0d %0d %0d",
+        res.rows_in,
+        res.rows_out,
+        res.bytes_read,
+        res.bytes_written
+        ));
+    job.payload_col = 0;
+    res = model.run(job);
+    check(res.bytes_read == 128 + 128 + 128, $sformatf(
+          "payload column is a key column, read twice %0d", res.bytes_read));
+    job.payload_en = 1'b0;
+    job.fmt = 0;
+    job.op = OpJoinSemi;
+    res = model.run(job);
+    check(res.rows_out == 2 && res.bytes_written == 8, "semi bytes written");
+    job.op = OpJoinNotIn;
+    job.build.cols[0].is_null[3] = 1'b1;
+    res = model.run(job);
+    check(res.rows_in == 5 && res.bytes_read == 128 && res.rows_out == 0, $sformatf(
+          "not in skips the probe side %0d %0d", res.rows_in, res.bytes_read));
+
+    // Output region: as many whole records as fit
+    job = one_key_job(
+        OpJoinInner,
+        1,
+        TypeU64,
+        '{1, 1, 1, 1, 1, 1, 1, 1, 1},
+        no_nulls,
+        '{1},
+        no_nulls,
+        '{1, 2, 3, 4, 5, 6, 7, 8, 9}
+    );
+    job.out_lines = 2;
+    res = model.run(job);
+    check(res.status == ErrOutOverflow && res.rows_out == 8 && res.rec.size() == 9,
+          "16-byte records in two lines");
+    job.out_lines = 3;
+    res = model.run(job);
+    check(res.status == ErrNone && res.rows_out == 9 && res.bytes_written == 144,
+          "nine records in three lines");
+  endtask
+
+  // Multiset comparison itself
+  task automatic test_multiset();
+    qae_result a = records('{1, 2, 3, 1, 2, 3, 4, 5, 6});
+    qae_result b = records('{4, 5, 6, 1, 2, 3, 1, 2, 3});
+    qae_result c = records('{4, 5, 6, 1, 2, 3});
+    string     why;
+    check(why == "", "no reason before a compare");
+    check(model.same_multiset(a, b, why), "reordered equal");
+    check(!model.same_multiset(a, c, why), "lost duplicate detected");
+    check(!model.same_multiset(c, a, why), "extra duplicate detected");
+    check(model.sub_multiset(c, a, why), "sub-multiset");
+    check(!model.sub_multiset(a, c, why), "not a sub-multiset");
+  endtask
+
+  // Python vectors: join key, sort key and both hashes
+  task automatic test_vectors();
+    int    fd;
+    string token;
+    int    count = 0;
+    fd = $fopen({case_root, "/vectors.txt"}, "r");
+    if (fd == 0) begin
+      check(1'b0, {"cannot open ", case_root, "/vectors.txt (run gen_cases.py)"});
+      return;
+    end
+    void'($fscanf(fd, "%s", token));
+    void'($fscanf(fd, "%s", token));
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1 && token == "v") begin
+      qae_job job = new();
+      int     ncols;
+      string  text;
+      bit [KeyW-1:0] want_join, want_sort, key;
+      bit [31:0] want_hash, want_hash2;
+      bit want_null, key_null;
+      void'($fscanf(fd, "%d", ncols));
+      job.key_cols = ncols;
+      job.build = new("build");
+      for (int k = 0; k < ncols; k++) begin
+        int type_code, width, nullable, desc, nulls_last;
+        bit [127:0] raw;
+        qae_column col;
+        void'($fscanf(fd, "%d %d %s %d %d %d", type_code, width, text, nullable, desc, nulls_last));
+        col = new(col_type_e'(type_code), width, nullable != 0);
+        if (text == "-") col.push('0, 1'b1);
+        else begin
+          void'($sscanf(text, "%h", raw));
+          col.push(raw);
+        end
+        job.build.cols.push_back(col);
+        job.build_key_col[k] = k;
+        job.key_type[k] = col_type_e'(type_code);
+        job.key_width[k] = width;
+        job.desc[k] = desc != 0;
+        job.nulls_last[k] = nulls_last != 0;
+      end
+      void'($fscanf(fd, "%s", text));
+      want_null = (text == "-");
+      want_join = '0;
+      if (!want_null) void'($sscanf(text, "%h", want_join));
+      void'($fscanf(fd, "%h %h %h", want_sort, want_hash, want_hash2));
+      join_key(job, 1'b0, 0, key, key_null);
+      check(key == want_join && key_null == want_null, $sformatf(
+            "vector %0d join key %h, python %h", count, key, want_join));
+      check(key_hash(key) == want_hash && key_hash(key, Hash2Seed) == want_hash2, $sformatf(
+            "vector %0d hashes %h %h, python %h %h",
+            count,
+            key_hash(
+                key
+            ),
+            key_hash(
+                key, Hash2Seed
+            ),
+            want_hash,
+            want_hash2
+            ));
+      key_null = sort_key(job, 0, key);
+      check(key_null && key == want_sort, $sformatf(
+            "vector %0d sort key %h, python %h", count, key, want_sort));
+      count++;
+    end
+    $fclose(fd);
+    check(count >= 300, $sformatf("only %0d vectors read", count));
+  endtask
+
+  // Every generated case against both oracle files
+  task automatic test_cases();
+    int fd;
+    string name;
+    int count = 0;
+    qae_ref_case reader = new();
+    fd = $fopen({case_root, "/index.txt"}, "r");
+    if (fd == 0) begin
+      check(1'b0, {"cannot open ", case_root, "/index.txt (run gen_cases.py)"});
+      return;
+    end
+    while ($fscanf(
+        fd, "%s", name
+    ) == 1) begin
+      qae_job job;
+      qae_result got, want;
+      string case_name, source, why;
+      string dir = {case_root, "/", name};
+      @(posedge clk);
+      if (!reader.load_case(dir, job, case_name)) begin
+        check(1'b0, reader.why);
+        continue;
+      end
+      check(case_name == name, $sformatf("case %s names itself %s", name, case_name));
+      got = model.run(job);
+      for (int i = 0; i < 2; i++) begin
+        string file = (i == 0) ? "expected_sqlite.txt" : "expected_numpy.txt";
+        if (!reader.load_expect({dir, "/", file}, want, source)) begin
+          check(1'b0, reader.why);
+          continue;
+        end
+        check(got.status == want.status && got.err_detail == want.err_detail, $sformatf(
+              "%s vs %s: status %0d/%0h, oracle %0d/%0h",
+              name,
+              source,
+              got.status,
+              got.err_detail,
+              want.status,
+              want.err_detail
+              ));
+        if (want.status == ErrNone || want.status == ErrOutOverflow) begin
+          bit same;
+          check(got.rows_out == want.rows_out && got.rows_in == want.rows_in, $sformatf(
+                "%s vs %s: rows in/out %0d/%0d, oracle %0d/%0d",
+                name,
+                source,
+                got.rows_in,
+                got.rows_out,
+                want.rows_in,
+                want.rows_out
+                ));
+          same = model.same_multiset(got, want, why);
+          check(same, $sformatf("%s vs %s: %s", name, source, why));
+        end
+      end
+      count++;
+    end
+    $fclose(fd);
+    check(count >= 50, $sformatf("only %0d cases read", count));
+    $display("%0d cases compared with both oracles", count);
+  endtask
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("cases=%s", case_root));
+    @(posedge clk);
+    case (test_name)
+      "ref_crc": test_crc();
+      "ref_keynorm": test_keynorm();
+      "ref_checks": test_checks();
+      "ref_join_hand": test_join_hand();
+      "ref_capacity": test_capacity();
+      "ref_counters": test_counters();
+      "ref_multiset": test_multiset();
+      "ref_vectors": test_vectors();
+      "ref_cases": test_cases();
+      default: check(1'b0, {"unknown test '", test_name, "'"});
+    endcase
+    if (errors != 0 || checks == 0) begin
+      $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
+      $fatal(1, "test failed");
+    end
+    $display("%0d checks held", checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,17 @@
++define+QAE_JOIN_TESTS
+-f rtl/lib.f
+-f rtl/axi/axi.f
+-f rtl/cmd/cmd.f
+-f rtl/pagedec/pagedec.f
+-f rtl/keynorm/keynorm.f
+-f rtl/hash/hash.f
+-f rtl/out/out.f
+-f rtl/top/top.f
++incdir+dv/top
+dv/tb/qae_tb_pkg.sv
+dv/tb/qae_ref_pkg.sv
+dv/tb/qae_ref_case.sv
+dv/tb/qae_axil_if.sv
+dv/tb/qae_env_pkg.sv
+dv/tb/qae_axi_mem.sv
+dv/top/tb_qae_top.sv
