@@ -209,9 +209,10 @@ last partial line at the end of each phase, so we let the phases finish and
 report ``ERR_OUT_OVERFLOW`` with ROWS_OUT as counted by qae_out. Every other
 error stops the job at once:
 
-#. ``flush_o`` rises, and the data path drops its work and issues nothing.
-#. One cycle later ``axi_abort_o`` pulses, so that a request accepted in the
-   cycle ``flush_o`` rose is still dropped by qae_axi.
+#. ``flush_o`` rises and ``axi_abort_o`` pulses in the same cycle. The data
+   path drops its work and issues nothing, and qae_axi drops the job's reads,
+   including a request it takes in that cycle. A client may withdraw a
+   pending request in the abort cycle.
 #. We wait until the read clients RdPagedec, RdSpill and RdMerge, the write
    clients WrOut and WrPart, and the table reader are idle.
 #. ``flush_o`` falls and the completion goes out with the first error.

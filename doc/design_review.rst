@@ -28,8 +28,8 @@ First review
      - Inserts take entries and commit in arrival order. The first failure
        squashes every younger insert before it writes, and the restart
        begins at the failed row.
-     - ``join_cap`` (capacity boundary at the top level) and the qae_hash
-       unit test ``hash_boundary_pair``
+     - ``join_cap`` (capacity boundary at the top level), and the qae_hash
+       unit tests ``hash_boundary_pair`` and ``hash_v_boundary_pair``
    * - 2
      - A grace left outer join emits a null-key probe row in the histogram
        pass and again in the scatter pass. Bloom-rejected probe rows and
@@ -68,20 +68,22 @@ First review
        queue 2's job and halts queue 2.
      - high
      - A prefetch belongs to its own queue and is charged there.
-     - ``cmd_prefetch``
+     - ``sys_bad_ring``, and ``cmd_prefetch`` in the qae_cmd unit
+       testbench
    * - 7
      - A completion write returns SLVERR, and the job error path rewrites the
        slot forever or advances the tail over a stale record.
      - high
      - A completion write error is a device fault with its own register,
        interrupt cause and clear. The write is never retried.
-     - ``cmd_fault``
+     - ``sys_cpl_fault``, and ``cmd_fault`` in the qae_cmd unit testbench
    * - 8
      - Every key appears twice and four-entry stripes make a two-row key use
        five entries, so builds overflow early.
      - medium
      - Stripes grow 1, 2, then 4 entries.
-     - ``join_every_key_twice_full`` and ``join_single_key_chain``
+     - ``join_every_key_twice_full``, ``join_single_key_chain`` and
+       ``hash_v_twice_fit``
    * - 9
      - 32,768 rows of one key insert at about 0.25 rows per cycle because
        each waits for the previous write-back.
@@ -117,8 +119,8 @@ Second review
      - Null-key build rows pass through the insert commit order and are
        emitted when they commit. Those after the failed row are squashed
        with it.
-     - qae_hash unit test ``hash_null_after_overflow``. The restart itself
-       belongs to grace partitioning, which is not built yet.
+     - qae_hash unit test ``hash_v_null_after_boundary``. The restart
+       itself belongs to grace partitioning, which is not built yet.
    * - 2
      - Queue 2 (weight 2) holds jobs A and B and B is prefetched while A
        runs. A fails and queue 2 halts. Holding B stalls the engine although
@@ -126,7 +128,7 @@ Second review
      - high
      - A halting queue drops its prefetch, and the scheduler moves on. The
        descriptor is fetched again after the clear.
-     - ``cmd_prefetch``
+     - ``sys_halt_prefetch``
    * - 3
      - A descriptor that fails its checks is fetched again after every
        clear, and a transient fetch error can make a resubmitted job run
@@ -134,7 +136,7 @@ Second review
      - high
      - ``HEAD`` also advances when the completion of a rejected or
        unfetchable descriptor is written.
-     - ``cmd_checks`` and ``cmd_errors``
+     - ``sys_reject_ring``
    * - 4
      - Four key columns, four predicates and a payload need nine columns but
        the plan allowed eight.

@@ -308,6 +308,9 @@ specification.
        its tables are never read. The same with an entry whose descriptor
        fetch fails once.
 
+``sys_abort_s21`` runs ``sys_abort`` with a second seed, on which an abort
+lands while qae_pagedec has a read request waiting.
+
 Environment self-tests
 ~~~~~~~~~~~~~~~~~~~~~~
 

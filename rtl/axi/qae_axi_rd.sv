@@ -209,12 +209,13 @@ module qae_axi_rd
   // ---------------------------------------------------------------------------
 
   for (genvar c = 0; c < NumRdClients; c++) begin : gen_client_checks
-    // Clients hold a request until it is taken, except across an abort
+    // Clients hold a request until it is taken, except across an abort. A
+    // flushed client drops its request in the cycle the abort arrives.
     `QAE_ASSERT(RdReqHeld,
                 (rd_req_valid_i[c] && !rd_req_ready_o[c] && !abort_i) |=>
-        (rd_req_valid_i[c] && $stable(
+        (abort_i || (rd_req_valid_i[c] && $stable(
                     rd_req_i[c]
-                )))
+                ))))
     `QAE_ASSERT(RdReqAligned, !rd_req_valid_i[c] || (rd_req_i[c].addr[LineLsb-1:0] == '0))
     `QAE_ASSERT(RdDataHeld,
                 (rd_data_valid_o[c] && !rd_data_ready_i[c] && !abort_i) |=>

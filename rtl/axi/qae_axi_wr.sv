@@ -543,15 +543,15 @@ module qae_axi_wr
   for (genvar c = 0; c < NumWrClients; c++) begin : gen_client_checks
     `QAE_ASSERT(WrReqHeld,
                 (wr_req_valid_i[c] && !wr_req_ready_o[c] && !abort_i) |=>
-        (wr_req_valid_i[c] && $stable(
+        (abort_i || (wr_req_valid_i[c] && $stable(
                     wr_req_i[c]
-                )))
+                ))))
     `QAE_ASSERT(WrReqAligned, !wr_req_valid_i[c] || (wr_req_i[c].addr[LineLsb-1:0] == '0))
     `QAE_ASSERT(WrDataHeld,
                 (wr_data_valid_i[c] && !wr_data_ready_o[c] && !abort_i) |=>
-        (wr_data_valid_i[c] && $stable(
+        (abort_i || (wr_data_valid_i[c] && $stable(
                     wr_data_i[c]
-                )))
+                ))))
   end
 
   `QAE_ASSERT(WrDataLast,

@@ -323,6 +323,7 @@ module qae_cmd_seq
         rows_out_q      <= out_rows_i;
         rows_out_held_q <= 1'b1;
         flush_o         <= 1'b1;
+        axi_abort_o     <= 1'b1;
         flush_step_q    <= '0;
         settle_q        <= '0;
         state_q         <= SeqFlush;
@@ -461,7 +462,6 @@ module qae_cmd_seq
         // Stop the job and wait until none of its transfers is left
         SeqFlush: begin
           if (flush_step_q != 2'd3) flush_step_q <= flush_step_q + 1'b1;
-          if (flush_step_q == 2'd0) axi_abort_o <= 1'b1;
           if (flush_step_q == 2'd3) begin
             if (job_idle && !tbl_busy_i) begin
               settle_q <= settle_q + 1'b1;
