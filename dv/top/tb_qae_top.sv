@@ -269,7 +269,8 @@ module tb_qae_top;
 
   initial begin
     bit known;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "sys_regs";
+    // A missing test name fails, so that a list line without one cannot pass
+    if (!$value$plusargs("test=%s", test_name)) qae_fail("no +test= plusarg given");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
     verbose = $test$plusargs("verbose");
