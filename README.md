@@ -1,0 +1,106 @@
+# Marias-QAE
+
+Marias-QAE is a hash-join and sort offload engine for computational-storage
+controllers. Firmware places 64-byte job descriptors on eight rings, and the
+engine reads column tables from host memory through a 512-bit AXI4 master,
+joins them in a 32,768-entry on-chip hash table, writes the results back and
+reports each job in a completion ring. It is written in SystemVerilog for one
+clock near 360 MHz on ASAP7.
+
+```
+             AXI4-Lite                                    AXI4 512-bit
+                 |                                             |
+             qae_cmd  <---- descriptors, completions ---->  qae_axi
+  (rings, WRR, checks, sequencer)                     (read ROB, writer)
+                 | phase control                        |         ^
+                 v                                      v         |
+  qae_pagedec -> [qae_filter] -> qae_keynorm -> [qae_bloom] -> qae_hash -> qae_out
+                                                  |
+                                                  +-> [qae_part] <-> [qae_spill]
+                                                  +-> [qae_rungen] -> [qae_merge] -> qae_out
+```
+
+Units in brackets are not built yet.
+
+## What works
+
+- Register slave, eight descriptor rings with weighted round robin,
+  descriptor prefetch owned by its queue, descriptor checks, completion ring,
+  interrupt, abort, per-queue error isolation and the device fault of a failed
+  completion write (qae_cmd).
+- AXI4 read engine with up to 64 outstanding 256-byte bursts, out-of-order
+  and interleaved responses, a reorder buffer, 4 KB splits, SLVERR and DECERR
+  reports, and the write engine (qae_axi).
+- Column page decoding of bit-packed, constant and DPCM plus Rice blocks with
+  null bitmaps, two decode lanes and up to nine columns per table
+  (qae_pagedec).
+- Order-preserving key normalization of one to four columns (integers,
+  doubles with -0.0 and NaN rules, fixed-width bytes) and CRC-32C hashing
+  (qae_keynorm).
+- The hash table with duplicate stripes, two inserts or four probes per
+  cycle, an exact capacity boundary, a probe reorder buffer, match bits and
+  the scan for outer joins (qae_hash).
+- Join result records in all three formats (qae_out).
+
+The in-memory joins run end to end: inner, left, right and full outer, semi,
+anti and NOT IN. The specification is `doc/interface.rst`, and
+`doc/architecture.rst` explains the design.
+
+## Running the tests
+
+```
+make test      # every self-checking test, with assertions on
+make lint      # Verilator -Wall and slang on each shipped build
+make elab      # Yosys elaboration: latches, loops, undriven and multiply driven nets
+make perf      # the performance tests alone
+```
+
+The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
+Python 3 with NumPy. `.ci/run` runs lint, elab and test from a fresh clone.
+`make synth` (full size) and `make pnr` (reduced size) need the OpenROAD flow
+in `FLOW_HOME`.
+
+## Measured results
+
+Each figure was measured with the memory model at 200-cycle latency and 10%
+random deassertion of every ready it drives, unless the test says otherwise.
+The unit figures come from unit testbenches, the engine figures from
+`qae_top` driven by the firmware model.
+
+| Figure | Measured | Target | Test (make target) |
+| --- | --- | --- | --- |
+| uniform probe rate, engine | 3.876 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
+| skewed probe rate, engine | 2.700 probes per cycle (uniform in the same run 3.861) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
+| single-key build, engine | 2.000 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
+| probe rate, qae_hash alone, 50% load | 3.948 probes per cycle | at least 3.6 | `hash_v_full_rate` (`make test`) |
+| skewed probe rate, qae_hash alone | 2.655 probes per cycle | above 1.974 | `hash_v_full_rate` (`make test`) |
+| unique-key inserts, qae_hash alone | 1.992 rows per cycle | 2 inserts per cycle (test checks 1.8) | `hash_v_full_rate` (`make test`) |
+| single-key inserts, qae_hash alone | 1.999 rows per cycle | 2 inserts per cycle (test checks 1.8) | `hash_v_full_one_key` (`make test`) |
+| AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
+| AXI read, 64 streams | 0.915 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
+| AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
+| page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
+| page decode, two columns | 3.764 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
+| result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
+
+The AXI, page decode and result writer figures are unit measurements without
+memory backpressure beyond the stated ready deassertion. The merge rate and
+the partition write bandwidth targets belong to units that are not built yet.
+
+## Known issues
+
+| Issue | Reason |
+| --- | --- |
+| qae_filter is not built. A descriptor with predicates ends with `ERR_UNSUPPORTED`. | later work of the build order |
+| qae_bloom is not built. The `bloom` flag is accepted and has no effect on results. | later work of the build order |
+| qae_part and qae_spill are not built, so there is no grace partitioning. A build side that does not fit ends the job with `ERR_TABLE_FULL`, and the partition bandwidth target (90%) is not measured. | next in the build order |
+| qae_rungen and qae_merge are not built. Sort and top-K descriptors end with `ERR_UNSUPPORTED`, and the merge target (1.8 records per cycle) is not measured. | next in the build order |
+| A probe whose matches exceed its reorder-buffer share streams about 1 result per cycle, not 4, because duplicate stripes are linked one at a time. | stripes would need links that skip ahead |
+| The commit step of an insert pair in qae_hash (forwarding over the 64-entry window and two chained allocations) is one cycle and is probably longer than 2,780 ps. | not timed yet |
+| qae_hash keeps its 64-entry insert window (keys 64 x 128 bits, entry bodies 64 x 111 bits) in flops because every entry is compared or written by up to eight lanes each cycle. | a register file by design, not a RAM |
+| qae_pagedec buffers null bitmaps in a 648 Kbit RAM sized for 65,535-row pages. A page-row limit in the format would shrink it in proportion. | page format allows 65,535 rows |
+| A single DPCM plus Rice block decodes at 4 values every 2 cycles in qae_pagedec. Full rate needs two Rice blocks in a lane. | the decoder alternates between two blocks |
+| `make synth` of the full size failed in ABC technology mapping of the flattened design after 27 minutes. A hierarchical run (`SYNTH_HIERARCHICAL=1`) had not finished mapping qae_hash_commit when this was written. No timing figures are claimed. | cause not found yet |
+| `make pnr` has not been run on `qae_top`. | synthesis comes first |
+| Coverage, formal proofs and the mutant runs are not in CI yet. The 30-row mutant table is drawn (`dv/mutants/mutants.tsv`) and has not been run. | time |
+| The upper word of a byte counter in qae_axi can trail the lower word by one cycle after a carry. The counters are read after traffic drains. | documented behaviour |
