@@ -269,12 +269,13 @@ module qae_keynorm
         .hash2_o   (hash2[l])
     );
 
-    assign key_o.rec[l].key      = out_q[l].key;
-    assign key_o.rec[l].key_null = out_q[l].key_null;
-    assign key_o.rec[l].hash     = hash[l];
-    assign key_o.rec[l].hash2    = hash2[l];
-    assign key_o.rec[l].row_id   = out_q[l].row_id;
-    assign key_o.rec[l].payload  = out_q[l].payload;
+    assign key_o.rec[l].key        = out_q[l].key;
+    assign key_o.rec[l].key_null   = out_q[l].key_null;
+    assign key_o.rec[l].hash       = hash[l];
+    assign key_o.rec[l].hash2      = hash2[l];
+    assign key_o.rec[l].bloom_miss = 1'b0;
+    assign key_o.rec[l].row_id     = out_q[l].row_id;
+    assign key_o.rec[l].payload    = out_q[l].payload;
   end
 
   assign key_o.valid = out_lanes_q;

@@ -70,14 +70,14 @@ package qae_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [3:0] {
-    OpJoinInner     = 4'd0,
-    OpJoinLeftOuter = 4'd1,
+    OpJoinInner      = 4'd0,
+    OpJoinLeftOuter  = 4'd1,
     OpJoinRightOuter = 4'd2,
-    OpJoinFullOuter = 4'd3,
-    OpJoinSemi      = 4'd4,
-    OpJoinAnti      = 4'd5,
-    OpJoinNotIn     = 4'd6,
-    OpSort          = 4'd8
+    OpJoinFullOuter  = 4'd3,
+    OpJoinSemi       = 4'd4,
+    OpJoinAnti       = 4'd5,
+    OpJoinNotIn      = 4'd6,
+    OpSort           = 4'd8
   } opcode_e;
 
   typedef enum logic [3:0] {
@@ -120,22 +120,22 @@ package qae_pkg;
   } pred_op_e;
 
   typedef enum logic [7:0] {
-    ErrNone        = 8'd0,
-    ErrOpcode      = 8'd1,
-    ErrKey         = 8'd2,
-    ErrNotIn       = 8'd3,
-    ErrAlign       = 8'd4,
-    ErrRegion      = 8'd5,
-    ErrUnsupported = 8'd6,
-    ErrDescFetch   = 8'd7,
-    ErrTableDesc   = 8'd8,
-    ErrPageFormat  = 8'd9,
-    ErrReadResp    = 8'd10,
-    ErrWriteResp   = 8'd11,
-    ErrOutOverflow = 8'd12,
+    ErrNone            = 8'd0,
+    ErrOpcode          = 8'd1,
+    ErrKey             = 8'd2,
+    ErrNotIn           = 8'd3,
+    ErrAlign           = 8'd4,
+    ErrRegion          = 8'd5,
+    ErrUnsupported     = 8'd6,
+    ErrDescFetch       = 8'd7,
+    ErrTableDesc       = 8'd8,
+    ErrPageFormat      = 8'd9,
+    ErrReadResp        = 8'd10,
+    ErrWriteResp       = 8'd11,
+    ErrOutOverflow     = 8'd12,
     ErrScratchOverflow = 8'd13,
-    ErrAborted     = 8'd14,
-    ErrTableFull   = 8'd15
+    ErrAborted         = 8'd14,
+    ErrTableFull       = 8'd15
   } err_code_e;
 
   // Block coding modes of pages and spilled groups
@@ -162,9 +162,12 @@ package qae_pkg;
   localparam int unsigned RdSpill = 2;
   localparam int unsigned RdMerge = 3;
 
+  // qae_part (joins) and qae_rungen (sorts) share the second write client,
+  // because a job uses only one of them.
   localparam int unsigned NumWrClients = 3;
   localparam int unsigned WrOut = 0;
   localparam int unsigned WrPart = 1;
+  localparam int unsigned WrRun = 1;
   localparam int unsigned WrCmd = 2;
 
   localparam int unsigned RdClientW = $clog2(NumRdClients);
@@ -178,40 +181,40 @@ package qae_pkg;
   // Job descriptor, 64 bytes
   typedef struct packed {
     // word 7
-    logic [31:0] topk;
-    logic [28:0] rsvd7;
-    logic [2:0]  pred_count;
+    logic [31:0]     topk;
+    logic [28:0]     rsvd7;
+    logic [2:0]      pred_count;
     // word 6
-    logic        rsvd6;
-    logic [3:0]  payload_col;
-    logic        payload_en;
-    logic [1:0]  key_cols_m1;
-    logic [3:0]  nulls_last;
-    logic [3:0]  desc;
-    logic [47:0] pred_addr;
+    logic            rsvd6;
+    logic [3:0]      payload_col;
+    logic            payload_en;
+    logic [1:0]      key_cols_m1;
+    logic [3:0]      nulls_last;
+    logic [3:0]      desc;
+    logic [47:0]     pred_addr;
     // word 5
     logic [3:0][3:0] key_width_m1;
-    logic [47:0] scratch_base;
+    logic [47:0]     scratch_base;
     // word 4
-    logic [31:0] scratch_lines;
-    logic [31:0] out_lines;
+    logic [31:0]     scratch_lines;
+    logic [31:0]     out_lines;
     // word 3
     logic [3:0][3:0] key_type;
-    logic [47:0] out_base;
+    logic [47:0]     out_base;
     // word 2
     logic [3:0][3:0] probe_key_col;
-    logic [47:0] probe_table;
+    logic [47:0]     probe_table;
     // word 1
     logic [3:0][3:0] build_key_col;
-    logic [47:0] build_table;
+    logic [47:0]     build_table;
     // word 0
-    logic [31:0] tag;
-    logic [15:0] capacity;
-    logic [7:0]  rsvd0;
-    logic        rsvd0b;
-    logic        bloom;
-    logic [1:0]  fmt;
-    logic [3:0]  opcode;
+    logic [31:0]     tag;
+    logic [15:0]     capacity;
+    logic [7:0]      rsvd0;
+    logic            rsvd0b;
+    logic            bloom;
+    logic [1:0]      fmt;
+    logic [3:0]      opcode;
   } job_desc_t;
 
   // Table descriptor, 256 bytes: 16-byte header then 15 column entries
@@ -229,7 +232,7 @@ package qae_pkg;
     col_entry_t [MaxTableCols-1:0] col;
     logic [63:0] rsvd1;
     logic [27:0] rsvd0;
-    logic [3:0]  num_cols;
+    logic [3:0] num_cols;
     logic [31:0] rows;
   } table_desc_t;
 
@@ -307,9 +310,9 @@ package qae_pkg;
   } row_t;
 
   typedef struct packed {
-    row_t [Lanes-1:0]  row;
-    logic [Lanes-1:0]  valid;
-    logic              eos;
+    row_t [Lanes-1:0] row;
+    logic [Lanes-1:0] valid;
+    logic             eos;
   } row_beat_t;
 
   // Normalized key record between qae_keynorm and its consumers
@@ -318,6 +321,7 @@ package qae_pkg;
     logic                key_null;
     logic [31:0]         hash;
     logic [31:0]         hash2;
+    logic                bloom_miss;
     row_id_t             row_id;
     logic [PayloadW-1:0] payload;
   } key_rec_t;
@@ -340,6 +344,59 @@ package qae_pkg;
     logic [Lanes-1:0]      valid;
     logic                  eos;
   } res_beat_t;
+
+  // Sort records, two per beat, from qae_rungen and qae_merge
+  localparam int unsigned SortLanes = 2;
+
+  typedef struct packed {
+    sort_rec_t [SortLanes-1:0] rec;
+    logic [SortLanes-1:0]      valid;
+    logic                      eos;
+  } sort_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Partitioning and spill
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned PartDigitW = $clog2(PartFanout);
+  localparam int unsigned SpillGroup = 16;
+  localparam int unsigned SpillFields = 4;
+  localparam int unsigned SpillWords = AxiDataW / 64;
+  localparam int unsigned SpillCountW = $clog2(SpillWords) + 1;
+
+  // A spilled record keeps what a reload needs to rebuild its key record.
+  // Null keys are never spilled, and the hashes are computed again on reload.
+  typedef struct packed {
+    logic [KeyW-1:0]     key;
+    row_id_t             row_id;
+    logic [PayloadW-1:0] payload;
+  } spill_rec_t;
+
+  // One group of 1 to 16 records of one partition, four per beat, into the
+  // encoder. Only the beat with last set may be partly filled.
+  typedef struct packed {
+    spill_rec_t [Lanes-1:0] rec;
+    logic [Lanes-1:0]       valid;
+    logic [PartDigitW-1:0]  part;
+    logic                   last;
+  } spill_in_beat_t;
+
+  // Dense coded words of one partition out of the packer, word[count-1:0]
+  // valid. last marks the beat that ends a group.
+  typedef struct packed {
+    logic [SpillWords-1:0][63:0] word;
+    logic [SpillCountW-1:0]      count;
+    logic [PartDigitW-1:0]       part;
+    logic                        last;
+  } spill_out_beat_t;
+
+  // One partition region to reload: its coded bytes start at addr, 64-byte
+  // aligned, and hold records in whole groups.
+  typedef struct packed {
+    logic [AxiAddrW-1:0] addr;
+    logic [31:0]         lines;
+    logic [31:0]         records;
+  } spill_src_t;
 
   // ---------------------------------------------------------------------------
   // AXI client ports of qae_axi
@@ -382,32 +439,32 @@ package qae_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    col_type_e     col_type;
-    logic [3:0]    width_m1;
-    logic          nullable;
+    col_type_e           col_type;
+    logic [3:0]          width_m1;
+    logic                nullable;
     logic [AxiAddrW-1:0] addr;
-    logic [31:0]   bytes;
+    logic [31:0]         bytes;
   } col_cfg_t;
 
   // Columns are read into slots: key columns first in key order, then the
   // payload column when enabled, then predicate columns.
   typedef struct packed {
-    logic [ColSlotW:0]              num_cols;
-    col_cfg_t [MaxCols-1:0]         col;
-    logic [31:0]                    rows;
+    logic [ColSlotW:0]      num_cols;
+    col_cfg_t [MaxCols-1:0] col;
+    logic [31:0]            rows;
   } scan_cfg_t;
 
   typedef struct packed {
-    logic [1:0]                key_cols_m1;
+    logic [1:0]                 key_cols_m1;
     col_type_e [MaxKeyCols-1:0] key_type;
     logic [MaxKeyCols-1:0][3:0] key_width_m1;
-    logic [MaxKeyCols-1:0]     nullable;
-    logic [MaxKeyCols-1:0]     desc;
-    logic [MaxKeyCols-1:0]     nulls_last;
-    logic                      sort_mode;
-    logic                      payload_en;
-    col_type_e                 payload_type;
-    logic [3:0]                payload_width_m1;
+    logic [MaxKeyCols-1:0]      nullable;
+    logic [MaxKeyCols-1:0]      desc;
+    logic [MaxKeyCols-1:0]      nulls_last;
+    logic                       sort_mode;
+    logic                       payload_en;
+    col_type_e                  payload_type;
+    logic [3:0]                 payload_width_m1;
   } keynorm_cfg_t;
 
   typedef struct packed {
@@ -434,40 +491,40 @@ package qae_pkg;
   localparam logic [31:0] EngineId = 32'h5141_4531;
   localparam logic [15:0] EngineVersion = 16'h0100;
 
-  localparam logic [AxilAddrW-1:0] RegId          = 12'h000;
-  localparam logic [AxilAddrW-1:0] RegConfig      = 12'h004;
-  localparam logic [AxilAddrW-1:0] RegCtrl        = 12'h008;
-  localparam logic [AxilAddrW-1:0] RegStatus      = 12'h00C;
-  localparam logic [AxilAddrW-1:0] RegIrqEnable   = 12'h010;
-  localparam logic [AxilAddrW-1:0] RegIrqStatus   = 12'h014;
-  localparam logic [AxilAddrW-1:0] RegCplBaseLo   = 12'h020;
-  localparam logic [AxilAddrW-1:0] RegCplBaseHi   = 12'h024;
-  localparam logic [AxilAddrW-1:0] RegCplSize     = 12'h028;
-  localparam logic [AxilAddrW-1:0] RegCplTail     = 12'h02C;
-  localparam logic [AxilAddrW-1:0] RegCplHead     = 12'h030;
+  localparam logic [AxilAddrW-1:0] RegId = 12'h000;
+  localparam logic [AxilAddrW-1:0] RegConfig = 12'h004;
+  localparam logic [AxilAddrW-1:0] RegCtrl = 12'h008;
+  localparam logic [AxilAddrW-1:0] RegStatus = 12'h00C;
+  localparam logic [AxilAddrW-1:0] RegIrqEnable = 12'h010;
+  localparam logic [AxilAddrW-1:0] RegIrqStatus = 12'h014;
+  localparam logic [AxilAddrW-1:0] RegCplBaseLo = 12'h020;
+  localparam logic [AxilAddrW-1:0] RegCplBaseHi = 12'h024;
+  localparam logic [AxilAddrW-1:0] RegCplSize = 12'h028;
+  localparam logic [AxilAddrW-1:0] RegCplTail = 12'h02C;
+  localparam logic [AxilAddrW-1:0] RegCplHead = 12'h030;
   localparam logic [AxilAddrW-1:0] RegFaultStatus = 12'h040;
-  localparam logic [AxilAddrW-1:0] RegFaultTag    = 12'h044;
-  localparam logic [AxilAddrW-1:0] RegFaultClear  = 12'h048;
+  localparam logic [AxilAddrW-1:0] RegFaultTag = 12'h044;
+  localparam logic [AxilAddrW-1:0] RegFaultClear = 12'h048;
 
-  localparam logic [AxilAddrW-1:0] RegQueueBase   = 12'h100;
-  localparam int unsigned          QueueStride    = 'h80;
+  localparam logic [AxilAddrW-1:0] RegQueueBase = 12'h100;
+  localparam int unsigned QueueStride = 'h80;
 
-  localparam logic [6:0] QRegBaseLo    = 7'h00;
-  localparam logic [6:0] QRegBaseHi    = 7'h04;
-  localparam logic [6:0] QRegSize      = 7'h08;
-  localparam logic [6:0] QRegTail      = 7'h0C;
-  localparam logic [6:0] QRegHead      = 7'h10;
-  localparam logic [6:0] QRegWeight    = 7'h14;
-  localparam logic [6:0] QRegCtrl      = 7'h18;
-  localparam logic [6:0] QRegStatus    = 7'h1C;
-  localparam logic [6:0] QRegErrLo     = 7'h20;
-  localparam logic [6:0] QRegErrHi     = 7'h24;
-  localparam logic [6:0] QRegTag       = 7'h28;
-  localparam logic [6:0] QRegRowsInLo  = 7'h30;
-  localparam logic [6:0] QRegRowsInHi  = 7'h34;
+  localparam logic [6:0] QRegBaseLo = 7'h00;
+  localparam logic [6:0] QRegBaseHi = 7'h04;
+  localparam logic [6:0] QRegSize = 7'h08;
+  localparam logic [6:0] QRegTail = 7'h0C;
+  localparam logic [6:0] QRegHead = 7'h10;
+  localparam logic [6:0] QRegWeight = 7'h14;
+  localparam logic [6:0] QRegCtrl = 7'h18;
+  localparam logic [6:0] QRegStatus = 7'h1C;
+  localparam logic [6:0] QRegErrLo = 7'h20;
+  localparam logic [6:0] QRegErrHi = 7'h24;
+  localparam logic [6:0] QRegTag = 7'h28;
+  localparam logic [6:0] QRegRowsInLo = 7'h30;
+  localparam logic [6:0] QRegRowsInHi = 7'h34;
   localparam logic [6:0] QRegRowsOutLo = 7'h38;
   localparam logic [6:0] QRegRowsOutHi = 7'h3C;
-  localparam logic [6:0] QRegParts     = 7'h40;
+  localparam logic [6:0] QRegParts = 7'h40;
   localparam logic [6:0] QRegBytesRdLo = 7'h48;
   localparam logic [6:0] QRegBytesRdHi = 7'h4C;
   localparam logic [6:0] QRegBytesWrLo = 7'h50;
@@ -487,7 +544,7 @@ package qae_pkg;
   // Container width in bits of a column value
   function automatic logic [7:0] value_bits(col_type_e col_type, logic [3:0] width_m1);
     unique case (col_type)
-      TypeI8, TypeU8:   value_bits = 8'd8;
+      TypeI8, TypeU8: value_bits = 8'd8;
       TypeI16, TypeU16: value_bits = 8'd16;
       TypeI32, TypeU32: value_bits = 8'd32;
       TypeI64, TypeU64, TypeF64: value_bits = 8'd64;
@@ -505,7 +562,7 @@ package qae_pkg;
   // Bytes a key column occupies in the normalized key
   function automatic logic [4:0] key_col_bytes(col_type_e col_type, logic [3:0] width_m1);
     unique case (col_type)
-      TypeI8, TypeU8:   key_col_bytes = 5'd1;
+      TypeI8, TypeU8: key_col_bytes = 5'd1;
       TypeI16, TypeU16: key_col_bytes = 5'd2;
       TypeI32, TypeU32: key_col_bytes = 5'd4;
       TypeI64, TypeU64, TypeF64: key_col_bytes = 5'd8;
