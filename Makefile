@@ -14,7 +14,7 @@ FLOW_HOME ?=
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
        QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 
-.PHONY: lint elab cases test perf synth pnr mutants clean
+.PHONY: lint elab cases test perf formal formal-faults synth pnr mutants clean
 
 lint:
 	$(PYTHON) scripts/lint.py
@@ -31,6 +31,13 @@ test: cases
 
 perf: cases
 	$(PYTHON) scripts/run_tests.py --filter '^perf_'
+
+# SymbiYosys proofs at small sizes, and each proof against its planted fault
+formal:
+	$(PYTHON) scripts/formal.py
+
+formal-faults:
+	$(PYTHON) scripts/formal.py --faults
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))

@@ -1,0 +1,538 @@
+// Random simulation of the proof harnesses, with a reference model of each buffer
+module tb_qae_fv;
+
+  import qae_pkg::*;
+
+  localparam int unsigned DrainCycles = 4000;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+  string test_name;
+  int unsigned errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1);
+  endtask
+
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Read reorder buffer
+  // ===========================================================================
+
+  localparam int unsigned AxiSlots = qae_pkg::RdSlots;
+  localparam int unsigned AxiSlotW = $clog2(AxiSlots);
+
+  logic                    axi_rst_n;
+  logic                    axi_enable;
+  logic                    axi_abort;
+  logic                    axi_alloc;
+  logic [   RdClientW-1:0] axi_alloc_client;
+  logic [      RdTagW-1:0] axi_alloc_tag;
+  logic [             1:0] axi_alloc_len;
+  logic                    axi_alloc_req_last;
+  logic                    axi_track;
+  logic                    axi_r_valid;
+  logic [    AxiSlotW-1:0] axi_r_slot;
+  logic [             1:0] axi_r_resp;
+  logic [    AxiDataW-1:0] axi_r_fill;
+  logic [NumRdClients-1:0] axi_ready;
+  logic                    axi_alloc_ok;
+  logic [    AxiSlotW-1:0] axi_alloc_slot;
+  logic [     AxiSlots-1:0] axi_r_open;
+  logic [NumRdClients-1:0] axi_data_valid;
+  rd_data_t                axi_data;
+  logic [NumRdClients-1:0] axi_busy;
+
+  qae_fv_axi_rob u_axi (
+      .clk_i           (clk),
+      .rst_ni          (axi_rst_n),
+      .enable_i        (axi_enable),
+      .abort_i         (axi_abort),
+      .alloc_i         (axi_alloc),
+      .alloc_client_i  (axi_alloc_client),
+      .alloc_tag_i     (axi_alloc_tag),
+      .alloc_len_i     (axi_alloc_len),
+      .alloc_req_last_i(axi_alloc_req_last),
+      .track_i         (axi_track),
+      .r_valid_i       (axi_r_valid),
+      .r_slot_i        (axi_r_slot),
+      .r_resp_i        (axi_r_resp),
+      .r_fill_i        (axi_r_fill),
+      .data_ready_i    (axi_ready),
+      .alloc_ok_o      (axi_alloc_ok),
+      .alloc_slot_o    (axi_alloc_slot),
+      .r_open_o        (axi_r_open),
+      .data_valid_o    (axi_data_valid),
+      .data_o          (axi_data),
+      .client_busy_o   (axi_busy)
+  );
+
+  // Reference model: bursts in allocation order, which is the release order
+  typedef struct {
+    int unsigned          client;
+    logic [RdTagW-1:0]    tag;
+    int unsigned          beats;
+    bit                   req_last;
+    bit                   drop;
+    int unsigned          delivered;
+    logic [AxiDataW-1:0]  data[4];
+    bit                   err[4];
+    int unsigned          received;
+  } burst_t;
+
+  burst_t bursts[$];
+  int     slot_burst[AxiSlots];  // index into bursts of the burst owed on a slot
+  longint unsigned axi_delivered;
+  longint unsigned axi_dropped_bursts;
+
+  task automatic axi_reset(input int unsigned cycles);
+    axi_rst_n = 1'b0;
+    axi_alloc = 1'b0;
+    axi_r_valid = 1'b0;
+    axi_abort = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #0.2;
+    bursts.delete();
+    foreach (slot_burst[s]) slot_burst[s] = -1;
+    axi_rst_n = 1'b1;
+  endtask
+
+  // Check a beat handed to a client against the oldest burst still owed
+  task automatic axi_check_pop();
+    int unsigned client;
+    int index;
+    client = 0;
+    for (int unsigned c = 0; c < NumRdClients; c++) begin
+      if (axi_data_valid[c]) client = c;
+    end
+    index = -1;
+    foreach (bursts[b]) begin
+      if (index < 0 && !bursts[b].drop && bursts[b].delivered < bursts[b].beats) index = b;
+    end
+    if (index < 0) fail($sformatf("axi: beat for client %0d with none owed", client));
+    if (bursts[index].delivered >= bursts[index].received)
+      fail("axi: beat delivered before it arrived");
+    if (bursts[index].client != client)
+      fail($sformatf("axi: beat for client %0d, expected client %0d", client, bursts[index].client));
+    if (axi_data.data != bursts[index].data[bursts[index].delivered])
+      fail($sformatf("axi: data of beat %0d of burst tag %0h", bursts[index].delivered,
+                     bursts[index].tag));
+    if (axi_data.tag != bursts[index].tag) fail("axi: tag");
+    if (axi_data.last != (bursts[index].req_last && bursts[index].delivered == bursts[index].beats - 1))
+      fail("axi: last");
+    if (axi_data.err != bursts[index].err[bursts[index].delivered]) fail("axi: err");
+    bursts[index].delivered++;
+    axi_delivered++;
+  endtask
+
+  task automatic axi_retire();
+    while (bursts.size() > 0 && (bursts[0].drop ? (bursts[0].received == bursts[0].beats)
+                                 : (bursts[0].delivered == bursts[0].beats))) begin
+      if (bursts[0].drop) axi_dropped_bursts++;
+      void'(bursts.pop_front());
+      foreach (slot_burst[s]) if (slot_burst[s] >= 0) slot_burst[s]--;
+    end
+  endtask
+
+  // One cycle: sample what the coming edge takes, apply it, then draw new inputs
+  task automatic axi_step(input bit draining);
+    int unsigned open_count;
+    int unsigned pick;
+    bit pop;
+    bit r_take;
+    logic [AxiDataW-1:0] r_data;
+
+    @(negedge clk);
+    pop = axi_rst_n && ((axi_data_valid & axi_ready) != '0);
+    r_take = axi_rst_n && axi_r_valid && u_axi.r_ready;
+    r_data = u_axi.r_data;
+    if (pop) axi_check_pop();
+    @(posedge clk);
+
+    if (axi_rst_n) begin
+      if (axi_abort) begin
+        foreach (bursts[b]) if (bursts[b].client != RdCmd) bursts[b].drop = 1'b1;
+      end
+      if (r_take) begin
+        int unsigned b;
+        b = slot_burst[axi_r_slot];
+        bursts[b].data[bursts[b].received] = r_data;
+        bursts[b].err[bursts[b].received] = axi_r_resp[1];
+        bursts[b].received++;
+        if (bursts[b].received == bursts[b].beats) slot_burst[axi_r_slot] = -1;
+      end
+      if (axi_alloc) begin
+        burst_t burst;
+        burst.client    = axi_alloc_client;
+        burst.tag       = axi_alloc_tag;
+        burst.beats     = axi_alloc_len + 1;
+        burst.req_last  = axi_alloc_req_last;
+        burst.drop      = axi_abort && axi_alloc_client != RdCmd;
+        burst.delivered = 0;
+        burst.received  = 0;
+        bursts.push_back(burst);
+        slot_burst[axi_alloc_slot] = bursts.size() - 1;
+      end
+      axi_retire();
+    end
+    #0.2;
+
+    // Next inputs
+    axi_enable = !chance(3);
+    axi_abort = !draining && chance(1) && chance(25);
+    axi_alloc = !draining && axi_alloc_ok && chance(40);
+    axi_alloc_client = RdClientW'($urandom);
+    axi_alloc_tag = RdTagW'($urandom);
+    axi_alloc_len = 2'($urandom);
+    axi_alloc_req_last = chance(50);
+    axi_track = chance(10);
+    for (int unsigned c = 0; c < NumRdClients; c++) axi_ready[c] = draining || chance(70);
+
+    // A beat not taken stays on R
+    if (axi_r_valid && !r_take && axi_rst_n) return;
+    open_count = $countones(axi_r_open);
+    axi_r_valid = open_count != 0 && chance(draining ? 90 : 60);
+    pick = (open_count == 0) ? 0 : $urandom % open_count;
+    axi_r_slot = '0;
+    for (int unsigned s = 0; s < AxiSlots; s++) begin
+      if (axi_r_open[s]) begin
+        if (pick == 0) axi_r_slot = AxiSlotW'(s);
+        pick--;
+      end
+    end
+    axi_r_resp = chance(5) ? AxiRespSlvErr : AxiRespOkay;
+    for (int unsigned w = 0; w < AxiDataW / 32; w++) axi_r_fill[w*32+:32] = $urandom;
+  endtask
+
+  task automatic run_axi(input int unsigned cycles);
+    axi_enable = 1'b1;
+    axi_ready = '0;
+    axi_track = 1'b0;
+    axi_reset(3);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      axi_step(1'b0);
+      // Resets under traffic start a new tracked burst
+      if (n % 2500 == 2499) axi_reset(1 + $urandom % 3);
+    end
+    for (int unsigned n = 0; n < DrainCycles && (bursts.size() != 0 || axi_busy != '0); n++) begin
+      axi_step(1'b1);
+    end
+    if (bursts.size() != 0 || axi_busy != '0) fail("axi: buffer did not drain");
+    if (axi_delivered < longint'(cycles) / 8) fail($sformatf("axi: only %0d beats", axi_delivered));
+    $display("axi_rob: %0d beats delivered, %0d bursts dropped", axi_delivered, axi_dropped_bursts);
+  endtask
+
+  // ===========================================================================
+  // Probe reorder buffer
+  // ===========================================================================
+
+  localparam int unsigned HashSlots = qae_hash_pkg::RobSlots;
+  localparam int unsigned HashSlotW = qae_hash_pkg::SlotW;
+  localparam int unsigned WalkLanes = qae_hash_pkg::WalkLanes;
+
+  logic                                             hash_rst_n;
+  logic                                             hash_flush;
+  logic                    [Lanes-1:0]              hash_alloc_valid;
+  row_id_t                 [Lanes-1:0]              hash_alloc_row;
+  logic                    [Lanes-1:0]              hash_alloc_done;
+  logic                    [Lanes-1:0]              hash_alloc_synth;
+  logic                                             hash_track;
+  logic                    [$clog2(Lanes)-1:0]      hash_track_lane;
+  logic                    [WalkLanes-1:0]          hash_group_valid;
+  qae_hash_pkg::rob_group_t [WalkLanes-1:0]         hash_group;
+  logic                                             hash_space;
+  logic                    [WalkLanes-1:0]          hash_group_ready;
+  logic                    [HashSlotW-1:0]          hash_head;
+  logic                    [HashSlotW-1:0]          hash_tail;
+  logic                    [  HashSlotW:0]          hash_free;
+  logic                    [qae_hash_pkg::RobPosW-1:0] hash_head_rel;
+  logic                                             hash_beat_valid;
+  res_beat_t                                        hash_beat;
+
+  qae_fv_hash_rob u_hash (
+      .clk_i        (clk),
+      .rst_ni       (hash_rst_n),
+      .flush_i      (hash_flush),
+      .alloc_valid_i(hash_alloc_valid),
+      .alloc_row_i  (hash_alloc_row),
+      .alloc_done_i (hash_alloc_done),
+      .alloc_synth_i(hash_alloc_synth),
+      .track_i      (hash_track),
+      .track_lane_i (hash_track_lane),
+      .group_valid_i(hash_group_valid),
+      .group_i      (hash_group),
+      .out_space_i  (hash_space),
+      .group_ready_o(hash_group_ready),
+      .head_o       (hash_head),
+      .tail_o       (hash_tail),
+      .free_o       (hash_free),
+      .head_rel_o   (hash_head_rel),
+      .beat_valid_o (hash_beat_valid),
+      .beat_o       (hash_beat)
+  );
+
+  // Reference model: probes in slot order, each with its results so far
+  typedef struct {
+    row_id_t     probe_row;
+    bit          synth;
+    bit          done;
+    join_res_t   results[$];
+    int unsigned output_count;
+  } probe_t;
+
+  probe_t      probes[$];
+  int unsigned probe_base;  // absolute number of the oldest probe in the model
+  int unsigned slot_probe[HashSlots];  // absolute probe number of a live slot
+  bit          slot_live[HashSlots];
+  bit          slot_busy_lane[HashSlots];
+  longint unsigned hash_results;
+
+  task automatic hash_clear();
+    probes.delete();
+    foreach (slot_live[s]) begin
+      slot_live[s] = 1'b0;
+      slot_busy_lane[s] = 1'b0;
+    end
+    hash_group_valid = '0;
+  endtask
+
+  task automatic hash_check_beat();
+    for (int unsigned o = 0; o < Lanes; o++) begin
+      if (hash_beat.valid[o]) begin
+        join_res_t expect_res;
+        hash_retire();
+        if (probes.size() == 0 || probes[0].output_count >= probes[0].results.size())
+          fail("hash: result out of probe order or not yet written");
+        expect_res = probes[0].results[probes[0].output_count];
+        if (hash_beat.res[o] != expect_res)
+          fail($sformatf("hash: lane %0d got %h, expected %h", o, hash_beat.res[o], expect_res));
+        probes[0].output_count++;
+        hash_results++;
+      end
+    end
+  endtask
+
+  function automatic int unsigned hash_written(input int unsigned slot);
+    return probes[slot_probe[slot]-probe_base].results.size();
+  endfunction
+
+  // A probe can still take groups
+  function automatic bit hash_open(input int unsigned slot);
+    int index;
+    if (!slot_live[slot] || slot_busy_lane[slot]) return 1'b0;
+    index = int'(slot_probe[slot]) - int'(probe_base);
+    return index >= 0 && index < probes.size() && !probes[index].done;
+  endfunction
+
+  task automatic hash_retire();
+    while (probes.size() > 0 && probes[0].done
+           && probes[0].output_count == probes[0].results.size()) begin
+      void'(probes.pop_front());
+      probe_base++;
+    end
+  endtask
+
+  // One cycle: sample what the coming edge takes, apply it, then draw new inputs
+  task automatic hash_step(input bit draining);
+    logic [WalkLanes-1:0] granted;
+    qae_hash_pkg::rob_group_t [WalkLanes-1:0] groups;
+    row_id_t [Lanes-1:0] rows;
+    logic [HashSlotW-1:0] tail;
+
+    @(negedge clk);
+    granted = hash_group_valid & hash_group_ready;
+    groups = u_hash.group;
+    rows = u_hash.alloc_row;
+    tail = hash_tail;
+    if (hash_rst_n && hash_beat_valid) hash_check_beat();
+    @(posedge clk);
+
+    if (!hash_rst_n || hash_flush) begin
+      hash_clear();
+    end else begin
+      for (int unsigned l = 0; l < WalkLanes; l++) begin
+        if (granted[l]) begin
+          int unsigned p;
+          p = slot_probe[groups[l].slot] - probe_base;
+          for (int unsigned i = 0; i < groups[l].count; i++) begin
+            join_res_t res;
+            res.probe_row = probes[p].probe_row;
+            res.build_row = groups[l].synth ? NullRowId : groups[l].res[i].row;
+            res.payload   = groups[l].synth ? '0 : groups[l].res[i].payload;
+            probes[p].results.push_back(res);
+          end
+          if (groups[l].done) probes[p].done = 1'b1;
+          slot_busy_lane[groups[l].slot] = 1'b0;
+        end
+      end
+      for (int unsigned i = 0; i < Lanes; i++) begin
+        if (hash_alloc_valid[i]) begin
+          probe_t probe;
+          int unsigned slot;
+          slot = HashSlotW'(tail + i);
+          probe.probe_row = rows[i];
+          probe.synth = hash_alloc_synth[i];
+          probe.done = hash_alloc_done[i];
+          probe.output_count = 0;
+          if (hash_alloc_synth[i]) probe.results.push_back('{rows[i], NullRowId, '0});
+          probes.push_back(probe);
+          slot_probe[slot] = probe_base + probes.size() - 1;
+          slot_live[slot] = 1'b1;
+        end
+      end
+      hash_retire();
+    end
+    #0.2;
+
+    // Next inputs
+    hash_flush = !draining && chance(1) && chance(20);
+    hash_space = draining || chance(75);
+    hash_track = chance(5);
+    hash_track_lane = 2'($urandom);
+    hash_alloc_valid = '0;
+    hash_alloc_done = '0;
+    hash_alloc_synth = '0;
+    if (!hash_flush && !draining) begin
+      int unsigned want;
+      want = $urandom % (Lanes + 1);
+      if (want > hash_free) want = hash_free;
+      if (chance(40)) want = 0;
+      for (int unsigned i = 0; i < want; i++) begin
+        hash_alloc_valid[i] = 1'b1;
+        hash_alloc_synth[i] = chance(10);
+        hash_alloc_done[i] = hash_alloc_synth[i] || chance(10);
+        hash_alloc_row[i] = $urandom;
+      end
+    end
+
+    // Walk lanes: a granted lane takes a new slot, a waiting lane keeps its group
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      if (hash_flush) begin
+        hash_group_valid[l] = 1'b0;
+      end else if (!hash_group_valid[l] || granted[l]) begin
+        hash_group_valid[l] = 1'b0;
+        if (chance(draining ? 90 : 50)) begin
+          int unsigned tries;
+          for (tries = 0; tries < 8 && !hash_group_valid[l]; tries++) begin
+            int unsigned slot;
+            slot = HashSlotW'(hash_head + $urandom % (HashSlots - hash_free + 1));
+            if (HashSlotW'(slot - hash_head) < HashSlots - hash_free && hash_open(slot)) begin
+              int unsigned written;
+              int unsigned held;
+              int unsigned room;
+              qae_hash_pkg::rob_group_t group;
+              written = hash_written(slot);
+              held = (slot == hash_head) ? hash_head_rel : 0;
+              room = qae_hash_pkg::RobCols - ((written - held) % 16);
+              group = '0;
+              group.slot = HashSlotW'(slot);
+              group.pos = qae_hash_pkg::RobPosW'(written);
+              group.count = 3'($urandom % ((room < 4 ? room : 4) + 1));
+              group.done = draining ? chance(50) : chance(25);
+              group.synth = written == 0 && group.count == 1 && chance(20);
+              if (group.synth) group.done = 1'b1;
+              for (int unsigned i = 0; i < qae_hash_pkg::GroupRes; i++) begin
+                group.res[i].row = $urandom;
+                group.res[i].payload = {$urandom, $urandom};
+              end
+              group.match_we = chance(20);
+              group.match_idx = qae_hash_pkg::entry_idx_t'($urandom);
+              hash_group[l] = group;
+              hash_group_valid[l] = 1'b1;
+              slot_busy_lane[slot] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic run_hash(input int unsigned cycles);
+    hash_rst_n = 1'b0;
+    hash_flush = 1'b0;
+    hash_space = 1'b0;
+    hash_track = 1'b0;
+    hash_track_lane = '0;
+    hash_alloc_valid = '0;
+    hash_alloc_done = '0;
+    hash_alloc_synth = '0;
+    hash_alloc_row = '0;
+    hash_group = '0;
+    hash_clear();
+    probe_base = 0;
+    repeat (3) @(posedge clk);
+    #0.2;
+    hash_rst_n = 1'b1;
+    for (int unsigned n = 0; n < cycles; n++) begin
+      hash_step(1'b0);
+      // Resets under traffic start a new tracked probe
+      if (n % 3000 == 2999) begin
+        hash_rst_n = 1'b0;
+        hash_alloc_valid = '0;
+        hash_group_valid = '0;
+        hash_flush = 1'b0;
+        repeat (1 + $urandom % 3) @(posedge clk);
+        #0.2;
+        hash_clear();
+        hash_rst_n = 1'b1;
+      end
+    end
+    for (int unsigned n = 0; n < DrainCycles && probes.size() != 0; n++) hash_step(1'b1);
+    if (probes.size() != 0) fail($sformatf("hash: %0d probes left after the drain", probes.size()));
+    if (hash_results < longint'(cycles) / 4) fail($sformatf("hash: only %0d results", hash_results));
+    $display("hash_rob: %0d results released in order", hash_results);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  initial begin
+    int unsigned cycles;
+    cycle = 0;
+    errors = 0;
+    axi_rst_n = 1'b0;
+    hash_rst_n = 1'b0;
+    axi_alloc = 1'b0;
+    axi_r_valid = 1'b0;
+    axi_abort = 1'b0;
+    axi_enable = 1'b0;
+    axi_ready = '0;
+    hash_group_valid = '0;
+    hash_alloc_valid = '0;
+    hash_flush = 1'b0;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    case (test_name)
+      "axi_rob": run_axi(cycles);
+      "hash_rob": run_hash(cycles);
+      default: fail($sformatf("unknown test '%s'", test_name));
+    endcase
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

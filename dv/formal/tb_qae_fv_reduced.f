@@ -1,0 +1,2 @@
++define+QAE_REDUCED
+-f dv/formal/tb_qae_fv.f

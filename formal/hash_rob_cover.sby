@@ -1,0 +1,27 @@
+[options]
+mode cover
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D QAE_FV_KEEP_BITS=4 -D QAE_FV_ONE_ROW_BITS=4096 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/hash/qae_hash_pkg.sv formal/model/qae_ram_1r1w.sv rtl/hash/qae_hash_rob.sv formal/qae_fv_hash_rob.sv --top qae_fv_hash_rob
+hierarchy -top qae_fv_hash_rob
+proc
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+wreduce -keepdc
+memory_collect
+opt_clean
+chformal -assert -remove
+
+[files]
+rtl/include/qae_assert.svh ../rtl/include/qae_assert.svh
+formal/qae_fv.svh qae_fv.svh
+rtl/pkg/qae_pkg.sv ../rtl/pkg/qae_pkg.sv
+rtl/hash/qae_hash_pkg.sv ../rtl/hash/qae_hash_pkg.sv
+rtl/hash/qae_hash_rob.sv ../rtl/hash/qae_hash_rob.sv
+formal/model/qae_ram_1r1w.sv model/qae_ram_1r1w.sv
+formal/qae_fv_hash_rob.sv qae_fv_hash_rob.sv

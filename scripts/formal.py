@@ -1,0 +1,185 @@
+#!/usr/bin/env python3
+"""Runs every SymbiYosys proof in formal/, or with --faults each proof on a copy
+of the RTL with its planted fault, which the proof must then fail."""
+
+import argparse
+import concurrent.futures
+import configparser
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+FORMAL_DIR = "formal"
+BUILD_DIR = "build/formal"
+FAULTS = os.path.join(FORMAL_DIR, "faults.txt")
+TIMEOUT = 900
+
+
+def read_sby(path):
+    """Returns (mode, depth, engine) of a .sby file."""
+    sections = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            match = re.match(r"^\[(\w+)\]\s*$", line)
+            if match:
+                current = match.group(1)
+                sections[current] = []
+            elif current and line.strip() and not line.startswith("#"):
+                sections[current].append(line.strip())
+    options = dict(line.split(None, 1) for line in sections.get("options", []) if " " in line)
+    engine = " ".join(sections.get("engines", ["?"]))
+    return options.get("mode", "?"), options.get("depth", "20"), engine
+
+
+def known_reason(path):
+    """A proof whose first line is '# KNOWN reason' is reported but does not fail the run."""
+    with open(path) as handle:
+        first = handle.readline().strip()
+    return first[len("# KNOWN"):].strip() or "no reason given" if first.startswith("# KNOWN") else None
+
+
+def describe(mode, depth, engine):
+    if mode == "prove":
+        return "unbounded" if "abc" in engine else f"unbounded (k-induction, k={depth})"
+    if mode == "cover":
+        return f"cover, depth {depth}"
+    return f"bounded, depth {depth}"
+
+
+def run_sby(sby, workdir, cwd):
+    """Runs one proof and returns (status, seconds). Anything but PASS fails."""
+    start = time.monotonic()
+    try:
+        result = subprocess.run(["sby", "-f", "-d", workdir, os.path.basename(sby)], cwd=cwd,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                stdin=subprocess.DEVNULL, timeout=TIMEOUT)
+        output = result.stdout
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout.decode(errors="replace") if expired.stdout else ""
+        code = None
+    seconds = time.monotonic() - start
+    os.makedirs(BUILD_DIR, exist_ok=True)
+    name = os.path.splitext(os.path.basename(sby))[0]
+    with open(os.path.join(BUILD_DIR, os.path.basename(workdir) + ".log"), "w") as log:
+        log.write(output)
+    if code is None:
+        return f"TIMEOUT after {TIMEOUT} s", seconds
+    done = re.findall(r"DONE \((\w+)", output)
+    status = done[-1] if done else f"no result (exit {code})"
+    failed = re.findall(r"failed (?:assertion|cover) \S*?\\?([\w\[\]\.]+) ", output)
+    if status != "PASS" and failed:
+        status += " " + ",".join(sorted(set(failed))[:3])
+    if code != 0 and status.startswith("PASS"):
+        status = f"exit {code}"
+    return status, seconds
+
+
+def proofs():
+    return sorted(glob.glob(os.path.join(FORMAL_DIR, "*.sby")))
+
+
+def run_proofs(jobs):
+    table = proofs()
+    if not table:
+        print("formal: no .sby files")
+        print("0 passed, 1 failed")
+        return 1
+
+    def one(sby):
+        name = os.path.splitext(os.path.basename(sby))[0]
+        workdir = os.path.join("..", BUILD_DIR, name)
+        return sby, run_sby(sby, workdir, FORMAL_DIR)
+
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        for sby, (status, seconds) in pool.map(one, table):
+            mode, depth, engine = read_sby(sby)
+            name = os.path.splitext(os.path.basename(sby))[0]
+            reason = known_reason(sby)
+            ok = status == "PASS"
+            if ok:
+                passed += 1
+                verdict = "PASS"
+            elif reason:
+                known += 1
+                verdict = f"KNOWN-FAIL {status} ({reason})"
+            else:
+                failed += 1
+                verdict = "FAIL " + status
+            print(f"{name:18} {engine:18} {describe(mode, depth, engine):32} {seconds:6.1f} s  "
+                  f"{verdict}", flush=True)
+    if known:
+        print(f"{known} known issues (not counted)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def read_faults():
+    """Lines of 'proof | file | old text | new text'."""
+    faults = []
+    with open(FAULTS) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = [field.strip() for field in line.rstrip("\n").split(" | ")]
+            if len(fields) != 4:
+                sys.exit(f"{FAULTS}:{number}: needs 'proof | file | old | new'")
+            faults.append(fields)
+    return faults
+
+
+def run_faults(jobs):
+    faults = read_faults()
+
+    def one(fault):
+        proof, path, old, new = fault
+        root = os.path.join(BUILD_DIR, "faults", proof)
+        shutil.rmtree(root, ignore_errors=True)
+        shutil.copytree("rtl", os.path.join(root, "rtl"))
+        shutil.copytree(FORMAL_DIR, os.path.join(root, FORMAL_DIR),
+                        ignore=shutil.ignore_patterns("faults.txt"))
+        target = os.path.join(root, path)
+        with open(target) as handle:
+            text = handle.read()
+        if text.count(old) != 1:
+            return fault, f"old text found {text.count(old)} times", 0.0
+        with open(target, "w") as handle:
+            handle.write(text.replace(old, new))
+        status, seconds = run_sby(os.path.join(FORMAL_DIR, proof + ".sby"), "work",
+                                  os.path.join(root, FORMAL_DIR))
+        return fault, status, seconds
+
+    caught = missed = 0
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        for (proof, path, old, new), status, seconds in pool.map(one, faults):
+            ok = status.startswith("FAIL")
+            caught += ok
+            missed += not ok
+            verdict = "caught" if ok else "NOT caught"
+            print(f"{proof:16} {path}: '{old}' -> '{new}'  {seconds:6.1f} s  {verdict} ({status})",
+                  flush=True)
+    print(f"{caught} caught, {missed} missed")
+    return 1 if missed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--faults", action="store_true", help="run the planted faults instead")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+    if not shutil.which("sby"):
+        print("formal: sby not found")
+        print("0 passed, 1 failed")
+        sys.exit(1)
+    sys.exit(run_faults(args.jobs) if args.faults else run_proofs(args.jobs))
+
+
+if __name__ == "__main__":
+    main()
