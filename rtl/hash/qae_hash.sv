@@ -146,6 +146,7 @@ module qae_hash
   // ---------------------------------------------------------------------------
 
   logic      [Lanes-1:0] probe_keyed;
+  logic      [Lanes-1:0] probe_rejected;
   logic      [      2:0] probe_rows;
   logic      [      2:0] probe_walks;
   logic                  probe_take;
@@ -157,7 +158,9 @@ module qae_hash
     probe_rows  = '0;
     probe_walks = '0;
     for (int unsigned i = 0; i < Lanes; i++) begin
-      probe_keyed[i] = key_i.valid[i] && !key_i.rec[i].key_null;
+      // A row the Bloom filter rejected has no match and never walks
+      probe_rejected[i] = !key_i.rec[i].key_null && key_i.rec[i].bloom_miss;
+      probe_keyed[i] = key_i.valid[i] && !key_i.rec[i].key_null && !key_i.rec[i].bloom_miss;
       probe_rows += 3'(key_i.valid[i]);
       probe_walks += 3'(probe_keyed[i]);
     end
@@ -172,9 +175,10 @@ module qae_hash
     rob_alloc_done = '0;
     rob_alloc_synth = '0;
     for (int unsigned i = 0; i < Lanes; i++) begin
-      rob_alloc_row[i]   = key_i.rec[i].row_id;
-      rob_alloc_done[i]  = key_i.rec[i].key_null;
-      rob_alloc_synth[i] = key_i.rec[i].key_null && cfg_i.keep_null_probe;
+      rob_alloc_row[i] = key_i.rec[i].row_id;
+      rob_alloc_done[i] = key_i.rec[i].key_null || probe_rejected[i];
+      rob_alloc_synth[i] = (key_i.rec[i].key_null && cfg_i.keep_null_probe)
+                         || (probe_rejected[i] && cfg_i.emit_unmatched_probe);
       if (probe_take) begin
         rob_alloc_valid[i] = key_i.valid[i];
         if (probe_keyed[i]) begin
@@ -550,6 +554,7 @@ module qae_hash
   `QAE_ASSERT_KNOWN(ResValidKnown, res_valid_o)
   `QAE_ASSERT_KNOWN(KeyReadyKnown, key_ready_o)
   `QAE_COVER(FourProbes, probe_take && probe_walks == 3'd4)
+  `QAE_COVER(RejectedProbe, probe_take && (key_i.valid & probe_rejected) != '0)
   `QAE_COVER(FlushMidPhase, flush_i && state_q == StRun)
 
 endmodule

@@ -2,12 +2,12 @@
 
 // Commit of build rows
 //
-// Takes the next one or two rows of the insert window in order. Each row gets
-// its key state from the youngest older row of its key, or from its walk, and
-// its bucket head from the youngest older row of its bucket, or from its walk.
-// The second row of a pair may take both from the first. The allocator then
-// hands out entries, the first row that finds none squashes itself and every
-// row after it, and the writes of the committed rows go out as a write set.
+// Rows leave the insert window in order, up to two per cycle, and pass three
+// stages. The first copies them out of the window, the second reads the
+// forwarded state of their key and bucket from the commit records, and the
+// third allocates entries and forms the table writes. The third stage takes
+// the outcome of the pair ahead of it from its own registers, so its only
+// loop is the allocator and the hand-over between the two rows of a pair.
 module qae_hash_commit
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -21,7 +21,8 @@ module qae_hash_commit
     // Only the capacity and the null-row flag matter here
     input  hash_cfg_t                                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [          1:0]                resolve_i,
+    input  logic       [          1:0]                take_i,
+    output logic                                      take_ready_o,
     input  ins_slot_t  [          1:0]                slot_i,
     input  ins_seq_t                                  seq_i,
     input  logic       [InsWindow-1:0][     KeyW-1:0] key_i,
@@ -35,7 +36,7 @@ module qae_hash_commit
     input  ins_slot_t  [InsWindow-1:0]                bp_slot_i,
     input  ins_walk_t  [InsWindow-1:0]                walk_i,
     input  key_body_t  [InsWindow-1:0]                walk_body_i,
-    output logic                                      ready_o,
+    input  logic                                      res_space_i,
     output logic                                      empty_o,
     output ins_seq_t                                  performed_o,
     output logic                                      res_valid_o,
@@ -68,14 +69,46 @@ module qae_hash_commit
     entry_idx_t head;
   } rec_t;
 
-  rec_t      [InsWindow-1:0] rec_q;
-  key_body_t [InsWindow-1:0] rec_body_q;
-  logic                      full_q;
-  row_id_t                   full_row_q;
-  logic      [         31:0] build_rows_q;
-  logic                      build_null_q;
+  typedef struct packed {
+    rec_t      state;
+    key_body_t body;
+  } outcome_t;
 
-  // What a row sees before it commits
+  // A row as it leaves the window
+  typedef struct packed {
+    slot_t               slot;
+    logic [KeyW-1:0]     key;
+    bucket_t             bucket;
+    logic                is_null;
+    row_id_t             row;
+    logic [PayloadW-1:0] payload;
+  } row_t;
+
+  // Where the key state and the bucket head of a row come from
+  typedef struct packed {
+    logic kp_valid;
+    slot_t kp_slot;
+    logic bp_valid;
+    slot_t bp_slot;
+    ins_walk_t walk;
+    key_body_t walk_body;
+  } source_t;
+
+  // State read before the pair ahead has resolved, and which row of that
+  // pair or of its own pair overrides it
+  typedef struct packed {
+    rec_t       state;
+    key_body_t  body;
+    logic       found;
+    logic       head_valid;
+    entry_idx_t head;
+    logic [1:0] key_ahead;
+    logic       key_partner;
+    logic [1:0] bucket_ahead;
+    logic       bucket_partner;
+  } early_t;
+
+  // What a row sees at resolve
   typedef struct packed {
     rec_t       state;
     key_body_t  body;
@@ -88,49 +121,166 @@ module qae_hash_commit
     logic [2:0] need;
   } view_t;
 
-  typedef struct packed {
-    rec_t      state;
-    key_body_t body;
-  } outcome_t;
+  rec_t      [InsWindow-1:0] rec_q;
+  key_body_t [InsWindow-1:0] rec_body_q;
+  logic                      full_q;
+  row_id_t                   full_row_q;
+  logic      [         31:0] build_rows_q;
+  logic                      build_null_q;
 
-  function automatic view_t row_view(slot_t s, logic partner_valid, slot_t partner_slot,
-                                     outcome_t partner);
-    view_t     v;
-    ins_walk_t walk;
-    walk = walk_i[s];
-    v.is_null = null_i[s];
+  logic                      go;
+  logic                      advance;
 
-    // Key state from an older row of the key or from the walk
-    if (partner_valid && kp_valid_i[s] && kp_slot_i[s] == partner_slot) begin
+  // ---------------------------------------------------------------------------
+  // Fetch: copy the rows out of the window
+  // ---------------------------------------------------------------------------
+
+  logic      [          1:0] fetch_valid_q;
+  ins_seq_t                  fetch_seq_q;
+  row_t      [          1:0] fetch_row_q;
+  source_t   [          1:0] fetch_src_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= '0;
+    end else if (flush_i || clear_i || start_i) begin
+      fetch_valid_q <= '0;
+    end else if (take_ready_o) begin
+      fetch_valid_q <= take_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_ready_o) begin
+      fetch_seq_q <= seq_i;
+      for (int unsigned k = 0; k < 2; k++) begin
+        slot_t s;
+        s = slot_i[k];
+        fetch_row_q[k] <= '{
+            slot: s,
+            key: key_i[s],
+            bucket: bucket_i[s],
+            is_null: null_i[s],
+            row: row_i[s],
+            payload: payload_i[s]
+        };
+        fetch_src_q[k] <= '{
+            kp_valid: kp_valid_i[s],
+            kp_slot: kp_slot_i[s],
+            bp_valid: bp_valid_i[s],
+            bp_slot: bp_slot_i[s],
+            walk: walk_i[s],
+            walk_body: walk_body_i[s]
+        };
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup: forwarded state from the commit records
+  // ---------------------------------------------------------------------------
+
+  logic     [1:0] look_valid_q;
+  ins_seq_t       look_seq_q;
+  row_t     [1:0] look_row_q;
+  early_t   [1:0] look_early_q;
+  early_t   [1:0] early;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      source_t src;
+      src = fetch_src_q[k];
+      if (src.kp_valid) begin
+        early[k].state = rec_q[src.kp_slot];
+        early[k].body  = rec_body_q[src.kp_slot];
+        early[k].found = 1'b1;
+      end else begin
+        early[k].state.kidx       = src.walk.kidx;
+        early[k].state.has_stripe = src.walk.stripe != src.walk.kidx;
+        early[k].state.stripe     = src.walk.stripe;
+        early[k].state.size_m1    = src.walk.side.size_m1;
+        early[k].state.fill_m1    = src.walk.side.fill_m1;
+        early[k].state.head_valid = src.walk.head_valid;
+        early[k].state.head       = src.walk.head;
+        early[k].body             = src.walk_body;
+        early[k].found            = src.walk.found;
+      end
+      if (src.bp_valid) begin
+        early[k].head_valid = rec_q[src.bp_slot].head_valid;
+        early[k].head       = rec_q[src.bp_slot].head;
+      end else begin
+        early[k].head_valid = src.walk.head_valid;
+        early[k].head       = src.walk.head;
+      end
+
+      // The pair now resolving has not written its records yet
+      for (int unsigned j = 0; j < 2; j++) begin
+        early[k].key_ahead[j] = look_valid_q[j] && src.kp_valid
+                              && (src.kp_slot == look_row_q[j].slot);
+        early[k].bucket_ahead[j] = look_valid_q[j] && src.bp_valid
+                                 && (src.bp_slot == look_row_q[j].slot);
+      end
+      early[k].key_partner = (k == 1) && src.kp_valid && (src.kp_slot == fetch_row_q[0].slot);
+      early[k].bucket_partner = (k == 1) && src.bp_valid && (src.bp_slot == fetch_row_q[0].slot);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_valid_q <= '0;
+    end else if (flush_i || clear_i || start_i) begin
+      look_valid_q <= '0;
+    end else if (advance) begin
+      look_valid_q <= fetch_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      look_seq_q   <= fetch_seq_q;
+      look_row_q   <= fetch_row_q;
+      look_early_q <= early;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resolve: allocate, squash at the boundary, form the writes
+  // ---------------------------------------------------------------------------
+
+  outcome_t [1:0] ahead_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Both functions take whole records and read part of them
+  function automatic view_t row_view(row_t r, early_t e, logic partner_valid, outcome_t partner);
+    view_t v;
+    v.is_null = r.is_null;
+    v.state = e.state;
+    v.body = e.body;
+    v.found = e.found;
+    v.head_valid = e.head_valid;
+    v.head = e.head;
+
+    // Key state from the row just ahead, in this pair or the last one
+    if (partner_valid && e.key_partner) begin
       v.state = partner.state;
       v.body  = partner.body;
-      v.found = 1'b1;
-    end else if (kp_valid_i[s]) begin
-      v.state = rec_q[kp_slot_i[s]];
-      v.body  = rec_body_q[kp_slot_i[s]];
-      v.found = 1'b1;
-    end else begin
-      v.state.kidx       = walk.kidx;
-      v.state.has_stripe = walk.stripe != walk.kidx;
-      v.state.stripe     = walk.stripe;
-      v.state.size_m1    = walk.side.size_m1;
-      v.state.fill_m1    = walk.side.fill_m1;
-      v.state.head_valid = walk.head_valid;
-      v.state.head       = walk.head;
-      v.body             = walk_body_i[s];
-      v.found            = walk.found;
+    end else if (e.key_ahead[1]) begin
+      v.state = ahead_q[1].state;
+      v.body  = ahead_q[1].body;
+    end else if (e.key_ahead[0]) begin
+      v.state = ahead_q[0].state;
+      v.body  = ahead_q[0].body;
     end
 
-    // Bucket head from an older row of the bucket or from the walk
-    if (partner_valid && bp_valid_i[s] && bp_slot_i[s] == partner_slot) begin
+    if (partner_valid && e.bucket_partner) begin
       v.head_valid = partner.state.head_valid;
       v.head       = partner.state.head;
-    end else if (bp_valid_i[s]) begin
-      v.head_valid = rec_q[bp_slot_i[s]].head_valid;
-      v.head       = rec_q[bp_slot_i[s]].head;
-    end else begin
-      v.head_valid = walk.head_valid;
-      v.head       = walk.head;
+    end else if (e.bucket_ahead[1]) begin
+      v.head_valid = ahead_q[1].state.head_valid;
+      v.head       = ahead_q[1].state.head;
+    end else if (e.bucket_ahead[0]) begin
+      v.head_valid = ahead_q[0].state.head_valid;
+      v.head       = ahead_q[0].state.head;
     end
 
     // Entries needed
@@ -147,9 +297,7 @@ module qae_hash_commit
     return v;
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Both functions take the whole view and read part of it
-  function automatic outcome_t row_outcome(slot_t s, view_t v, entry_idx_t base, logic [2:0] grant);
+  function automatic outcome_t row_outcome(row_t r, view_t v, entry_idx_t base, logic [2:0] grant);
     outcome_t o;
     o.state = v.state;
     o.state.head_valid = v.head_valid;
@@ -164,8 +312,8 @@ module qae_hash_commit
       o.state.head_valid = 1'b1;
       o.state.head       = base;
       o.body.next        = v.head_valid ? v.head : base;
-      o.body.row         = row_i[s];
-      o.body.payload     = payload_i[s];
+      o.body.row         = r.row;
+      o.body.payload     = r.payload;
     end else if (v.new_stripe) begin
       o.state.has_stripe = 1'b1;
       o.state.stripe     = base;
@@ -176,6 +324,7 @@ module qae_hash_commit
     end
     return o;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   view_t            first_view;
   view_t            second_view;
@@ -187,12 +336,13 @@ module qae_hash_commit
   logic       [2:0] second_grant;
   logic             first_fail;
   logic             second_fail;
+  logic       [1:0] resolve;
   logic       [1:0] commit;
 
-  assign first_view  = row_view(slot_i[0], 1'b0, slot_i[0], '0);
-  assign first_out   = row_outcome(slot_i[0], first_view, first_base, first_grant);
-  assign second_view = row_view(slot_i[1], 1'b1, slot_i[0], first_out);
-  assign second_out  = row_outcome(slot_i[1], second_view, second_base, second_grant);
+  assign first_view  = row_view(look_row_q[0], look_early_q[0], 1'b0, '0);
+  assign first_out   = row_outcome(look_row_q[0], first_view, first_base, first_grant);
+  assign second_view = row_view(look_row_q[1], look_early_q[1], 1'b1, first_out);
+  assign second_out  = row_outcome(look_row_q[1], second_view, second_base, second_grant);
 
   qae_hash_alloc u_alloc (
       .clk_i         (clk_i),
@@ -201,21 +351,30 @@ module qae_hash_commit
       .clear_i       (clear_i),
       .start_i       (start_i),
       .capacity_i    (cfg_i.capacity),
-      .first_need_i  ((resolve_i[0] && !full_q) ? first_view.need : 3'd0),
+      .first_need_i  (look_valid_q[0] ? first_view.need : 3'd0),
       .first_take_i  (commit[0]),
       .first_base_o  (first_base),
       .first_grant_o (first_grant),
       .first_fail_o  (first_fail),
-      .second_need_i ((resolve_i[1] && !full_q) ? second_view.need : 3'd0),
+      .second_need_i (look_valid_q[1] ? second_view.need : 3'd0),
       .second_take_i (commit[1]),
       .second_base_o (second_base),
       .second_grant_o(second_grant),
       .second_fail_o (second_fail)
   );
 
+  logic wset_ready;
+  logic wset_empty;
+
+  // The pipeline moves when the resolve stage is empty or resolves
+  assign go = full_q || (wset_ready && res_space_i);
+  assign advance = (look_valid_q == '0) || go;
+  assign take_ready_o = (fetch_valid_q == '0) || advance;
+
   // The first failing row and every row after it are squashed
-  assign commit[0] = !full_q && resolve_i[0] && !first_fail;
-  assign commit[1] = commit[0] && resolve_i[1] && !second_fail;
+  assign resolve = go ? look_valid_q : 2'b00;
+  assign commit[0] = !full_q && resolve[0] && !first_fail;
+  assign commit[1] = commit[0] && resolve[1] && !second_fail;
 
   // ---------------------------------------------------------------------------
   // Writes of the committed rows
@@ -231,10 +390,12 @@ module qae_hash_commit
   bucket_t    [1:0]                set_dir_bucket;
   dir_entry_t [1:0]                set_dir_data;
 
-  function automatic key_entry_t make_key_entry(slot_t s, outcome_t o);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Entry images read part of the row and the view
+  function automatic key_entry_t make_key_entry(row_t r, outcome_t o);
     key_entry_t e;
     e = '0;
-    e.key = key_i[s];
+    e.key = r.key;
     e.row = o.body.row;
     e.payload = o.body.payload;
     e.next = o.body.next;
@@ -242,11 +403,11 @@ module qae_hash_commit
     return e;
   endfunction
 
-  function automatic dup_entry_t make_dup_entry(slot_t s, view_t v);
+  function automatic dup_entry_t make_dup_entry(row_t r, view_t v);
     dup_entry_t e;
     e = '0;
-    e.row = row_i[s];
-    e.payload = payload_i[s];
+    e.row = r.row;
+    e.payload = r.payload;
     if (v.new_stripe) begin
       e.next = v.state.stripe;
       e.next_valid = v.state.has_stripe;
@@ -260,7 +421,7 @@ module qae_hash_commit
     view_t      v;
     outcome_t   o;
     entry_idx_t b;
-    slot_t      s;
+    row_t       r;
     set_ent_valid = '0;
     set_ent_idx = '0;
     set_ent_data = '0;
@@ -274,7 +435,7 @@ module qae_hash_commit
       v = (k == 0) ? first_view : second_view;
       o = (k == 0) ? first_out : second_out;
       b = (k == 0) ? first_base : second_base;
-      s = slot_i[k];
+      r = look_row_q[k];
       if (commit[k] && !v.is_null) begin
         set_side_valid[k] = 1'b1;
         set_side_idx[k]   = o.state.kidx;
@@ -282,21 +443,21 @@ module qae_hash_commit
         if (v.new_key) begin
           set_ent_valid[2*k] = 1'b1;
           set_ent_idx[2*k] = b;
-          set_ent_data[2*k] = make_key_entry(s, o);
+          set_ent_data[2*k] = make_key_entry(r, o);
           set_dir_valid[k] = 1'b1;
-          set_dir_bucket[k] = bucket_i[s];
+          set_dir_bucket[k] = r.bucket;
           set_dir_data[k] = '{valid: 1'b1, head: b};
         end else if (v.new_stripe) begin
           set_ent_valid[2*k] = 1'b1;
           set_ent_idx[2*k] = b;
-          set_ent_data[2*k] = make_dup_entry(s, v);
+          set_ent_data[2*k] = make_dup_entry(r, v);
           set_ent_valid[2*k+1] = 1'b1;
           set_ent_idx[2*k+1] = o.state.kidx;
-          set_ent_data[2*k+1] = make_key_entry(s, o);
+          set_ent_data[2*k+1] = make_key_entry(r, o);
         end else begin
           set_ent_valid[2*k] = 1'b1;
           set_ent_idx[2*k]   = v.state.stripe + entry_idx_t'(v.state.fill_m1) + 1'b1;
-          set_ent_data[2*k]  = make_dup_entry(s, v);
+          set_ent_data[2*k]  = make_dup_entry(r, v);
         end
       end
     end
@@ -318,16 +479,16 @@ module qae_hash_commit
 
   logic wset_load;
 
-  assign wset_load = !full_q && resolve_i[0];
+  assign wset_load = !full_q && resolve[0];
 
   qae_hash_wset u_wset (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .flush_i          (flush_i),
       .clear_i          (clear_i || start_i),
-      .ready_o          (ready_o),
+      .ready_o          (wset_ready),
       .load_i           (wset_load),
-      .load_end_i       (seq_i + ins_seq_t'(resolve_i[0]) + ins_seq_t'(resolve_i[1])),
+      .load_end_i       (look_seq_q + ins_seq_t'(resolve[0]) + ins_seq_t'(resolve[1])),
       .load_ent_valid_i (set_ent_valid),
       .load_ent_idx_i   (set_ent_idx),
       .load_ent_data_i  (set_ent_data),
@@ -338,7 +499,7 @@ module qae_hash_commit
       .load_dir_bucket_i(set_dir_bucket),
       .load_dir_data_i  (set_dir_data),
       .performed_o      (performed_o),
-      .empty_o          (empty_o),
+      .empty_o          (wset_empty),
       .ent_we_o         (ent_we_o),
       .ent_row_o        (ent_row_o),
       .ent_data_o       (ent_data_o),
@@ -356,28 +517,34 @@ module qae_hash_commit
     out   = '0;
     res_o = '0;
     for (int unsigned k = 0; k < 2; k++) begin
-      if (commit[k] && null_i[slot_i[k]] && cfg_i.emit_null_build) begin
+      if (commit[k] && look_row_q[k].is_null && cfg_i.emit_null_build) begin
         res_o.valid[out[1:0]] = 1'b1;
         res_o.res[out[1:0]].probe_row = NullRowId;
-        res_o.res[out[1:0]].build_row = row_i[slot_i[k]];
-        res_o.res[out[1:0]].payload = payload_i[slot_i[k]];
+        res_o.res[out[1:0]].build_row = look_row_q[k].row;
+        res_o.res[out[1:0]].payload = look_row_q[k].payload;
         out = out + 3'd1;
       end
     end
     res_valid_o = out != '0;
   end
 
-  // Records for younger rows
+  // Records for younger rows, and the outcome of this pair for the next one
   always_ff @(posedge clk_i) begin
     if (commit[0] && !first_view.is_null) begin
-      rec_q[slot_i[0]]      <= first_out.state;
-      rec_body_q[slot_i[0]] <= first_out.body;
+      rec_q[look_row_q[0].slot]      <= first_out.state;
+      rec_body_q[look_row_q[0].slot] <= first_out.body;
     end
     if (commit[1] && !second_view.is_null) begin
-      rec_q[slot_i[1]]      <= second_out.state;
-      rec_body_q[slot_i[1]] <= second_out.body;
+      rec_q[look_row_q[1].slot]      <= second_out.state;
+      rec_body_q[look_row_q[1].slot] <= second_out.body;
+    end
+    if (advance) begin
+      ahead_q[0] <= first_out;
+      ahead_q[1] <= second_out;
     end
   end
+
+  assign empty_o = wset_empty && (fetch_valid_q == '0) && (look_valid_q == '0);
 
   // ---------------------------------------------------------------------------
   // Status
@@ -395,12 +562,12 @@ module qae_hash_commit
       build_rows_q <= '0;
       build_null_q <= 1'b0;
     end else begin
-      if (!full_q && resolve_i[0] && first_fail) begin
+      if (!full_q && resolve[0] && first_fail) begin
         full_q     <= 1'b1;
-        full_row_q <= row_i[slot_i[0]];
-      end else if (!full_q && resolve_i[1] && commit[0] && second_fail) begin
+        full_row_q <= look_row_q[0].row;
+      end else if (!full_q && resolve[1] && commit[0] && second_fail) begin
         full_q     <= 1'b1;
-        full_row_q <= row_i[slot_i[1]];
+        full_row_q <= look_row_q[1].row;
       end
       build_rows_q <= build_rows_q + 32'(commit[0] && !first_view.is_null)
                     + 32'(commit[1] && !second_view.is_null);
@@ -430,17 +597,23 @@ module qae_hash_commit
     end else if (flush_i || clear_i || start_i) begin
       any_commit_q <= 1'b0;
     end else if (commit[0]) begin
-      last_commit_q <= seq_i + ins_seq_t'(commit[1]);
+      last_commit_q <= look_seq_q + ins_seq_t'(commit[1]);
       any_commit_q  <= 1'b1;
     end
   end
 
   // Committed rows follow each other by exactly one sequence number
-  `QAE_ASSERT(CommitOrder, (commit[0] && any_commit_q) |-> (seq_i == last_commit_q + 1'b1))
+  `QAE_ASSERT(CommitOrder, (commit[0] && any_commit_q) |-> (look_seq_q == last_commit_q + 1'b1))
+  `QAE_ASSERT(PairInOrder,
+              (!fetch_valid_q[1] || fetch_valid_q[0]) && (!look_valid_q[1] || look_valid_q[0]))
+  `QAE_ASSERT(
+      SeqFollows,
+      (advance && fetch_valid_q[0] && look_valid_q[0]) |-> (fetch_seq_q == look_seq_q + 1'b1 + ins_seq_t'(look_valid_q[1])))
   `QAE_ASSERT(NoCommitAfterFull, full_q |-> (commit == '0))
   `QAE_COVER(
       BucketForwardNewKeys,
-      commit[1] && first_view.new_key && second_view.new_key && bp_valid_i[slot_i[1]] && bp_slot_i[slot_i[1]] == slot_i[0])
-  `QAE_COVER(Boundary, resolve_i[0] && (first_fail || second_fail))
+      commit[1] && first_view.new_key && second_view.new_key && look_early_q[1].bucket_partner)
+  `QAE_COVER(KeyFromPairAhead, commit[0] && look_early_q[0].key_ahead != '0)
+  `QAE_COVER(Boundary, resolve[0] && (first_fail || second_fail))
 
 endmodule

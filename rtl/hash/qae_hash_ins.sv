@@ -298,11 +298,10 @@ module qae_hash_ins
   // ---------------------------------------------------------------------------
 
   logic  [1:0] res_ready;
-  logic        commit_go;
+  logic        take_ready;
   logic  [1:0] resolve;
   slot_t [1:0] res_slot;
-  logic        wset_ready;
-  logic        wset_empty;
+  logic        commit_empty;
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
@@ -316,8 +315,7 @@ module qae_hash_ins
                      && walk_done_q[res_slot[k]];
       end
     end
-    commit_go  = dropping || (wset_ready && res_space_i);
-    resolve[0] = commit_go && res_ready[0];
+    resolve[0] = take_ready && res_ready[0];
     resolve[1] = resolve[0] && res_ready[1];
   end
 
@@ -328,7 +326,8 @@ module qae_hash_ins
       .clear_i     (clear_i),
       .start_i     (start_i),
       .cfg_i       (cfg_i),
-      .resolve_i   (resolve),
+      .take_i      (resolve),
+      .take_ready_o(take_ready),
       .slot_i      (res_slot),
       .seq_i       (res_seq_q),
       .key_i       (hist_key_q),
@@ -342,8 +341,8 @@ module qae_hash_ins
       .bp_slot_i   (bp_slot_q),
       .walk_i      (walk_q),
       .walk_body_i (walk_body_q),
-      .ready_o     (wset_ready),
-      .empty_o     (wset_empty),
+      .res_space_i (res_space_i),
+      .empty_o     (commit_empty),
       .performed_o (performed),
       .res_valid_o (res_valid_o),
       .res_o       (res_o),
@@ -435,7 +434,7 @@ module qae_hash_ins
   end
 
   assign input_done_o = eos_q;
-  assign idle_o = (i1_valid_q == '0) && (i2_valid_q == '0) && (res_seq_q == in_seq_q) && wset_empty;
+  assign idle_o = (i1_valid_q == '0) && (i2_valid_q == '0) && (res_seq_q == in_seq_q) && commit_empty;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -449,6 +448,7 @@ module qae_hash_ins
   `QAE_ASSERT(WalkGate, (walk_send[0] |-> 32'(ins_seq_t'(walk_seq_q - performed)) < InsWindow))
   `QAE_ASSERT(NoWalkResultForIdleSlot, (wres_valid_i[0]) |-> need_walk_q[wres_slot_i[0]])
   `QAE_ASSERT(ResultSpace, res_valid_o |-> res_space_i)
+  `QAE_ASSERT(TakeInOrder, resolve[1] |-> resolve[0])
   `QAE_COVER(KeyForward, resolve[0] && kp_valid_q[res_slot[0]])
   `QAE_COVER(PartnerForward,
              resolve[1] && kp_valid_q[res_slot[1]] && kp_slot_q[res_slot[1]] == res_slot[0])

@@ -12,7 +12,8 @@ module tb_hash_smoke;
     JoinRight,
     JoinFull,
     JoinSemi,
-    JoinAnti
+    JoinAnti,
+    JoinNotIn
   } join_e;
 
   string              test_name;
@@ -28,9 +29,11 @@ module tb_hash_smoke;
   int unsigned        ready_pct;
   int unsigned        valid_pct;
   int unsigned        hot_pct;
+  int unsigned        bloom_pct;
   int unsigned        full_beats;
   int unsigned        min_rate_x100;
   int unsigned        build_rate_x100;
+  int unsigned        chain_rate_x100;
   join_e              join_type;
   bit                 random_beats;
   bit                 unique_keys;
@@ -104,6 +107,7 @@ module tb_hash_smoke;
   typedef struct {
     bit [127:0] key;
     bit         is_null;
+    bit         miss;
     bit [31:0]  row;
     bit [63:0]  payload;
   } row_t;
@@ -150,6 +154,7 @@ module tb_hash_smoke;
     foreach (order[i]) begin
       row_t r;
       r.is_null = 1'b0;
+      r.miss = 1'b0;
       r.key = k[order[i]];
       r.row = 32'h0010_0000 + i;
       r.payload = {$urandom(), $urandom()};
@@ -159,6 +164,7 @@ module tb_hash_smoke;
     for (int unsigned i = 0; i < 16; i++) begin
       row_t r;
       r.is_null = 1'b0;
+      r.miss = 1'b0;
       r.key = pool[i%4];
       r.row = 32'h0200_0000 + i;
       r.payload = '0;
@@ -175,8 +181,10 @@ module tb_hash_smoke;
     hot_key = random_key();
     for (int unsigned i = 0; i < build_count; i++) begin
       row_t r;
-      r.is_null = $urandom_range(99) < null_pct;
+      // NOT IN never probes after a null build key, so its build side has none
+      r.is_null = (join_type != JoinNotIn) && ($urandom_range(99) < null_pct);
       r.key = r.is_null ? '0 : pick_key(1'b0);
+      r.miss = $urandom_range(99) < bloom_pct;
       // Each pool key once, then the hot key, as the throughput setups ask
       if (unique_keys && !r.is_null) begin
         r.key = (i < key_pool) ? pool[i] : hot_key;
@@ -195,6 +203,7 @@ module tb_hash_smoke;
       foreach (keys[i]) begin
         row_t r;
         r.is_null = 1'b0;
+        r.miss = 1'b0;
         r.key = keys[i];
         r.row = 32'h0200_0000 + i;
         r.payload = '0;
@@ -206,6 +215,8 @@ module tb_hash_smoke;
       row_t r;
       r.is_null = $urandom_range(99) < null_pct;
       r.key = r.is_null ? '0 : pick_key(1'b1);
+      // A flagged row may carry a build key, which shows whether it reached the table
+      r.miss = $urandom_range(99) < bloom_pct;
       r.row = 32'h0200_0000 + i;
       r.payload = '0;
       probe_q.push_back(r);
@@ -302,6 +313,8 @@ module tb_hash_smoke;
       p = probe_q[i];
       if (p.is_null) begin
         if (cfg.keep_null_probe) expect_res(p.row, NullRowId, '0);
+      end else if (p.miss) begin
+        if (cfg.emit_unmatched_probe) expect_res(p.row, NullRowId, '0);
       end else if (key_rows.exists(p.key)) begin
         if (cfg.set_match_bits) key_matched[p.key] = 1;
         if (cfg.first_match_only) begin
@@ -338,9 +351,14 @@ module tb_hash_smoke;
   join_res_t       got_q           [$];
   bit              got_eos;
   longint unsigned first_res_cycle;
+  longint unsigned last_res_cycle;
 
   always @(posedge clk) begin
     if (rst_n && res_valid && res_ready && !flush) begin
+      if (res.valid != '0) begin
+        if (got_q.size() == 0) first_res_cycle = cycle;
+        last_res_cycle = cycle;
+      end
       for (int unsigned i = 0; i < Lanes; i++) begin
         if (res.valid[i]) got_q.push_back(res.res[i]);
       end
@@ -438,6 +456,7 @@ module tb_hash_smoke;
         beat.valid[j] = 1'b1;
         beat.rec[j].key = r.key;
         beat.rec[j].key_null = r.is_null;
+        beat.rec[j].bloom_miss = r.miss;
         beat.rec[j].hash = hash_of(r.key);
         beat.rec[j].row_id = r.row;
         beat.rec[j].payload = r.payload;
@@ -488,6 +507,7 @@ module tb_hash_smoke;
         beat.valid[j] = 1'b1;
         beat.rec[j].key = r.key;
         beat.rec[j].key_null = r.is_null;
+        beat.rec[j].bloom_miss = r.miss;
         beat.rec[j].hash = hash_of(r.key);
         beat.rec[j].row_id = r.row;
         beat.rec[j].payload = r.payload;
@@ -568,8 +588,10 @@ module tb_hash_smoke;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("valid=%d", valid_pct)) valid_pct = 100;
     if (!$value$plusargs("hot=%d", hot_pct)) hot_pct = 0;
+    if (!$value$plusargs("bloom=%d", bloom_pct)) bloom_pct = 0;
     if (!$value$plusargs("min_rate=%d", min_rate_x100)) min_rate_x100 = 0;
     if (!$value$plusargs("min_build_rate=%d", build_rate_x100)) build_rate_x100 = 0;
+    if (!$value$plusargs("min_chain_rate=%d", chain_rate_x100)) chain_rate_x100 = 0;
     full_beats  = $test$plusargs("full_beats");
     unique_keys = $test$plusargs("unique");
     probe_each  = $test$plusargs("probe_each");
@@ -584,6 +606,7 @@ module tb_hash_smoke;
         "full":  join_type = JoinFull;
         "semi":  join_type = JoinSemi;
         "anti":  join_type = JoinAnti;
+        "notin": join_type = JoinNotIn;
         default: join_type = JoinInner;
       endcase
     end
@@ -625,6 +648,11 @@ module tb_hash_smoke;
         cfg.emit_null_build = 1'b1;
       end
       JoinSemi:  cfg.first_match_only = 1'b1;
+      // Null probe rows are kept only when the build side is empty
+      JoinNotIn: begin
+        cfg.emit_unmatched_probe = 1'b1;
+        cfg.keep_null_probe = build_q.size() == 0;
+      end
       default: begin
         cfg.emit_unmatched_probe = 1'b1;
         cfg.keep_null_probe = 1'b1;
@@ -684,6 +712,24 @@ module tb_hash_smoke;
       end
       if (min_rate_x100 != 0 && probe_q.size() * 100 < min_rate_x100 * cycles) begin
         fail($sformatf("probe rate below %0d/100 per cycle", min_rate_x100));
+      end
+
+      // Results per cycle from the first result beat to the last
+      if (chain_rate_x100 != 0) begin
+        longint unsigned span;
+        longint unsigned rate_x1000;
+        span = last_res_cycle - first_res_cycle + 1;
+        rate_x1000 = got_q.size() * 1000 / span;
+        $display("PERF %s %0d.%03d target >= %0d.%02d", test_name, rate_x1000 / 1000,
+                 rate_x1000 % 1000, chain_rate_x100 / 100, chain_rate_x100 % 100);
+        if (rate_x1000 < chain_rate_x100 * 10) begin
+          fail($sformatf(
+               "%0d results in %0d cycles, below %0d/100 per cycle",
+               got_q.size(),
+               span,
+               chain_rate_x100
+               ));
+        end
       end
     end
 
