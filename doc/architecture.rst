@@ -119,6 +119,17 @@ Per-queue status at completion
    for every 64-bit counter of eight queues, and firmware polls the completion
    ring for progress anyway.
 
+Links to four older stripes
+   The first entry of every duplicate stripe names the four stripes before
+   it, and the oldest reorder-buffer slot has a stream buffer of 32 results
+   beside its eight columns. A walk learns a stripe's links four cycles after
+   it asks for the stripe, so with one link a probe of a long duplicate chain
+   read one stripe every four cycles, about one result per cycle. With four
+   links the walk of the oldest probe keeps four stripes in flight and emits
+   four results per cycle. The insert path carries the three older links of
+   a key with its stripe state, and an insert walk that finds a key with
+   stripes takes one more step to read them.
+
 References
 ----------
 

@@ -54,13 +54,14 @@ Source files
    * - qae_hash_ins.sv
      - insert window, key and bucket compare, walk dispatch
    * - qae_hash_commit.sv
-     - commit of build rows, forwarding, null-key build results, build status
+     - three-stage commit of build rows, forwarding, null-key build results,
+       build status
    * - qae_hash_alloc.sv
      - bump allocator
    * - qae_hash_wset.sv
      - write sets of committed inserts
    * - qae_hash_rob.sv
-     - reorder buffer
+     - reorder buffer and the stream buffer of the oldest slot
    * - qae_hash_scan.sv
      - directory scan
 
@@ -154,18 +155,18 @@ index fields are 11 bits wide and the spare field grows.
    * - payload
      - 95:32
      - payload
-   * - next
-     - 110:96
-     - first entry of the next older stripe (first entry of a stripe only)
-   * - next_valid
-     - 111
-     - an older stripe exists (first entry of a stripe only)
-   * - next_size_m1
-     - 113:112
-     - size of the older stripe minus one (first entry of a stripe only)
+   * - link[0]
+     - 113:96
+     - the next older stripe (first entry of a stripe only)
+   * - link[1] to link[3]
+     - 167:114
+     - the second, third and fourth older stripe (first entry of a stripe only)
    * - spare
-     - 255:114
+     - 255:168
      - zero
+
+A link is 18 bits: the first entry of the stripe in [14:0], its size minus
+one in [16:15] and a valid bit in [17].
 
 A directory entry is 16 bits, the head index in [14:0] and a valid bit in
 [15]. The side word of a key entry is 5 bits: fill_m1 in [1:0] (rows in the
@@ -188,20 +189,28 @@ always the newest one, since nothing can be allocated after it.
 
 A row that finds room in the newest stripe writes its duplicate entry and the
 fill in the side word. A row that finds the stripe full allocates the next
-stripe, writes its first entry with the link to the older stripe, and rewrites
-the key entry with the new stripe pointer. The key entry is written whole, so
-the commit keeps the unchanging part of every key entry (row, payload, next)
-at hand, which we call the key body.
+stripe, writes its first entry with the links to the four stripes before it,
+and rewrites the key entry with the new stripe pointer. The key entry is
+written whole, so the commit keeps the unchanging part of every key entry
+(row, payload, next) at hand, which we call the key body. It also keeps the
+three older links of the newest stripe, so that the next stripe can name four.
+
+Four links are what a walk needs to keep four stripe reads in flight, because
+a stripe's links come back four cycles after it was asked for. For a key with
+stripes S1 (oldest) to S6, S6 names S5, S4, S3 and S2, and S5 names S4 to S1.
+A walk reads S6 first, queues the four stripes it names, and from then on
+every stripe it reads adds the one stripe four places further back (S5 adds
+S1). Every stripe is read exactly once.
 
 Walk lanes
 ----------
 
 There are WalkLanes = 8 lanes with WalkCtx = 8 contexts each. A context holds
-one walk: its kind, slot, key, current address and, for stripes, the mask of
-entries still to read. Every cycle a lane presents at most one directory read
-and one entry request. An entry request names a base entry and a mask of up to
-four consecutive entries, so a stripe is read in one step and each of the four
-banks grants its own entry. A partly granted stripe keeps its remaining mask in
+one walk: its kind, slot, key, current address and, for stripes, a queue of up
+to four stripes still to read. Every cycle a lane presents at most one
+directory read and one entry request. An entry request names a base entry and
+a mask of up to four consecutive entries, so a stripe is read in one step and
+each of the four banks grants its own entry. A partly granted stripe keeps its remaining mask in
 the request register. Responses return at a fixed latency::
 
   cycle   g        g+1      g+2                   g+3
@@ -218,6 +227,19 @@ An entry request is presented only when the lane's group FIFO has room for one
 group per response in flight, and a probe or scan request only when the walk's
 slot has enough free result columns for what the step can return. A stripe
 step needs one column per entry, a key step one.
+
+A walk whose slot is not the oldest reads one stripe at a time into its own
+columns. The walk of the oldest slot instead reads into the stream buffer of
+the reorder buffer, and it may issue a stripe in every cycle as long as the
+buffer has room for it. Its room is taken when the request is loaded and given
+back when the results land, so the lane never asks for more than fits. With
+four stripes in flight and a four-cycle step this is one stripe, four results,
+per cycle. A walk that becomes the oldest in the middle of its stripes simply
+switches from one to the other.
+
+An insert walk that finds its key with stripes takes one more step and reads
+the first entry of the newest stripe for its links. It reports the key entry
+and then the links, and the row is ready to commit after the second report.
 
 Banks serve one access per cycle. In an entry bank a commit write goes first
 and then one lane, picked round robin. In a directory bank the clear sweep goes
@@ -239,7 +261,9 @@ enters only when the row a window ahead of it has committed.
   I2  pick the youngest older row of the same key and of the same bucket
   W   rows without an older row of their key are sent on a walk, in order
   ..  walk: directory read, then the key chain
-  C   commit two rows in order: forward, allocate, form the writes
+  F   take the next two rows out of the window
+  L   read the key state and bucket head of the older row they forward from
+  R   resolve two rows in order: forward, allocate, form the writes
   S   write sets go out, entries first, bucket heads last
 
 A row whose key appears earlier in the window takes that row's outcome and never
@@ -253,8 +277,15 @@ compare.
 
 At commit each row gets its key state from the youngest older row of its key
 (or from its walk) and its bucket head from the youngest older row of its
-bucket (or from its walk). The second row of a pair takes both from the first
-row of the same cycle when that row is its predecessor. Then:
+bucket (or from its walk). The commit is three stages deep. F copies the two
+rows out of the window and frees their slots. L reads the commit record of the
+older row and notes whether that row is in the pair now resolving in R, whose
+records are not written yet. R then takes the state from the first row of its
+own pair, from the pair that resolved just before it (kept in R's own
+registers), or from what L read, in that order. The only loop left in a cycle
+is the allocator and the hand-over from the first row of a pair to the
+second. A hot key still commits two rows per cycle because each pair takes
+its state from the pair just ahead. Then:
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +308,10 @@ row of the same cycle when that row is its predecessor. Then:
      - none, and the row is emitted as (null, row, payload) under emit_null_build
 
 The allocator hands out entries in index order to both rows of a pair, the
-second after the first. The first row that needs an entry when none is left
+second after the first. It decides grants on the count of free entries
+saturated at 15, which decides a request of at most four entries exactly as
+the full count would, and it keeps the pointer plus one to four in registers,
+so the second row's base is a selection rather than an add. The first row that needs an entry when none is left
 marks the boundary. It and every younger row are squashed before they write,
 even a row that needs no entry, full_o rises with the row's ID, and the rest of
 the build input is taken and dropped until eos. So the table holds exactly the
@@ -297,7 +331,10 @@ Probes and the reorder buffer
 
 A probe beat takes one reorder-buffer slot per row, in lane order, and every row
 with a key also takes a lane. Null-key rows finish at dispatch with one
-(probe, null) result or none. A probe walk reads the bucket head and the key
+(probe, null) result or none. So do rows that the Bloom filter rejected
+(bloom_miss set, key not null): such a row cannot match, so it never reaches
+the table and leaves in probe order through its slot. Build rows ignore the
+flag. A probe walk reads the bucket head and the key
 chain, stops at the first key match, and then reads one stripe per step.
 Probes for other keys never touch a long stripe chain.
 
@@ -317,6 +354,8 @@ Probes for other keys never touch a long stripe chain.
      - (probe, null, 0)
    * - null key, keep_null_probe
      - (probe, null, 0)
+   * - bloom_miss and key not null, emit_unmatched_probe
+     - (probe, null, 0), without a walk
 
 The buffer has RobSlots = 256 slots. Each slot has RobCols = 8 result columns
 used as a ring, in 32 small RAMs (four slot banks by eight columns), with the
@@ -325,7 +364,15 @@ A walk writes results only into free columns of its own slot. Release takes up
 to four results per cycle from the four oldest slots, in order, and passes a
 slot only when its walk has finished and every result has left. A probe with
 more than eight results therefore holds its walk until its slot is the oldest
-and then streams through its eight columns, with two stripes in flight.
+and then streams.
+
+The oldest slot also owns a stream buffer of StreamDepth = 32 results in four
+small RAMs, written at consecutive positions so that a group of four lands in
+four different RAMs. Groups marked for the stream go there instead of the
+slot's columns, and release takes the oldest slot's column results first and
+then its stream results, up to four per cycle in all. The order of results
+within one probe is free, so mixing the two is allowed. The slot is passed
+only when both are empty and its walk has finished.
 
 Match bits and scan
 -------------------
@@ -365,18 +412,35 @@ Sizes and why
        probes per cycle, 256 gives 3.9)
    * - RobCols
      - 8
-     - lets a streaming probe keep two stripes in flight (four columns gave
-       0.57 results per cycle, eight give 1.0)
+     - holds the results of a probe that is not the oldest (a key entry and a
+       few stripes), and a probe with more waits until it is the oldest
+   * - StreamDepth
+     - 32
+     - a stripe holds its room from the load of its request until release,
+       about seven cycles, so four results per cycle need 28
+   * - StripeLinks
+     - 4
+     - a stripe step takes four cycles, so four stripes in flight give one
+       stripe per cycle
    * - InsWindow
      - 64
      - rows wait in order for the slowest walk, with walk tails near 30 cycles
        (32 gave 1.74 rows per cycle on a uniform build, 64 gives 1.99)
 
-The window keys are kept in flops because every row is compared with all of
-them each cycle (64 x 128 bits). The two key-body arrays of the window (walk
-results and commit records, 64 x 111 bits each) are also flops, since up to
-eight lanes write walk results in one cycle and the commit reads two records at
-random.
+The window is kept in flops because every row is compared with all of it
+each cycle and up to eight lanes write walk results into it in one cycle. Per
+slot it holds the key (128 bits), bucket, row and payload (111 bits), the walk
+result with its key body and older links (about 220 bits) and the commit
+record with its key body and links (about 220 bits), some 44 Kbit in all, of
+which the older links take 7 Kbit.
+
+We looked at a smaller window. Its depth is set by the walk tails above, and
+the three-stage commit does not add to it, because a row leaves the window
+when F takes it. The two key-body arrays (64 x 111 bits each) exist only
+because a new stripe rewrites the key entry whole. Moving the newest stripe
+pointer into the side RAM would make key entries write-once and remove both
+arrays, at the price of a side word of about 20 bits instead of 5. That change
+has not been made.
 
 Phases, flush and clear
 -----------------------
@@ -391,38 +455,65 @@ are dropped, and the unit is idle in the cycle after flush_i falls. RAM contents
 are left as they are, and the next job clears the directory. clear_i must be
 given with no phase running.
 
-Measured in the unit testbench
-------------------------------
+Measured in the unit testbenches
+--------------------------------
 
-These figures come from tb_hash_smoke with full key beats and the result port
-always ready, unless stated.
+These figures come from the tests named, with full key beats and the result
+port always ready unless stated. The tb_hash_smoke tests are in our own
+testbench, the hash_v tests in the independent one. Rates over the result
+port count from the first result beat to the last.
 
 .. list-table::
    :header-rows: 1
-   :widths: 55 45
+   :widths: 46 30 24
 
    * - Setup
      - Result
+     - Test
    * - uniform build, 16,384 distinct 8-byte keys
      - 1.99 rows per cycle
+     - hash_perf_uniform
    * - 32,768 rows of one key (fills the table)
      - 1.99 rows per cycle
+     - hash_one_key_full
    * - uniform probe at 50% load, one match per probe
      - 3.91 probes per cycle
-   * - same, result port ready 90% of cycles
-     - 3.57 probes per cycle
+     - hash_perf_uniform
    * - one key on 10% of build rows, each key probed once
-     - 2.73 probes per cycle (2.55 with 90% ready)
+     - 3.51 probes per cycle
+     - hash_perf_skew
    * - one probe with 32,768 matches
-     - 1.0 result per cycle
+     - 3.996 results per cycle
+     - perf_hash_chain_ready
+   * - same, result port ready in 8,198 of 9,151 cycles
+     - 3.580 results per cycle, 3.997 per ready cycle
+     - perf_hash_chain
+   * - uniform build and probe at 50% load
+     - 1.992 rows and 3.950 probes per cycle
+     - hash_v_full_rate
+   * - one key on 10% of build rows
+     - 3.980 probes per cycle
+     - hash_v_full_rate
+   * - 32,768 rows of one key
+     - 1.999 rows per cycle
+     - hash_v_full_one_key
+
+The setups with the result port ready in 90% of cycles for the uniform and
+skewed probes were not rerun after the stripe links went in.
 
 Limits
 ------
 
-A stripe chain is a linked list, and the next stripe is known only when the
-first entry of the current one has been read, so a streaming probe reads one
-stripe per chain step. With two stripes in flight this gives one result per
-cycle, short of four. Raising it would take links that skip several stripes.
+Only the oldest slot has the stream buffer, so a second probe with a long
+chain waits behind the first with at most eight results written, and it
+streams once it is the oldest.
 
-The commit of a pair (forwarding, allocation, write forming) is a long
-single-cycle path and has not been through synthesis yet.
+Four stripes in flight cover a four-cycle step exactly. A stripe that loses a
+bank to another lane returns in parts, and the cycle it loses is not made up,
+so a chain probe running beside other walks streams somewhat below four
+results per cycle.
+
+With the result port ready in 90% of cycles the unit cannot pass more than
+3.6 results per cycle, so perf_hash_chain (target 3.6 at 90% ready) is listed
+as a known failure, although it passes four results in almost every cycle in
+which the port is ready.

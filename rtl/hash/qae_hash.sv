@@ -86,6 +86,10 @@ module qae_hash
   logic       [         WalkLanes-1:0][ InsSlotW-1:0] wres_slot;
   ins_walk_t  [         WalkLanes-1:0]                wres_walk;
   key_body_t  [         WalkLanes-1:0]                wres_body;
+  older_t     [         WalkLanes-1:0]                wres_older;
+  logic       [         WalkLanes-1:0]                wres_key;
+  logic       [         WalkLanes-1:0]                wres_final;
+  logic       [             StreamW:0]                stream_free;
 
   logic       [         HashBanks-1:0]                ins_ent_we;
   logic       [         HashBanks-1:0][ BankRowW-1:0] ins_ent_row;
@@ -288,7 +292,11 @@ module qae_hash
         .ins_valid_o   (wres_valid[l]),
         .ins_slot_o    (wres_slot[l]),
         .ins_walk_o    (wres_walk[l]),
-        .ins_body_o    (wres_body[l])
+        .ins_body_o    (wres_body[l]),
+        .ins_older_o   (wres_older[l]),
+        .ins_key_o     (wres_key[l]),
+        .ins_final_o   (wres_final[l]),
+        .stream_free_i (stream_free)
     );
 
     // Grants of the four banks a stripe request covers
@@ -372,6 +380,9 @@ module qae_hash
       .wres_slot_i  (wres_slot),
       .wres_walk_i  (wres_walk),
       .wres_body_i  (wres_body),
+      .wres_older_i (wres_older),
+      .wres_key_i   (wres_key),
+      .wres_final_i (wres_final),
       .res_space_i  (out_in_ready),
       .res_valid_o  (ins_res_valid),
       .res_o        (ins_res),
@@ -428,6 +439,7 @@ module qae_hash
       .side_data_o  (rob_side_data),
       .head_o       (rob_head),
       .head_rel_o   (rob_head_rel),
+      .stream_free_o(stream_free),
       .empty_o      (rob_empty),
       .out_space_i  (rob_space && (probe_phase || scan_phase)),
       .beat_valid_o (rob_beat_valid),

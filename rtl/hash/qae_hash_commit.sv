@@ -36,6 +36,7 @@ module qae_hash_commit
     input  ins_slot_t  [InsWindow-1:0]                bp_slot_i,
     input  ins_walk_t  [InsWindow-1:0]                walk_i,
     input  key_body_t  [InsWindow-1:0]                walk_body_i,
+    input  older_t     [InsWindow-1:0]                walk_older_i,
     input  logic                                      res_space_i,
     output logic                                      empty_o,
     output ins_seq_t                                  performed_o,
@@ -65,6 +66,7 @@ module qae_hash_commit
     entry_idx_t stripe;
     logic [1:0] size_m1;
     logic [1:0] fill_m1;
+    older_t     older;
     logic       head_valid;
     entry_idx_t head;
   } rec_t;
@@ -92,6 +94,7 @@ module qae_hash_commit
     slot_t bp_slot;
     ins_walk_t walk;
     key_body_t walk_body;
+    older_t walk_older;
   } source_t;
 
   // State read before the pair ahead has resolved, and which row of that
@@ -170,7 +173,8 @@ module qae_hash_commit
             bp_valid: bp_valid_i[s],
             bp_slot: bp_slot_i[s],
             walk: walk_i[s],
-            walk_body: walk_body_i[s]
+            walk_body: walk_body_i[s],
+            walk_older: walk_older_i[s]
         };
       end
     end
@@ -200,6 +204,7 @@ module qae_hash_commit
         early[k].state.stripe     = src.walk.stripe;
         early[k].state.size_m1    = src.walk.side.size_m1;
         early[k].state.fill_m1    = src.walk.side.fill_m1;
+        early[k].state.older      = src.walk_older;
         early[k].state.head_valid = src.walk.head_valid;
         early[k].state.head       = src.walk.head;
         early[k].body             = src.walk_body;
@@ -251,6 +256,10 @@ module qae_hash_commit
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Both functions take whole records and read part of them
+  function automatic link_t newest_link(rec_t state);
+    return '{valid: state.has_stripe, size_m1: state.size_m1, idx: state.stripe};
+  endfunction
+
   function automatic view_t row_view(row_t r, early_t e, logic partner_valid, outcome_t partner);
     view_t v;
     v.is_null = r.is_null;
@@ -309,6 +318,7 @@ module qae_hash_commit
       o.state.stripe     = base;
       o.state.size_m1    = '0;
       o.state.fill_m1    = '0;
+      o.state.older      = '0;
       o.state.head_valid = 1'b1;
       o.state.head       = base;
       o.body.next        = v.head_valid ? v.head : base;
@@ -319,6 +329,7 @@ module qae_hash_commit
       o.state.stripe     = base;
       o.state.size_m1    = 2'(grant - 3'd1);
       o.state.fill_m1    = '0;
+      o.state.older      = {v.state.older[StripeLinks-3:0], newest_link(v.state)};
     end else if (!v.is_null) begin
       o.state.fill_m1 = v.state.fill_m1 + 2'd1;
     end
@@ -408,11 +419,7 @@ module qae_hash_commit
     e = '0;
     e.row = r.row;
     e.payload = r.payload;
-    if (v.new_stripe) begin
-      e.next = v.state.stripe;
-      e.next_valid = v.state.has_stripe;
-      e.next_size_m1 = v.state.size_m1;
-    end
+    if (v.new_stripe) e.link = {v.state.older, newest_link(v.state)};
     return e;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -36,6 +36,9 @@ module qae_hash_ins
     input  logic       [WalkLanes-1:0][ InsSlotW-1:0] wres_slot_i,
     input  ins_walk_t  [WalkLanes-1:0]                wres_walk_i,
     input  key_body_t  [WalkLanes-1:0]                wres_body_i,
+    input  older_t     [WalkLanes-1:0]                wres_older_i,
+    input  logic       [WalkLanes-1:0]                wres_key_i,
+    input  logic       [WalkLanes-1:0]                wres_final_i,
     input  logic                                      res_space_i,
     output logic                                      res_valid_o,
     output res_beat_t                                 res_o,
@@ -85,6 +88,7 @@ module qae_hash_ins
 
   ins_walk_t [InsWindow-1:0]               walk_q;
   key_body_t [InsWindow-1:0]               walk_body_q;
+  older_t    [InsWindow-1:0]               walk_older_q;
 
   ins_seq_t                                in_seq_q;  // next sequence number to hand out
   ins_seq_t                                ent_seq_q;  // rows past the window compare
@@ -341,6 +345,7 @@ module qae_hash_ins
       .bp_slot_i   (bp_slot_q),
       .walk_i      (walk_q),
       .walk_body_i (walk_body_q),
+      .walk_older_i(walk_older_q),
       .res_space_i (res_space_i),
       .empty_o     (commit_empty),
       .performed_o (performed),
@@ -402,7 +407,7 @@ module qae_hash_ins
       if (dropping) walk_seq_q <= ent_seq_q;
 
       for (int unsigned l = 0; l < WalkLanes; l++) begin
-        if (wres_valid_i[l]) walk_done_q[wres_slot_i[l]] <= 1'b1;
+        if (wres_valid_i[l] && wres_final_i[l]) walk_done_q[wres_slot_i[l]] <= 1'b1;
       end
 
       res_seq_q <= res_seq_q + ins_seq_t'(resolve[0]) + ins_seq_t'(resolve[1]);
@@ -425,9 +430,14 @@ module qae_hash_ins
     end
 
     for (int unsigned l = 0; l < WalkLanes; l++) begin
-      if (wres_valid_i[l]) begin
+      // A key with stripes reports the key entry first and the links of
+      // its newest stripe one step later
+      if (wres_valid_i[l] && wres_key_i[l]) begin
         walk_q[wres_slot_i[l]]      <= wres_walk_i[l];
         walk_body_q[wres_slot_i[l]] <= wres_body_i[l];
+      end
+      if (wres_valid_i[l] && wres_final_i[l]) begin
+        walk_older_q[wres_slot_i[l]] <= wres_older_i[l];
       end
     end
 

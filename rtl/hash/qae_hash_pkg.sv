@@ -25,6 +25,8 @@ package qae_hash_pkg;
   localparam int unsigned RobRows = RobSlots / RobBanks;
   localparam int unsigned RobRowW = $clog2(RobRows);
   localparam int unsigned GroupRes = 4;  // results of one walk step
+  localparam int unsigned StreamDepth = 32;  // head slot results past its columns
+  localparam int unsigned StreamW = $clog2(StreamDepth);
 
   // Insert window
   localparam int unsigned InsWindow = 64;
@@ -37,8 +39,18 @@ package qae_hash_pkg;
   typedef logic [InsSlotW-1:0] ins_slot_t;
 
   // Table entries
+  localparam int unsigned StripeLinks = 4;  // older stripes named by a stripe
+  localparam int unsigned LinkBits = EntryIdxW + 3;
   localparam int unsigned KeySpareW = EntryBits - KeyW - 32 - PayloadW - 2 * EntryIdxW;
-  localparam int unsigned DupSpareW = EntryBits - 32 - PayloadW - EntryIdxW - 3;
+  localparam int unsigned DupSpareW = EntryBits - 32 - PayloadW - StripeLinks * LinkBits;
+
+  // An older stripe: its first entry and its size, or its fill when it is
+  // the newest stripe of a walk
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] size_m1;
+    entry_idx_t idx;
+  } link_t;
 
   typedef struct packed {
     logic [KeySpareW-1:0] spare;
@@ -49,14 +61,13 @@ package qae_hash_pkg;
     logic [KeyW-1:0]      key;
   } key_entry_t;
 
-  // Only the first entry of a stripe carries the link to the older stripe.
+  // Only the first entry of a stripe carries links, to the four stripes
+  // before it, so a walk can keep four stripe reads in flight.
   typedef struct packed {
-    logic [DupSpareW-1:0] spare;
-    logic [1:0]           next_size_m1;
-    logic                 next_valid;
-    entry_idx_t           next;
-    logic [PayloadW-1:0]  payload;
-    row_id_t              row;
+    logic [DupSpareW-1:0]    spare;
+    link_t [StripeLinks-1:0] link;
+    logic [PayloadW-1:0]     payload;
+    row_id_t                 row;
   } dup_entry_t;
 
   typedef struct packed {
@@ -101,8 +112,12 @@ package qae_hash_pkg;
   typedef enum logic [1:0] {
     ReqKey    = 2'd0,
     ReqStripe = 2'd1,
-    ReqEnd    = 2'd2
+    ReqEnd    = 2'd2,
+    ReqLinks  = 2'd3
   } ent_op_e;
+
+  // Stripes older than the newest one, as far as a new stripe links back
+  typedef link_t [StripeLinks-2:0] older_t;
 
   // Result of an insert walk over the table as it was read
   typedef struct packed {
@@ -122,6 +137,7 @@ package qae_hash_pkg;
 
   typedef struct packed {
     logic [SlotW-1:0]          slot;
+    logic                      stream;      // results go to the head stream
     logic [RobPosW-1:0]        pos;         // ring position of res[0]
     logic [2:0]                count;
     build_res_t [GroupRes-1:0] res;

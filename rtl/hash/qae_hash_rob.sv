@@ -9,7 +9,9 @@
 // slot bank and column, with the column rotated by slot group so that
 // neighbouring slots spread their writes. Release takes up to four results
 // per cycle from the oldest slots in order and one cycle later reads them
-// out as a beat.
+// out as a beat. The oldest slot may also write into a stream buffer shared
+// by whichever slot is the head, which lets one walk keep four stripes in
+// flight while its results leave.
 module qae_hash_rob
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -31,6 +33,7 @@ module qae_hash_rob
     output side_t      [HashBanks-1:0]               side_data_o,
     output logic       [    SlotW-1:0]               head_o,
     output logic       [  RobPosW-1:0]               head_rel_o,
+    output logic       [    StreamW:0]               stream_free_o,
     output logic                                     empty_o,
     input  logic                                     out_space_i,
     output logic                                     beat_valid_o,
@@ -43,12 +46,18 @@ module qae_hash_rob
 
   logic [    SlotW:0] head_q;
   logic [    SlotW:0] tail_q;
-  logic [RobPosW-1:0] written_q [RobSlots];
-  logic [RobPosW-1:0] released_q[RobSlots];
-  logic               done_q    [RobSlots];
-  logic               synth_q   [RobSlots];
+  logic [RobPosW-1:0] written_q    [RobSlots];
+  logic [RobPosW-1:0] released_q   [RobSlots];
+  logic               done_q       [RobSlots];
+  logic               synth_q      [RobSlots];
 
   logic [    SlotW:0] occupied;
+  logic [  StreamW:0] stream_wr_q;
+  logic [  StreamW:0] stream_rd_q;
+  logic [  StreamW:0] stream_count;
+
+  assign stream_count = stream_wr_q - stream_rd_q;
+  assign stream_free_o = (StreamW + 1)'(StreamDepth) - stream_count;
 
   assign occupied = tail_q - head_q;
   assign free_o = (SlotW + 1)'(RobSlots) - occupied;
@@ -73,7 +82,7 @@ module qae_hash_rob
       for (int unsigned i = 0; i < GroupRes; i++) begin
         logic [RobColW-1:0] col;
         col = RobColW'(group_i[l].pos) + RobColW'(i) + slot[4:2];
-        if (3'(i) < group_i[l].count && !group_i[l].synth) begin
+        if (3'(i) < group_i[l].count && !group_i[l].synth && !group_i[l].stream) begin
           group_rams[l][{slot[1:0], col}] = 1'b1;
         end
       end
@@ -86,17 +95,20 @@ module qae_hash_rob
   always_comb begin
     logic [  NumRams-1:0] used_rams;
     logic [HashBanks-1:0] used_side;
+    logic                 used_stream;
     used_rams = '0;
     used_side = '0;
+    used_stream = 1'b0;
     gnt = '0;
     for (int unsigned s = 0; s < WalkLanes; s++) begin
       logic [LaneW-1:0] l;
       l = rr_q + LaneW'(s);
       if (group_valid_i[l] && ((group_rams[l] & used_rams) == '0)
-          && ((group_side[l] & used_side) == '0)) begin
+          && ((group_side[l] & used_side) == '0) && !(group_i[l].stream && used_stream)) begin
         gnt[l] = 1'b1;
         used_rams |= group_rams[l];
         used_side |= group_side[l];
+        used_stream |= group_i[l].stream;
       end
     end
   end
@@ -128,10 +140,39 @@ module qae_hash_rob
         logic [RamSelW-1:0] ram;
         col = RobColW'(group_i[l].pos) + RobColW'(i) + slot[4:2];
         ram = {slot[1:0], col};
-        if (gnt[l] && 3'(i) < group_i[l].count && !group_i[l].synth) begin
+        if (gnt[l] && 3'(i) < group_i[l].count && !group_i[l].synth && !group_i[l].stream) begin
           we[ram] = 1'b1;
           waddr[ram] = slot[SlotW-1:2];
           wdata[ram] = group_i[l].res[i];
+        end
+      end
+    end
+  end
+
+  // Stream buffer write ports, one bank per result of the head group
+  localparam int unsigned StreamRows = StreamDepth / GroupRes;
+
+  logic       [GroupRes-1:0]                         stream_we;
+  logic       [GroupRes-1:0][$clog2(StreamRows)-1:0] stream_waddr;
+  build_res_t [GroupRes-1:0]                         stream_wdata;
+  logic       [         2:0]                         stream_added;
+
+  always_comb begin
+    stream_we = '0;
+    stream_waddr = '0;
+    stream_wdata = '0;
+    stream_added = '0;
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      for (int unsigned i = 0; i < GroupRes; i++) begin
+        logic [StreamW-1:0] pos;
+        pos = stream_wr_q[StreamW-1:0] + StreamW'(i);
+        if (gnt[l] && group_i[l].stream) begin
+          stream_added = group_i[l].count;
+          if (3'(i) < group_i[l].count) begin
+            stream_we[pos[1:0]] = 1'b1;
+            stream_waddr[pos[1:0]] = pos[StreamW-1:2];
+            stream_wdata[pos[1:0]] = group_i[l].res[i];
+          end
         end
       end
     end
@@ -161,6 +202,9 @@ module qae_hash_rob
   logic [3:0]              rel_take_valid;
   logic [3:0][        1:0] rel_src;  // which of the four oldest slots
   logic [3:0][RobPosW-1:0] rel_pos;
+  logic [3:0]              rel_stream;  // taken from the stream buffer
+  logic [3:0][StreamW-1:0] rel_spos;
+  logic [2:0]              stream_taken;
   logic [3:0][        2:0] rel_taken;  // results taken per slot
   logic [2:0]              rel_retire;  // slots finished, counted from head
   logic                    release_any;
@@ -175,16 +219,24 @@ module qae_hash_rob
     rel_take_valid = '0;
     rel_src = '0;
     rel_pos = '0;
+    rel_stream = '0;
+    rel_spos = '0;
+    stream_taken = '0;
     rel_taken = '0;
     rel_retire = '0;
     for (int unsigned i = 0; i < 4; i++) begin
       logic [SlotW-1:0] slot;
       logic [RobPosW-1:0] avail;
       logic [2:0] take;
+      logic [StreamW:0] stream_avail;
+      logic [2:0] stream_take;
       slot = head_q[SlotW-1:0] + SlotW'(i);
       rel_slot[i] = slot;
       avail = written_q[slot] - released_q[slot];
       take = (avail < RobPosW'(room)) ? 3'(avail) : room;
+      // Only the head slot owns the stream buffer
+      stream_avail = (i == 0) ? stream_count : '0;
+      stream_take = (stream_avail < (StreamW + 1)'(room - take)) ? 3'(stream_avail) : room - take;
       if (go_on && ((SlotW + 1)'(i) < occupied)) begin
         rel_taken[i] = take;
         for (int unsigned t = 0; t < 4; t++) begin
@@ -195,8 +247,21 @@ module qae_hash_rob
             out = out + 3'd1;
           end
         end
-        room = room - take;
-        if (done_q[slot] && RobPosW'(take) == avail) begin
+        if (i == 0) begin
+          stream_taken = stream_take;
+          for (int unsigned t = 0; t < 4; t++) begin
+            if (3'(t) < stream_take) begin
+              rel_take_valid[out[1:0]] = 1'b1;
+              rel_src[out[1:0]] = 2'(i);
+              rel_stream[out[1:0]] = 1'b1;
+              rel_spos[out[1:0]] = stream_rd_q[StreamW-1:0] + StreamW'(t);
+              out = out + 3'd1;
+            end
+          end
+        end
+        room = room - take - stream_take;
+        if (done_q[slot] && RobPosW'(take) == avail
+            && (StreamW + 1)'(stream_take) == stream_avail) begin
           rel_retire = rel_retire + 3'd1;
         end else begin
           go_on = 1'b0;
@@ -234,6 +299,31 @@ module qae_hash_rob
     );
   end
 
+  logic [GroupRes-1:0][ResBits-1:0] stream_rdata;
+
+  for (genvar b = 0; b < GroupRes; b++) begin : g_stream
+    logic [$clog2(StreamRows)-1:0] raddr;
+    always_comb begin
+      raddr = '0;
+      for (int unsigned o = 0; o < 4; o++) begin
+        if (rel_stream[o] && rel_spos[o][1:0] == 2'(b)) raddr = rel_spos[o][StreamW-1:2];
+      end
+    end
+
+    qae_ram_1r1w #(
+        .Width(ResBits),
+        .Depth(StreamRows)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .re_i   (release_any),
+        .raddr_i(raddr),
+        .rdata_o(stream_rdata[b]),
+        .we_i   (stream_we[b]),
+        .waddr_i(stream_waddr[b]),
+        .wdata_i(stream_wdata[b])
+    );
+  end
+
   // ---------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------
@@ -242,6 +332,8 @@ module qae_hash_rob
     if (!rst_ni) begin
       head_q <= '0;
       tail_q <= '0;
+      stream_wr_q <= '0;
+      stream_rd_q <= '0;
       for (int unsigned s = 0; s < RobSlots; s++) begin
         written_q[s]  <= '0;
         released_q[s] <= '0;
@@ -251,7 +343,12 @@ module qae_hash_rob
     end else if (flush_i) begin
       head_q <= '0;
       tail_q <= '0;
+      stream_wr_q <= '0;
+      stream_rd_q <= '0;
     end else begin
+      stream_wr_q <= stream_wr_q + (StreamW + 1)'(stream_added);
+      stream_rd_q <= stream_rd_q + (StreamW + 1)'(stream_taken);
+
       // Allocation at the tail
       for (int unsigned i = 0; i < Lanes; i++) begin
         if (alloc_valid_i[i]) begin
@@ -267,8 +364,10 @@ module qae_hash_rob
 
       // Groups landing
       for (int unsigned l = 0; l < WalkLanes; l++) begin
-        if (gnt[l]) begin
+        if (gnt[l] && !group_i[l].stream) begin
           written_q[group_i[l].slot] <= written_q[group_i[l].slot] + RobPosW'(group_i[l].count);
+        end
+        if (gnt[l]) begin
           if (group_i[l].done) done_q[group_i[l].slot] <= 1'b1;
           if (group_i[l].synth) synth_q[group_i[l].slot] <= 1'b1;
         end
@@ -334,6 +433,8 @@ module qae_hash_rob
   logic [3:0][        1:0] r1_bank_q;
   logic [3:0][RobColW-1:0] r1_col_q;
   logic [3:0]              r1_synth_q;
+  logic [3:0]              r1_stream_q;
+  logic [3:0][        1:0] r1_sbank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,9 +451,11 @@ module qae_hash_rob
     for (int unsigned o = 0; o < 4; o++) begin
       logic [SlotW-1:0] slot;
       slot = rel_slot[rel_src[o]];
-      r1_bank_q[o]  <= slot[1:0];
-      r1_col_q[o]   <= RobColW'(rel_pos[o]) + slot[4:2];
+      r1_bank_q[o] <= slot[1:0];
+      r1_col_q[o] <= RobColW'(rel_pos[o]) + slot[4:2];
       r1_synth_q[o] <= synth_q[slot];
+      r1_stream_q[o] <= rel_stream[o];
+      r1_sbank_q[o] <= rel_spos[o][1:0];
     end
   end
 
@@ -361,7 +464,8 @@ module qae_hash_rob
     beat_o.valid = r1_lane_q;
     for (int unsigned o = 0; o < 4; o++) begin
       build_res_t res;
-      res = build_res_t'(rdata[{r1_bank_q[o], r1_col_q[o]}]);
+      res = r1_stream_q[o] ? build_res_t'(stream_rdata[r1_sbank_q[o]])
+                           : build_res_t'(rdata[{r1_bank_q[o], r1_col_q[o]}]);
       beat_o.res[o].probe_row = probe_row[r1_bank_q[o]];
       if (r1_synth_q[o]) begin
         beat_o.res[o].build_row = NullRowId;
@@ -390,9 +494,16 @@ module qae_hash_rob
     // Groups of a slot land in ring order and never overfill its columns
     `QAE_ASSERT(GroupToLiveSlot,
                 gnt[l] |-> ({1'b0, SlotW'(group_i[l].slot - head_q[SlotW-1:0])} < occupied))
-    `QAE_ASSERT(GroupInOrder, gnt[l] |-> (group_i[l].pos == written_q[group_i[l].slot]))
+    `QAE_ASSERT(GroupInOrder,
+                (gnt[l] && !group_i[l].stream) |-> (group_i[l].pos == written_q[group_i[l].slot]))
+    `QAE_ASSERT(StreamOnlyForHead,
+                (gnt[l] && group_i[l].stream) |-> (group_i[l].slot == head_q[SlotW-1:0]))
+    `QAE_ASSERT(StreamWithinDepth,
+                (gnt[l] && group_i[l].stream) |->
+                ((StreamW + 1)'(stream_count) + (StreamW + 1)'(group_i[l].count)
+                 <= (StreamW + 1)'(StreamDepth)))
     `QAE_ASSERT(GroupWithinShare,
-                gnt[l] |->
+                (gnt[l] && !group_i[l].stream) |->
                 ((group_i[l].pos + RobPosW'(group_i[l].count) - released_q[group_i[l].slot])
                  <= RobPosW'(RobCols)))
     `QAE_ASSERT(NoGroupAfterDone, gnt[l] |-> !done_q[group_i[l].slot])
@@ -400,5 +511,7 @@ module qae_hash_rob
   `QAE_COVER(FourResults, release_any && rel_take_valid == 4'b1111)
   `QAE_COVER(FourRetired, rel_retire == 3'd4)
   `QAE_COVER(StreamingHead, release_any && !done_q[head_q[SlotW-1:0]])
+  `QAE_COVER(StreamRelease, release_any && rel_stream == 4'b1111)
+  `QAE_ASSERT(StreamBound, stream_count <= (StreamW + 1)'(StreamDepth))
 
 endmodule

@@ -9,6 +9,9 @@
 // key chain and duplicate stripes. Results leave in groups through a FIFO
 // toward the reorder buffer, and an entry request is only issued when that
 // FIFO and the walk's reorder-buffer columns have room for what it can return.
+// Stripes to read wait in a small queue per walk. The walk of the oldest slot
+// fills the stream buffer and may keep up to four stripes in flight, fed by
+// the links each stripe holds to the four before it.
 module qae_hash_walk
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -42,7 +45,11 @@ module qae_hash_walk
     output logic                                      ins_valid_o,
     output logic       [ InsSlotW-1:0]                ins_slot_o,
     output ins_walk_t                                 ins_walk_o,
-    output key_body_t                                 ins_body_o
+    output key_body_t                                 ins_body_o,
+    output older_t                                    ins_older_o,
+    output logic                                      ins_key_o,
+    output logic                                      ins_final_o,
+    input  logic       [    StreamW:0]                stream_free_i
 );
 
   typedef enum logic [2:0] {
@@ -51,80 +58,96 @@ module qae_hash_walk
     CtxKey    = 3'd2,
     CtxStripe = 3'd3,
     CtxEnd    = 3'd4,
-    CtxWait   = 3'd5
+    CtxWait   = 3'd5,
+    CtxLinks  = 3'd6
   } ctx_state_e;
+
+  localparam int unsigned StripeQueue = StripeLinks;
+  localparam int unsigned StripeQueueW = $clog2(StripeQueue);
+  localparam int unsigned PendW = 5;  // parts of up to four stripes, four parts each
 
   localparam int unsigned GroupCountW = $clog2(GroupDepth + 1);
 
   // Contexts
-  ctx_state_e                   state_q        [WalkCtx];
-  walk_kind_e                   kind_q         [WalkCtx];
-  logic       [      SlotW-1:0] slot_q         [WalkCtx];
-  logic       [       KeyW-1:0] key_q          [WalkCtx];
-  bucket_t                      bucket_q       [WalkCtx];
-  entry_idx_t                   addr_q         [WalkCtx];
-  logic       [            3:0] mask_q         [WalkCtx];
-  logic       [    WalkCtx-1:0] issuing_q;
-  logic       [            2:0] pend_q         [WalkCtx];
-  logic       [    RobPosW-1:0] wpos_q         [WalkCtx];
-  logic       [    WalkCtx-1:0] nxt_valid_q;
-  entry_idx_t                   nxt_q          [WalkCtx];
-  logic       [            1:0] nxt_size_q     [WalkCtx];
-  logic       [    WalkCtx-1:0] scan_more_q;
-  entry_idx_t                   scan_next_q    [WalkCtx];
-  logic       [    WalkCtx-1:0] head_valid_q;
-  entry_idx_t                   head_q         [WalkCtx];
+  ctx_state_e                    state_q        [WalkCtx];
+  walk_kind_e                    kind_q         [WalkCtx];
+  logic       [       SlotW-1:0] slot_q         [WalkCtx];
+  logic       [        KeyW-1:0] key_q          [WalkCtx];
+  bucket_t                       bucket_q       [WalkCtx];
+  entry_idx_t                    addr_q         [WalkCtx];
+  logic       [     WalkCtx-1:0] issuing_q;
+  logic       [       PendW-1:0] pend_q         [WalkCtx];
+  logic       [     RobPosW-1:0] wpos_q         [WalkCtx];
+  link_t      [ StripeQueue-1:0] queue_q        [WalkCtx];
+  logic       [StripeQueueW-1:0] queue_rd_q     [WalkCtx];
+  logic       [  StripeQueueW:0] queue_count_q  [WalkCtx];
+  logic       [     WalkCtx-1:0] newest_q;
+  logic       [     WalkCtx-1:0] scan_more_q;
+  entry_idx_t                    scan_next_q    [WalkCtx];
+  logic       [     WalkCtx-1:0] head_valid_q;
+  entry_idx_t                    head_q         [WalkCtx];
 
   // Request registers
-  logic                         dir_valid_q;
-  logic       [       CtxW-1:0] dir_ctx_q;
-  bucket_t                      dir_bucket_q;
-  logic                         ent_valid_q;
-  ent_op_e                      ent_op_q;
-  logic       [       CtxW-1:0] ent_ctx_q;
-  entry_idx_t                   ent_base_q;
-  logic       [            3:0] ent_mask_q;
+  logic                          dir_valid_q;
+  logic       [        CtxW-1:0] dir_ctx_q;
+  bucket_t                       dir_bucket_q;
+  logic                          ent_valid_q;
+  ent_op_e                       ent_op_q;
+  logic       [        CtxW-1:0] ent_ctx_q;
+  entry_idx_t                    ent_base_q;
+  logic       [             3:0] ent_mask_q;
+  logic                          ent_stream_q;
+  logic       [       StreamW:0] stream_pend_q;
 
   // Response pipelines
-  logic                         d1_valid_q;
-  logic       [       CtxW-1:0] d1_ctx_q;
-  logic       [   BankSelW-1:0] d1_bank_q;
-  logic                         d2_valid_q;
-  logic       [       CtxW-1:0] d2_ctx_q;
-  logic       [   BankSelW-1:0] d2_bank_q;
+  logic                          d1_valid_q;
+  logic       [        CtxW-1:0] d1_ctx_q;
+  logic       [    BankSelW-1:0] d1_bank_q;
+  logic                          d2_valid_q;
+  logic       [        CtxW-1:0] d2_ctx_q;
+  logic       [    BankSelW-1:0] d2_bank_q;
 
-  logic                         p1_valid_q;
-  ent_op_e                      p1_op_q;
-  logic       [       CtxW-1:0] p1_ctx_q;
-  logic       [   BankSelW-1:0] p1_bank_q;
-  logic       [            3:0] p1_gnt_q;
-  logic                         p2_valid_q;
-  ent_op_e                      p2_op_q;
-  logic       [       CtxW-1:0] p2_ctx_q;
-  logic       [   BankSelW-1:0] p2_bank_q;
-  logic       [            3:0] p2_gnt_q;
-  logic                         p3_valid_q;
-  ent_op_e                      p3_op_q;
-  logic       [       CtxW-1:0] p3_ctx_q;
-  logic       [            3:0] p3_gnt_q;
-  logic                         p3_eq_q;
-  logic       [  EntryBits-1:0] p3_first_q;
-  side_t                        p3_side_q;
-  build_res_t [            3:0] p3_dup_q;
+  logic                          p1_valid_q;
+  ent_op_e                       p1_op_q;
+  logic       [        CtxW-1:0] p1_ctx_q;
+  logic       [    BankSelW-1:0] p1_bank_q;
+  logic       [             3:0] p1_gnt_q;
+  logic                          p1_stream_q;
+  logic                          p2_valid_q;
+  ent_op_e                       p2_op_q;
+  logic       [        CtxW-1:0] p2_ctx_q;
+  logic       [    BankSelW-1:0] p2_bank_q;
+  logic       [             3:0] p2_gnt_q;
+  logic                          p2_stream_q;
+  logic                          p3_valid_q;
+  ent_op_e                       p3_op_q;
+  logic       [        CtxW-1:0] p3_ctx_q;
+  logic       [             3:0] p3_gnt_q;
+  logic                          p3_stream_q;
+  logic                          p3_eq_q;
+  logic       [   EntryBits-1:0] p3_first_q;
+  side_t                         p3_side_q;
+  build_res_t [             3:0] p3_dup_q;
 
-  logic       [GroupCountW-1:0] inflight_q;
-  logic       [GroupCountW-1:0] group_count;
-  logic                         group_in_ready;
-  logic                         allow_ent;
+  logic       [ GroupCountW-1:0] inflight_q;
+  logic       [ GroupCountW-1:0] group_count;
+  logic                          group_in_ready;
+  logic                          allow_ent;
+
+  logic                          dir_taken;
+  logic       [             3:0] ent_gnt;
+  logic                          ent_any_gnt;
+  logic                          ent_finished;
+  logic       [             3:0] ent_rest;
 
   // ---------------------------------------------------------------------------
   // Context selection
   // ---------------------------------------------------------------------------
 
-  logic       [    WalkCtx-1:0] idle_vec;
-  logic       [    WalkCtx-1:0] dir_cand;
-  logic       [    WalkCtx-1:0] ent_cand;
-  logic       [       CtxW-1:0] new_ctx;
+  logic       [     WalkCtx-1:0] idle_vec;
+  logic       [     WalkCtx-1:0] dir_cand;
+  logic       [     WalkCtx-1:0] ent_cand;
+  logic       [        CtxW-1:0] new_ctx;
 
   function automatic logic [2:0] popcount4(logic [3:0] bits);
     return 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
@@ -138,20 +161,51 @@ module qae_hash_walk
     end
   end
 
+  // Stripe queue heads
+  link_t               queue_head  [WalkCtx];
+  logic  [        3:0] queue_mask  [WalkCtx];
+  logic  [WalkCtx-1:0] at_head;
+  logic  [  StreamW:0] stream_room;
+
+  assign stream_room = stream_free_i - stream_pend_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < WalkCtx; c++) begin
+      queue_head[c] = queue_q[c][queue_rd_q[c]];
+      queue_mask[c] = fill_mask(queue_head[c].size_m1);
+      at_head[c] = slot_q[c] == rob_head_i;
+    end
+  end
+
+  // The walk of the head slot reads stripes into the stream buffer, any
+  // other walk reads one stripe at a time into its own columns.
   always_comb begin
     for (int unsigned c = 0; c < WalkCtx; c++) begin
       logic [RobPosW-1:0] occupied;
       logic [2:0] need;
-      occupied = wpos_q[c] - ((slot_q[c] == rob_head_i) ? rob_head_rel_i : '0);
+      logic stripe_ok;
+      occupied = wpos_q[c] - (at_head[c] ? rob_head_rel_i : '0);
       unique case (state_q[c])
-        CtxStripe: need = popcount4(mask_q[c]);
+        CtxStripe: need = popcount4(queue_mask[c]);
         CtxKey:    need = (kind_q[c] == WalkInsert) ? 3'd0 : 3'd1;
         CtxEnd:    need = (kind_q[c] == WalkInsert) ? 3'd0 : 3'd1;
         default:   need = 3'd0;
       endcase
+      if (at_head[c]) begin
+        stripe_ok = stream_room >= (StreamW + 1)'(need);
+      end else begin
+        stripe_ok = (pend_q[c] == '0) && (RobPosW'(RobCols) - occupied >= RobPosW'(need));
+      end
       dir_cand[c] = (state_q[c] == CtxDir) && !issuing_q[c];
-      ent_cand[c] = (state_q[c] inside {CtxKey, CtxStripe, CtxEnd}) && !issuing_q[c]
-                  && ((kind_q[c] == WalkInsert) || (RobPosW'(RobCols) - occupied >= RobPosW'(need)));
+      // A head walk may follow its own request in the cycle that request
+      // is granted in full
+      if (state_q[c] == CtxStripe) begin
+        ent_cand[c] = (!issuing_q[c] || (at_head[c] && ent_finished && ent_ctx_q == CtxW'(c)))
+                    && (queue_count_q[c] != '0) && stripe_ok;
+      end else begin
+        ent_cand[c] = (state_q[c] inside {CtxKey, CtxEnd, CtxLinks}) && !issuing_q[c]
+                    && ((kind_q[c] == WalkInsert) || (RobPosW'(RobCols) - occupied >= RobPosW'(need)));
+      end
     end
   end
 
@@ -191,43 +245,41 @@ module qae_hash_walk
 
   // Two views of the first entry word, each reading its own fields
   /* verilator lint_off UNUSEDSIGNAL */
-  key_entry_t                p3_key;
-  dup_entry_t                p3_head_dup;
+  key_entry_t                   p3_key;
+  dup_entry_t                   p3_head_dup;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      dec_valid;
-  ctx_state_e                dec_state;
-  entry_idx_t                dec_addr;
-  logic       [         3:0] dec_mask;
-  logic                      dec_capture_next;
-  logic                      dec_set_scan;
-  logic                      dec_done;
-  rob_group_t                dec_group;
-  logic                      dec_group_valid;
-  logic                      dec_ins_valid;
-  ins_walk_t                 dec_ins_walk;
-  key_body_t                 dec_ins_body;
-  logic       [         2:0] p3_pend_after;
-  logic                      p3_issuing_after;
+  logic                         dec_valid;
+  ctx_state_e                   dec_state;
+  entry_idx_t                   dec_addr;
+  logic                         dec_set_scan;
+  logic                         dec_newest;
+  link_t      [StripeQueue-1:0] dec_push;
+  logic       [ StripeQueueW:0] dec_push_count;
+  logic                         dec_ins_key;
+  logic                         dec_ins_final;
+  logic                         dec_done;
+  rob_group_t                   dec_group;
+  logic                         dec_group_valid;
+  logic                         dec_ins_valid;
+  ins_walk_t                    dec_ins_walk;
+  key_body_t                    dec_ins_body;
+  logic       [      PendW-1:0] p3_pend_after;
+  logic                         p3_issuing_after;
 
-  logic                      dec_applies;
-  logic                      dec_continues;
-  logic                      dec_credit;
-  logic       [         2:0] dec_count;
-  logic                      dec_synth;
-  logic                      dec_match_we;
-  build_res_t [GroupRes-1:0] stripe_res;
-  logic       [         2:0] stripe_count;
+  logic                         dec_continues;
+  logic                         dec_credit;
+  logic                         dec_stripe_credit;
+  logic       [            2:0] dec_count;
+  logic                         dec_synth;
+  logic                         dec_match_we;
+  build_res_t [   GroupRes-1:0] stripe_res;
+  logic       [            2:0] stripe_count;
 
 
   // ---------------------------------------------------------------------------
   // Request registers and grants
   // ---------------------------------------------------------------------------
 
-  logic                      dir_taken;
-  logic       [         3:0] ent_gnt;
-  logic                      ent_any_gnt;
-  logic                      ent_finished;
-  logic       [         3:0] ent_rest;
 
   assign allow_ent = (32'(group_count) + 32'(inflight_q)) < GroupDepth;
 
@@ -237,6 +289,9 @@ module qae_hash_walk
   logic       dir_fast;
   logic       ent_free;
   logic       ent_fast_dec;
+  logic       ent_fast_key;
+  logic       ent_fast_stripe;
+  logic       load_stream;
   logic       ent_fast_dir;
   logic       ent_fast_new;
 
@@ -267,8 +322,14 @@ module qae_hash_walk
 
   // A walk that has just learned its next address skips the context queue:
   // first a decided entry response, then a directory response, then a new
-  // walk that starts at a key.
-  assign ent_fast_dec = ent_free && dec_valid && dec_continues && dec_credit;
+  // walk that starts at a key. A stripe link found with an empty queue is
+  // issued at once, which is what keeps four stripes in flight.
+  assign ent_fast_key = ent_free && dec_valid && dec_continues && dec_credit;
+  assign ent_fast_stripe = ent_free && dec_valid && !dec_continues && (dec_push_count != '0)
+                         && (queue_count_q[p3_ctx_q] == '0) && dec_stripe_credit;
+  assign ent_fast_dec = ent_fast_key || ent_fast_stripe;
+  assign load_stream = (ent_fast_stripe && at_head[p3_ctx_q])
+                     || (ent_load && state_q[ent_pick_idx] == CtxStripe && at_head[ent_pick_idx]);
   assign ent_fast_dir = ent_free && !ent_fast_dec && d2_valid_q && d2_head.valid;
   assign ent_fast_new = ent_free && !ent_fast_dec && !ent_fast_dir && (ent_cand == '0)
                       && new_valid_i && new_ready_o && new_i.at_key;
@@ -284,6 +345,7 @@ module qae_hash_walk
       ent_ctx_q    <= '0;
       ent_base_q   <= '0;
       ent_mask_q   <= '0;
+      ent_stream_q <= 1'b0;
     end else if (flush_i) begin
       dir_valid_q <= 1'b0;
       ent_valid_q <= 1'b0;
@@ -300,35 +362,52 @@ module qae_hash_walk
         dir_valid_q <= 1'b0;
       end
 
-      if (ent_fast_dec) begin
-        ent_valid_q <= 1'b1;
-        ent_ctx_q   <= p3_ctx_q;
-        ent_base_q  <= dec_addr;
-        ent_op_q    <= (dec_state == CtxStripe) ? ReqStripe : ReqKey;
-        ent_mask_q  <= (dec_state == CtxStripe) ? dec_mask : 4'b0001;
+      if (ent_fast_stripe) begin
+        ent_valid_q  <= 1'b1;
+        ent_ctx_q    <= p3_ctx_q;
+        ent_base_q   <= dec_push[0].idx;
+        ent_op_q     <= ReqStripe;
+        ent_mask_q   <= fill_mask(dec_push[0].size_m1);
+        ent_stream_q <= at_head[p3_ctx_q];
+      end else if (ent_fast_key) begin
+        ent_valid_q  <= 1'b1;
+        ent_ctx_q    <= p3_ctx_q;
+        ent_base_q   <= dec_addr;
+        ent_op_q     <= (dec_state == CtxLinks) ? ReqLinks : ReqKey;
+        ent_mask_q   <= 4'b0001;
+        ent_stream_q <= 1'b0;
       end else if (ent_fast_dir) begin
-        ent_valid_q <= 1'b1;
-        ent_ctx_q   <= d2_ctx_q;
-        ent_base_q  <= d2_head.head;
-        ent_op_q    <= ReqKey;
-        ent_mask_q  <= 4'b0001;
+        ent_valid_q  <= 1'b1;
+        ent_ctx_q    <= d2_ctx_q;
+        ent_base_q   <= d2_head.head;
+        ent_op_q     <= ReqKey;
+        ent_mask_q   <= 4'b0001;
+        ent_stream_q <= 1'b0;
       end else if (ent_fast_new) begin
-        ent_valid_q <= 1'b1;
-        ent_ctx_q   <= new_ctx;
-        ent_base_q  <= new_i.head;
-        ent_op_q    <= ReqKey;
-        ent_mask_q  <= 4'b0001;
+        ent_valid_q  <= 1'b1;
+        ent_ctx_q    <= new_ctx;
+        ent_base_q   <= new_i.head;
+        ent_op_q     <= ReqKey;
+        ent_mask_q   <= 4'b0001;
+        ent_stream_q <= 1'b0;
       end else if (ent_load) begin
-        ent_valid_q <= 1'b1;
-        ent_ctx_q   <= ent_pick_idx;
-        ent_base_q  <= addr_q[ent_pick_idx];
+        ent_valid_q  <= 1'b1;
+        ent_ctx_q    <= ent_pick_idx;
+        ent_base_q   <= addr_q[ent_pick_idx];
+        ent_stream_q <= 1'b0;
         unique case (state_q[ent_pick_idx])
           CtxStripe: begin
-            ent_op_q   <= ReqStripe;
-            ent_mask_q <= mask_q[ent_pick_idx];
+            ent_op_q     <= ReqStripe;
+            ent_base_q   <= queue_head[ent_pick_idx].idx;
+            ent_mask_q   <= queue_mask[ent_pick_idx];
+            ent_stream_q <= at_head[ent_pick_idx];
           end
           CtxKey: begin
             ent_op_q   <= ReqKey;
+            ent_mask_q <= 4'b0001;
+          end
+          CtxLinks: begin
+            ent_op_q   <= ReqLinks;
             ent_mask_q <= 4'b0001;
           end
           default: begin
@@ -356,6 +435,7 @@ module qae_hash_walk
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
       inflight_q <= '0;
+      stream_pend_q <= '0;
     end else if (flush_i) begin
       d1_valid_q <= 1'b0;
       d2_valid_q <= 1'b0;
@@ -363,7 +443,14 @@ module qae_hash_walk
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
       inflight_q <= '0;
+      stream_pend_q <= '0;
     end else begin
+      // Stream buffer room is taken when a request is loaded and given
+      // back when its results reach the reorder buffer
+      stream_pend_q <= stream_pend_q + (load_stream ? (StreamW + 1)'(popcount4(
+          ent_fast_stripe ? fill_mask(dec_push[0].size_m1) : queue_mask[ent_pick_idx]
+      )) : '0) -
+          ((group_valid_o && group_ready_i && group_o.stream) ? (StreamW + 1)'(group_o.count) : '0);
       d1_valid_q <= dir_taken;
       d2_valid_q <= d1_valid_q;
       p1_valid_q <= ent_any_gnt;
@@ -374,18 +461,20 @@ module qae_hash_walk
   end
 
   always_ff @(posedge clk_i) begin
-    d1_ctx_q  <= dir_ctx_q;
+    d1_ctx_q <= dir_ctx_q;
     d1_bank_q <= dir_bucket_q[BankSelW-1:0];
-    d2_ctx_q  <= d1_ctx_q;
+    d2_ctx_q <= d1_ctx_q;
     d2_bank_q <= d1_bank_q;
-    p1_op_q   <= ent_op_q;
-    p1_ctx_q  <= ent_ctx_q;
+    p1_op_q <= ent_op_q;
+    p1_ctx_q <= ent_ctx_q;
     p1_bank_q <= ent_base_q[BankSelW-1:0];
-    p1_gnt_q  <= ent_gnt;
-    p2_op_q   <= p1_op_q;
-    p2_ctx_q  <= p1_ctx_q;
+    p1_gnt_q <= ent_gnt;
+    p1_stream_q <= ent_stream_q;
+    p2_op_q <= p1_op_q;
+    p2_ctx_q <= p1_ctx_q;
     p2_bank_q <= p1_bank_q;
-    p2_gnt_q  <= p1_gnt_q;
+    p2_gnt_q <= p1_gnt_q;
+    p2_stream_q <= p1_stream_q;
   end
 
   // Entry data of each stripe position, then the key compare
@@ -405,6 +494,7 @@ module qae_hash_walk
     p3_op_q    <= p2_op_q;
     p3_ctx_q   <= p2_ctx_q;
     p3_gnt_q   <= p2_gnt_q;
+    p3_stream_q <= p2_stream_q;
     p3_eq_q    <= p2_entry[0][KeyW-1:0] == key_q[p2_ctx_q];
     p3_first_q <= p2_entry[0];
     p3_side_q  <= p2_side;
@@ -422,20 +512,17 @@ module qae_hash_walk
   assign dec_valid = p3_valid_q;
 
   // Outstanding parts of the context after this cycle
-  assign p3_pend_after = pend_q[p3_ctx_q] - 3'd1
-                       + 3'((ent_any_gnt && ent_ctx_q == p3_ctx_q) ? 1 : 0);
+  assign p3_pend_after = pend_q[p3_ctx_q] - 1'b1
+                       + PendW'((ent_any_gnt && ent_ctx_q == p3_ctx_q) ? 1 : 0);
   assign p3_issuing_after = issuing_q[p3_ctx_q] && !(ent_finished && ent_ctx_q == p3_ctx_q);
 
   always_comb begin
-    logic             has_stripe;
-    logic             last_key;
-    logic             emit;
-    logic             stripe_complete;
-    logic             next_valid;
-    entry_idx_t       next_idx;
-    logic       [1:0] next_size;
-    walk_kind_e       kind;
-    entry_idx_t       addr;
+    logic       has_stripe;
+    logic       last_key;
+    logic       emit;
+    logic       stripes_over;
+    walk_kind_e kind;
+    entry_idx_t addr;
 
     kind = kind_q[p3_ctx_q];
     emit = 1'b0;
@@ -445,9 +532,12 @@ module qae_hash_walk
 
     dec_state = CtxWait;
     dec_addr = addr;
-    dec_mask = mask_q[p3_ctx_q];
-    dec_capture_next = 1'b0;
     dec_set_scan = 1'b0;
+    dec_newest = 1'b0;
+    dec_push = '0;
+    dec_push_count = '0;
+    dec_ins_key = 1'b0;
+    dec_ins_final = 1'b0;
     dec_done = 1'b0;
     dec_group_valid = 1'b0;
     dec_ins_valid = 1'b0;
@@ -464,17 +554,21 @@ module qae_hash_walk
     dec_ins_walk.head = head_q[p3_ctx_q];
     dec_ins_body = '{next: p3_key.next, payload: p3_key.payload, row: p3_key.row};
 
-    stripe_complete = (p3_pend_after == 3'd0) && !p3_issuing_after;
-    next_valid = p3_gnt_q[0] ? p3_head_dup.next_valid : nxt_valid_q[p3_ctx_q];
-    next_idx = p3_gnt_q[0] ? p3_head_dup.next : nxt_q[p3_ctx_q];
-    next_size = p3_gnt_q[0] ? p3_head_dup.next_size_m1 : nxt_size_q[p3_ctx_q];
-
     unique case (p3_op_q)
       ReqKey: begin
         unique case (kind)
           WalkInsert: begin
-            if (p3_eq_q || last_key) begin
+            // A key with stripes also needs the links of its newest stripe
+            if (p3_eq_q && has_stripe) begin
               dec_ins_valid = 1'b1;
+              dec_ins_key = 1'b1;
+              dec_ins_walk.found = 1'b1;
+              dec_state = CtxLinks;
+              dec_addr = p3_key.stripe;
+            end else if (p3_eq_q || last_key) begin
+              dec_ins_valid = 1'b1;
+              dec_ins_key = 1'b1;
+              dec_ins_final = 1'b1;
               dec_ins_walk.found = p3_eq_q;
               dec_done = 1'b1;
             end else begin
@@ -493,8 +587,9 @@ module qae_hash_walk
                 dec_count = 3'd1;
                 if (has_stripe) begin
                   dec_state = CtxStripe;
-                  dec_addr  = p3_key.stripe;
-                  dec_mask  = fill_mask(p3_side_q.fill_m1);
+                  dec_newest = 1'b1;
+                  dec_push[0] = '{valid: 1'b1, size_m1: p3_side_q.fill_m1, idx: p3_key.stripe};
+                  dec_push_count = 1;
                 end else begin
                   dec_done = 1'b1;
                 end
@@ -516,8 +611,9 @@ module qae_hash_walk
             dec_count = 3'(emit);
             if (emit && has_stripe) begin
               dec_state = CtxStripe;
-              dec_addr = p3_key.stripe;
-              dec_mask = fill_mask(p3_side_q.fill_m1);
+              dec_newest = 1'b1;
+              dec_push[0] = '{valid: 1'b1, size_m1: p3_side_q.fill_m1, idx: p3_key.stripe};
+              dec_push_count = 1;
               dec_set_scan = 1'b1;
             end else if (!last_key) begin
               dec_state = CtxKey;
@@ -530,16 +626,26 @@ module qae_hash_walk
         endcase
       end
 
+      // The newest stripe queues all its links, every later one the link
+      // four stripes back, so each stripe is queued exactly once.
       ReqStripe: begin
         dec_count = stripe_count;
-        dec_capture_next = p3_gnt_q[0];
-        dec_state = p3_issuing_after ? CtxStripe : CtxWait;
-        if (stripe_complete) begin
-          if (next_valid) begin
-            dec_state = CtxStripe;
-            dec_addr  = next_idx;
-            dec_mask  = fill_mask(next_size);
-          end else if (kind == WalkScan && scan_more_q[p3_ctx_q]) begin
+        dec_state = CtxStripe;
+        if (p3_gnt_q[0] && newest_q[p3_ctx_q]) begin
+          for (int unsigned j = 0; j < StripeLinks; j++) begin
+            if (p3_head_dup.link[j].valid) begin
+              dec_push[dec_push_count[StripeQueueW-1:0]] = p3_head_dup.link[j];
+              dec_push_count = dec_push_count + 1'b1;
+            end
+          end
+        end else if (p3_gnt_q[0] && p3_head_dup.link[StripeLinks-1].valid) begin
+          dec_push[0] = p3_head_dup.link[StripeLinks-1];
+          dec_push_count = 1;
+        end
+        stripes_over = (p3_pend_after == '0) && !p3_issuing_after
+                     && (queue_count_q[p3_ctx_q] == '0) && (dec_push_count == '0);
+        if (stripes_over) begin
+          if (kind == WalkScan && scan_more_q[p3_ctx_q]) begin
             dec_state = CtxKey;
             dec_addr  = scan_next_q[p3_ctx_q];
           end else begin
@@ -549,9 +655,17 @@ module qae_hash_walk
         dec_group_valid = (stripe_count != '0) || dec_done;
       end
 
+      ReqLinks: begin
+        dec_ins_valid = 1'b1;
+        dec_ins_final = 1'b1;
+        dec_done = 1'b1;
+      end
+
       default: begin
         if (kind == WalkInsert) begin
           dec_ins_valid = 1'b1;
+          dec_ins_key   = 1'b1;
+          dec_ins_final = 1'b1;
         end else begin
           dec_group_valid = 1'b1;
           dec_count = 3'(kind == WalkProbe && cfg_i.emit_unmatched_probe);
@@ -568,6 +682,7 @@ module qae_hash_walk
   always_comb begin
     dec_group = '0;
     dec_group.slot = slot_q[p3_ctx_q];
+    dec_group.stream = p3_stream_q;
     dec_group.pos = wpos_q[p3_ctx_q];
     dec_group.count = dec_count;
     if (p3_op_q == ReqStripe) begin
@@ -600,18 +715,22 @@ module qae_hash_walk
     end
   end
 
-  // A partial stripe response leaves the walk where it is
-  assign dec_applies   = !(p3_op_q == ReqStripe && p3_issuing_after && !dec_done);
-  assign dec_continues = dec_applies && (dec_state inside {CtxKey, CtxStripe});
+  assign dec_continues = dec_state inside {CtxKey, CtxLinks};
 
+  // Room for the next step of the walk just decided
   always_comb begin
     logic [RobPosW-1:0] occupied;
     logic [2:0] need;
-    occupied = wpos_q[p3_ctx_q] + RobPosW'(dec_count)
-             - ((slot_q[p3_ctx_q] == rob_head_i) ? rob_head_rel_i : '0);
-    need = (dec_state == CtxStripe) ? popcount4(dec_mask) : 3'd1;
-    dec_credit = (kind_q[p3_ctx_q] == WalkInsert)
-               || (RobPosW'(RobCols) - occupied >= RobPosW'(need));
+    occupied = wpos_q[p3_ctx_q] + (p3_stream_q ? '0 : RobPosW'(dec_count))
+             - (at_head[p3_ctx_q] ? rob_head_rel_i : '0);
+    need = popcount4(fill_mask(dec_push[0].size_m1));
+    dec_credit = (kind_q[p3_ctx_q] == WalkInsert) || (RobPosW'(RobCols) - occupied >= RobPosW'(1));
+    if (at_head[p3_ctx_q]) begin
+      dec_stripe_credit = stream_room >= (StreamW + 1)'(need);
+    end else begin
+      dec_stripe_credit = (p3_pend_after == '0) && !p3_issuing_after
+                        && (RobPosW'(RobCols) - occupied >= RobPosW'(need));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -622,18 +741,24 @@ module qae_hash_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < WalkCtx; c++) begin
-        state_q[c] <= CtxIdle;
-        pend_q[c]  <= '0;
-        wpos_q[c]  <= '0;
+        state_q[c]       <= CtxIdle;
+        pend_q[c]        <= '0;
+        wpos_q[c]        <= '0;
+        queue_rd_q[c]    <= '0;
+        queue_count_q[c] <= '0;
       end
       issuing_q <= '0;
+      newest_q  <= '0;
     end else if (flush_i) begin
       for (int unsigned c = 0; c < WalkCtx; c++) begin
-        state_q[c] <= CtxIdle;
-        pend_q[c]  <= '0;
-        wpos_q[c]  <= '0;
+        state_q[c]       <= CtxIdle;
+        pend_q[c]        <= '0;
+        wpos_q[c]        <= '0;
+        queue_rd_q[c]    <= '0;
+        queue_count_q[c] <= '0;
       end
       issuing_q <= '0;
+      newest_q  <= '0;
     end else begin
       // New walk
       if (new_valid_i && new_ready_o) begin
@@ -643,20 +768,34 @@ module qae_hash_walk
         issuing_q[new_ctx] <= dir_fast || ent_fast_new;
       end
 
-      // Loads and grants
-      if (dir_load) issuing_q[dir_pick_idx] <= 1'b1;
-      if (ent_load) issuing_q[ent_pick_idx] <= 1'b1;
-      if (ent_fast_dir) issuing_q[d2_ctx_q] <= 1'b1;
+      // Stripe queues: a pop by the request register, pushes by the decision
+      for (int unsigned c = 0; c < WalkCtx; c++) begin
+        logic pop;
+        logic [StripeQueueW:0] pushed;
+        pop = ent_load && (ent_pick_idx == CtxW'(c)) && (state_q[c] == CtxStripe);
+        pushed = '0;
+        if (dec_valid && p3_ctx_q == CtxW'(c)) begin
+          pushed = dec_push_count - (StripeQueueW + 1)'(ent_fast_stripe);
+        end
+        if (pop) queue_rd_q[c] <= queue_rd_q[c] + 1'b1;
+        queue_count_q[c] <= queue_count_q[c] - (StripeQueueW + 1)'(pop) + pushed;
+      end
+
+      // Grants, then loads. A walk reading stripes stays ready to issue
+      // the next one.
       if (dir_taken) begin
         issuing_q[dir_ctx_q] <= 1'b0;
         state_q[dir_ctx_q]   <= CtxWait;
       end
       if (ent_finished) begin
         issuing_q[ent_ctx_q] <= 1'b0;
-        state_q[ent_ctx_q]   <= CtxWait;
+        if (ent_op_q != ReqStripe) state_q[ent_ctx_q] <= CtxWait;
       end
+      if (dir_load) issuing_q[dir_pick_idx] <= 1'b1;
+      if (ent_load) issuing_q[ent_pick_idx] <= 1'b1;
+      if (ent_fast_dir) issuing_q[d2_ctx_q] <= 1'b1;
       if (ent_any_gnt && !(p3_valid_q && p3_ctx_q == ent_ctx_q)) begin
-        pend_q[ent_ctx_q] <= pend_q[ent_ctx_q] + 3'd1;
+        pend_q[ent_ctx_q] <= pend_q[ent_ctx_q] + 1'b1;
       end
 
       // Directory response
@@ -668,9 +807,11 @@ module qae_hash_walk
       // Entry response
       if (dec_valid) begin
         pend_q[p3_ctx_q] <= p3_pend_after;
-        wpos_q[p3_ctx_q] <= wpos_q[p3_ctx_q] + RobPosW'(dec_count);
-        if (dec_applies) state_q[p3_ctx_q] <= dec_state;
+        if (!p3_stream_q) wpos_q[p3_ctx_q] <= wpos_q[p3_ctx_q] + RobPosW'(dec_count);
+        state_q[p3_ctx_q] <= dec_state;
         if (ent_fast_dec) issuing_q[p3_ctx_q] <= 1'b1;
+        if (dec_newest) newest_q[p3_ctx_q] <= 1'b1;
+        else if (p3_op_q == ReqStripe && p3_gnt_q[0]) newest_q[p3_ctx_q] <= 1'b0;
       end
     end
   end
@@ -683,8 +824,6 @@ module qae_hash_walk
       key_q[new_ctx]        <= new_i.key;
       bucket_q[new_ctx]     <= new_i.bucket;
       addr_q[new_ctx]       <= new_i.head;
-      mask_q[new_ctx]       <= 4'b0001;
-      nxt_valid_q[new_ctx]  <= 1'b0;
       scan_more_q[new_ctx]  <= 1'b0;
       head_valid_q[new_ctx] <= 1'b0;
     end
@@ -697,22 +836,20 @@ module qae_hash_walk
 
     if (dec_valid) begin
       addr_q[p3_ctx_q] <= dec_addr;
-      mask_q[p3_ctx_q] <= dec_mask;
-      if (dec_capture_next) begin
-        nxt_valid_q[p3_ctx_q] <= p3_head_dup.next_valid;
-        nxt_q[p3_ctx_q]       <= p3_head_dup.next;
-        nxt_size_q[p3_ctx_q]  <= p3_head_dup.next_size_m1;
-      end
       if (dec_set_scan) begin
         scan_more_q[p3_ctx_q] <= p3_key.next != addr_q[p3_ctx_q];
         scan_next_q[p3_ctx_q] <= p3_key.next;
       end
-      // A new stripe starts without a known successor
-      if (p3_op_q == ReqStripe && dec_state == CtxStripe && !p3_issuing_after) begin
-        nxt_valid_q[p3_ctx_q] <= 1'b0;
-      end
-      if (p3_op_q == ReqKey && dec_state == CtxStripe) begin
-        nxt_valid_q[p3_ctx_q] <= 1'b0;
+    end
+
+    // Queue entries behind the ones held, skipping a link issued at once
+    if (dec_valid) begin
+      for (int unsigned j = 0; j < StripeQueue; j++) begin
+        logic [  StripeQueueW:0] from;
+        logic [StripeQueueW-1:0] at;
+        from = (StripeQueueW + 1)'(j) + (StripeQueueW + 1)'(ent_fast_stripe);
+        at   = queue_rd_q[p3_ctx_q] + queue_count_q[p3_ctx_q][StripeQueueW-1:0] + StripeQueueW'(j);
+        if (from < dec_push_count) queue_q[p3_ctx_q][at] <= dec_push[from[StripeQueueW-1:0]];
       end
     end
   end
@@ -742,9 +879,15 @@ module qae_hash_walk
     ins_slot_o  = slot_q[p3_ctx_q][InsSlotW-1:0];
     ins_walk_o  = dec_ins_walk;
     ins_body_o  = dec_ins_body;
+    ins_older_o = (p3_op_q == ReqLinks) ? older_t'(p3_head_dup.link[StripeLinks-2:0]) : '0;
+    ins_key_o   = dec_ins_key;
+    ins_final_o = dec_ins_final;
     if (d2_ins_done) begin
-      ins_slot_o = slot_q[d2_ctx_q][InsSlotW-1:0];
-      ins_walk_o = '0;
+      ins_slot_o  = slot_q[d2_ctx_q][InsSlotW-1:0];
+      ins_walk_o  = '0;
+      ins_older_o = '0;
+      ins_key_o   = 1'b1;
+      ins_final_o = 1'b1;
     end
   end
 

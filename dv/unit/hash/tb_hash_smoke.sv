@@ -352,12 +352,23 @@ module tb_hash_smoke;
   bit              got_eos;
   longint unsigned first_res_cycle;
   longint unsigned last_res_cycle;
+  longint unsigned ready_cycles;
+  longint unsigned first_res_ready;
+  longint unsigned last_res_ready;
+
+  always @(posedge clk) begin
+    if (res_ready) ready_cycles <= ready_cycles + 1;
+  end
 
   always @(posedge clk) begin
     if (rst_n && res_valid && res_ready && !flush) begin
       if (res.valid != '0) begin
-        if (got_q.size() == 0) first_res_cycle = cycle;
+        if (got_q.size() == 0) begin
+          first_res_cycle = cycle;
+          first_res_ready = ready_cycles;
+        end
         last_res_cycle = cycle;
+        last_res_ready = ready_cycles;
       end
       for (int unsigned i = 0; i < Lanes; i++) begin
         if (res.valid[i]) got_q.push_back(res.res[i]);
@@ -614,6 +625,7 @@ module tb_hash_smoke;
     $display("test %s seed %0d", test_name, seed);
 
     cycle = 0;
+    ready_cycles = 0;
     rst_n = 1'b0;
     flush = 1'b0;
     clear = 1'b0;
@@ -720,6 +732,8 @@ module tb_hash_smoke;
         longint unsigned rate_x1000;
         span = last_res_cycle - first_res_cycle + 1;
         rate_x1000 = got_q.size() * 1000 / span;
+        $display("chain: %0d results in %0d cycles, %0d of them with the result port ready",
+                 got_q.size(), span, last_res_ready - first_res_ready + 1);
         $display("PERF %s %0d.%03d target >= %0d.%02d", test_name, rate_x1000 / 1000,
                  rate_x1000 % 1000, chain_rate_x100 / 100, chain_rate_x100 % 100);
         if (rate_x1000 < chain_rate_x100 * 10) begin
