@@ -23,6 +23,12 @@ package qae_pagedec_pkg;
   localparam int unsigned NullWords = 1024;
   localparam int unsigned NullAddrW = $clog2(MaxCols * NullWords);
 
+  // Rice code word search: a quotient is at most 16, so the terminator of a
+  // code word lies within 17 bits of its start, and four code words span at
+  // most 64 quotient bits
+  localparam int unsigned SpanW = 17;
+  localparam int unsigned QuotSumW = 7;
+
   // Epoch carried in the upper read tag bits
   localparam int unsigned EpochW = RdTagW - SlotW;
 
@@ -79,6 +85,23 @@ package qae_pagedec_pkg;
     logic [Lanes-1:0][4:0] quot;
     line_t                 win;
   } grp_t;
+
+  // Payload bits from the start of each code word slot of a Rice group: slot j
+  // holds 17 + 16j bits because the quotients before it may add up to 16j
+  typedef struct packed {
+    logic [64:0] t3;
+    logic [48:0] t2;
+    logic [32:0] t1;
+    logic [16:0] t0;
+  } rice_taps_t;
+
+  // One-hot running quotient sums of a Rice group after code words 0 to 3
+  typedef struct packed {
+    logic [64:0] s3;
+    logic [48:0] s2;
+    logic [32:0] s1;
+    logic [16:0] s0;
+  } rice_sums_t;
 
   // Format check events from the parser
   typedef struct packed {

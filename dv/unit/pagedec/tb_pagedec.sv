@@ -690,22 +690,23 @@ module tb_pagedec;
     end
   endtask
 
-  // Throughput with one and two columns at 200 cycles of memory latency
-  task automatic test_perf(int unsigned ncols);
+  // Throughput at 200 cycles of memory latency: one or two bit-packed
+  // columns, or one column of Rice blocks only
+  task automatic test_perf(string name, int unsigned ncols, bit rice);
     pd_table t;
     longint unsigned cyc;
     real rate;
-    string name;
     t = new();
     t.rows = 40000;
     for (int i = 0; i < ncols; i++) begin
       pd_col c;
       c = new(TypeU64, 0, 1'b0);
-      c.generate_rows(t.rows, (ncols == 1) ? GenUniform : GenNarrow, 0);
+      if (rice) c.generate_rows(t.rows, GenWalk, 0);
+      else c.generate_rows(t.rows, (ncols == 1) ? GenUniform : GenNarrow, 0);
       if (ncols > 1) begin
         foreach (c.value[r]) c.value[r] = c.value[r] & wmask(32);
       end
-      c.mode = EncPackedMin;
+      c.mode = rice ? EncRice : EncPackedMin;
       c.page_rows.delete();
       for (int r = 0; r < int'(t.rows); r += 1024)
       c.page_rows.push_back((t.rows - r > 1024) ? 1024 : t.rows - r);
@@ -718,8 +719,9 @@ module tb_pagedec;
     req_stall_pct = 0;
     row_stall_pct = 0;
     run_job(t, cyc);
+    if (rice && (t.cols[0].mode_count[0] != 0 || t.cols[0].mode_count[1] != 0))
+      fail("a block of the Rice table is not Rice-coded");
     rate = real'(t.rows) / real'(cyc);
-    name = (ncols == 1) ? "perf_pagedec_1col" : "perf_pagedec_2col";
     $display("PERF %s %0.3f target >= 3.6", name, rate);
     print_pstat();
     if (rate < 3.6) fail($sformatf("%s rate %0.3f below 3.6", name, rate));
@@ -818,8 +820,9 @@ module tb_pagedec;
       "zero_rows": test_zero_rows();
       "flush_restart": test_flush_restart();
       "reset_restart": test_reset();
-      "perf_pagedec_1col": test_perf(1);
-      "perf_pagedec_2col": test_perf(2);
+      "perf_pagedec_1col": test_perf(test_name, 1, 1'b0);
+      "perf_pagedec_2col": test_perf(test_name, 2, 1'b0);
+      "perf_pagedec_rice1": test_perf(test_name, 1, 1'b1);
       default: begin
         inj_e kind;
         bit   found;
