@@ -6,6 +6,7 @@ rtl/pagedec/qae_pagedec_recon.sv
 rtl/pagedec/qae_pagedec_rice_step.sv
 rtl/pagedec/qae_pagedec_lane.sv
 rtl/pagedec/qae_pagedec_store.sv
+rtl/pagedec/qae_pagedec_refetch.sv
 rtl/pagedec/qae_pagedec_nullbuf.sv
 rtl/pagedec/qae_pagedec_nulls.sv
 rtl/pagedec/qae_pagedec_rows.sv

@@ -29,77 +29,89 @@ module qae_pagedec
     output logic      [63:0] err_detail_o
 );
 
-  logic                                      clear;
-  logic                                      req_valid;
-  logic                                      row_valid;
-  logic       [         2:0]                 rows;
-  logic                                      done;
-  logic                                      run_q;
-  logic                                      run;
-  logic       [  EpochW-1:0]                 epoch_q;
-  logic       [         2:0]                 rlog2_q;
-  logic                                      err_q;
-  err_loc_t                                  err_loc_q;
-  logic                                      any_err;
+  logic                                        clear;
+  logic                                        req_valid;
+  logic                                        row_valid;
+  logic         [         2:0]                 rows;
+  logic                                        done;
+  logic                                        run_q;
+  logic                                        run;
+  logic         [  EpochW-1:0]                 epoch_q;
+  logic         [         2:0]                 rlog2_q;
+  logic                                        err_q;
+  err_loc_t                                    err_loc_q;
+  logic                                        any_err;
 
   // Stream buffer
-  logic                                      buf_we;
-  logic       [BufAddrW-1:0]                 buf_waddr;
-  line_t                                     buf_wdata;
-  logic                                      buf_re;
-  logic       [BufAddrW-1:0]                 buf_raddr;
-  line_t                                     buf_rdata;
-  line_cnt_t  [ MaxCols-1:0]                 arrived;
-  line_cnt_t  [ MaxCols-1:0]                 total;
-  logic                                      free_valid;
-  slot_t                                     free_slot;
+  logic                                        buf_we;
+  logic         [BufAddrW-1:0]                 buf_waddr;
+  line_t                                       buf_wdata;
+  logic                                        buf_re;
+  logic         [BufAddrW-1:0]                 buf_raddr;
+  line_t                                       buf_rdata;
+  line_cnt_t    [ MaxCols-1:0]                 arrived;
+  line_cnt_t    [ MaxCols-1:0]                 total;
+  logic                                        free_valid;
+  slot_t                                       free_slot;
 
   // Parser to lanes, stores and null sources
-  logic       [NumLanes-1:0]                 desc_space;
-  logic       [NumLanes-1:0]                 line_space;
-  logic       [NumLanes-1:0]                 line_space2;
-  logic       [NumLanes-1:0]                 line_push2;
-  logic       [NumLanes-1:0]                 desc_push;
-  lane_desc_t                                desc;
-  logic       [NumLanes-1:0]                 line_push;
-  line_t                                     line;
-  logic       [ MaxCols-1:0]                 store_space;
-  logic       [ MaxCols-1:0][     QuadW-1:0] store_ptr;
-  logic                                      resv_valid;
-  slot_t                                     resv_slot;
-  logic       [         2:0]                 resv_quads;
-  logic       [ MaxCols-1:0]                 null_space;
-  logic                                      null_push;
-  slot_t                                     null_slot;
-  null_ent_t                                 null_entry;
-  logic       [ MaxCols-1:0]                 col_done;
-  phdr_chk_t                                 phdr_chk;
-  bhdr_chk_t                                 bhdr_chk;
-  bm_chk_t                                   bm_chk;
-  pend_chk_t                                 pend_chk;
-  send_chk_t                                 send_chk;
-  chk_ev_t                                   ovr_chk;
-  logic                                      parse_err;
-  err_loc_t                                  parse_loc;
+  logic         [NumLanes-1:0]                 desc_space;
+  logic         [NumLanes-1:0]                 line_space;
+  logic         [NumLanes-1:0]                 line_space2;
+  logic         [NumLanes-1:0]                 line_push2;
+  logic         [NumLanes-1:0]                 desc_push;
+  lane_desc_t                                  desc;
+  logic         [NumLanes-1:0]                 line_push;
+  line_t                                       line;
+  logic         [ MaxCols-1:0]                 store_space;
+  logic         [ MaxCols-1:0][     QuadW-1:0] store_ptr;
+  logic                                        resv_valid;
+  slot_t                                       resv_slot;
+  logic         [         2:0]                 resv_quads;
+  logic         [ MaxCols-1:0]                 null_space;
+  logic         [ MaxCols-1:0]                 ring_space;
+  logic         [ MaxCols-1:0][ NullFreeW-1:0] ring_free;
+  logic                                        null_push;
+  slot_t                                       null_slot;
+  null_ent_t                                   null_entry;
+  logic                                        refetch_start;
+  refetch_cmd_t                                refetch_cmd;
+  logic         [ MaxCols-1:0]                 refetch_busy;
+  logic                                        bm_req_valid;
+  logic                                        bm_req_ready;
+  rd_req_t                                     bm_req;
+  logic                                        bm_wr_valid;
+  logic                                        bm_wr_ready;
+  slot_t                                       bm_wr_slot;
+  null_ent_t                                   bm_wr_entry;
+  logic         [ MaxCols-1:0]                 col_done;
+  phdr_chk_t                                   phdr_chk;
+  bhdr_chk_t                                   bhdr_chk;
+  bm_chk_t                                     bm_chk;
+  pend_chk_t                                   pend_chk;
+  send_chk_t                                   send_chk;
+  chk_ev_t                                     ovr_chk;
+  logic                                        parse_err;
+  err_loc_t                                    parse_loc;
 
   // Lanes to stores
-  logic       [NumLanes-1:0]                 lane_wr_valid;
-  quad_wr_t   [NumLanes-1:0]                 lane_wr;
-  logic       [NumLanes-1:0]                 lane_wr_ready;
-  logic       [NumLanes-1:0]                 lane_err;
-  err_loc_t   [NumLanes-1:0]                 lane_loc;
-  logic                                      wr_prio_q;
+  logic         [NumLanes-1:0]                 lane_wr_valid;
+  quad_wr_t     [NumLanes-1:0]                 lane_wr;
+  logic         [NumLanes-1:0]                 lane_wr_ready;
+  logic         [NumLanes-1:0]                 lane_err;
+  err_loc_t     [NumLanes-1:0]                 lane_loc;
+  logic                                        wr_prio_q;
 
   // Stores and null sources to the row assembler
-  value_t     [ MaxCols-1:0][HeadValues-1:0] head;
-  logic       [ MaxCols-1:0][           3:0] head_count;
-  logic       [ MaxCols-1:0][           2:0] head_pop;
-  logic       [ MaxCols-1:0]                 null_valid;
-  null_ent_t                                 null_out;
-  logic       [ MaxCols-1:0][           1:0] null_fill;
-  logic       [ MaxCols-1:0][     Lanes-1:0] null_bits;
-  logic       [ MaxCols-1:0][           7:0] null_count;
-  logic       [ MaxCols-1:0][           2:0] null_pop;
+  value_t       [ MaxCols-1:0][HeadValues-1:0] head;
+  logic         [ MaxCols-1:0][           3:0] head_count;
+  logic         [ MaxCols-1:0][           2:0] head_pop;
+  logic         [ MaxCols-1:0]                 null_valid;
+  null_ent_t                                   null_out;
+  logic         [ MaxCols-1:0][           1:0] null_fill;
+  logic         [ MaxCols-1:0][     Lanes-1:0] null_bits;
+  logic         [ MaxCols-1:0][           7:0] null_count;
+  logic         [ MaxCols-1:0][           2:0] null_pop;
 
   assign clear = flush_i || start_i;
   assign any_err = err_q || parse_err || (lane_err != '0);
@@ -156,6 +168,9 @@ module qae_pagedec
       .cfg_i          (cfg_i),
       .epoch_i        (epoch_q),
       .region_log2_i  (rlog2_q),
+      .bm_req_valid_i (bm_req_valid),
+      .bm_req_ready_o (bm_req_ready),
+      .bm_req_i       (bm_req),
       .rd_req_valid_o (req_valid),
       .rd_req_ready_i (rd_req_ready_i),
       .rd_req_o       (rd_req_o),
@@ -184,42 +199,44 @@ module qae_pagedec
   );
 
   qae_pagedec_parse u_parse (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear),
-      .run_i        (run),
-      .cfg_i        (cfg_i),
-      .region_log2_i(rlog2_q),
-      .buf_re_o     (buf_re),
-      .buf_raddr_o  (buf_raddr),
-      .buf_rdata_i  (buf_rdata),
-      .arrived_i    (arrived),
-      .total_i      (total),
-      .free_valid_o (free_valid),
-      .free_slot_o  (free_slot),
-      .desc_space_i (desc_space),
-      .line_space_i (line_space),
-      .line_space2_i(line_space2),
-      .desc_push_o  (desc_push),
-      .desc_o       (desc),
-      .line_push_o  (line_push),
-      .line_push2_o (line_push2),
-      .line_o       (line),
-      .store_space_i(store_space),
-      .store_ptr_i  (store_ptr),
-      .resv_valid_o (resv_valid),
-      .resv_slot_o  (resv_slot),
-      .resv_quads_o (resv_quads),
-      .null_space_i (null_space),
-      .null_push_o  (null_push),
-      .null_slot_o  (null_slot),
-      .null_o       (null_entry),
-      .phdr_o       (phdr_chk),
-      .bhdr_o       (bhdr_chk),
-      .bm_o         (bm_chk),
-      .pend_o       (pend_chk),
-      .send_o       (send_chk),
-      .ovr_o        (ovr_chk)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .run_i          (run),
+      .cfg_i          (cfg_i),
+      .region_log2_i  (rlog2_q),
+      .buf_re_o       (buf_re),
+      .buf_raddr_o    (buf_raddr),
+      .buf_rdata_i    (buf_rdata),
+      .arrived_i      (arrived),
+      .total_i        (total),
+      .free_valid_o   (free_valid),
+      .free_slot_o    (free_slot),
+      .desc_space_i   (desc_space),
+      .line_space_i   (line_space),
+      .line_space2_i  (line_space2),
+      .desc_push_o    (desc_push),
+      .desc_o         (desc),
+      .line_push_o    (line_push),
+      .line_push2_o   (line_push2),
+      .line_o         (line),
+      .store_space_i  (store_space),
+      .store_ptr_i    (store_ptr),
+      .resv_valid_o   (resv_valid),
+      .resv_slot_o    (resv_slot),
+      .resv_quads_o   (resv_quads),
+      .null_space_i   (null_space),
+      .null_push_o    (null_push),
+      .null_slot_o    (null_slot),
+      .null_o         (null_entry),
+      .refetch_valid_o(refetch_start),
+      .refetch_o      (refetch_cmd),
+      .phdr_o         (phdr_chk),
+      .bhdr_o         (bhdr_chk),
+      .bm_o           (bm_chk),
+      .pend_o         (pend_chk),
+      .send_o         (send_chk),
+      .ovr_o          (ovr_chk)
   );
 
   qae_pagedec_check u_check (
@@ -279,14 +296,43 @@ module qae_pagedec
     end
   end
 
+  // A column that is refetching owns its ring, and the parser pushes nothing
+  // there until the last refetched word is in. The ring write port goes to the
+  // parser first.
+  assign null_space  = ring_space & ~refetch_busy;
+  assign bm_wr_ready = !null_push;
+
+  qae_pagedec_refetch u_refetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .run_i          (run),
+      .cfg_i          (cfg_i),
+      .epoch_i        (epoch_q),
+      .start_i        (refetch_start && run),
+      .cmd_i          (refetch_cmd),
+      .busy_o         (refetch_busy),
+      .free_i         (ring_free),
+      .req_valid_o    (bm_req_valid),
+      .req_ready_i    (bm_req_ready),
+      .req_o          (bm_req),
+      .rd_data_valid_i(rd_data_valid_i),
+      .rd_data_i      (rd_data_i),
+      .wr_valid_o     (bm_wr_valid),
+      .wr_ready_i     (bm_wr_ready),
+      .wr_slot_o      (bm_wr_slot),
+      .wr_entry_o     (bm_wr_entry)
+  );
+
   qae_pagedec_nullbuf u_nullbuf (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear),
-      .push_i     (null_push),
-      .slot_i     (null_slot),
-      .entry_i    (null_entry),
-      .space_o    (null_space),
+      .push_i     (null_push || bm_wr_valid),
+      .slot_i     (null_push ? null_slot : bm_wr_slot),
+      .entry_i    (null_push ? null_entry : bm_wr_entry),
+      .space_o    (ring_space),
+      .free_o     (ring_free),
       .fill_i     (null_fill),
       .out_valid_o(null_valid),
       .out_o      (null_out)

@@ -18,6 +18,10 @@ module qae_pagedec_fetch
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [  EpochW-1:0] epoch_i,
     input  logic      [         2:0] region_log2_i,
+    // Bitmap refetch requests, taken ahead of the streams
+    input  logic                     bm_req_valid_i,
+    output logic                     bm_req_ready_o,
+    input  rd_req_t                  bm_req_i,
     output logic                     rd_req_valid_o,
     input  logic                     rd_req_ready_i,
     output rd_req_t                  rd_req_o,
@@ -107,7 +111,8 @@ module qae_pagedec_fetch
     end
   end
 
-  assign pick = (want != '0) && (!req_valid_q || rd_req_ready_i);
+  assign bm_req_ready_o = bm_req_valid_i && (!req_valid_q || rd_req_ready_i);
+  assign pick = !bm_req_valid_i && (want != '0) && (!req_valid_q || rd_req_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,6 +127,10 @@ module qae_pagedec_fetch
       req_q       <= '0;
     end else begin
       if (rd_req_ready_i) req_valid_q <= 1'b0;
+      if (bm_req_ready_o) begin
+        req_valid_q <= 1'b1;
+        req_q_o     <= bm_req_i;
+      end
       if (pick) begin
         req_valid_q <= 1'b1;
         req_q_o.addr <= cfg_i.col[pick_slot].addr + (AxiAddrW'(req_q[pick_slot]) << 6);

@@ -1,24 +1,26 @@
 // Null entry rings of all columns in one RAM.
-// A page's bitmap comes before all of its values, so every bitmap word must
-// wait on chip until the rows it covers are assembled. Each column gets a
-// ring of NullWords entries, enough for the bitmap of a 65,535-row page, and
-// entries move on to the column's expander at one read per cycle.
+// A page's bitmap comes before its values, so its words wait here until the
+// rows they cover are assembled. Each column gets a ring of NullWords entries,
+// the bitmap of a 2,048-row page, and words of larger pages that do not fit
+// are read again from memory as the ring drains. Entries move on to the
+// column's expander at one read per cycle.
 `include "qae_assert.svh"
 
 module qae_pagedec_nullbuf
   import qae_pkg::*;
   import qae_pagedec_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  logic                         push_i,
-    input  slot_t                        slot_i,
-    input  null_ent_t                    entry_i,
-    output logic      [MaxCols-1:0]      space_o,
-    input  logic      [MaxCols-1:0][1:0] fill_i,
-    output logic      [MaxCols-1:0]      out_valid_o,
-    output null_ent_t                    out_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   clear_i,
+    input  logic                                   push_i,
+    input  slot_t                                  slot_i,
+    input  null_ent_t                              entry_i,
+    output logic      [MaxCols-1:0]                space_o,
+    output logic      [MaxCols-1:0][NullFreeW-1:0] free_o,
+    input  logic      [MaxCols-1:0][          1:0] fill_i,
+    output logic      [MaxCols-1:0]                out_valid_o,
+    output null_ent_t                              out_o
 );
 
   localparam int unsigned PtrW = $clog2(NullWords) + 1;
@@ -42,6 +44,7 @@ module qae_pagedec_nullbuf
       logic [1:0] arriving;
       arriving = (inflight_q && inflight_slot_q == slot_t'(c)) ? 2'd1 : 2'd0;
       space_o[c] = (wr_q[c] - rd_q[c]) < PtrW'(NullWords);
+      free_o[c] = NullFreeW'(PtrW'(NullWords) - (wr_q[c] - rd_q[c]));
       want[c] = (wr_q[c] != rd_q[c]) && ((3'(fill_i[c]) + 3'(arriving)) < 3'(NullEntries));
     end
   end

@@ -11,48 +11,50 @@ module qae_pagedec_parse
   import qae_pkg::*;
   import qae_pagedec_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 clear_i,
-    input  logic                                 run_i,
-    input  scan_cfg_t                            cfg_i,
-    input  logic       [         2:0]            region_log2_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   clear_i,
+    input  logic                                   run_i,
+    input  scan_cfg_t                              cfg_i,
+    input  logic         [         2:0]            region_log2_i,
     // Stream buffer
-    output logic                                 buf_re_o,
-    output logic       [BufAddrW-1:0]            buf_raddr_o,
-    input  line_t                                buf_rdata_i,
-    input  line_cnt_t  [ MaxCols-1:0]            arrived_i,
-    input  line_cnt_t  [ MaxCols-1:0]            total_i,
-    output logic                                 free_valid_o,
-    output slot_t                                free_slot_o,
+    output logic                                   buf_re_o,
+    output logic         [BufAddrW-1:0]            buf_raddr_o,
+    input  line_t                                  buf_rdata_i,
+    input  line_cnt_t    [ MaxCols-1:0]            arrived_i,
+    input  line_cnt_t    [ MaxCols-1:0]            total_i,
+    output logic                                   free_valid_o,
+    output slot_t                                  free_slot_o,
     // Decode lanes
-    input  logic       [NumLanes-1:0]            desc_space_i,
-    input  logic       [NumLanes-1:0]            line_space_i,
-    input  logic       [NumLanes-1:0]            line_space2_i,
-    output logic       [NumLanes-1:0]            desc_push_o,
-    output lane_desc_t                           desc_o,
-    output logic       [NumLanes-1:0]            line_push_o,
-    output logic       [NumLanes-1:0]            line_push2_o,
-    output line_t                                line_o,
+    input  logic         [NumLanes-1:0]            desc_space_i,
+    input  logic         [NumLanes-1:0]            line_space_i,
+    input  logic         [NumLanes-1:0]            line_space2_i,
+    output logic         [NumLanes-1:0]            desc_push_o,
+    output lane_desc_t                             desc_o,
+    output logic         [NumLanes-1:0]            line_push_o,
+    output logic         [NumLanes-1:0]            line_push2_o,
+    output line_t                                  line_o,
     // Value stores
-    input  logic       [ MaxCols-1:0]            store_space_i,
-    input  logic       [ MaxCols-1:0][QuadW-1:0] store_ptr_i,
-    output logic                                 resv_valid_o,
-    output slot_t                                resv_slot_o,
-    output logic       [         2:0]            resv_quads_o,
+    input  logic         [ MaxCols-1:0]            store_space_i,
+    input  logic         [ MaxCols-1:0][QuadW-1:0] store_ptr_i,
+    output logic                                   resv_valid_o,
+    output slot_t                                  resv_slot_o,
+    output logic         [         2:0]            resv_quads_o,
     // Null sources
-    input  logic       [ MaxCols-1:0]            null_space_i,
-    output logic                                 null_push_o,
-    output slot_t                                null_slot_o,
-    output null_ent_t                            null_o,
+    input  logic         [ MaxCols-1:0]            null_space_i,
+    output logic                                   null_push_o,
+    output slot_t                                  null_slot_o,
+    output null_ent_t                              null_o,
+    output logic                                   refetch_valid_o,
+    output refetch_cmd_t                           refetch_o,
     // Status
     // Check events
-    output phdr_chk_t                            phdr_o,
-    output bhdr_chk_t                            bhdr_o,
-    output bm_chk_t                              bm_o,
-    output pend_chk_t                            pend_o,
-    output send_chk_t                            send_o,
-    output chk_ev_t                              ovr_o
+    output phdr_chk_t                              phdr_o,
+    output bhdr_chk_t                              bhdr_o,
+    output bm_chk_t                                bm_o,
+    output pend_chk_t                              pend_o,
+    output send_chk_t                              send_o,
+    output chk_ev_t                                ovr_o
 );
 
   typedef enum logic [1:0] {
@@ -71,6 +73,7 @@ module qae_pagedec_parse
     logic [31:0] next_row;
     logic [15:0] values_left;
     logic [15:0] bm_rows;
+    logic        bm_skip;
     logic [15:0] page_rows;
     logic [15:0] page_values;
     word_pos_t   page_end;
@@ -136,9 +139,17 @@ module qae_pagedec_parse
     logic [2*MaxCols-1:0] masked;
     logic [2*MaxCols-1:0] first;
     logic [  MaxCols-1:0] pick;
+    // A column is taken up again only when its next item has room, and only
+    // headers and bitmap words that go into the ring need null space
     for (int c = 0; c < MaxCols; c++) begin
+      logic needs_null;
+      logic needs_store;
+      needs_null = (ctx_q[c].state == PsPageHdr) ||
+                   (ctx_q[c].state == PsBitmap && !ctx_q[c].bm_skip);
+      needs_store = (ctx_q[c].state == PsBlockHdr);
       eligible[c] = (c < int'(cfg_i.num_cols)) && (slot_t'(c) != act_q) &&
-                    (ctx_q[c].state != PsDone) && store_space_i[c] && null_space_i[c] &&
+                    (ctx_q[c].state != PsDone) && (store_space_i[c] || !needs_store) &&
+                    (null_space_i[c] || !needs_null) &&
                     ((arrived_i[c] > ctx_q[c].line) || (ctx_q[c].rows_left == '0));
     end
     above = ~((MaxCols'(1) << act_q) | ((MaxCols'(1) << act_q) - 1'b1));
@@ -210,6 +221,8 @@ module qae_pagedec_parse
     null_push_o      = 1'b0;
     null_slot_o      = act_q;
     null_o           = '0;
+    refetch_valid_o  = 1'b0;
+    refetch_o        = '0;
 
     phdr_ev_d        = '{valid: 1'b0, slot: act_q, page: ctx.page};
     bhdr_ev_d        = '{valid: 1'b0, slot: act_q, page: ctx.page};
@@ -329,13 +342,30 @@ module qae_pagedec_parse
             blocked = 1'b1;
             if (wc.line >= total_i[act_q]) ovr_ev_d.valid = 1'b1;
             switch_want = !rpend_q && (arrived_i[act_q] <= wc.line);
-          end else if (!null_space_i[act_q]) begin
+          end else if (!wc.bm_skip && !null_space_i[act_q] && wc.bm_rows == wc.page_rows) begin
             blocked = 1'b1;
             switch_want = 1'b1;
           end else begin
             bm_cnt = (wc.bm_rows > 16'd64) ? 7'd64 : 7'(wc.bm_rows);
-            null_push_o = 1'b1;
-            null_o = '{is_run: 1'b0, count: bm_cnt, bits: word0};
+            if (!wc.bm_skip && null_space_i[act_q]) begin
+              null_push_o = 1'b1;
+              null_o = '{is_run: 1'b0, count: bm_cnt, bits: word0};
+            end else if (!wc.bm_skip) begin
+              // The ring is full of this page's own words, and its rows need
+              // the values behind the bitmap, so waiting here would deadlock.
+              // The rest of the bitmap is read again from memory instead.
+              // A word past the page end is a format error, and nothing
+              // outside the page is read again.
+              refetch_valid_o = (pos < wc.page_end);
+              refetch_o.slot  = act_q;
+              refetch_o.pos   = pos;
+              refetch_o.words = BitmapWordsW'((wc.bm_rows + 16'd63) >> 6);
+              if (wc.page_end - pos < word_pos_t'(refetch_o.words)) begin
+                refetch_o.words = BitmapWordsW'(wc.page_end - pos);
+              end
+              refetch_o.rows = wc.bm_rows;
+              nctx.bm_skip   = 1'b1;
+            end
             bm_ev_d.valid = 1'b1;
             bm_word_d = word0;
             bm_first_d = (wc.bm_rows == wc.page_rows);
@@ -346,6 +376,7 @@ module qae_pagedec_parse
             nctx.bm_rows = wc.bm_rows - 16'(bm_cnt);
             p_after = p + 4'd1;
             if (bm_last_d) begin
+              nctx.bm_skip = 1'b0;
               if (wc.values_left == '0) begin
                 pend_ev_d.valid = 1'b1;
                 pend_pos_d = pos + 1'b1;

@@ -20,8 +20,14 @@ package qae_pagedec_pkg;
   localparam int unsigned HeadValues = 8;
   localparam int unsigned NullBits = 128;
   localparam int unsigned NullEntries = 3;
-  localparam int unsigned NullWords = 1024;
+  localparam int unsigned NullWords = 32;
   localparam int unsigned NullAddrW = $clog2(MaxCols * NullWords);
+  localparam int unsigned NullFreeW = $clog2(NullWords) + 1;
+
+  // Bitmap words that did not fit a null ring are read again from memory under
+  // their own read tag slot, one line per request
+  localparam int unsigned RefetchLines = 2;
+  localparam int unsigned BitmapWordsW = 11;
 
   // Rice code word search: a quotient is at most 16, so the terminator of a
   // code word lies within 17 bits of its start, and four code words span at
@@ -33,6 +39,7 @@ package qae_pagedec_pkg;
   localparam int unsigned EpochW = RdTagW - SlotW;
 
   typedef logic [SlotW-1:0] slot_t;
+  localparam slot_t BitmapSlot = slot_t'(2 ** SlotW - 1);
   typedef logic [LineCntW-1:0] line_cnt_t;
   typedef logic [WordPosW-1:0] word_pos_t;
   typedef logic [LineW-1:0] line_t;
@@ -60,6 +67,14 @@ package qae_pagedec_pkg;
     logic [6:0]  count;
     logic [63:0] bits;
   } null_ent_t;
+
+  // Rest of a page's bitmap, to be read again from memory
+  typedef struct packed {
+    slot_t                   slot;
+    word_pos_t               pos;
+    logic [BitmapWordsW-1:0] words;
+    logic [15:0]             rows;
+  } refetch_cmd_t;
 
   // Four decoded values for one quad of a column value store
   typedef struct packed {

@@ -96,6 +96,8 @@ module tb_pagedec;
   longint unsigned stream_lo           [$];
   longint unsigned stream_hi           [$];
   longint unsigned lines_seen          [longint unsigned];
+  bit              bitmap_lines        [longint unsigned];
+  longint unsigned refetch_beats = 0;
 
   function automatic bit [511:0] mem_line(longint unsigned line);
     bit [511:0] d;
@@ -124,6 +126,14 @@ module tb_pagedec;
           b.tag  = rd_req.tag;
           b.last = (i == int'(rd_req.len));
           pend.push_back(b);
+          // Bitmap words may be read a second time under the refetch tag
+          if (rd_req.tag[3:0] == 4'hF) begin
+            if (!bitmap_lines.exists(b.line)) begin
+              fail($sformatf("refetch of line 0x%0h, which holds no bitmap word", b.line << 6));
+            end
+            refetch_beats++;
+            continue;
+          end
           if (lines_seen.exists(b.line)) fail($sformatf("line 0x%0h read twice", b.line << 6));
           begin
             bit inside_stream;
@@ -136,7 +146,7 @@ module tb_pagedec;
           lines_seen[b.line] = 1;
         end
         last_due = due;
-        beats_requested += longint'(rd_req.len) + 1;
+        if (rd_req.tag[3:0] != 4'hF) beats_requested += longint'(rd_req.len) + 1;
       end
       rd_req_ready <= ($urandom_range(99, 0) >= req_stall_pct);
       if (pend.size() != 0 && pend[0].due <= cycle && ($urandom_range(99, 0) >= gap_pct)) begin
@@ -356,11 +366,22 @@ module tb_pagedec;
     rows_counted = 0;
     quiet_after_err = 1'b0;
     beats_requested = 0;
+    refetch_beats = 0;
     stream_lo.delete();
     stream_hi.delete();
+    bitmap_lines.delete();
     foreach (t.cols[c]) begin
       stream_lo.push_back(t.cols[c].addr >> 6);
       stream_hi.push_back((t.cols[c].addr + longint'(t.cols[c].bytes) + 63) >> 6);
+      foreach (t.cols[c].page_word[p]) begin
+        int unsigned w0;
+        w0 = t.cols[c].page_word[p];
+        if (w0 < t.cols[c].words.size() && t.cols[c].words[w0][24]) begin
+          for (int unsigned i = 0; i < (t.cols[c].page_rows[p] + 63) / 64; i++) begin
+            bitmap_lines[(t.cols[c].addr+8*longint'(w0+2+i))>>6] = 1'b1;
+          end
+        end
+      end
     end
     active = 1'b1;
   endtask
@@ -591,7 +612,8 @@ module tb_pagedec;
       end
       run_job(t, cyc);
     end
-    // Largest page with a bitmap: 1,024 bitmap words ahead of its values
+    // Largest page with a bitmap: 1,024 bitmap words ahead of its values, far
+    // more than a null ring holds
     if (big) begin
       pd_table t;
       t = new();
@@ -605,6 +627,71 @@ module tb_pagedec;
         t.cols.push_back(c);
       end
       run_job(t, cyc);
+      if (refetch_beats == 0) fail("no bitmap word of the 65,535-row pages was read again");
+    end
+  endtask
+
+  // Nullable columns with pages of up to 9,000 rows, so that a null ring
+  // holds only part of a bitmap and the rest is read again
+  function automatic pd_table big_null_table(int unsigned ncols, int unsigned rows);
+    pd_table t;
+    t = new();
+    t.rows = rows;
+    for (int i = 0; i < int'(ncols); i++) begin
+      pd_col c;
+      c = new(all_types[$urandom_range(9, 0)], $urandom_range(15, 0), 1'b1);
+      c.generate_rows(rows, GenMixed, $urandom_range(60, 1));
+      c.split_pages(1500, 9000);
+      if ($urandom_range(3, 0) == 0) c.set_null_rows(0, $urandom_range(3000, 1));
+      c.bitmap_always = $urandom_range(1, 0) != 0;
+      c.mode = enc_mode_e'($urandom_range(4, 0));
+      c.encode();
+      t.cols.push_back(c);
+    end
+    return t;
+  endfunction
+
+  task automatic test_nulls_large();
+    longint unsigned cyc;
+    longint unsigned refetched;
+    refetched = 0;
+    for (int j = 0; j < 6; j++) begin
+      run_job(big_null_table($urandom_range(4, 1), $urandom_range(20000, 3000)), cyc);
+      refetched += refetch_beats;
+    end
+    $display("bitmap lines read again: %0d", refetched);
+    if (refetched == 0) fail("no bitmap word was read again");
+  endtask
+
+  // Flush while bitmap words are being read again, then a new table
+  task automatic test_nulls_flush();
+    longint unsigned cyc;
+    for (int j = 0; j < 6; j++) begin
+      pd_table t;
+      int err_col;
+      t = big_null_table($urandom_range(3, 1), $urandom_range(12000, 4000));
+      begin_job(t, err_col);
+      start = 1'b1;
+      @(negedge clk);
+      start = 1'b0;
+      begin
+        int unsigned stop_at;
+        stop_at = $urandom_range(t.rows * 3 / 4, 1000);
+        while (next_row < stop_at) @(negedge clk);
+        wait_cycles($urandom_range(3, 0));
+      end
+      active = 1'b0;
+      @(negedge clk);
+      flush = 1'b1;
+      @(negedge clk);
+      if (row_valid || rd_req_valid) fail("output valid during flush");
+      t = big_null_table($urandom_range(3, 1), $urandom_range(6000, 1));
+      begin_job(t, err_col);
+      flush = 1'b0;
+      start = 1'b1;
+      @(negedge clk);
+      start = 1'b0;
+      finish_job(t, err_col, cyc);
     end
   endtask
 
@@ -795,7 +882,10 @@ module tb_pagedec;
   initial begin
     int unsigned seed;
     longint unsigned mc;
-    rst_n = 1'b0;
+    // Reset falls before the first clock edge, so the asynchronous reset acts
+    // whatever value the random initial state gave it
+    rst_n = 1'b1;
+    #0.25 rst_n = 1'b0;
     flush = 1'b0;
     start = 1'b0;
     cfg = '0;
@@ -815,6 +905,8 @@ module tb_pagedec;
       "cols_5": run_random(5, 15, 2000);
       "cols_9": run_random(9, 12, 1500);
       "nulls": test_nulls();
+      "nulls_large": test_nulls_large();
+      "nulls_flush": test_nulls_flush();
       "small_pages": test_pages(1'b0);
       "large_page": test_pages(1'b1);
       "zero_rows": test_zero_rows();
