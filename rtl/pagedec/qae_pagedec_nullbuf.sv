@@ -1,9 +1,9 @@
 // Null entry rings of all columns in one RAM.
 // A page's bitmap comes before its values, so its words wait here until the
 // rows they cover are assembled. Each column gets a ring of NullWords entries,
-// the bitmap of a 2,048-row page, and words of larger pages that do not fit
-// are read again from memory as the ring drains. Entries move on to the
-// column's expander at one read per cycle.
+// the bitmap of a 4,096-row page, and the later words of larger pages are read
+// again from memory as the ring drains. Entries move on to the column's
+// expander at one read per cycle.
 `include "qae_assert.svh"
 
 module qae_pagedec_nullbuf

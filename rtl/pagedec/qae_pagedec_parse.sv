@@ -65,18 +65,19 @@ module qae_pagedec_parse
   } pstate_e;
 
   typedef struct packed {
-    pstate_e     state;
-    logic [2:0]  word;
-    line_cnt_t   line;
-    logic [31:0] page;
-    logic [31:0] rows_left;
-    logic [31:0] next_row;
-    logic [15:0] values_left;
-    logic [15:0] bm_rows;
-    logic        bm_skip;
-    logic [15:0] page_rows;
-    logic [15:0] page_values;
-    word_pos_t   page_end;
+    pstate_e              state;
+    logic [2:0]           word;
+    line_cnt_t            line;
+    logic [31:0]          page;
+    logic [31:0]          rows_left;
+    logic [31:0]          next_row;
+    logic [15:0]          values_left;
+    logic [15:0]          bm_rows;
+    logic                 bm_skip;
+    logic [NullFreeW-1:0] bm_pushed;
+    logic [15:0]          page_rows;
+    logic [15:0]          page_values;
+    word_pos_t            page_end;
   } pctx_t;
 
   localparam int unsigned WinLines = 3;
@@ -145,7 +146,8 @@ module qae_pagedec_parse
       logic needs_null;
       logic needs_store;
       needs_null = (ctx_q[c].state == PsPageHdr) ||
-                   (ctx_q[c].state == PsBitmap && !ctx_q[c].bm_skip);
+                   (ctx_q[c].state == PsBitmap && !ctx_q[c].bm_skip &&
+                    ctx_q[c].bm_pushed != NullFreeW'(NullWords));
       needs_store = (ctx_q[c].state == PsBlockHdr);
       eligible[c] = (c < int'(cfg_i.num_cols)) && (slot_t'(c) != act_q) &&
                     (ctx_q[c].state != PsDone) && (store_space_i[c] || !needs_store) &&
@@ -331,6 +333,7 @@ module qae_pagedec_parse
               nctx.rows_left = wc.rows_left - 32'(ph.rows);
               nctx.next_row = wc.next_row + 32'(ph.rows);
               nctx.page_end = phdr_end_d;
+              nctx.bm_pushed = '0;
               nctx.state = ph.has_nulls ? PsBitmap : PsBlockHdr;
               p_after = p + 4'd2;
             end
@@ -342,18 +345,22 @@ module qae_pagedec_parse
             blocked = 1'b1;
             if (wc.line >= total_i[act_q]) ovr_ev_d.valid = 1'b1;
             switch_want = !rpend_q && (arrived_i[act_q] <= wc.line);
-          end else if (!wc.bm_skip && !null_space_i[act_q] && wc.bm_rows == wc.page_rows) begin
+          end else if (!wc.bm_skip && wc.bm_pushed != NullFreeW'(NullWords) &&
+                       !null_space_i[act_q]) begin
             blocked = 1'b1;
             switch_want = 1'b1;
           end else begin
             bm_cnt = (wc.bm_rows > 16'd64) ? 7'd64 : 7'(wc.bm_rows);
-            if (!wc.bm_skip && null_space_i[act_q]) begin
+            if (!wc.bm_skip && wc.bm_pushed != NullFreeW'(NullWords)) begin
               null_push_o = 1'b1;
               null_o = '{is_run: 1'b0, count: bm_cnt, bits: word0};
+              nctx.bm_pushed = wc.bm_pushed + 1'b1;
             end else if (!wc.bm_skip) begin
-              // The ring is full of this page's own words, and its rows need
-              // the values behind the bitmap, so waiting here would deadlock.
-              // The rest of the bitmap is read again from memory instead.
+              // A ring full of this page's own words would wait for rows that
+              // need the values behind the bitmap, so from the word that would
+              // overfill it on, the bitmap is read again from memory. The cut
+              // is at a fixed word so that the bytes read do not depend on
+              // timing.
               // A word past the page end is a format error, and nothing
               // outside the page is read again.
               refetch_valid_o = (pos < wc.page_end);

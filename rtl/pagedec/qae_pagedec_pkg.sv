@@ -20,12 +20,12 @@ package qae_pagedec_pkg;
   localparam int unsigned HeadValues = 8;
   localparam int unsigned NullBits = 128;
   localparam int unsigned NullEntries = 3;
-  localparam int unsigned NullWords = 32;
+  localparam int unsigned NullWords = 64;
   localparam int unsigned NullAddrW = $clog2(MaxCols * NullWords);
   localparam int unsigned NullFreeW = $clog2(NullWords) + 1;
 
-  // Bitmap words that did not fit a null ring are read again from memory under
-  // their own read tag slot, one line per request
+  // Bitmap words from word NullWords of a page on are read again from memory
+  // under their own read tag slot, one line per request
   localparam int unsigned RefetchLines = 2;
   localparam int unsigned BitmapWordsW = 11;
 

@@ -90,14 +90,18 @@ module tb_pagedec;
     bit              last;
   } beat_t;
 
-  beat_t           pend                [$];
+  beat_t           pend                 [$];
   longint unsigned last_due = 0;
   longint unsigned beats_requested = 0;
-  longint unsigned stream_lo           [$];
-  longint unsigned stream_hi           [$];
-  longint unsigned lines_seen          [longint unsigned];
-  bit              bitmap_lines        [longint unsigned];
+  longint unsigned stream_lo            [$];
+  longint unsigned stream_hi            [$];
+  longint unsigned lines_seen           [longint unsigned];
+  bit              bitmap_lines         [longint unsigned];
   longint unsigned refetch_beats = 0;
+  longint unsigned refetch_expected = 0;
+
+  // Bitmap words from this word of a page on are read a second time
+  localparam int unsigned RingWords = 64;
 
   function automatic bit [511:0] mem_line(longint unsigned line);
     bit [511:0] d;
@@ -129,7 +133,8 @@ module tb_pagedec;
           // Bitmap words may be read a second time under the refetch tag
           if (rd_req.tag[3:0] == 4'hF) begin
             if (!bitmap_lines.exists(b.line)) begin
-              fail($sformatf("refetch of line 0x%0h, which holds no bitmap word", b.line << 6));
+              fail($sformatf("line 0x%0h read again, but it holds no late bitmap word", b.line << 6
+                   ));
             end
             refetch_beats++;
             continue;
@@ -367,6 +372,7 @@ module tb_pagedec;
     quiet_after_err = 1'b0;
     beats_requested = 0;
     refetch_beats = 0;
+    refetch_expected = 0;
     stream_lo.delete();
     stream_hi.delete();
     bitmap_lines.delete();
@@ -377,9 +383,12 @@ module tb_pagedec;
         int unsigned w0;
         w0 = t.cols[c].page_word[p];
         if (w0 < t.cols[c].words.size() && t.cols[c].words[w0][24]) begin
-          for (int unsigned i = 0; i < (t.cols[c].page_rows[p] + 63) / 64; i++) begin
-            bitmap_lines[(t.cols[c].addr+8*longint'(w0+2+i))>>6] = 1'b1;
+          bit page_lines[longint unsigned];
+          for (int unsigned i = RingWords; i < (t.cols[c].page_rows[p] + 63) / 64; i++) begin
+            page_lines[(t.cols[c].addr+8*longint'(w0+2+i))>>6] = 1'b1;
           end
+          foreach (page_lines[l]) bitmap_lines[l] = 1'b1;
+          refetch_expected += page_lines.size();
         end
       end
     end
@@ -408,6 +417,10 @@ module tb_pagedec;
         foreach (stream_lo[k]) lines += stream_hi[k] - stream_lo[k];
         if (beats_requested != lines) begin
           fail($sformatf("%0d lines read for %0d stream lines", beats_requested, lines));
+        end
+        if (refetch_beats != refetch_expected) begin
+          fail($sformatf(
+               "%0d bitmap lines read again, expected %0d", refetch_beats, refetch_expected));
         end
       end
     end else begin
