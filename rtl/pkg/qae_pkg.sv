@@ -478,6 +478,23 @@ package qae_pkg;
     logic               scan_unmatched_only;
   } hash_cfg_t;
 
+  // Predicates of the side being read, each on its own column slot
+  typedef struct packed {
+    logic                active;
+    logic [ColSlotW-1:0] slot;
+    pred_op_e            op;
+    col_type_e           col_type;
+    logic [63:0]         constant;
+  } pred_cfg_t;
+
+  typedef struct packed {pred_cfg_t [MaxPreds-1:0] pred;} filter_cfg_t;
+
+  // Bloom filter: build rows set their bits, probe rows are tested
+  typedef struct packed {
+    logic set;
+    logic test;
+  } bloom_cfg_t;
+
   typedef struct packed {
     out_fmt_e            fmt;
     logic [AxiAddrW-1:0] base;

@@ -1,0 +1,1 @@
+rtl/bloom/qae_bloom.sv
