@@ -60,7 +60,11 @@ module qae_cmd
     input  logic                            pd_err_i,
     input  logic         [            63:0] pd_err_detail_i,
     input  logic         [             2:0] pd_rows_i,
+    output filter_cfg_t                     filter_cfg_o,
     output keynorm_cfg_t                    kn_cfg_o,
+    output logic                            bloom_clear_o,
+    input  logic                            bloom_ready_i,
+    output bloom_cfg_t                      bloom_cfg_o,
     output logic                            hash_clear_o,
     input  logic                            hash_ready_i,
     output logic                            hash_start_o,
@@ -84,7 +88,6 @@ module qae_cmd
   localparam int unsigned UserTbl = 0;
   localparam int unsigned UserFetch = 1;
   localparam logic [1:0] DescBeatsM1 = 2'd0;
-  localparam logic [1:0] TblBeatsM1 = 2'(TblBeats - 1);
 
   // Register file
   logic                              reg_wr_en;
@@ -135,6 +138,12 @@ module qae_cmd
   logic                              seq_failing;
   logic                              tbl_start;
   logic                              tbl_side;
+  logic                              tbl_pred;
+  logic         [          1:0]      tbl_len;
+  filter_cfg_t                       build_filter;
+  filter_cfg_t                       probe_filter;
+  slot_cols_t                        build_slot_col;
+  slot_cols_t                        probe_slot_col;
   job_desc_t                         tbl_desc;
   logic                              tbl_busy;
   logic                              tbl_done;
@@ -254,7 +263,7 @@ module qae_cmd
   );
 
   assign port_req_len[UserFetch] = DescBeatsM1;
-  assign port_req_len[UserTbl]   = TblBeatsM1;
+  assign port_req_len[UserTbl]   = tbl_len;
 
   qae_cmd_rdport #(
       .Users(PortUsers)
@@ -283,25 +292,31 @@ module qae_cmd
   );
 
   qae_cmd_tbl u_tbl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (tbl_start),
-      .side_i         (tbl_side),
-      .desc_i         (tbl_desc),
-      .busy_o         (tbl_busy),
-      .done_o         (tbl_done),
-      .fail_o         (tbl_fail),
-      .err_o          (tbl_err),
-      .build_scan_o   (build_scan),
-      .probe_scan_o   (probe_scan),
-      .rd_valid_o     (port_req_valid[UserTbl]),
-      .rd_ready_i     (port_req_ready[UserTbl]),
-      .rd_addr_o      (port_req_addr[UserTbl]),
-      .beat_valid_i   (port_beat_valid[UserTbl]),
-      .beat_data_i    (port_beat_data),
-      .rd_done_i      (port_done[UserTbl]),
-      .rd_err_i       (port_err),
-      .rd_err_detail_i(port_err_detail)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (tbl_start),
+      .side_i          (tbl_side),
+      .pred_i          (tbl_pred),
+      .desc_i          (tbl_desc),
+      .busy_o          (tbl_busy),
+      .done_o          (tbl_done),
+      .fail_o          (tbl_fail),
+      .err_o           (tbl_err),
+      .build_scan_o    (build_scan),
+      .probe_scan_o    (probe_scan),
+      .build_filter_o  (build_filter),
+      .probe_filter_o  (probe_filter),
+      .build_slot_col_o(build_slot_col),
+      .probe_slot_col_o(probe_slot_col),
+      .rd_valid_o      (port_req_valid[UserTbl]),
+      .rd_ready_i      (port_req_ready[UserTbl]),
+      .rd_addr_o       (port_req_addr[UserTbl]),
+      .rd_len_o        (tbl_len),
+      .beat_valid_i    (port_beat_valid[UserTbl]),
+      .beat_data_i     (port_beat_data),
+      .rd_done_i       (port_done[UserTbl]),
+      .rd_err_i        (port_err),
+      .rd_err_detail_i (port_err_detail)
   );
 
   qae_cmd_seq u_seq (
@@ -318,6 +333,7 @@ module qae_cmd
       .failing_o        (seq_failing),
       .tbl_start_o      (tbl_start),
       .tbl_side_o       (tbl_side),
+      .tbl_pred_o       (tbl_pred),
       .tbl_desc_o       (tbl_desc),
       .tbl_busy_i       (tbl_busy),
       .tbl_done_i       (tbl_done),
@@ -325,6 +341,10 @@ module qae_cmd
       .tbl_err_i        (tbl_err),
       .build_scan_i     (build_scan),
       .probe_scan_i     (probe_scan),
+      .build_filter_i   (build_filter),
+      .probe_filter_i   (probe_filter),
+      .build_slot_col_i (build_slot_col),
+      .probe_slot_col_i (probe_slot_col),
       .rd_idle_i        (rd_idle_i),
       .wr_idle_i        (wr_idle_i),
       .rd_err_valid_i   (rd_err_valid_i),
@@ -344,7 +364,11 @@ module qae_cmd
       .pd_err_i         (pd_err_i),
       .pd_err_detail_i  (pd_err_detail_i),
       .pd_rows_i        (pd_rows_i),
+      .filter_cfg_o     (filter_cfg_o),
       .kn_cfg_o         (kn_cfg_o),
+      .bloom_clear_o    (bloom_clear_o),
+      .bloom_ready_i    (bloom_ready_i),
+      .bloom_cfg_o      (bloom_cfg_o),
       .hash_clear_o     (hash_clear_o),
       .hash_ready_i     (hash_ready_i),
       .hash_start_o     (hash_start_o),

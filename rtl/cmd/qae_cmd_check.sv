@@ -35,6 +35,7 @@ module qae_cmd_check
     logic                  probe_misaligned;
     logic                  out_misaligned;
     logic                  scratch_misaligned;
+    logic                  pred_misaligned;
     logic                  out_empty;
     logic                  capacity_big;
     logic [MaxKeyCols-1:0] key_type_bad;
@@ -75,11 +76,12 @@ module qae_cmd_check
       default: flags_d.opcode_bad = 1'b1;
     endcase
     flags_d.sort = (desc_i.opcode == OpSort);
-    flags_d.unsupported = (desc_i.pred_count != '0) || (desc_i.topk != '0);
+    flags_d.unsupported = (desc_i.pred_count > 3'(MaxPreds)) || (desc_i.topk != '0);
     flags_d.build_misaligned = (desc_i.build_table[5:0] != '0);
     flags_d.probe_misaligned = (desc_i.probe_table[5:0] != '0);
     flags_d.out_misaligned = (desc_i.out_base[5:0] != '0);
     flags_d.scratch_misaligned = (desc_i.scratch_lines != '0) && (desc_i.scratch_base[5:0] != '0);
+    flags_d.pred_misaligned = (desc_i.pred_count != '0) && (desc_i.pred_addr[5:0] != '0);
     flags_d.out_empty = (desc_i.out_lines == '0);
     flags_d.capacity_big = (32'(desc_i.capacity) > 32'(TableEntries));
     for (int k = 0; k < MaxKeyCols; k++) begin
@@ -120,6 +122,9 @@ module qae_cmd_check
     end else if (flags_q.scratch_misaligned) begin
       code_d   = ErrAlign;
       detail_d = 64'd5;
+    end else if (flags_q.pred_misaligned) begin
+      code_d   = ErrAlign;
+      detail_d = 64'd6;
     end else if (flags_q.out_empty) begin
       code_d   = ErrRegion;
       detail_d = 64'd3;

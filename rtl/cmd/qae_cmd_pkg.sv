@@ -20,6 +20,10 @@ package qae_cmd_pkg;
   localparam int unsigned TblBeats = 4;
   localparam int unsigned TblEntriesPerBeat = AxiDataW / 128;
 
+  // Table column read into each slot of a side, and the predicate block
+  typedef logic [MaxCols-1:0][3:0] slot_cols_t;
+  typedef pred_entry_t [MaxPreds-1:0] preds_t;
+
   // Detail offset of the probe table in check 6
   localparam logic [63:0] ProbeDetail = 64'h100;
 

@@ -1,8 +1,9 @@
 // Job sequencer
 //
-// A started job clears the hash table, reads and checks both table
-// descriptors, and then runs the data path phase by phase (build, probe and
-// the outer scan), waiting for each unit's done pulse. The first error is
+// A started job clears the hash table and the Bloom filter, reads the
+// predicate block and both table descriptors, and then runs the data path
+// phase by phase (build, probe and the outer scan), waiting for each unit's
+// done pulse. The first error is
 // latched. A hard error stops the job through the flush sequence, while an
 // output overflow lets the data path finish so that every record that fits
 // is written. The completion goes out once every job write has its response.
@@ -23,6 +24,7 @@ module qae_cmd_seq
     output logic                            failing_o,
     output logic                            tbl_start_o,
     output logic                            tbl_side_o,
+    output logic                            tbl_pred_o,
     output job_desc_t                       tbl_desc_o,
     input  logic                            tbl_busy_i,
     input  logic                            tbl_done_i,
@@ -30,6 +32,10 @@ module qae_cmd_seq
     input  job_err_t                        tbl_err_i,
     input  scan_cfg_t                       build_scan_i,
     input  scan_cfg_t                       probe_scan_i,
+    input  filter_cfg_t                     build_filter_i,
+    input  filter_cfg_t                     probe_filter_i,
+    input  slot_cols_t                      build_slot_col_i,
+    input  slot_cols_t                      probe_slot_col_i,
     input  logic         [NumRdClients-1:0] rd_idle_i,
     input  logic         [NumWrClients-1:0] wr_idle_i,
     input  logic                            rd_err_valid_i,
@@ -57,7 +63,11 @@ module qae_cmd_seq
     input  logic         [            63:0] pd_err_detail_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [             2:0] pd_rows_i,
+    output filter_cfg_t                     filter_cfg_o,
     output keynorm_cfg_t                    kn_cfg_o,
+    output logic                            bloom_clear_o,
+    input  logic                            bloom_ready_i,
+    output bloom_cfg_t                      bloom_cfg_o,
     output logic                            hash_clear_o,
     input  logic                            hash_ready_i,
     output logic                            hash_start_o,
@@ -81,9 +91,10 @@ module qae_cmd_seq
 
   `include "qae_assert.svh"
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SeqIdle,
     SeqInit,
+    SeqPred,
     SeqTblBuild,
     SeqTblProbe,
     SeqClearWait,
@@ -221,15 +232,16 @@ module qae_cmd_seq
   assign wr_err_now = active && wr_err_valid_i
       && ((wr_err_client_i == WrClientW'(WrOut)) || (wr_err_client_i == WrClientW'(WrPart)));
   assign pd_err_now = data_phase && pd_err_i;
-  assign out_err_now = active && !(state_q inside {SeqInit, SeqTblBuild, SeqTblProbe}) && out_err_i;
+  assign out_err_now = active && !(state_q inside {SeqInit, SeqPred, SeqTblBuild, SeqTblProbe})
+      && out_err_i;
   assign full_now = (state_q == SeqBuildEnd) && hash_full_i;
-  assign tbl_err_now = (state_q inside {SeqTblBuild, SeqTblProbe}) && tbl_done_i && tbl_fail_i;
+  assign tbl_err_now = (state_q inside {SeqPred, SeqTblBuild, SeqTblProbe}) && tbl_done_i
+      && tbl_fail_i;
 
   // Page errors name the table column behind the slot
   assign pd_slot = pd_err_detail_i[3:0];
-  assign pd_col = (pd_slot <= {2'b00, desc_q.key_cols_m1})
-      ? (probe_side_q ? desc_q.probe_key_col[pd_slot[1:0]] : desc_q.build_key_col[pd_slot[1:0]])
-      : desc_q.payload_col;
+  assign pd_col = probe_side_q ? probe_slot_col_i[ColSlotW'(pd_slot)]
+                               : build_slot_col_i[ColSlotW'(pd_slot)];
 
   // Same-cycle errors are taken in this order
   always_comb begin
@@ -286,12 +298,16 @@ module qae_cmd_seq
       notin_empty_q   <= 1'b0;
       tbl_start_o     <= 1'b0;
       tbl_side_o      <= 1'b0;
+      tbl_pred_o      <= 1'b0;
       axi_abort_o     <= 1'b0;
       cnt_clear_o     <= 1'b0;
       flush_o         <= 1'b0;
       pd_start_o      <= 1'b0;
       pd_cfg_o        <= '0;
+      filter_cfg_o    <= '0;
       kn_cfg_o        <= '0;
+      bloom_clear_o   <= 1'b0;
+      bloom_cfg_o     <= '0;
       hash_clear_o    <= 1'b0;
       hash_start_o    <= 1'b0;
       hash_phase_o    <= PhaseIdle;
@@ -299,13 +315,14 @@ module qae_cmd_seq
       out_start_o     <= 1'b0;
       out_cfg_o       <= '0;
     end else begin
-      tbl_start_o  <= 1'b0;
-      axi_abort_o  <= 1'b0;
-      cnt_clear_o  <= 1'b0;
-      pd_start_o   <= 1'b0;
+      tbl_start_o <= 1'b0;
+      axi_abort_o <= 1'b0;
+      cnt_clear_o <= 1'b0;
+      pd_start_o <= 1'b0;
       hash_clear_o <= 1'b0;
+      bloom_clear_o <= 1'b0;
       hash_start_o <= 1'b0;
-      out_start_o  <= 1'b0;
+      out_start_o <= 1'b0;
 
       // Job counters
       if (state_q != SeqIdle && state_q != SeqFlush) rows_in_q <= rows_in_q + 64'(pd_rows_i);
@@ -349,17 +366,33 @@ module qae_cmd_seq
             out_cfg_o.fmt   <= (desc_i.opcode inside {OpJoinSemi, OpJoinAnti, OpJoinNotIn})
                 ? FmtRowId : out_fmt_e'(desc_i.fmt);
             hash_clear_o <= 1'b1;
+            bloom_clear_o <= 1'b1;
+            bloom_cfg_o <= '0;
             out_start_o <= 1'b1;
             cnt_clear_o <= 1'b1;
             state_q <= SeqInit;
           end
         end
 
-        // Table descriptors while the hash table clears
+        // Predicates and table descriptors while the table and filter clear
         SeqInit: begin
           if (!hard_now) begin
             tbl_start_o <= 1'b1;
             tbl_side_o  <= 1'b0;
+            if (desc_q.pred_count != '0) begin
+              tbl_pred_o <= 1'b1;
+              state_q    <= SeqPred;
+            end else begin
+              tbl_pred_o <= 1'b0;
+              state_q    <= SeqTblBuild;
+            end
+          end
+        end
+        SeqPred: begin
+          if (tbl_done_i && !hard_now) begin
+            tbl_start_o <= 1'b1;
+            tbl_side_o  <= 1'b0;
+            tbl_pred_o  <= 1'b0;
             state_q     <= SeqTblBuild;
           end
         end
@@ -367,6 +400,7 @@ module qae_cmd_seq
           if (tbl_done_i && !hard_now) begin
             tbl_start_o <= 1'b1;
             tbl_side_o  <= 1'b1;
+            tbl_pred_o  <= 1'b0;
             state_q     <= SeqTblProbe;
           end
         end
@@ -374,7 +408,7 @@ module qae_cmd_seq
           if (tbl_done_i && !hard_now) state_q <= SeqClearWait;
         end
         SeqClearWait: begin
-          if (hash_ready_i && !hard_now) begin
+          if (hash_ready_i && bloom_ready_i && !hard_now) begin
             probe_side_q <= 1'b0;
             state_q      <= SeqBuildCfg;
           end
@@ -384,7 +418,9 @@ module qae_cmd_seq
         SeqBuildCfg: begin
           if (!hard_now) begin
             pd_cfg_o     <= build_scan_i;
+            filter_cfg_o <= build_filter_i;
             kn_cfg_o     <= kn_cfg;
+            bloom_cfg_o  <= '{set: desc_q.bloom, test: 1'b0};
             hash_cfg_o   <= hash_cfg;
             hash_phase_o <= PhaseBuild;
             pd_start_o   <= 1'b1;
@@ -414,7 +450,9 @@ module qae_cmd_seq
         SeqProbeCfg: begin
           if (!hard_now) begin
             pd_cfg_o     <= probe_scan_i;
+            filter_cfg_o <= probe_filter_i;
             kn_cfg_o     <= kn_cfg;
+            bloom_cfg_o  <= '{set: 1'b0, test: desc_q.bloom};
             hash_cfg_o   <= hash_cfg;
             hash_phase_o <= PhaseProbe;
             pd_start_o   <= 1'b1;
@@ -523,7 +561,10 @@ module qae_cmd_seq
   `QAE_ASSERT(seq_out_dones_bounded, out_dones_q <= phases_q)
   `QAE_ASSERT_KNOWN(seq_starts_known, {pd_start_o, hash_start_o, out_start_o, hash_clear_o, flush_o
                     })
+  `QAE_ASSERT(seq_bloom_one_mode, !(bloom_cfg_o.set && bloom_cfg_o.test))
+  `QAE_ASSERT(seq_clear_before_build, (state_q == SeqBuildCfg) |-> (hash_ready_i && bloom_ready_i))
   `QAE_COVER(seq_abort, abort_now && !err_q)
+  `QAE_COVER(seq_pred_read, (state_q == SeqPred) && tbl_done_i && !tbl_fail_i)
   `QAE_COVER(seq_overflow_then_hard, hard_now && err_q && (err_info_q.code == ErrOutOverflow))
   `QAE_COVER(seq_notin_skip, (state_q == SeqBuildEnd) && notin && hash_build_null_i && !hash_full_i)
 

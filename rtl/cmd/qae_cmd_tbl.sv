@@ -1,42 +1,51 @@
-// Table descriptor reader and check 6
+// Predicate block and table descriptor reader, check 6
 //
 // We read the 256-byte table descriptor of one side as four beats. Each beat
 // is registered and then checked column by column against the header, while
-// the referenced key and payload columns are captured into the scan
-// configuration of that side. After the last beat one cycle picks the first
-// failing condition in the order of the check.
+// the referenced key, payload and predicate columns are captured into the
+// scan configuration of that side. After the last beat one cycle picks the
+// first failing condition in the order of the check. The 64-byte predicate
+// block is read first, as one beat, because the table reads need it.
 module qae_cmd_tbl
   import qae_pkg::*;
   import qae_cmd_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      start_i,
-    input  logic                      side_i,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       start_i,
+    input  logic                       side_i,
+    input  logic                       pred_i,
     // Only the table, key and payload fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_desc_t                 desc_i,
+    input  job_desc_t                  desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                      busy_o,
-    output logic                      done_o,
-    output logic                      fail_o,
-    output job_err_t                  err_o,
-    output scan_cfg_t                 build_scan_o,
-    output scan_cfg_t                 probe_scan_o,
-    output logic                      rd_valid_o,
-    input  logic                      rd_ready_i,
-    output line_addr_t                rd_addr_o,
-    input  logic                      beat_valid_i,
-    input  logic       [AxiDataW-1:0] beat_data_i,
-    input  logic                      rd_done_i,
-    input  logic                      rd_err_i,
-    input  logic       [        63:0] rd_err_detail_i
+    output logic                       busy_o,
+    output logic                       done_o,
+    output logic                       fail_o,
+    output job_err_t                   err_o,
+    output scan_cfg_t                  build_scan_o,
+    output scan_cfg_t                  probe_scan_o,
+    output filter_cfg_t                build_filter_o,
+    output filter_cfg_t                probe_filter_o,
+    output slot_cols_t                 build_slot_col_o,
+    output slot_cols_t                 probe_slot_col_o,
+    output logic                       rd_valid_o,
+    input  logic                       rd_ready_i,
+    output line_addr_t                 rd_addr_o,
+    output logic        [         1:0] rd_len_o,
+    input  logic                       beat_valid_i,
+    input  logic        [AxiDataW-1:0] beat_data_i,
+    input  logic                       rd_done_i,
+    input  logic                       rd_err_i,
+    input  logic        [        63:0] rd_err_detail_i
 );
 
   `include "qae_assert.svh"
 
-  localparam int unsigned Refs = MaxKeyCols + 1;
+  localparam int unsigned Refs = MaxKeyCols + 1 + MaxPreds;
   localparam int unsigned PayloadRef = MaxKeyCols;
+  localparam int unsigned PredRef = MaxKeyCols + 1;
+  localparam int unsigned SlotCntW = ColSlotW + 1;
   localparam int unsigned EntryW = 128;
   localparam int unsigned ColIdxW = 4;
   localparam logic [3:0] MaxPayloadWidthM1 = 4'd7;
@@ -54,25 +63,33 @@ module qae_cmd_tbl
     logic [3:0]  num_cols;
   } tbl_hdr_t;
 
-  tbl_state_e                             state_q;
-  logic                                   side_q;
-  logic       [         1:0]              beat_idx_q;
-  logic                                   stage_valid_q;
-  logic       [         1:0]              stage_idx_q;
-  logic       [AxiDataW-1:0]              stage_data_q;
-  tbl_hdr_t                               hdr_q;
-  logic                                   align_fail_q;
-  logic       [ ColIdxW-1:0]              align_col_q;
-  logic                                   rows_fail_q;
-  logic       [ ColIdxW-1:0]              rows_col_q;
-  col_entry_t [    Refs-1:0]              cap_q;
-  scan_cfg_t                              build_scan_q;
-  scan_cfg_t                              probe_scan_q;
+  tbl_state_e                              state_q;
+  logic                                    side_q;
+  logic        [         1:0]              beat_idx_q;
+  logic                                    stage_valid_q;
+  logic        [         1:0]              stage_idx_q;
+  logic        [AxiDataW-1:0]              stage_data_q;
+  tbl_hdr_t                                hdr_q;
+  logic                                    align_fail_q;
+  logic        [ ColIdxW-1:0]              align_col_q;
+  logic                                    rows_fail_q;
+  logic        [ ColIdxW-1:0]              rows_col_q;
+  col_entry_t  [    Refs-1:0]              cap_q;
+  scan_cfg_t                               build_scan_q;
+  scan_cfg_t                               probe_scan_q;
+
+  // Predicate block and the filter configuration of each side
+  logic                                    pred_q;
+  preds_t                                  preds_q;
+  filter_cfg_t                             build_filter_q;
+  filter_cfg_t                             probe_filter_q;
+  slot_cols_t                              build_slot_col_q;
+  slot_cols_t                              probe_slot_col_q;
 
   // Referenced columns of this side
-  logic       [    Refs-1:0][ColIdxW-1:0] ref_col;
-  logic       [    Refs-1:0]              ref_used;
-  logic                                   payload_used;
+  logic        [    Refs-1:0][ColIdxW-1:0] ref_col;
+  logic        [    Refs-1:0]              ref_used;
+  logic                                    payload_used;
 
   always_comb begin
     for (int k = 0; k < MaxKeyCols; k++) begin
@@ -82,11 +99,24 @@ module qae_cmd_tbl
     payload_used = !side_q && desc_i.payload_en;
     ref_col[PayloadRef] = desc_i.payload_col;
     ref_used[PayloadRef] = payload_used;
+    for (int p = 0; p < MaxPreds; p++) begin
+      ref_col[PredRef+p]  = preds_q[p].col;
+      ref_used[PredRef+p] = (3'(p) < desc_i.pred_count) && (preds_q[p].side == side_q);
+    end
   end
 
   // Request
-  assign rd_addr_o = side_q ? desc_i.probe_table[AxiAddrW-1:LineShift]
-                            : desc_i.build_table[AxiAddrW-1:LineShift];
+  always_comb begin
+    rd_len_o = 2'(TblBeats - 1);
+    if (pred_q) begin
+      rd_addr_o = desc_i.pred_addr[AxiAddrW-1:LineShift];
+      rd_len_o  = 2'd0;
+    end else if (side_q) begin
+      rd_addr_o = desc_i.probe_table[AxiAddrW-1:LineShift];
+    end else begin
+      rd_addr_o = desc_i.build_table[AxiAddrW-1:LineShift];
+    end
+  end
 
   // Stage 2: check the entries of one beat
   tbl_hdr_t                                        hdr;
@@ -129,13 +159,14 @@ module qae_cmd_tbl
   end
 
   // Final check, first failure wins
-  logic                count_bad;
-  logic     [Refs-1:0] ref_bad;
-  logic     [Refs-1:0] key_bad;
-  logic                payload_bad;
-  logic                fail;
-  job_err_t            result;
-  logic     [    63:0] side_offset;
+  logic                    count_bad;
+  logic     [    Refs-1:0] ref_bad;
+  logic     [    Refs-1:0] key_bad;
+  logic                    payload_bad;
+  logic     [MaxPreds-1:0] pred_type_bad;
+  logic                    fail;
+  job_err_t                result;
+  logic     [        63:0] side_offset;
 
   always_comb begin
     count_bad = (hdr_q.num_cols == '0);
@@ -150,6 +181,9 @@ module qae_cmd_tbl
     payload_bad = payload_used && (!is_valid_type(cap_q[PayloadRef].col_type) ||
                                    ((cap_q[PayloadRef].col_type == 4'(TypeBytes)) &&
                                     (cap_q[PayloadRef].width_m1 > MaxPayloadWidthM1)));
+    for (int p = 0; p < MaxPreds; p++) begin
+      pred_type_bad[p] = ref_used[PredRef+p] && !is_valid_type(cap_q[PredRef+p].col_type);
+    end
 
     side_offset = side_q ? ProbeDetail : 64'd0;
     fail = 1'b1;
@@ -158,6 +192,9 @@ module qae_cmd_tbl
     if (rd_err_i) begin
       result.code   = ErrReadResp;
       result.detail = rd_err_detail_i;
+    end else if (pred_q) begin
+      fail = 1'b0;
+      result.code = ErrNone;
     end else if (count_bad) begin
       result.detail = 64'(CountDetail) + side_offset;
     end else if (ref_bad != '0) begin
@@ -170,6 +207,10 @@ module qae_cmd_tbl
       result.detail = 64'(rows_col_q) + side_offset;
     end else if (payload_bad) begin
       result.detail = 64'(ref_col[PayloadRef]);
+    end else if (pred_type_bad != '0) begin
+      for (int p = MaxPreds - 1; p >= 0; p--) begin
+        if (pred_type_bad[p]) result.detail = 64'(ref_col[PredRef+p]) + side_offset;
+      end
     end else if (key_bad != '0) begin
       result.code = ErrKey;
       for (int k = MaxKeyCols - 1; k >= 0; k--) begin
@@ -181,18 +222,43 @@ module qae_cmd_tbl
     end
   end
 
-  // Scan configuration of this side: key columns, then the payload
-  scan_cfg_t scan;
+  // Scan configuration of this side: key columns, then the payload, then a
+  // slot of its own for every predicate on this side in predicate order
+  scan_cfg_t   scan;
+  filter_cfg_t filter;
+  slot_cols_t  slot_col;
 
   always_comb begin
+    logic [SlotCntW-1:0] slot;
     scan = '0;
+    filter = '0;
+    slot_col = '0;
     scan.rows = hdr_q.rows;
-    scan.num_cols = (ColSlotW + 1)'(desc_i.key_cols_m1) + (ColSlotW + 1)'(1)
-        + (ColSlotW + 1)'(payload_used);
     for (int k = 0; k < MaxKeyCols; k++) begin
-      if (ref_used[k]) scan.col[k] = to_cfg(cap_q[k]);
+      if (ref_used[k]) begin
+        scan.col[k] = to_cfg(cap_q[k]);
+        slot_col[k] = ref_col[k];
+      end
     end
-    if (payload_used) scan.col[{1'b0, desc_i.key_cols_m1}+3'd1] = to_cfg(cap_q[PayloadRef]);
+    slot = SlotCntW'(desc_i.key_cols_m1) + SlotCntW'(1);
+    if (payload_used) begin
+      scan.col[slot] = to_cfg(cap_q[PayloadRef]);
+      slot_col[slot] = ref_col[PayloadRef];
+      slot += SlotCntW'(1);
+    end
+    for (int p = 0; p < MaxPreds; p++) begin
+      if (ref_used[PredRef+p]) begin
+        scan.col[slot] = to_cfg(cap_q[PredRef+p]);
+        slot_col[slot] = ref_col[PredRef+p];
+        filter.pred[p].active = 1'b1;
+        filter.pred[p].slot = ColSlotW'(slot);
+        filter.pred[p].op = pred_op_e'(preds_q[p].op);
+        filter.pred[p].col_type = col_type_e'(cap_q[PredRef+p].col_type);
+        filter.pred[p].constant = preds_q[p].constant;
+        slot += SlotCntW'(1);
+      end
+    end
+    scan.num_cols = slot;
   end
 
   // The row count was checked already and the rest is reserved
@@ -210,24 +276,30 @@ module qae_cmd_tbl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= TblIdle;
-      side_q        <= 1'b0;
-      beat_idx_q    <= '0;
-      stage_valid_q <= 1'b0;
-      stage_idx_q   <= '0;
-      stage_data_q  <= '0;
-      hdr_q         <= '0;
-      align_fail_q  <= 1'b0;
-      align_col_q   <= '0;
-      rows_fail_q   <= 1'b0;
-      rows_col_q    <= '0;
-      cap_q         <= '0;
-      build_scan_q  <= '0;
-      probe_scan_q  <= '0;
-      rd_valid_o    <= 1'b0;
-      done_o        <= 1'b0;
-      fail_o        <= 1'b0;
-      err_o         <= '{code: ErrNone, detail: '0};
+      state_q          <= TblIdle;
+      side_q           <= 1'b0;
+      pred_q           <= 1'b0;
+      preds_q          <= '0;
+      build_filter_q   <= '0;
+      probe_filter_q   <= '0;
+      build_slot_col_q <= '0;
+      probe_slot_col_q <= '0;
+      beat_idx_q       <= '0;
+      stage_valid_q    <= 1'b0;
+      stage_idx_q      <= '0;
+      stage_data_q     <= '0;
+      hdr_q            <= '0;
+      align_fail_q     <= 1'b0;
+      align_col_q      <= '0;
+      rows_fail_q      <= 1'b0;
+      rows_col_q       <= '0;
+      cap_q            <= '0;
+      build_scan_q     <= '0;
+      probe_scan_q     <= '0;
+      rd_valid_o       <= 1'b0;
+      done_o           <= 1'b0;
+      fail_o           <= 1'b0;
+      err_o            <= '{code: ErrNone, detail: '0};
     end else begin
       done_o <= 1'b0;
 
@@ -241,7 +313,8 @@ module qae_cmd_tbl
 
       // Stage 2: header, sticky failures, captures
       if (stage_valid_q) begin
-        if (stage_idx_q == 2'd0) hdr_q <= hdr;
+        if (pred_q) preds_q <= stage_data_q[MaxPreds*$bits(pred_entry_t)-1:0];
+        if (stage_idx_q == 2'd0 && !pred_q) hdr_q <= hdr;
         if (beat_align_fail && !align_fail_q) begin
           align_fail_q <= 1'b1;
           align_col_q  <= beat_align_col;
@@ -252,7 +325,7 @@ module qae_cmd_tbl
         end
         for (int r = 0; r < Refs; r++) begin
           for (int j = 0; j < TblEntriesPerBeat; j++) begin
-            if (is_col[j] && (col_idx[j] == ref_col[r])) cap_q[r] <= entry[j];
+            if (!pred_q && is_col[j] && (col_idx[j] == ref_col[r])) cap_q[r] <= entry[j];
           end
         end
       end
@@ -261,6 +334,7 @@ module qae_cmd_tbl
         TblIdle: begin
           if (start_i) begin
             side_q       <= side_i;
+            pred_q       <= pred_i;
             beat_idx_q   <= '0;
             hdr_q        <= '0;
             align_fail_q <= 1'b0;
@@ -283,9 +357,16 @@ module qae_cmd_tbl
           done_o <= 1'b1;
           fail_o <= fail;
           err_o  <= result;
-          if (!fail) begin
-            if (side_q) probe_scan_q <= scan;
-            else build_scan_q <= scan;
+          if (!fail && !pred_q) begin
+            if (side_q) begin
+              probe_scan_q     <= scan;
+              probe_filter_q   <= filter;
+              probe_slot_col_q <= slot_col;
+            end else begin
+              build_scan_q     <= scan;
+              build_filter_q   <= filter;
+              build_slot_col_q <= slot_col;
+            end
           end
           state_q <= TblIdle;
         end
@@ -297,11 +378,19 @@ module qae_cmd_tbl
   assign busy_o = (state_q != TblIdle);
   assign build_scan_o = build_scan_q;
   assign probe_scan_o = probe_scan_q;
+  assign build_filter_o = build_filter_q;
+  assign probe_filter_o = probe_filter_q;
+  assign build_slot_col_o = build_slot_col_q;
+  assign probe_slot_col_o = probe_slot_col_q;
 
   // Assertions
   `QAE_ASSERT(tbl_start_idle, start_i |-> (state_q == TblIdle))
   `QAE_ASSERT(tbl_four_beats,
-              (rd_done_i && (state_q == TblData) && !rd_err_i) |-> (beat_idx_q == 2'd0))
+              (rd_done_i && (state_q == TblData) && !rd_err_i && !pred_q) |-> (beat_idx_q == 2'd0))
+  `QAE_ASSERT(tbl_one_pred_beat,
+              (rd_done_i && (state_q == TblData) && !rd_err_i && pred_q) |-> (beat_idx_q == 2'd1))
+  `QAE_ASSERT(tbl_slots_fit,
+              (state_q == TblEval && !fail && !pred_q) |-> (scan.num_cols <= SlotCntW'(MaxCols)))
   `QAE_ASSERT(tbl_no_stage_at_eval, (state_q == TblEval) |-> !stage_valid_q)
   `QAE_ASSERT_KNOWN(tbl_done_known, done_o)
   `QAE_COVER(tbl_fail, done_o && fail_o && (err_o.code == ErrTableDesc))

@@ -100,7 +100,11 @@ module qae_top
   logic         pd_err;
   logic [63:0]  pd_err_detail;
   logic [2:0]   pd_rows;
+  filter_cfg_t  filter_cfg;
   keynorm_cfg_t kn_cfg;
+  logic         bloom_clear;
+  logic         bloom_ready;
+  bloom_cfg_t   bloom_cfg;
   logic         hash_clear;
   logic         hash_ready;
   logic         hash_start;
@@ -121,6 +125,12 @@ module qae_top
   logic      row_valid;
   logic      row_ready;
   row_beat_t row;
+  logic      kept_valid;
+  logic      kept_ready;
+  row_beat_t kept;
+  logic      norm_valid;
+  logic      norm_ready;
+  key_beat_t norm;
   logic      key_valid;
   logic      key_ready;
   key_beat_t key;
@@ -186,7 +196,11 @@ module qae_top
     .pd_err_i         (pd_err),
     .pd_err_detail_i  (pd_err_detail),
     .pd_rows_i        (pd_rows),
+    .filter_cfg_o     (filter_cfg),
     .kn_cfg_o         (kn_cfg),
+    .bloom_clear_o    (bloom_clear),
+    .bloom_ready_i    (bloom_ready),
+    .bloom_cfg_o      (bloom_cfg),
     .hash_clear_o     (hash_clear),
     .hash_ready_i     (hash_ready),
     .hash_start_o     (hash_start),
@@ -287,14 +301,42 @@ module qae_top
     .err_detail_o   (pd_err_detail)
   );
 
+  qae_filter u_filter (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .flush_i    (flush),
+    .cfg_i      (filter_cfg),
+    .row_valid_i(row_valid),
+    .row_ready_o(row_ready),
+    .row_i      (row),
+    .row_valid_o(kept_valid),
+    .row_ready_i(kept_ready),
+    .row_o      (kept)
+  );
+
   qae_keynorm u_keynorm (
     .clk_i      (clk_i),
     .rst_ni     (rst_n),
     .flush_i    (flush),
     .cfg_i      (kn_cfg),
-    .row_valid_i(row_valid),
-    .row_ready_o(row_ready),
-    .row_i      (row),
+    .row_valid_i(kept_valid),
+    .row_ready_o(kept_ready),
+    .row_i      (kept),
+    .key_valid_o(norm_valid),
+    .key_ready_i(norm_ready),
+    .key_o      (norm)
+  );
+
+  qae_bloom u_bloom (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .flush_i    (flush),
+    .clear_i    (bloom_clear),
+    .ready_o    (bloom_ready),
+    .cfg_i      (bloom_cfg),
+    .key_valid_i(norm_valid),
+    .key_ready_o(norm_ready),
+    .key_i      (norm),
     .key_valid_o(key_valid),
     .key_ready_i(key_ready),
     .key_o      (key)

@@ -79,7 +79,10 @@ module tb_cmd;
   logic pd_err = 1'b0;
   logic [63:0] pd_err_detail = '0;
   logic [2:0] pd_rows = '0;
+  filter_cfg_t filter_cfg;
   keynorm_cfg_t kn_cfg;
+  logic bloom_clear;
+  bloom_cfg_t bloom_cfg;
   logic hash_clear;
   logic hash_ready = 1'b1;
   logic hash_start;
@@ -148,7 +151,11 @@ module tb_cmd;
       .pd_err_i         (pd_err),
       .pd_err_detail_i  (pd_err_detail),
       .pd_rows_i        (pd_rows),
+      .filter_cfg_o     (filter_cfg),
       .kn_cfg_o         (kn_cfg),
+      .bloom_clear_o    (bloom_clear),
+      .bloom_ready_i    (hash_ready),
+      .bloom_cfg_o      (bloom_cfg),
       .hash_clear_o     (hash_clear),
       .hash_ready_i     (hash_ready),
       .hash_start_o     (hash_start),
@@ -1192,8 +1199,8 @@ module tb_cmd;
     d.fmt = 2'd2;
     reject_case(d, ErrUnsupported, 0, "check 2 sort");
     d = make_desc(OpJoinInner, 6, b, p);
-    d.pred_count = 3'd1;
-    reject_case(d, ErrUnsupported, 7, "check 2 predicates");
+    d.pred_count = 3'd5;
+    reject_case(d, ErrUnsupported, 7, "check 2 more than four predicates");
     d = make_desc(OpJoinInner, 7, b, p);
     d.topk = 32'd5;
     reject_case(d, ErrUnsupported, 7, "check 2 topk");
@@ -1211,6 +1218,10 @@ module tb_cmd;
     d.scratch_base[0] = 1'b1;
     d.scratch_lines = 1;
     reject_case(d, ErrAlign, 5, "check 3 scratch");
+    d = make_desc(OpJoinInner, 11, b, p);
+    d.pred_count = 3'd1;
+    d.pred_addr[3] = 1'b1;
+    reject_case(d, ErrAlign, 6, "check 3 predicate block");
     d = make_desc(OpJoinInner, 12, b, p);
     d.out_lines = 0;
     d.capacity = 16'hFFFF;
