@@ -266,8 +266,15 @@ chose them as follows.
   values until the next fault.
 * A TAIL written back onto HEAD while the descriptor at HEAD waits in the
   fetch slot drops that descriptor, so HEAD never passes TAIL.
-* The Bloom flag is accepted and ignored. The filter only removes probe rows
-  that cannot match, so results are the same without it.
+* The Bloom filter is cleared together with the hash table at the start of
+  every job, and the build starts only when both are clear. With the Bloom
+  flag set, the build phase sets bits and the probe phase tests them.
+* The predicate block is read before the table descriptors, because the
+  predicate columns are checked and captured with the key and payload
+  columns. Every predicate of a side gets a column slot of its own after the
+  key and payload slots, in predicate order, even when it names a column that
+  is already read, so qae_pagedec never has to share one stream between
+  slots.
 * The table-full check is made when the build phase has finished, so a page
   error after the boundary row is reported instead of ``ERR_TABLE_FULL``.
 

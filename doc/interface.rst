@@ -451,47 +451,137 @@ parentheses. Checks 1 to 5 run before the job starts.
 
 1. ``opcode`` is not one of the codes above: ``ERR_OPCODE`` (the opcode).
    ``fmt`` is not allowed for the opcode: ``ERR_OPCODE`` (0x100 + ``fmt``).
-2. The opcode is sort, ``pred_count`` is not zero, or ``topk`` is not zero:
-   ``ERR_UNSUPPORTED`` (the word index, 0 or 7). These features are not built
+2. The opcode is sort, ``pred_count`` is above 4, or ``topk`` is not zero:
+   ``ERR_UNSUPPORTED`` (the word index, 0 or 7). Sort and top-K are not built
    yet.
-3. ``build_table``, ``probe_table`` (joins), ``out_base`` or, when
-   ``scratch_lines`` is not zero, ``scratch_base`` is not 64-byte aligned:
-   ``ERR_ALIGN`` (the word index).
+3. ``build_table``, ``probe_table`` (joins), ``out_base``, ``scratch_base``
+   when ``scratch_lines`` is not zero, or ``pred_addr`` when ``pred_count`` is
+   not zero is not 64-byte aligned: ``ERR_ALIGN`` (the word index).
 4. ``out_lines`` is zero, or ``capacity`` exceeds the table size:
    ``ERR_REGION`` (3 or 0).
 5. A key column has an invalid type: ``ERR_KEY`` (the key column). The key
    columns of a join need more than 16 bytes: ``ERR_KEY`` (4). A NOT IN join
    has more than one key column: ``ERR_NOTIN`` (0).
-6. The build table descriptor is read, and then the probe table descriptor
+6. The predicate block is read when ``pred_count`` is not zero, and a read
+   error ends the job with ``ERR_READ_RESP`` (detail as for code 7). The
+   build table descriptor is read next, and then the probe table descriptor
    when the build table passed. For each table the first failing condition of
    this list ends the job, and every detail of the probe table has 256 added:
 
    * a read error: ``ERR_READ_RESP`` (detail as for code 7)
    * a column count of zero: ``ERR_TABLE_DESC`` (15)
    * a referenced column index (key columns in key order, then the payload
-     column) not below the column count: ``ERR_TABLE_DESC`` (that index)
+     column, then the predicate columns of this table in predicate order) not
+     below the column count: ``ERR_TABLE_DESC`` (that index)
    * a column below the count whose page stream address is not 64-byte
      aligned: ``ERR_TABLE_DESC`` (the lowest such column)
    * a column below the count whose row count differs from the table's:
      ``ERR_TABLE_DESC`` (the lowest such column)
    * a payload column with an invalid type or wider than 8 bytes:
      ``ERR_TABLE_DESC`` (the payload column)
+   * a predicate column of this table with an invalid type:
+     ``ERR_TABLE_DESC`` (the column of the first such predicate)
    * a key column whose type, or width for a ``bytes`` column, differs from
      the descriptor's: ``ERR_KEY`` (the lowest such key column)
-
-The ``bloom`` flag is accepted and does not change the results. The Bloom
-filter is not built yet.
 
 Predicate block
 ~~~~~~~~~~~~~~~
 
-The predicate block is 64 bytes of four 16-byte entries, read only when
-``pred_count`` is not zero. Entry word 0 holds the column index in [3:0], the
-side in [4] (0 for the build or sort input table, 1 for the probe table) and
-the operation in [7:5] (0 equal, 1 not equal, 2 less, 3 less or equal,
-4 greater, 5 greater or equal, 6 is null, 7 is not null). Word 1 holds the
-constant. A row survives when all predicates on its table hold. Predicates are
-not built yet, and a descriptor with predicates is rejected.
+The predicate block is 64 bytes of four 16-byte entries at ``pred_addr``,
+read once per job and only when ``pred_count`` is not zero. Entries 0 to
+``pred_count`` - 1 are used. Entry word 0 holds the column index in [3:0],
+the side in [4] (0 for the build or sort input table, 1 for the probe table)
+and the operation in [7:5]. Word 1 holds the 64-bit constant. The rest of
+the block is reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Op
+     - Name
+     - A row passes when
+   * - 0
+     - equal
+     - the value is not null and equals the constant
+   * - 1
+     - not equal
+     - the value is not null and differs from the constant
+   * - 2
+     - less
+     - the value is not null and is below the constant
+   * - 3
+     - less or equal
+     - the value is not null and is not above the constant
+   * - 4
+     - greater
+     - the value is not null and is above the constant
+   * - 5
+     - greater or equal
+     - the value is not null and is not below the constant
+   * - 6
+     - is null
+     - the value is null
+   * - 7
+     - is not null
+     - the value is not null
+
+A row of a table survives when every predicate on that table passes, and
+the other rows are dropped before key normalization. A comparison with a null
+never passes, as in SQL. A predicate may name any column of its table, and it
+need not be a key or payload column. Several predicates may name one column.
+
+The constant is read by the type of the column:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column type
+     - Comparison
+   * - signed integer
+     - the value, sign-extended, against the constant as a signed 64-bit
+       number, so ``i8`` < 1000 holds for every non-null value
+   * - unsigned integer
+     - the value against the constant as an unsigned 64-bit number
+   * - ``f64``
+     - by the order of the key normalization: -0.0 equals +0.0, every NaN
+       equals every other NaN and is above +infinity, and other values compare
+       as numbers. The constant is a binary64 bit pattern.
+   * - ``bytes``
+     - the w bytes as an unsigned big-endian integer against the constant as
+       an unsigned 64-bit number. This is the byte-wise comparison of the value
+       with the constant written big-endian in w bytes with leading zeros. A
+       value longer than 8 bytes whose leading w - 8 bytes are not all zero is
+       above every constant.
+
+For example, a ``bytes`` column of width 3 holding "AB" followed by 0x00
+compares equal to the constant 0x414200, and a ``u8`` column never equals
+0x100. Predicates on the build side drop build rows before they reach the
+table, so a dropped build row is not in a right or full outer result and its
+key does not count as a NOT IN null. Predicates on the probe side drop probe
+rows, which then appear in no result. Each predicate column is read as a
+page stream of its own, after the key and payload columns of its table.
+
+Bloom filter
+~~~~~~~~~~~~
+
+When ``bloom`` is set in a join, every build row with a non-null key that
+passes the predicates sets three bits of a filter of 262,144 bits (16,384 in
+the reduced size), and every probe row with a non-null key tests them before
+it reaches the table. A probe row that finds one of its bits clear has no
+match and is handled as an unmatched probe row at once, so the filter never
+changes a result. Build rows set their bits whether or not the table has room
+for them. The filter is cleared at the start of every job.
+
+The filter is a blocked Bloom filter. With the hash h of the key (Keys and
+hashing), the bits of a row all lie in one 64-bit word, word h[31:20]
+(h[31:24] in the reduced size), at bit positions h[5:0], h[11:6] and
+h[17:12] of that word. Two or three of the positions may coincide. The second
+hash is not used, because a CRC-32C with another initial value over the same
+16 bytes is the first hash XOR a constant. At 32,768 build keys the expected
+false positive rate is 3.70%, against 3.06% for (1 - e^(-kn/m))^k with k = 3
+unconstrained bits.
 
 Tables
 ------
@@ -725,8 +815,8 @@ compares equal to anything.
 The hash is the CRC-32C (Castagnoli, reflected, polynomial 0x82F63B78,
 initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF) of the 16 key bytes from byte
 0. The standard check value of the nine ASCII bytes "123456789" is 0xE3069283.
-A second hash for the Bloom filter uses the initial value 0x9E3779B9 and is
-otherwise the same. Hash bits [13:0] select the directory bucket at full size
+A second hash uses the initial value 0x9E3779B9 and is otherwise the same.
+It is carried with the key, and the Bloom filter does not use it. Hash bits [13:0] select the directory bucket at full size
 ([9:0] in the reduced set), and partition level L uses bits [31-6L:26-6L].
 
 Joins
@@ -900,10 +990,15 @@ written only after every output write of the job has been acknowledged.
      - zero
 
 ``rows_in`` counts every row decoded from an input table, before any
-predicate. The data path reads one page stream per column use: the key
-columns in key order and then the payload column of the build table, and the
-key columns of the probe table. A column that serves twice, such as a key
-column that is also the payload column, is read twice. Each stream is read as
+predicate, summed over both tables of a join. The probe table is not counted
+when it is not read (NOT IN with a null build key). ``rows_out`` counts the
+records written, so it already reflects predicates and the Bloom filter.
+``parts_spilled`` is zero until grace partitioning is built. The data path
+reads one page stream per column use: the key columns in key order, then the
+payload column of the build table, then one stream per predicate on the
+table in predicate order. A column that serves twice, such as a key column
+that is also the payload column or the column of a predicate, is read
+twice. Each stream is read as
 the 64-byte lines that cover it, each once, so ``bytes_read`` is the sum of
 those lines over the column uses. Descriptor, table descriptor and completion traffic is
 not counted. ``bytes_written`` is ``rows_out`` times the record size. After an

@@ -2,9 +2,7 @@
 -f rtl/axi/axi.f
 -f rtl/cmd/cmd.f
 -f rtl/pagedec/pagedec.f
--f rtl/filter/filter.f
 -f rtl/keynorm/keynorm.f
--f rtl/bloom/bloom.f
 -f rtl/hash/hash.f
 -f rtl/out/out.f
 -f rtl/top/top.f
