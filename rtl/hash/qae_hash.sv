@@ -86,6 +86,10 @@ module qae_hash
   logic       [         WalkLanes-1:0][ InsSlotW-1:0] wres_slot;
   ins_walk_t  [         WalkLanes-1:0]                wres_walk;
   key_body_t  [         WalkLanes-1:0]                wres_body;
+  older_t     [         WalkLanes-1:0]                wres_older;
+  logic       [         WalkLanes-1:0]                wres_key;
+  logic       [         WalkLanes-1:0]                wres_final;
+  logic       [             StreamW:0]                stream_free;
 
   logic       [         HashBanks-1:0]                ins_ent_we;
   logic       [         HashBanks-1:0][ BankRowW-1:0] ins_ent_row;
@@ -146,6 +150,7 @@ module qae_hash
   // ---------------------------------------------------------------------------
 
   logic      [Lanes-1:0] probe_keyed;
+  logic      [Lanes-1:0] probe_rejected;
   logic      [      2:0] probe_rows;
   logic      [      2:0] probe_walks;
   logic                  probe_take;
@@ -157,7 +162,9 @@ module qae_hash
     probe_rows  = '0;
     probe_walks = '0;
     for (int unsigned i = 0; i < Lanes; i++) begin
-      probe_keyed[i] = key_i.valid[i] && !key_i.rec[i].key_null;
+      // A row the Bloom filter rejected has no match and never walks
+      probe_rejected[i] = !key_i.rec[i].key_null && key_i.rec[i].bloom_miss;
+      probe_keyed[i] = key_i.valid[i] && !key_i.rec[i].key_null && !key_i.rec[i].bloom_miss;
       probe_rows += 3'(key_i.valid[i]);
       probe_walks += 3'(probe_keyed[i]);
     end
@@ -172,9 +179,10 @@ module qae_hash
     rob_alloc_done = '0;
     rob_alloc_synth = '0;
     for (int unsigned i = 0; i < Lanes; i++) begin
-      rob_alloc_row[i]   = key_i.rec[i].row_id;
-      rob_alloc_done[i]  = key_i.rec[i].key_null;
-      rob_alloc_synth[i] = key_i.rec[i].key_null && cfg_i.keep_null_probe;
+      rob_alloc_row[i] = key_i.rec[i].row_id;
+      rob_alloc_done[i] = key_i.rec[i].key_null || probe_rejected[i];
+      rob_alloc_synth[i] = (key_i.rec[i].key_null && cfg_i.keep_null_probe)
+                         || (probe_rejected[i] && cfg_i.emit_unmatched_probe);
       if (probe_take) begin
         rob_alloc_valid[i] = key_i.valid[i];
         if (probe_keyed[i]) begin
@@ -284,7 +292,11 @@ module qae_hash
         .ins_valid_o   (wres_valid[l]),
         .ins_slot_o    (wres_slot[l]),
         .ins_walk_o    (wres_walk[l]),
-        .ins_body_o    (wres_body[l])
+        .ins_body_o    (wres_body[l]),
+        .ins_older_o   (wres_older[l]),
+        .ins_key_o     (wres_key[l]),
+        .ins_final_o   (wres_final[l]),
+        .stream_free_i (stream_free)
     );
 
     // Grants of the four banks a stripe request covers
@@ -368,6 +380,9 @@ module qae_hash
       .wres_slot_i  (wres_slot),
       .wres_walk_i  (wres_walk),
       .wres_body_i  (wres_body),
+      .wres_older_i (wres_older),
+      .wres_key_i   (wres_key),
+      .wres_final_i (wres_final),
       .res_space_i  (out_in_ready),
       .res_valid_o  (ins_res_valid),
       .res_o        (ins_res),
@@ -424,6 +439,7 @@ module qae_hash
       .side_data_o  (rob_side_data),
       .head_o       (rob_head),
       .head_rel_o   (rob_head_rel),
+      .stream_free_o(stream_free),
       .empty_o      (rob_empty),
       .out_space_i  (rob_space && (probe_phase || scan_phase)),
       .beat_valid_o (rob_beat_valid),
@@ -550,6 +566,7 @@ module qae_hash
   `QAE_ASSERT_KNOWN(ResValidKnown, res_valid_o)
   `QAE_ASSERT_KNOWN(KeyReadyKnown, key_ready_o)
   `QAE_COVER(FourProbes, probe_take && probe_walks == 3'd4)
+  `QAE_COVER(RejectedProbe, probe_take && (key_i.valid & probe_rejected) != '0)
   `QAE_COVER(FlushMidPhase, flush_i && state_q == StRun)
 
 endmodule

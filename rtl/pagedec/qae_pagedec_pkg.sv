@@ -20,13 +20,26 @@ package qae_pagedec_pkg;
   localparam int unsigned HeadValues = 8;
   localparam int unsigned NullBits = 128;
   localparam int unsigned NullEntries = 3;
-  localparam int unsigned NullWords = 1024;
+  localparam int unsigned NullWords = 64;
   localparam int unsigned NullAddrW = $clog2(MaxCols * NullWords);
+  localparam int unsigned NullFreeW = $clog2(NullWords) + 1;
+
+  // Bitmap words from word NullWords of a page on are read again from memory
+  // under their own read tag slot, one line per request
+  localparam int unsigned RefetchLines = 2;
+  localparam int unsigned BitmapWordsW = 11;
+
+  // Rice code word search: a quotient is at most 16, so the terminator of a
+  // code word lies within 17 bits of its start, and four code words span at
+  // most 64 quotient bits
+  localparam int unsigned SpanW = 17;
+  localparam int unsigned QuotSumW = 7;
 
   // Epoch carried in the upper read tag bits
   localparam int unsigned EpochW = RdTagW - SlotW;
 
   typedef logic [SlotW-1:0] slot_t;
+  localparam slot_t BitmapSlot = slot_t'(2 ** SlotW - 1);
   typedef logic [LineCntW-1:0] line_cnt_t;
   typedef logic [WordPosW-1:0] word_pos_t;
   typedef logic [LineW-1:0] line_t;
@@ -55,6 +68,14 @@ package qae_pagedec_pkg;
     logic [63:0] bits;
   } null_ent_t;
 
+  // Rest of a page's bitmap, to be read again from memory
+  typedef struct packed {
+    slot_t                   slot;
+    word_pos_t               pos;
+    logic [BitmapWordsW-1:0] words;
+    logic [15:0]             rows;
+  } refetch_cmd_t;
+
   // Four decoded values for one quad of a column value store
   typedef struct packed {
     slot_t                        slot;
@@ -79,6 +100,23 @@ package qae_pagedec_pkg;
     logic [Lanes-1:0][4:0] quot;
     line_t                 win;
   } grp_t;
+
+  // Payload bits from the start of each code word slot of a Rice group: slot j
+  // holds 17 + 16j bits because the quotients before it may add up to 16j
+  typedef struct packed {
+    logic [64:0] t3;
+    logic [48:0] t2;
+    logic [32:0] t1;
+    logic [16:0] t0;
+  } rice_taps_t;
+
+  // One-hot running quotient sums of a Rice group after code words 0 to 3
+  typedef struct packed {
+    logic [64:0] s3;
+    logic [48:0] s2;
+    logic [32:0] s1;
+    logic [16:0] s0;
+  } rice_sums_t;
 
   // Format check events from the parser
   typedef struct packed {
