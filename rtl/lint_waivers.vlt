@@ -8,3 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*qae_lib_pkg.sv"
 // The assertion macros read the asynchronous reset in disable iff, and lint
 // counts that as a synchronous use of the reset net.
 lint_off -rule SYNCASYNCNET -file "*" -match "*async: '*rst*"
+
+// qae_spill borrows the decode lanes, so its build leaves the page decoder's
+// other package constants unused.
+lint_off -rule UNUSEDPARAM -file "*qae_pagedec_pkg.sv"

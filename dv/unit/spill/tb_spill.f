@@ -1,0 +1,3 @@
+-f rtl/spill/spill_unit.f
+dv/unit/spill/qae_spill_model_pkg.sv
+dv/unit/spill/tb_spill.sv

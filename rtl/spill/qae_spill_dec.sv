@@ -1,0 +1,303 @@
+// Spill decoder: reloads one partition region as key records, four per beat.
+// The reader streams the region's lines, the parser splits each group into
+// its four blocks, and four page decoder lanes decode the blocks side by side
+// into value stores indexed by quad. A beat is formed when all four fields of
+// the next quad are in, and the two hashes are computed again on the way out.
+`include "qae_assert.svh"
+
+module qae_spill_dec
+  import qae_pkg::*;
+  import qae_pagedec_pkg::*;
+  import qae_spill_pkg::*;
+#(
+    parameter int unsigned BufferLines = 256
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       flush_i,
+    input  logic       start_i,
+    input  spill_src_t src_i,
+    // Read client
+    output logic       rd_req_valid_o,
+    input  logic       rd_req_ready_i,
+    output rd_req_t    rd_req_o,
+    input  logic       rd_data_valid_i,
+    output logic       rd_data_ready_o,
+    input  rd_data_t   rd_data_i,
+    // Key records
+    output logic       out_valid_o,
+    input  logic       out_ready_i,
+    output key_beat_t  out_o,
+    output logic       done_o,
+    output logic       busy_o,
+    output logic       err_o
+);
+
+  logic clear;
+
+  assign clear = flush_i || start_i;
+
+  // ---------------------------------------------------------------------------
+  // Reader and parser
+  // ---------------------------------------------------------------------------
+
+  logic line_valid;
+  logic line_ready;
+  logic [AxiDataW-1:0] line;
+  logic fetch_err;
+  logic fetch_idle;
+
+  qae_spill_fetch #(
+      .BufferLines(BufferLines)
+  ) u_fetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .start_i        (start_i),
+      .addr_i         (src_i.addr),
+      .lines_i        (src_i.lines),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_data_valid_i(rd_data_valid_i),
+      .rd_data_ready_o(rd_data_ready_o),
+      .rd_data_i      (rd_data_i),
+      .line_valid_o   (line_valid),
+      .line_ready_i   (line_ready),
+      .line_o         (line),
+      .err_o          (fetch_err),
+      .idle_o         (fetch_idle)
+  );
+
+  logic desc_push;
+  lane_desc_t [SpillFields-1:0] desc;
+  logic [SpillFields-1:0] desc_space;
+  logic [SpillFields-1:0] line_push;
+  logic [SpillFields-1:0] line_space;
+  logic [QuadW:0] quad_room;
+  logic [QuadW-1:0] quad_wr_q;
+  logic [QuadW:0] quad_used_q;
+  logic [2:0] quad_alloc;
+  logic parse_err;
+  logic parse_idle;
+
+  qae_spill_parse u_parse (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .start_i     (start_i),
+      .records_i   (src_i.records),
+      .lines_i     (src_i.lines),
+      .line_valid_i(line_valid),
+      .line_ready_o(line_ready),
+      .line_i      (line),
+      .desc_push_o (desc_push),
+      .desc_o      (desc),
+      .desc_space_i(desc_space),
+      .line_push_o (line_push),
+      .line_space_i(line_space),
+      .quad_room_i (quad_room),
+      .quad_base_i (quad_wr_q),
+      .quad_alloc_o(quad_alloc),
+      .err_o       (parse_err),
+      .idle_o      (parse_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Field lanes and value stores
+  // ---------------------------------------------------------------------------
+
+  logic [SpillFields-1:0] lane_err;
+  logic [SpillFields-1:0] wr_valid;
+  quad_wr_t [SpillFields-1:0] wr;
+
+  logic [SpillFields-1:0][StoreQuads-1:0][Lanes-1:0][MaxFieldW-1:0] store_q;
+  logic [SpillFields-1:0][StoreQuads-1:0] filled_q;
+  logic [StoreQuads-1:0][2:0] store_count_q;
+
+  for (genvar f = 0; f < SpillFields; f++) begin : g_lane
+    qae_pagedec_lane u_lane (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .clear_i      (clear),
+        .run_i        (1'b1),
+        .desc_push_i  (desc_push),
+        .desc_i       (desc[f]),
+        .desc_space_o (desc_space[f]),
+        .line_push_i  (line_push[f]),
+        .line_push2_i (1'b0),
+        .line_i       (line),
+        .line_space_o (line_space[f]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .line_space2_o(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .wr_valid_o   (wr_valid[f]),
+        .wr_o         (wr[f]),
+        .wr_ready_i   (1'b1),
+        .err_o        (lane_err[f]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .err_loc_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (wr_valid[f]) begin
+        for (int l = 0; l < Lanes; l++) begin
+          store_q[f][wr[f].quad][l] <= MaxFieldW'(wr[f].value[l]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid[0]) store_count_q[wr[0].quad] <= wr[0].count;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beats
+  // ---------------------------------------------------------------------------
+
+  logic [QuadW-1:0] quad_rd_q;
+  logic [31:0] records_q;
+  logic [31:0] emitted_q;
+  logic eos_sent_q;
+  logic running_q;
+  logic failed;
+  logic quad_ready;
+  logic en;
+  logic a_load;
+  logic a_valid_q, b_valid_q;
+  key_beat_t a_d, a_q, b_q;
+  logic [Lanes-1:0][31:0] hash;
+  logic [Lanes-1:0][31:0] hash2;
+
+  assign failed = fetch_err || parse_err || lane_err != '0;
+  assign quad_room = (QuadW + 1)'(StoreQuads) - quad_used_q;
+  assign en = !b_valid_q || out_ready_i;
+
+  always_comb begin
+    quad_ready = 1'b1;
+    for (int f = 0; f < SpillFields; f++) begin
+      if (!filled_q[f][quad_rd_q]) quad_ready = 1'b0;
+    end
+  end
+
+  always_comb begin
+    logic [2:0] count;
+    count = store_count_q[quad_rd_q];
+    a_d   = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      a_d.rec[l].key = {store_q[FieldKeyHigh][quad_rd_q][l], store_q[FieldKeyLow][quad_rd_q][l]};
+      a_d.rec[l].row_id = row_id_t'(store_q[FieldRowId][quad_rd_q][l]);
+      a_d.rec[l].payload = store_q[FieldPayload][quad_rd_q][l];
+      a_d.valid[l] = 3'(l) < count;
+    end
+    if (failed || !quad_ready) a_d.valid = '0;
+    a_d.eos = failed || !quad_ready || (emitted_q + 32'(count) == records_q);
+  end
+
+  assign a_load = en && running_q && !eos_sent_q &&
+                  (failed || quad_ready || records_q == emitted_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quad_wr_q   <= '0;
+      quad_rd_q   <= '0;
+      quad_used_q <= '0;
+      filled_q    <= '0;
+      records_q   <= '0;
+      emitted_q   <= '0;
+      eos_sent_q  <= 1'b0;
+      running_q   <= 1'b0;
+      a_valid_q   <= 1'b0;
+      b_valid_q   <= 1'b0;
+    end else if (clear) begin
+      quad_wr_q   <= '0;
+      quad_rd_q   <= '0;
+      quad_used_q <= '0;
+      filled_q    <= '0;
+      records_q   <= src_i.records;
+      emitted_q   <= '0;
+      eos_sent_q  <= 1'b0;
+      running_q   <= start_i && !flush_i;
+      a_valid_q   <= 1'b0;
+      b_valid_q   <= 1'b0;
+    end else begin
+      logic take_quad;
+      take_quad = a_load && !failed && quad_ready;
+      quad_wr_q   <= quad_wr_q + QuadW'(quad_alloc);
+      quad_used_q <= quad_used_q + (QuadW + 1)'(quad_alloc) - (QuadW + 1)'(take_quad);
+      for (int f = 0; f < SpillFields; f++) begin
+        for (int q = 0; q < StoreQuads; q++) begin
+          if (wr_valid[f] && wr[f].quad == QuadW'(q)) filled_q[f][q] <= 1'b1;
+          if (take_quad && quad_rd_q == QuadW'(q)) filled_q[f][q] <= 1'b0;
+        end
+      end
+      if (take_quad) begin
+        quad_rd_q <= quad_rd_q + 1'b1;
+        emitted_q <= emitted_q + 32'(store_count_q[quad_rd_q]);
+      end
+      if (a_load && a_d.eos) eos_sent_q <= 1'b1;
+      if (en) begin
+        a_valid_q <= a_load;
+        b_valid_q <= a_valid_q;
+      end
+      if (done_o) running_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      a_q <= a_d;
+      b_q <= a_q;
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_hash
+    qae_keynorm_crc #(
+        .Bytes(KeyBytes),
+        .Seed (HashSeed),
+        .Seed2(Hash2Seed)
+    ) u_crc (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .chunk_en_i(en),
+        .sum_en_i  (en),
+        .data_i    (a_d.rec[l].key),
+        .hash_o    (hash[l]),
+        .hash2_o   (hash2[l])
+    );
+  end
+
+  always_comb begin
+    out_o = b_q;
+    for (int l = 0; l < Lanes; l++) begin
+      out_o.rec[l].hash = hash[l];
+      out_o.rec[l].hash2 = hash2[l];
+      out_o.rec[l].key_null = 1'b0;
+      out_o.rec[l].bloom_miss = 1'b0;
+    end
+  end
+
+  assign out_valid_o = b_valid_q;
+  assign done_o = out_valid_o && out_ready_i && out_o.eos;
+  assign busy_o = running_q || !fetch_idle || !parse_idle;
+  assign err_o = failed;
+
+  // Assertions
+  `QAE_ASSERT_KNOWN(OutValidKnown, out_valid_o)
+  `QAE_ASSERT_HANDSHAKE(OutBeat, out_valid_o, out_ready_i, out_o, clk_i, (rst_ni && !clear))
+  `QAE_ASSERT(QuadsReserved, quad_used_q <= (QuadW + 1)'(StoreQuads))
+  `QAE_ASSERT(RecordsNotExceeded, emitted_q <= records_q)
+  `QAE_ASSERT(EosCountsAll, (done_o && !failed) |-> emitted_q == records_q)
+  `QAE_ASSERT(LanesPacked, out_valid_o |-> ((out_o.valid + 1'b1) & out_o.valid) == '0)
+  `QAE_ASSERT(StartWhenIdle, start_i |-> !busy_o)
+  for (genvar f = 0; f < SpillFields; f++) begin : g_checks
+    `QAE_ASSERT(StoreFree, wr_valid[f] |-> !filled_q[f][wr[f].quad])
+    `QAE_ASSERT(
+        FieldsAgree,
+        (wr_valid[f] && wr_valid[0] && wr[f].quad == wr[0].quad) |-> wr[f].count == wr[0].count)
+  end
+  `QAE_COVER(FullStores, quad_used_q == (QuadW + 1)'(StoreQuads))
+
+endmodule
