@@ -913,5 +913,13 @@ module qae_hash_walk
   `QAE_ASSERT_KNOWN(EntReqKnown, ent_req_o)
   `QAE_COVER(StripePartial, ent_any_gnt && !ent_finished)
   `QAE_COVER(CreditStall, ent_valid_q && !allow_ent)
+  `QAE_ASSERT(StreamOnlyAtHead, (ent_valid_q && ent_stream_q) |-> at_head[ent_ctx_q])
+  `QAE_ASSERT(StreamRoomKept, stream_pend_q <= stream_free_i)
+  `QAE_ASSERT(FastStripeQueueEmpty, ent_fast_stripe |-> (queue_count_q[p3_ctx_q] == '0))
+  for (genvar c = 0; c < WalkCtx; c++) begin : g_queue_checks
+    `QAE_ASSERT(QueueBound, 32'(queue_count_q[c]) <= StripeQueue)
+    `QAE_ASSERT(QueueOnlyForStripes, (queue_count_q[c] != '0) |-> (state_q[c] == CtxStripe))
+  end
+  `QAE_COVER(FourStripesInFlight, ent_stream_q && ent_any_gnt && pend_q[ent_ctx_q] >= PendW'(3))
 
 endmodule
