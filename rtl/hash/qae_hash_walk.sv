@@ -517,15 +517,21 @@ module qae_hash_walk
   assign p3_issuing_after = issuing_q[p3_ctx_q] && !(ent_finished && ent_ctx_q == p3_ctx_q);
 
   always_comb begin
-    logic       has_stripe;
-    logic       last_key;
-    logic       emit;
-    logic       stripes_over;
-    walk_kind_e kind;
-    entry_idx_t addr;
+    logic                        has_stripe;
+    logic                        last_key;
+    logic                        emit;
+    logic                        stripes_over;
+    logic       [StripeQueueW:0] links_valid;
+    walk_kind_e                  kind;
+    entry_idx_t                  addr;
 
     kind = kind_q[p3_ctx_q];
     emit = 1'b0;
+    stripes_over = 1'b0;
+    links_valid = '0;
+    for (int unsigned j = 0; j < StripeLinks; j++) begin
+      links_valid = links_valid + (StripeQueueW + 1)'(p3_head_dup.link[j].valid);
+    end
     addr = addr_q[p3_ctx_q];
     has_stripe = p3_key.stripe != addr;
     last_key = p3_key.next == addr;
@@ -631,19 +637,18 @@ module qae_hash_walk
       ReqStripe: begin
         dec_count = stripe_count;
         dec_state = CtxStripe;
+        // Valid links always come first, older stripes after newer ones
         if (p3_gnt_q[0] && newest_q[p3_ctx_q]) begin
-          for (int unsigned j = 0; j < StripeLinks; j++) begin
-            if (p3_head_dup.link[j].valid) begin
-              dec_push[dec_push_count[StripeQueueW-1:0]] = p3_head_dup.link[j];
-              dec_push_count = dec_push_count + 1'b1;
-            end
-          end
+          dec_push = p3_head_dup.link;
+          dec_push_count = links_valid;
         end else if (p3_gnt_q[0] && p3_head_dup.link[StripeLinks-1].valid) begin
           dec_push[0] = p3_head_dup.link[StripeLinks-1];
           dec_push_count = 1;
         end
         stripes_over = (p3_pend_after == '0) && !p3_issuing_after
-                     && (queue_count_q[p3_ctx_q] == '0) && (dec_push_count == '0);
+                     && (queue_count_q[p3_ctx_q] == '0)
+                     && !(p3_gnt_q[0] && (newest_q[p3_ctx_q] ? (links_valid != '0)
+                                                             : p3_head_dup.link[StripeLinks-1].valid));
         if (stripes_over) begin
           if (kind == WalkScan && scan_more_q[p3_ctx_q]) begin
             dec_state = CtxKey;
@@ -915,6 +920,9 @@ module qae_hash_walk
   `QAE_COVER(CreditStall, ent_valid_q && !allow_ent)
   `QAE_ASSERT(StreamOnlyAtHead, (ent_valid_q && ent_stream_q) |-> at_head[ent_ctx_q])
   `QAE_ASSERT(StreamRoomKept, stream_pend_q <= stream_free_i)
+  `QAE_ASSERT(
+      LinksInOrder,
+      (dec_valid && p3_op_q == ReqStripe && p3_gnt_q[0]) |-> (!p3_head_dup.link[1].valid || p3_head_dup.link[0].valid) && (!p3_head_dup.link[2].valid || p3_head_dup.link[1].valid) && (!p3_head_dup.link[3].valid || p3_head_dup.link[2].valid))
   `QAE_ASSERT(FastStripeQueueEmpty, ent_fast_stripe |-> (queue_count_q[p3_ctx_q] == '0))
   for (genvar c = 0; c < WalkCtx; c++) begin : g_queue_checks
     `QAE_ASSERT(QueueBound, 32'(queue_count_q[c]) <= StripeQueue)
