@@ -14,9 +14,11 @@ Structure
 .. code-block:: text
 
    RdPagedec <-- qae_pagedec_fetch --> stream buffer (256 x 512)
-                                             |
+                       ^                     |
+                       |   qae_pagedec_refetch ---------------------+ late bitmap words
+                       |            ^                               v
   qae_pagedec_check <-- qae_pagedec_parse --- null entries --> qae_pagedec_nullbuf
-                                       |           |                          (9 x 1,024 x 72)
+                                       |           |                          (9 x 64 x 72)
                        blocks, lines   |           |  reservations                 |
                                        v           v                               v
                      qae_pagedec_lane x 2    qae_pagedec_store x 9      qae_pagedec_nulls x 9
@@ -44,14 +46,19 @@ Structure
      - Every format check that does not need the decoded values, one to two
        cycles behind the parser, and the per-column done flags.
    * - ``qae_pagedec_lane``
-     - Descriptor FIFO, payload line FIFO, two block contexts and the two
-       locate stages.
+     - Descriptor FIFO, payload line FIFO, two block contexts with their bit
+       windows, the issue stage and the second locate stage.
+   * - ``qae_pagedec_rice_step``
+     - One Rice code word step of the issue stage, instantiated four times
+       per lane.
    * - ``qae_pagedec_recon``
      - Field extraction, zigzag inverse and DPCM reconstruction of a lane.
    * - ``qae_pagedec_store``
      - Value store of one column and its eight-value head buffer.
    * - ``qae_pagedec_nullbuf``
      - Null entry rings of all columns in one RAM.
+   * - ``qae_pagedec_refetch``
+     - Second read of the bitmap words that a null ring does not take.
    * - ``qae_pagedec_nulls``
      - Null bit expander of one column.
    * - ``qae_pagedec_rows``
@@ -93,11 +100,12 @@ Fetch and the stream buffer
 ---------------------------
 
 Each slot reads exactly the 64-byte lines that cover ``[addr, addr +
-bytes)``, each once, in order. The 256-line stream buffer is cut into equal
+bytes)``, each once, in order. The only other reads are those of the bitmap
+refetch described under Value stores and nulls. The 256-line stream buffer is cut into equal
 regions, one per slot: 256 lines for one column, 128 for two, 64 for up to
 four, 32 for up to eight and 16 for nine. A request of up to four lines is
 issued only when the slot's region has room for all of them, counting lines
-in flight, so returning data never waits. The read tag is ``{epoch, slot}``.
+in flight, so returning data never waits. The read tag is ``{epoch, slot}``, and slot 15 marks a bitmap refetch.
 The epoch steps at every start, and lines with another epoch, or more lines
 than were asked for, are dropped. With 256 lines in flight one column keeps
 its rate at the 200-cycle memory latency of the targets.
@@ -130,24 +138,47 @@ twice when both blocks go to one lane.
 Decode lanes
 ------------
 
-A lane holds two block contexts and issues one group of up to four values per
-cycle. The groups of a block map one to one onto the quads reserved for it.
-The first locate stage cuts a 512-bit window at the context's cursor from the
-two payload lines at its head.
+A lane holds two block contexts. Each context keeps its block's payload in a
+1,160-bit window whose bit 0 is the next unread payload bit, and it takes the
+block's lines from the lane's line FIFO one per cycle while the window has
+room for a whole line. The older context issues one group of up to four
+values per cycle, and the younger one loads the next block meanwhile, so a
+lane moves from block to block without a gap. A new block takes its first
+line in the cycle it loads.
 
-* Bit-packed groups find their fields at offsets 0, b, 2b and 3b, so the
-  cursor moves by 4b at once and a context can issue every cycle. Width zero
-  needs no payload.
+* Bit-packed groups find their fields at offsets 0, b, 2b and 3b, and the
+  window then drops 4b bits. A group may already use the line its context
+  takes in the same cycle. Width zero needs no payload.
 * Constant groups repeat the first W bits of the payload.
-* Rice groups need the four code word lengths before the cursor can move, and
-  a chain of four leading-one searches is too long for one cycle at
-  2,780 ps. We split it: the first stage finds the first two code words (the
-  first value and one code word in the first group), the second stage the
-  other two, and only then does the context's cursor move. The two contexts
-  take turns, so a lane still issues four values per cycle when it holds two
-  Rice blocks. Each search looks at 17 bits, and the second code word's
-  search is done for all 17 possible quotients of the first and then
-  selected.
+* Rice groups are the hard case, because the next group starts only after
+  all four code words of this one are found. We keep the dependence in one
+  cycle by working with quotient sums rather than bit positions.
+
+For a Rice group, code word j of a non-first group starts at j(k + 1) plus
+the quotients of the words before it, and each quotient is at most 16. The
+context therefore keeps four taps of the window, taken at j(k + 1) and 17 +
+16j bits wide (at W + (j - 1)(k + 1) for the first group, whose slot 0 is the
+raw value). A step searches its tap for the lowest one bit at every offset
+that the incoming sum allows and moves the result by that offset. Sums are
+one-hot (17, 33, 49 and 65 bits), so the four steps are AND-OR planes without
+carries. The sum after the fourth word selects the taps of the next group
+out of a copy of the window that was shifted by the fixed part of the group
+length beforehand, again as a one-hot select. The window itself drops only
+the fixed part of the group length and keeps the quotient sum as a pending
+shift of at most 64 bits for the next cycle. The binary sums and the field
+positions are formed one stage later, together with the Rice payload check.
+
+For example, with k = 3 a non-first group has taps at 0, 4, 8 and 12. If the
+quotients are 2, 0, 5 and 1, the one-hot sums are at 2, 2, 7 and 8, the
+fields start at 3, 7, 16 and 21, and the window drops 16 bits and keeps 8
+pending.
+
+A Rice group issues only when its window holds 648 bits or the whole rest of
+the block. That is the worst case of 64 pending bits, 256 fixed bits and 64
+quotient bits of the group and 257 bits for the next group's taps, 641 bits
+rounded up. The
+window is 648 + 512 bits, so it can take a line whenever it falls below that
+mark, and one Rice block issues a group every cycle while lines arrive.
 
 ``qae_pagedec_recon`` then extracts the four fields with their quotients,
 inverts the zigzag mapping of signed bit-packed values and of Rice
@@ -164,12 +195,30 @@ dispatch, a lane never waits for space, and blocks of one column may be
 decoded out of order by the two lanes. Quads are read back in order into an
 eight-value head buffer.
 
-A page's bitmap comes before all of its values, so the bitmap of a whole page
-must wait on chip until its rows are assembled. The null ring of a column
-therefore holds 1,024 entries, enough for a 65,535-row page. An entry is a
-bitmap word with its row count, or a run of non-null rows for a page without
-a bitmap. The expander turns entries into a null bit queue from which the
+A page's bitmap comes before all of its values. Each column has a null ring
+of 64 entries in a shared RAM, and an entry is a bitmap word with its row
+count or a run of non-null rows for a page without a bitmap. The parser
+pushes the first 64 bitmap words of a page into the ring, waiting for room
+where needed. That is safe because the ring then still holds older pages'
+words, whose rows need only values that were parsed already. From word 64 on
+it would wait for rows that need the values behind the bitmap, so the parser
+instead steps over the rest of the bitmap (still one word per cycle, for the
+format checks) and hands its position to ``qae_pagedec_refetch``. The refetch
+reads those words again one line at a time, as far as the ring has room, and
+writes them into the ring in cycles the parser does not use. Until the last
+one is written, the parser pushes nothing for that column, so the ring stays
+in row order. The expander turns entries into a null bit queue from which the
 assembler takes up to four bits per cycle.
+
+The cut is at a fixed word, so the bytes read never depend on timing. A page
+with a bitmap of more than 64 words (more than 4,096 rows) reads the lines
+that hold its bitmap words 64 and up a second time. For a 65,535-row page
+that is 120 lines, about one bit per row. We chose 64 entries so that pages of
+up to 4,096 rows, which covers the page sizes of our unit and top-level
+tests, keep the read-once rule, while the rings take 40.5 Kbit instead of the
+648 Kbit that whole bitmaps of 65,535-row pages would need. Half the size
+would double the second reads of large pages and make 4,096-row pages pay
+them too.
 
 Row assembler
 -------------
@@ -217,7 +266,7 @@ until it is taken.
      - checker, one cycle after the page end
      - the page
    * - quotient above 16, Rice payload words against the bits used
-     - lane, second locate stage
+     - lane, second locate stage, one cycle after the group issues
      - the page
    * - stream longer than its pages, or more rows than the pages hold
      - checker, after the last page
@@ -231,7 +280,7 @@ Flush, start and reset
 
 ``flush_i`` and ``start_i`` clear all control state like a synchronous reset.
 During a flush the unit drives no valid, issues no request and takes and
-drops every read beat. A start is taken in the cycle after the flush falls.
+drops every read beat. A bitmap refetch in progress is dropped with the rest. A start is taken in the cycle after the flush falls.
 Lines of the flushed job that arrive later carry the old epoch and are
 dropped. RAM contents are never cleared, and nothing reads a RAM word before
 writing it in the same job.
@@ -253,26 +302,27 @@ Sizes
      - 72 Kbit
      - 9 x (16 x 512), one read and one write port
    * - null rings
-     - 648 Kbit
-     - 9,216 x 72, one read and one write port
+     - 40.5 Kbit
+     - 576 x 72, one read and one write port
    * - lane line FIFOs
      - 8 Kbit flops
      - 2 x 8 lines
-   * - head buffers, null bits, windows, stages
+   * - context windows and Rice taps
+     - about 5.2 Kbit flops
+     - 2 lanes x 2 contexts x (1,160 + 164)
+   * - refetch lines
+     - 1 Kbit flops
+     - 2 lines
+   * - head buffers, null bits, stages
      - about 25 Kbit flops
      -
-
-The null rings are the largest item. Their size follows from the 16-bit page
-row count of the format, and a smaller page limit in the format would shrink
-them in proportion.
 
 Throughput
 ----------
 
 The lanes are sized for a row rate of min(4, 8 / columns). The unit
-testbench measures it for one and two columns with the memory at 200 cycles
-of latency, 64 bytes per cycle and no other backpressure, on 40,000 rows in
-pages of 1,024 rows.
+testbench measures it with the memory at 200 cycles of latency, 64 bytes per
+cycle and no other backpressure, on 40,000 rows in pages of 1,024 rows.
 
 .. list-table::
    :header-rows: 1
@@ -284,15 +334,33 @@ pages of 1,024 rows.
      - Target
    * - ``perf_pagedec_1col``
      - one ``u64`` column, bit-packed, 64-bit values
-     - 3.92
+     - 3.915
      - 3.6
    * - ``perf_pagedec_2col``
      - two ``u64`` columns, bit-packed, 32-bit values
-     - 3.76
+     - 3.764
+     - 3.6
+   * - ``perf_pagedec_rice1``
+     - one ``u64`` column, every block DPCM plus Rice, a random walk
+     - 3.915
      - 3.6
 
-With two columns the parser switches column about every two blocks, and the
-window refill after each switch is what keeps the rate below 4.
+The figures come from ``make perf`` (or ``make test``). With two columns the
+parser switches column about every two blocks, and the window refill after
+each switch is what keeps the rate below 4.
+
+Timing
+------
+
+The unit has not been through synthesis on its own, so the following is our
+count of logic levels, not a timing report. The Rice issue loop runs from
+the taps of the older context through the four one-hot steps (a lowest-one
+search of 17 bits, then three AND-OR planes of up to 17 terms) to the
+one-hot select of the next taps, about 24 levels of two-input logic. The
+data of that select (window shifted by the fixed group length and then by
+the pending bits) comes from registers and is ready before the sum. The
+window and fill updates depend only on registers. The parser's one-cycle
+item step is unchanged.
 
 Verification
 ------------
@@ -306,11 +374,12 @@ random latency with random gaps, and the row consumer applies random
 backpressure. The scoreboard checks every row (values, nulls, row IDs), lane
 packing, eos, ``rows_o`` and ``done_o``, and for an error the exact detail
 value. Tests are listed in ``dv/unit/pagedec/tests.txt``: every type and mode,
-1, 2, 5 and 9 columns, nulls, small and large pages, zero rows, flush and
-reset in mid-table followed by a new start, both rates and one test per
-format error.
+1, 2, 5 and 9 columns, nulls, small and large pages, pages of up to 9,000
+rows with bitmaps and a flush while their words are read again, zero rows,
+flush and reset in mid-table followed by a new start, the three rates and
+one test per format error. The read responder checks that every line of a
+stream is read once and that the second reads are exactly the lines holding
+bitmap words 64 and up of each page.
 
 Verilator lint with ``-Wall`` and slang are clean, and a Yosys elaboration
-finds no latch, logic loop or undriven net. The unit was not synthesized on
-its own, so the timing of the parser's one-cycle item step and of the locate
-stages is an estimate.
+finds no latch, logic loop or undriven net.

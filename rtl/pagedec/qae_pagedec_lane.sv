@@ -191,8 +191,35 @@ module qae_pagedec_lane
   assign cur_taps = taps_q[old_q];
   assign cnt      = (cur.left > 5'd4) ? 3'd4 : 3'(cur.left);
 
+  // A bit-packed or constant group may already use the line its context takes
+  // in this cycle. Rice groups do not, because their taps come from the window
+  // of the cycle before.
+  logic                early_take;
+  window_t             early_win;
+  logic    [FillW-1:0] early_fill;
+
+  always_comb begin
+    line_t       line;
+    logic  [8:0] skip;
+    line = line_q[cur.lp[2:0]];
+    skip = {cur.desc.start, 6'd0};
+    early_take = (cur.desc.mode != BlkRice) && (cur.lines != '0) && line_here(cur.lp, wr_q) &&
+        (cur.fill <= FillW'(WindowW - LineW));
+    early_win = cur_win;
+    early_fill = cur.fill;
+    if (early_take && cur.lines == cur.desc.lines) begin
+      early_win  = window_t'(line_t'(line >> skip));
+      early_fill = FillW'(LineW) - FillW'(skip);
+    end else if (early_take) begin
+      early_win  = cur_win | (window_t'(line) << cur.fill);
+      early_fill = cur.fill + FillW'(LineW);
+    end
+  end
+
   always_comb begin
     logic [9:0] packed_need;
+    logic       all_taken;
+    all_taken = (cur.lines == 3'(early_take));
     unique case (cnt)
       3'd1: packed_need = {2'b00, cur.bits};
       3'd2: packed_need = {1'b0, cur.bits, 1'b0};
@@ -201,8 +228,8 @@ module qae_pagedec_lane
     endcase
     unique case (cur.desc.mode)
       BlkRice:   issue_ready = cur.taps_ok && (cur.fill >= FillW'(RiceNeed) || cur.lines == '0);
-      BlkPacked: issue_ready = cur.fill >= FillW'(packed_need) || cur.lines == '0;
-      default:   issue_ready = cur.fill >= FillW'(cur.desc.width) || cur.lines == '0;
+      BlkPacked: issue_ready = early_fill >= FillW'(packed_need) || all_taken;
+      default:   issue_ready = early_fill >= FillW'(cur.desc.width) || all_taken;
     endcase
     issue_ready = issue_ready && cur.active;
   end
@@ -275,7 +302,7 @@ module qae_pagedec_lane
     l2_d.grp.is_signed = cur.desc.is_signed;
     l2_d.grp.slot = cur.desc.slot;
     l2_d.grp.quad = cur.desc.quad + QuadW'(cur.grp);
-    l2_d.grp.win = line_t'(cur_win >> cur.pend);
+    l2_d.grp.win = (cur.desc.mode == BlkRice) ? line_t'(cur_win >> cur.pend) : line_t'(early_win);
     for (int j = 0; j < Lanes; j++) begin
       l2_d.grp.len[j]   = (cur.desc.mode == BlkPacked) ? cur.bits : cur.desc.width;
       l2_d.grp.shift[j] = (cur.desc.mode == BlkPacked) ? 9'(j * int'(cur.bits)) : 9'd0;
@@ -355,7 +382,12 @@ module qae_pagedec_lane
     fire_ctx.pend = (cur.desc.mode == BlkRice) ? sum_value(sums.s3) : '0;
     fire_ctx.fill = kept;
     fire_win = cur_win >> amount;
-    if (take) begin
+    if (early_take) begin
+      fire_ctx.lp = cur.lp + 1'b1;
+      fire_ctx.lines = cur.lines - 1'b1;
+      fire_ctx.fill = (early_fill > amount) ? early_fill - amount : '0;
+      fire_win = early_win >> amount;
+    end else if (take) begin
       fire_ctx.lp = cur.lp + 1'b1;
       fire_ctx.lines = cur.lines - 1'b1;
       fire_ctx.fill = kept + FillW'(LineW);
@@ -418,9 +450,10 @@ module qae_pagedec_lane
   end
 
   always_comb begin
-    lctx_t [NumCtx-1:0] upd;
-    window_t [NumCtx-1:0] upd_win;
+    lctx_t      [NumCtx-1:0] upd;
+    window_t    [NumCtx-1:0] upd_win;
     rice_taps_t [NumCtx-1:0] upd_taps;
+    window_t                 first_win;
 
     for (int c = 0; c < NumCtx; c++) begin
       idle_update(ctx_q[c], win_q[c], taps_q[c], line_q[ctx_q[c].lp[2:0]], wr_q, upd[c], upd_win[c],
@@ -439,11 +472,25 @@ module qae_pagedec_lane
     load = en && desc_valid && !ctx_q[load_ctx].active;
     desc_pop = load;
     ap_d = ap_q;
+    // A new block takes its first line as it loads, when the line is here
+    first_win = window_t'(line_t'(line_q[ap_q[2:0]] >> {desc_head.start, 6'd0}));
     if (load) begin
       upd[load_ctx] = fresh;
       upd_win[load_ctx] = '0;
       upd_taps[load_ctx] = '0;
       ap_d = ap_q + lptr_t'(desc_head.lines);
+      if (fresh.lines != '0 && line_here(ap_q, wr_q)) begin
+        upd_win[load_ctx] = first_win;
+        upd[load_ctx].lp = ap_q + 1'b1;
+        upd[load_ctx].lines = fresh.lines - 1'b1;
+        upd[load_ctx].fill = FillW'(LineW) - FillW'({desc_head.start, 6'd0});
+        upd[load_ctx].taps_ok = (upd[load_ctx].fill >= FillW'(FirstTapsNeed)) ||
+                                (fresh.lines == 3'd1);
+        upd_taps[load_ctx].t0 = first_win[SpanW-1:0];
+        upd_taps[load_ctx].t1 = 33'(first_win >> fresh.offs_first[1]);
+        upd_taps[load_ctx].t2 = 49'(first_win >> fresh.offs_first[2]);
+        upd_taps[load_ctx].t3 = 65'(first_win >> fresh.offs_first[3]);
+      end
     end
 
     ctx_d  = upd;
