@@ -32,8 +32,8 @@ Units in brackets are not built yet.
   and interleaved responses, a reorder buffer, 4 KB splits, SLVERR and DECERR
   reports, and the write engine (qae_axi).
 - Column page decoding of bit-packed, constant and DPCM plus Rice blocks with
-  null bitmaps, two decode lanes and up to nine columns per table
-  (qae_pagedec).
+  null bitmaps, two decode lanes of four values per cycle from a single block
+  of either coding, and up to nine columns per table (qae_pagedec).
 - Order-preserving key normalization of one to four columns (integers,
   doubles with -0.0 and NaN rules, fixed-width bytes) and CRC-32C hashing
   (qae_keynorm).
@@ -81,6 +81,7 @@ The unit figures come from unit testbenches, the engine figures from
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
 | page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
 | page decode, two columns | 3.764 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
+| page decode, one u64 column of Rice blocks | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
 
 The AXI, page decode and result writer figures are unit measurements without
@@ -98,8 +99,8 @@ the partition write bandwidth targets belong to units that are not built yet.
 | A probe whose matches exceed its reorder-buffer share streams about 1 result per cycle, not 4, because duplicate stripes are linked one at a time. | stripes would need links that skip ahead |
 | The commit step of an insert pair in qae_hash (forwarding over the 64-entry window and two chained allocations) is one cycle and is probably longer than 2,780 ps. | not timed yet |
 | qae_hash keeps its 64-entry insert window (keys 64 x 128 bits, entry bodies 64 x 111 bits) in flops because every entry is compared or written by up to eight lanes each cycle. | a register file by design, not a RAM |
-| qae_pagedec buffers null bitmaps in a 648 Kbit RAM sized for 65,535-row pages. A page-row limit in the format would shrink it in proportion. | page format allows 65,535 rows |
-| A single DPCM plus Rice block decodes at 4 values every 2 cycles in qae_pagedec. Full rate needs two Rice blocks in a lane. | the decoder alternates between two blocks |
+| qae_pagedec reads the lines that hold bitmap words 64 and up of a page with more than 4,096 rows a second time, and `bytes_read` counts them. The counter paragraph of the interface specification still says that every line is read once. | specification text not updated yet |
+| The one-cycle Rice issue loop of qae_pagedec (about 24 logic levels by our count) has not been timed. | not synthesized on its own |
 | `make synth` of the full size failed in ABC technology mapping of the flattened design after 27 minutes. A hierarchical run (`SYNTH_HIERARCHICAL=1`) had not finished mapping qae_hash_commit when this was written. No timing figures are claimed. | cause not found yet |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage, formal proofs and the mutant runs are not in CI yet. The 30-row mutant table is drawn (`dv/mutants/mutants.tsv`) and has not been run. | time |
