@@ -3,7 +3,7 @@
 // next group, so the lane issues one group of up to four values per cycle from
 // the older context while the younger one loads. A Rice group finds its four
 // code words with one-hot quotient sums over taps kept aligned to the group
-// start; the binary positions and the payload check follow one stage later.
+// start, and the binary positions and the payload check follow a stage later.
 `include "qae_assert.svh"
 
 module qae_pagedec_lane
