@@ -119,7 +119,9 @@ module qae_cmd_seq
   logic                       err_q;
   logic                       hard_q;
   job_err_t                   err_info_q;
-  logic       [         63:0] rows_in_q;
+  logic       [         31:0] rows_in_low_q;
+  logic       [         31:0] rows_in_high_q;
+  logic                       rows_in_carry_q;
   logic       [         63:0] rows_out_q;
   logic                       rows_out_held_q;
   logic       [PhaseCntW-1:0] phases_q;
@@ -285,7 +287,9 @@ module qae_cmd_seq
       err_q           <= 1'b0;
       hard_q          <= 1'b0;
       err_info_q      <= '{code: ErrNone, detail: '0};
-      rows_in_q       <= '0;
+      rows_in_low_q   <= '0;
+      rows_in_high_q  <= '0;
+      rows_in_carry_q <= 1'b0;
       rows_out_q      <= '0;
       rows_out_held_q <= 1'b0;
       phases_q        <= '0;
@@ -325,7 +329,13 @@ module qae_cmd_seq
       out_start_o <= 1'b0;
 
       // Job counters
-      if (state_q != SeqIdle && state_q != SeqFlush) rows_in_q <= rows_in_q + 64'(pd_rows_i);
+      // The carry into the upper word lands a cycle late, long before the
+      // completion reads the count
+      rows_in_carry_q <= 1'b0;
+      if (state_q != SeqIdle && state_q != SeqFlush) begin
+        {rows_in_carry_q, rows_in_low_q} <= {1'b0, rows_in_low_q} + 33'(pd_rows_i);
+      end
+      if (rows_in_carry_q) rows_in_high_q <= rows_in_high_q + 1'b1;
       if (out_done_i && active) out_dones_q <= out_dones_q + 1'b1;
       if (pd_done_i) pd_done_q <= 1'b1;
       if (hash_done_i) hash_done_q <= 1'b1;
@@ -355,7 +365,9 @@ module qae_cmd_seq
             err_q <= 1'b0;
             hard_q <= 1'b0;
             err_info_q <= '{code: ErrNone, detail: '0};
-            rows_in_q <= '0;
+            rows_in_low_q <= '0;
+            rows_in_high_q <= '0;
+            rows_in_carry_q <= 1'b0;
             rows_out_held_q <= 1'b0;
             phases_q <= '0;
             out_dones_q <= '0;
@@ -533,7 +545,7 @@ module qae_cmd_seq
     cpl_req.rec.ring_index = index_q;
     cpl_req.rec.status = err_info_q.code;
     cpl_req.rec.err_detail = err_info_q.detail;
-    cpl_req.rec.rows_in = rows_in_q;
+    cpl_req.rec.rows_in = {rows_in_high_q, rows_in_low_q};
     cpl_req.rec.rows_out = rows_out_held_q ? rows_out_q : out_rows_i;
     cpl_req.rec.bytes_read = bytes_rd_i;
     cpl_req.rec.bytes_written = bytes_wr_i;
@@ -561,6 +573,7 @@ module qae_cmd_seq
   `QAE_ASSERT(seq_out_dones_bounded, out_dones_q <= phases_q)
   `QAE_ASSERT_KNOWN(seq_starts_known, {pd_start_o, hash_start_o, out_start_o, hash_clear_o, flush_o
                     })
+  `QAE_ASSERT(seq_rows_in_settled, (state_q == SeqCplReq) |-> !rows_in_carry_q)
   `QAE_ASSERT(seq_bloom_one_mode, !(bloom_cfg_o.set && bloom_cfg_o.test))
   `QAE_ASSERT(seq_clear_before_build, (state_q == SeqBuildCfg) |-> (hash_ready_i && bloom_ready_i))
   `QAE_COVER(seq_abort, abort_now && !err_q)

@@ -1,0 +1,290 @@
+// Top-level smoke tests of predicates and the Bloom filter
+`timescale 1ns / 1ps
+
+module tb_qae_filter_top;
+  import qae_pkg::*;
+  import qae_tb_pkg::*;
+  import qae_env_pkg::*;
+
+  localparam int unsigned HalfPeriod = 5;
+  // Cycles after the rise of rst_ni in which the ports stay quiet
+  localparam int unsigned SyncCycles = 2;
+
+  logic                clk;
+  logic                rst_n;
+  logic                irq;
+
+  logic [  AxiIdW-1:0] awid;
+  logic [AxiAddrW-1:0] awaddr;
+  logic [         7:0] awlen;
+  logic [         2:0] awsize;
+  logic [         1:0] awburst;
+  logic [         3:0] awcache;
+  logic [         2:0] awprot;
+  logic                awvalid;
+  logic                awready;
+  logic [AxiDataW-1:0] wdata;
+  logic [AxiStrbW-1:0] wstrb;
+  logic                wlast;
+  logic                wvalid;
+  logic                wready;
+  logic [  AxiIdW-1:0] bid;
+  logic [         1:0] bresp;
+  logic                bvalid;
+  logic                bready;
+  logic [  AxiIdW-1:0] arid;
+  logic [AxiAddrW-1:0] araddr;
+  logic [         7:0] arlen;
+  logic [         2:0] arsize;
+  logic [         1:0] arburst;
+  logic [         3:0] arcache;
+  logic [         2:0] arprot;
+  logic                arvalid;
+  logic                arready;
+  logic [  AxiIdW-1:0] rid;
+  logic [AxiDataW-1:0] rdata;
+  logic [         1:0] rresp;
+  logic                rlast;
+  logic                rvalid;
+  logic                rready;
+
+  qae_axil_if u_axil (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .irq_i (irq)
+  );
+
+  qae_top u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .s_axil_awaddr_i (u_axil.awaddr),
+      .s_axil_awvalid_i(u_axil.awvalid),
+      .s_axil_awready_o(u_axil.awready),
+      .s_axil_wdata_i  (u_axil.wdata),
+      .s_axil_wstrb_i  (u_axil.wstrb),
+      .s_axil_wvalid_i (u_axil.wvalid),
+      .s_axil_wready_o (u_axil.wready),
+      .s_axil_bresp_o  (u_axil.bresp),
+      .s_axil_bvalid_o (u_axil.bvalid),
+      .s_axil_bready_i (u_axil.bready),
+      .s_axil_araddr_i (u_axil.araddr),
+      .s_axil_arvalid_i(u_axil.arvalid),
+      .s_axil_arready_o(u_axil.arready),
+      .s_axil_rdata_o  (u_axil.rdata),
+      .s_axil_rresp_o  (u_axil.rresp),
+      .s_axil_rvalid_o (u_axil.rvalid),
+      .s_axil_rready_i (u_axil.rready),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_awcache_o (awcache),
+      .m_axi_awprot_o  (awprot),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (awready),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (wready),
+      .m_axi_bid_i     (bid),
+      .m_axi_bresp_i   (bresp),
+      .m_axi_bvalid_i  (bvalid),
+      .m_axi_bready_o  (bready),
+      .m_axi_arid_o    (arid),
+      .m_axi_araddr_o  (araddr),
+      .m_axi_arlen_o   (arlen),
+      .m_axi_arsize_o  (arsize),
+      .m_axi_arburst_o (arburst),
+      .m_axi_arcache_o (arcache),
+      .m_axi_arprot_o  (arprot),
+      .m_axi_arvalid_o (arvalid),
+      .m_axi_arready_i (arready),
+      .m_axi_rid_i     (rid),
+      .m_axi_rdata_i   (rdata),
+      .m_axi_rresp_i   (rresp),
+      .m_axi_rlast_i   (rlast),
+      .m_axi_rvalid_i  (rvalid),
+      .m_axi_rready_o  (rready),
+      .irq_o           (irq)
+  );
+
+  qae_axi_mem u_mem (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .axi_awid_i   (awid),
+      .axi_awaddr_i (awaddr),
+      .axi_awlen_i  (awlen),
+      .axi_awsize_i (awsize),
+      .axi_awburst_i(awburst),
+      .axi_awcache_i(awcache),
+      .axi_awprot_i (awprot),
+      .axi_awvalid_i(awvalid),
+      .axi_awready_o(awready),
+      .axi_wdata_i  (wdata),
+      .axi_wstrb_i  (wstrb),
+      .axi_wlast_i  (wlast),
+      .axi_wvalid_i (wvalid),
+      .axi_wready_o (wready),
+      .axi_bid_o    (bid),
+      .axi_bresp_o  (bresp),
+      .axi_bvalid_o (bvalid),
+      .axi_bready_i (bready),
+      .axi_arid_i   (arid),
+      .axi_araddr_i (araddr),
+      .axi_arlen_i  (arlen),
+      .axi_arsize_i (arsize),
+      .axi_arburst_i(arburst),
+      .axi_arcache_i(arcache),
+      .axi_arprot_i (arprot),
+      .axi_arvalid_i(arvalid),
+      .axi_arready_o(arready),
+      .axi_rid_o    (rid),
+      .axi_rdata_o  (rdata),
+      .axi_rresp_o  (rresp),
+      .axi_rlast_o  (rlast),
+      .axi_rvalid_o (rvalid),
+      .axi_rready_i (rready)
+  );
+
+  qae_mem_store    mem;
+  qae_fw           fw;
+  string           test_name;
+  int unsigned     seed;
+  longint unsigned max_cycles;
+  longint unsigned cycle;
+  int unsigned     since_reset;
+  int unsigned     resets;
+  bit              verbose;
+
+  initial clk = 1'b0;
+  always #(HalfPeriod) clk = ~clk;
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (max_cycles != 0 && cycle >= max_cycles)
+      qae_fail($sformatf("watchdog: %0d cycles in %s", max_cycles, test_name));
+  end
+
+  // No port takes a transfer while the block is in reset or in the
+  // synchronizer cycles after it. The first violation of each reset is shown
+  // with the signal values, and a summary follows when rst_ni rises. The test
+  // fails at its end, so the rest of it still runs.
+  string           reset_violation = "";
+  int unsigned     reset_edges;
+  int unsigned     reset_bad_edges;
+  longint unsigned reset_bad_last;
+  bit              reset_shown;
+
+  function automatic bit check_quiet(string when);
+    string problem;
+    problem = "";
+    if (u_axil.awready !== 1'b0 || u_axil.wready !== 1'b0 || u_axil.arready !== 1'b0)
+      problem = $sformatf(
+          "AXI4-Lite ready not low %s (awready %b wready %b arready %b)",
+          when,
+          u_axil.awready,
+          u_axil.wready,
+          u_axil.arready
+      );
+    if (arvalid !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0 || rready !== 1'b0 || bready !== 1'b0)
+      problem = {
+        problem,
+        (problem == "") ? "" : ", ",
+        $sformatf(
+            "AXI4 master not quiet %s (arvalid %b awvalid %b wvalid %b rready %b bready %b)",
+            when,
+            arvalid,
+            awvalid,
+            wvalid,
+            rready,
+            bready
+        )
+      };
+    if (problem == "") return 1'b1;
+    if (!reset_shown) begin
+      reset_shown = 1'b1;
+      $display("CHECK FAILED: reset %0d: %s at %0t", resets, problem, $time);
+      if (reset_violation == "")
+        reset_violation = $sformatf("reset %0d: %s at %0t", resets, problem, $time);
+    end
+    return 1'b0;
+  endfunction
+
+  // The power-up reset is checked from its second clock edge. Flops start
+  // from random values, and one whose reset net starts low sees no falling
+  // edge in simulation, so it takes its reset value only at the first clock.
+  // Resets in later traffic are checked from 1 ns after rst_ni falls.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_edges++;
+      if ((resets > 1 || reset_edges > 1) && !check_quiet("at a clock edge in reset")) begin
+        reset_bad_edges++;
+        reset_bad_last = cycle;
+      end
+    end else if (since_reset < SyncCycles) begin
+      void'(check_quiet("in the synchronizer cycles after reset"));
+    end
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < 1000) since_reset <= since_reset + 1;
+  end
+
+  always @(negedge rst_n) begin
+    resets++;
+    reset_edges = 0;
+    reset_bad_edges = 0;
+    reset_shown = 1'b0;
+    #1;
+    if (!rst_n && resets > 1) void'(check_quiet("1 ns after rst_ni fell"));
+  end
+
+  always @(posedge rst_n) begin
+    if (reset_bad_edges != 0)
+      $display(
+          "CHECK FAILED: reset %0d: ports active at %0d of %0d clock edges in reset, the last in cycle %0d",
+          resets,
+          reset_bad_edges,
+          reset_edges,
+          reset_bad_last
+      );
+  end
+
+  `include "qae_join_tests.svh"
+  `include "qae_filter_tests.svh"
+
+  initial begin
+    // A missing test name fails, so that a list line without one cannot pass
+    if (!$value$plusargs("test=%s", test_name)) qae_fail("no +test= plusarg given");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 6_000_000;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    cycle = 0;
+    since_reset = 0;
+    resets = 0;
+    reset_shown = 1'b0;
+    mem = new();
+    u_mem.store = mem;
+    fw = new(u_axil, mem);
+    fw.verbose = verbose;
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    repeat ($urandom_range(40, 5)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("test %s seed %0d", test_name, seed);
+
+    run_filter_test(test_name);
+    if (mem.writes_outside.size() != 0)
+      qae_fail($sformatf("write outside every region at 0x%0x", mem.writes_outside[0]));
+    if (reset_violation != "") qae_fail(reset_violation);
+    $display("%s: %0d cycles, %0d read and %0d write bursts", test_name, cycle, mem.rd_bursts,
+             mem.wr_bursts);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
