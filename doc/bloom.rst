@@ -110,5 +110,11 @@ flag.
        sets per cycle (target at least 2) and 4.00 tests per cycle (target
        at least 3.6).
 
-The test rate is a unit figure. The probe rate of the whole engine with the
-filter on is measured by the top-level performance tests.
+The test rate is a unit figure. For the whole engine,
+``perf_probe_uniform_bloom`` (in ``dv/top/filter``) runs the uniform probe
+setup of the targets with the filter on and measured 3.835 probes per cycle
+(target at least 3.6). ``filter_top_bloom`` runs ten random join jobs of
+every type with the filter on and checks them against the reference model,
+which ignores the flag because the filter never changes a result. These
+top-level tests cannot see whether a probe row was rejected, so the miss
+flags themselves are only checked by the unit tests.

@@ -128,3 +128,12 @@ checks that every beat before eos is full.
      - 40,000 rows at 50% selectivity with four rows per input beat and no
        backpressure. The measured rate is 4.000 input rows per cycle (target
        at least 3.6), and every output beat but the last was full.
+
+At the top level, ``filter_top_pred`` (in ``dv/top/filter``) runs twelve
+random join jobs with one to four predicates on any column of either table,
+some with the Bloom filter on. The expected result is the reference model's
+result of the same job on the rows that the unit's predicate model keeps,
+with the row IDs mapped back, and the expected counters are those of the
+whole tables plus one page stream per predicate. NOT IN jobs are not part of
+it yet, because whether the probe table is read then depends on the filtered
+build side.
