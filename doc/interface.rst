@@ -558,8 +558,9 @@ The constant is read by the type of the column:
 For example, a ``bytes`` column of width 3 holding "AB" followed by 0x00
 compares equal to the constant 0x414200, and a ``u8`` column never equals
 0x100. Predicates on the build side drop build rows before they reach the
-table, so a dropped build row is not in a right or full outer result and its
-key does not count as a NOT IN null. Predicates on the probe side drop probe
+table, so a dropped build row is not in a right or full outer result, its
+key does not count as a NOT IN null, and a build table whose rows are all
+dropped is empty for NOT IN. Predicates on the probe side drop probe
 rows, which then appear in no result. Each predicate column is read as a
 page stream of its own, after the key and payload columns of its table.
 
