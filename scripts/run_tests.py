@@ -17,7 +17,7 @@ TEST_DIR = "build/test"
 LOG_DIR = os.path.join(TEST_DIR, "logs")
 DEFAULT_TIMEOUT = 300
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
-             "--x-initial", "unique", "-j", "0", "--timescale", "1ns/1ps"]
+             "--x-initial", "unique", "--timescale", "1ns/1ps"]
 WAIVERS = ["rtl/lint_waivers.vlt", "dv/tb_waivers.vlt"]
 PERF_LINE = re.compile(r"^PERF\s+(\S+)\s+(\S+)\s+target\s+(>=|<=|>|<|==)\s+(\S+)\s*$")
 SIMULATOR_LINE = re.compile(r"^- (\S+:\d+: Verilog \$finish|S i m u l a t i o n|Verilator:)")
@@ -91,23 +91,53 @@ def build_dirs(tests):
     return dirs
 
 
-def build(key, directory):
+def source_bytes(filelist):
+    """Size of a build's sources and of the headers it can include, to order the builds."""
+    files, incdirs, _, _ = flist.parse(filelist)
+    for incdir in incdirs:
+        files += glob.glob(os.path.join(incdir, "*.svh"))
+    return sum(os.path.getsize(path) for path in set(files) if os.path.isfile(path))
+
+
+def last_durations():
+    """Run times of the previous run, to start the longest tests first."""
+    path = os.path.join(TEST_DIR, "results.tsv")
+    durations = {}
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 3:
+                    try:
+                        durations[fields[0]] = float(fields[2])
+                    except ValueError:
+                        pass
+    return durations
+
+
+def build(key, directory, jobs):
     filelist, top = key
     log_path = os.path.join(LOG_DIR, "build_" + os.path.basename(directory) + ".log")
     _, _, _, missing = flist.parse(filelist)
     if missing:
         with open(log_path, "w") as log:
             log.write("missing " + " ".join(missing) + "\n")
-        return key, "missing " + " ".join(missing)
-    command = VERILATOR + ["--top-module", top, "-Mdir", directory] + WAIVERS + ["-f", filelist]
+        return key, "missing " + " ".join(missing), 0.0
+    # With a job count, Verilator would also merge the C++ files into that many
+    # groups, which serializes the compile, so grouping is turned off.
+    command = VERILATOR + ["-j", str(jobs), "--output-groups", "0", "--top-module", top,
+                           "-Mdir", directory] + WAIVERS
+    command += ["-f", filelist]
+    start = time.monotonic()
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL)
+    seconds = time.monotonic() - start
     if result.returncode != 0:
-        return key, f"verilator exit {result.returncode}, see {log_path}"
-    return key, None
+        return key, f"verilator exit {result.returncode}, see {log_path}", seconds
+    return key, None, seconds
 
 
 def seed_of(name):
@@ -181,30 +211,35 @@ def main():
         print("0 passed, 0 failed")
         sys.exit(1)
 
-    # Builds
+    # Builds, largest first, and each build's tests as soon as it is done. Most
+    # builds end in one large C++ file that compiles alone, so we run several
+    # builds side by side with a few compile jobs each.
     dirs = build_dirs(tests)
-    build_errors = {}
-    build_jobs = max(1, min(len(dirs), (os.cpu_count() or 1) // 4))
-    with concurrent.futures.ThreadPoolExecutor(build_jobs) as pool:
-        for key, error in pool.map(lambda item: build(*item), dirs.items()):
+    count = {key: sum((test.filelist, test.top) == key for test in tests) for key in dirs}
+    order = sorted(dirs.items(), key=lambda item: (-source_bytes(item[0][0]), -count[item[0]]))
+    durations = last_durations()
+    cpus = os.cpu_count() or 1
+    build_jobs = max(1, min(len(dirs), cpus // 2))
+    compile_jobs = max(2, 2 * cpus // build_jobs)
+    with concurrent.futures.ThreadPoolExecutor(build_jobs) as builders, \
+            concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as runners:
+        builds = [builders.submit(build, *item, compile_jobs) for item in order]
+        runs = []
+        for done in concurrent.futures.as_completed(builds):
+            key, error, seconds = done.result()
+            mine = [test for test in tests if (test.filelist, test.top) == key]
             if error:
-                build_errors[key] = error
-                print(f"BUILD-ERROR {key[1]} ({key[0]}): {error}")
-
-    # Runs
-    runnable = []
-    for test in tests:
-        key = (test.filelist, test.top)
-        if key in build_errors:
-            test.status = "BUILD-ERROR"
-            test.detail = build_errors[key]
-            print(f"{test.status:15} {test.name}: {test.detail}", flush=True)
-        else:
-            runnable.append(test)
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        futures = [pool.submit(run, test, os.path.join(dirs[(test.filelist, test.top)],
-                                                       "V" + test.top)) for test in runnable]
-        for future in concurrent.futures.as_completed(futures):
+                print(f"BUILD-ERROR {key[1]} ({key[0]}): {error}", flush=True)
+                for test in mine:
+                    test.status = "BUILD-ERROR"
+                    test.detail = error
+                    print(f"{test.status:15} {test.name}: {test.detail}", flush=True)
+                continue
+            print(f"BUILT {key[1]} ({key[0]}) in {seconds:.0f} s", flush=True)
+            mine.sort(key=lambda test: -durations.get(test.name, test.timeout))
+            executable = os.path.join(dirs[key], "V" + key[1])
+            runs += [runners.submit(run, test, executable) for test in mine]
+        for future in concurrent.futures.as_completed(runs):
             test = future.result()
             detail = f": {test.detail}" if test.detail else ""
             print(f"{test.status:15} {test.name} ({test.seconds:.1f} s){detail}", flush=True)

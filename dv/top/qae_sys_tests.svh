@@ -1852,19 +1852,19 @@ endtask
 task automatic run_sys_test(string name, output bit known);
   known = 1'b1;
   case (name)
-    "sys_regs":          sys_regs();
-    "sys_join":          sys_join();
-    "sys_wrr":           sys_wrr();
-    "sys_bad_ring":      sys_bad_ring();
-    "sys_cpl_fault":     sys_cpl_fault();
-    "sys_abort":         sys_abort();
-    "sys_cpl_full":      sys_cpl_full();
-    "sys_race":          sys_race();
-    "sys_page_err":      sys_page_err();
-    "sys_desc_checks":   sys_desc_checks();
-    "sys_reset":         sys_reset();
-    "sys_halt_prefetch": sys_halt_prefetch();
-    "sys_reject_ring":   sys_reject_ring();
+    "sys_regs":          if (TestGroups[1]) sys_regs(); else known = 1'b0;
+    "sys_join":          if (TestGroups[1]) sys_join(); else known = 1'b0;
+    "sys_wrr":           if (TestGroups[2]) sys_wrr(); else known = 1'b0;
+    "sys_bad_ring":      if (TestGroups[3]) sys_bad_ring(); else known = 1'b0;
+    "sys_cpl_fault":     if (TestGroups[3]) sys_cpl_fault(); else known = 1'b0;
+    "sys_abort":         if (TestGroups[0]) sys_abort(); else known = 1'b0;
+    "sys_cpl_full":      if (TestGroups[1]) sys_cpl_full(); else known = 1'b0;
+    "sys_race":          if (TestGroups[1]) sys_race(); else known = 1'b0;
+    "sys_page_err":      if (TestGroups[4]) sys_page_err(); else known = 1'b0;
+    "sys_desc_checks":   if (TestGroups[4]) sys_desc_checks(); else known = 1'b0;
+    "sys_reset":         if (TestGroups[4]) sys_reset(); else known = 1'b0;
+    "sys_halt_prefetch": if (TestGroups[3]) sys_halt_prefetch(); else known = 1'b0;
+    "sys_reject_ring":   if (TestGroups[2]) sys_reject_ring(); else known = 1'b0;
     default:             known = 1'b0;
   endcase
 endtask

@@ -262,6 +262,16 @@ module tb_qae_top;
     rst_n = 1'b1;
   endtask
 
+  // A build can leave out groups of tests, one bit of QAE_TEST_GROUPS for each.
+  // The tests that are compiled in all land in one C++ coroutine, which g++
+  // needs minutes per megabyte to compile, so CI builds the groups apart and
+  // in parallel. Group 5 holds the join and performance tests.
+`ifdef QAE_TEST_GROUPS
+  localparam bit [5:0] TestGroups = `QAE_TEST_GROUPS;
+`else
+  localparam bit [5:0] TestGroups = '1;
+`endif
+
   `include "qae_sys_tests.svh"
 `ifdef QAE_JOIN_TESTS
   `include "qae_join_tests.svh"
@@ -298,7 +308,7 @@ module tb_qae_top;
       run_sys_test(test_name, known);
     end else if (test_name.substr(0, 4) == "join_" || test_name.substr(0, 4) == "perf_") begin
 `ifdef QAE_JOIN_TESTS
-      run_join_test(test_name, fw, mem, known);
+      if (TestGroups[5]) run_join_test(test_name, fw, mem, known);
 `else
       qae_fail("join tests are not compiled in (QAE_JOIN_TESTS)");
 `endif

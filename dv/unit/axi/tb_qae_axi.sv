@@ -1222,6 +1222,19 @@ module tb_qae_axi;
   // Main
   // ---------------------------------------------------------------------------
 
+  // A build can leave out groups of tests, one bit of QAE_TEST_GROUPS for each.
+  // The tests that are compiled in all land in one C++ coroutine, which g++
+  // needs minutes per megabyte to compile, so CI builds the groups apart.
+`ifdef QAE_TEST_GROUPS
+  localparam bit [3:0] TestGroups = `QAE_TEST_GROUPS;
+`else
+  localparam bit [3:0] TestGroups = '1;
+`endif
+
+`define TB_AXI_TEST(group, call) \
+  if (TestGroups[group]) call; \
+  else fail({test_name, " is not compiled into this build"});
+
   initial begin
     automatic int unsigned seed = 1;
     abort = 1'b0;
@@ -1244,16 +1257,16 @@ module tb_qae_axi;
     wait_cycles(2);
 
     case (test_name)
-      "axi_ooo": test_ooo();
-      "axi_split": test_split();
-      "axi_backpressure": test_backpressure();
-      "axi_rd_err": test_rd_err();
-      "axi_wr_err": test_wr_err();
-      "axi_abort": test_abort();
-      "axi_reset": test_reset();
-      "perf_axi_rd_single": test_perf_rd(1'b0);
-      "perf_axi_rd_64streams": test_perf_rd(1'b1);
-      "perf_axi_wr": test_perf_wr();
+      "axi_ooo": `TB_AXI_TEST(1, test_ooo())
+      "axi_split": `TB_AXI_TEST(2, test_split())
+      "axi_backpressure": `TB_AXI_TEST(2, test_backpressure())
+      "axi_rd_err": `TB_AXI_TEST(2, test_rd_err())
+      "axi_wr_err": `TB_AXI_TEST(3, test_wr_err())
+      "axi_abort": `TB_AXI_TEST(0, test_abort())
+      "axi_reset": `TB_AXI_TEST(1, test_reset())
+      "perf_axi_rd_single": `TB_AXI_TEST(3, test_perf_rd(1'b0))
+      "perf_axi_rd_64streams": `TB_AXI_TEST(3, test_perf_rd(1'b1))
+      "perf_axi_wr": `TB_AXI_TEST(3, test_perf_wr())
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -1167,6 +1167,22 @@ module tb_cmd;
     expect_reg(qreg(q, QRegStatus), {16'd0, 8'(code), 8'h4}, {what, ": halt cleared"});
   endtask
 
+  // The cases are queued and run from one loop, so the test program holds one
+  // copy of reject_case instead of one per case.
+  typedef struct {
+    job_desc_t desc;
+    err_code_e code;
+    bit [63:0] detail;
+    string     what;
+  } reject_t;
+
+  reject_t rejects[$];
+
+  function automatic void add_reject(job_desc_t desc, err_code_e code, bit [63:0] detail,
+                                     string what);
+    rejects.push_back('{desc, code, detail, what});
+  endfunction
+
   task automatic test_checks();
     job_desc_t d;
     longint unsigned b;
@@ -1178,79 +1194,84 @@ module tb_cmd;
 
     d = make_desc(OpJoinInner, 1, b, p);
     d.opcode = 4'd7;
-    reject_case(d, ErrOpcode, 7, "check 1 opcode");
+    add_reject(d, ErrOpcode, 7, "check 1 opcode");
     d = make_desc(OpJoinInner, 2, b, p);
     d.fmt = 2'd2;
-    reject_case(d, ErrOpcode, 64'h102, "check 1 fmt of a join");
+    add_reject(d, ErrOpcode, 64'h102, "check 1 fmt of a join");
     d = make_desc(OpJoinSemi, 3, b, p, 0);
     d.fmt = 2'd1;
-    reject_case(d, ErrOpcode, 64'h101, "check 1 fmt of semi");
+    add_reject(d, ErrOpcode, 64'h101, "check 1 fmt of semi");
     d = make_desc(OpSort, 4, b, p);
     d.fmt = 2'd3;
-    reject_case(d, ErrOpcode, 64'h103, "check 1 fmt of sort");
+    add_reject(d, ErrOpcode, 64'h103, "check 1 fmt of sort");
     d = make_desc(OpSort, 5, b, p);
     d.fmt = 2'd2;
-    reject_case(d, ErrUnsupported, 0, "check 2 sort");
+    add_reject(d, ErrUnsupported, 0, "check 2 sort");
     d = make_desc(OpJoinInner, 6, b, p);
     d.pred_count = 3'd1;
-    reject_case(d, ErrUnsupported, 7, "check 2 predicates");
+    add_reject(d, ErrUnsupported, 7, "check 2 predicates");
     d = make_desc(OpJoinInner, 7, b, p);
     d.topk = 32'd5;
-    reject_case(d, ErrUnsupported, 7, "check 2 topk");
+    add_reject(d, ErrUnsupported, 7, "check 2 topk");
     d = make_desc(OpJoinInner, 8, b + 8, p + 8);
-    reject_case(d, ErrAlign, 1, "check 3 build");
+    add_reject(d, ErrAlign, 1, "check 3 build");
     d = make_desc(OpJoinInner, 9, b, p + 16);
     d.out_base[4] = 1'b1;
-    reject_case(d, ErrAlign, 2, "check 3 probe");
+    add_reject(d, ErrAlign, 2, "check 3 probe");
     d = make_desc(OpJoinInner, 10, b, p);
     d.out_base[5] = 1'b1;
     d.scratch_base[0] = 1'b1;
     d.scratch_lines = 1;
-    reject_case(d, ErrAlign, 3, "check 3 out");
+    add_reject(d, ErrAlign, 3, "check 3 out");
     d = make_desc(OpJoinInner, 11, b, p);
     d.scratch_base[0] = 1'b1;
     d.scratch_lines = 1;
-    reject_case(d, ErrAlign, 5, "check 3 scratch");
+    add_reject(d, ErrAlign, 5, "check 3 scratch");
     d = make_desc(OpJoinInner, 12, b, p);
     d.out_lines = 0;
     d.capacity = 16'hFFFF;
-    reject_case(d, ErrRegion, 3, "check 4 out_lines");
+    add_reject(d, ErrRegion, 3, "check 4 out_lines");
     d = make_desc(OpJoinInner, 13, b, p);
     d.capacity = 16'(TableEntries + 1);
-    reject_case(d, ErrRegion, 0, "check 4 capacity");
+    add_reject(d, ErrRegion, 0, "check 4 capacity");
     d = make_desc(OpJoinInner, 14, b, p);
     d.key_cols_m1 = 2'd2;
     d.key_type[1] = 4'd8;
     d.key_type[2] = 4'd12;
-    reject_case(d, ErrKey, 2, "check 5 key type");
+    add_reject(d, ErrKey, 2, "check 5 key type");
     d = make_desc(OpJoinInner, 15, b, p);
     d.key_cols_m1 = 2'd2;
     d.key_type[1] = 4'(TypeBytes);
     d.key_width_m1[1] = 4'd7;
     d.key_type[2] = 4'(TypeU8);
-    reject_case(d, ErrKey, 4, "check 5 key width");
+    add_reject(d, ErrKey, 4, "check 5 key width");
     d = make_desc(OpJoinNotIn, 16, b, p, 0);
     d.key_cols_m1 = 2'd1;
     d.key_type[1] = 4'(TypeU8);
-    reject_case(d, ErrNotIn, 0, "check 5 NOT IN");
+    add_reject(d, ErrNotIn, 0, "check 5 NOT IN");
 
     // Check 6, after the job started
     d = make_desc(OpJoinInner, 20, make_table(10, 0, 0), p);
-    reject_case(d, ErrTableDesc, 15, "check 6 column count");
+    add_reject(d, ErrTableDesc, 15, "check 6 column count");
     d = make_desc(OpJoinInner, 21, b, p);
     d.payload_col = 4'd2;
-    reject_case(d, ErrTableDesc, 2, "check 6 payload index");
+    add_reject(d, ErrTableDesc, 2, "check 6 payload index");
     d = make_desc(OpJoinInner, 22, b, p);
     d.probe_key_col[0] = 4'd3;
-    reject_case(d, ErrTableDesc, 256 + 3, "check 6 probe key index");
+    add_reject(d, ErrTableDesc, 256 + 3, "check 6 probe key index");
     d = make_desc(OpJoinInner, 23, make_table(10, 0, 2, 1), p);
-    reject_case(d, ErrTableDesc, 1, "check 6 alignment");
+    add_reject(d, ErrTableDesc, 1, "check 6 alignment");
     d = make_desc(OpJoinInner, 24, b, make_table(10, 0, 2, 0, 1));
-    reject_case(d, ErrTableDesc, 256 + 1, "check 6 rows");
+    add_reject(d, ErrTableDesc, 256 + 1, "check 6 rows");
     d = make_desc(OpJoinInner, 25, b, make_table(10, 0, 2, 0, 0, TypeI64));
-    reject_case(d, ErrKey, 256, "check 6 probe key type");
+    add_reject(d, ErrKey, 256, "check 6 probe key type");
     d = make_desc(OpJoinInner, 26, make_table(10, 0, 2, 1, 1, TypeF64), p);
-    reject_case(d, ErrTableDesc, 1, "check 6 order: alignment before rows and type");
+    add_reject(d, ErrTableDesc, 1, "check 6 order: alignment before rows and type");
+
+    foreach (rejects[i]) begin
+      reject_case(rejects[i].desc, rejects[i].code, rejects[i].detail, rejects[i].what);
+    end
+    rejects.delete();
 
     // A good job still runs afterwards
     d = make_desc(OpJoinInner, 30, b, p);
@@ -1563,6 +1584,19 @@ module tb_cmd;
             0, 0, 32'hB1, 4, 5), "job after reset");
   endtask
 
+  // A build can leave out groups of tests, one bit of QAE_TEST_GROUPS for each.
+  // The tests that are compiled in all land in one C++ coroutine, which g++
+  // needs minutes per megabyte to compile, so CI builds the groups apart.
+`ifdef QAE_TEST_GROUPS
+  localparam bit [3:0] TestGroups = `QAE_TEST_GROUPS;
+`else
+  localparam bit [3:0] TestGroups = '1;
+`endif
+
+  `define TB_CMD_TEST(group, call) \
+  if (TestGroups[group]) call; \
+  else fail({test_name, " is not compiled into this build"});
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "cmd_regs";
@@ -1573,16 +1607,16 @@ module tb_cmd;
     rst_n <= 1'b1;
     @(posedge clk);
     case (test_name)
-      "cmd_regs": test_regs();
-      "cmd_wrr": test_wrr();
-      "cmd_jobs": test_jobs();
-      "cmd_checks": test_checks();
-      "cmd_errors": test_errors();
-      "cmd_abort": test_abort();
-      "cmd_fault": test_fault();
-      "cmd_cpl_full": test_cpl_full();
-      "cmd_prefetch": test_prefetch();
-      "cmd_reset": test_reset();
+      "cmd_regs": `TB_CMD_TEST(0, test_regs())
+      "cmd_wrr": `TB_CMD_TEST(1, test_wrr())
+      "cmd_jobs": `TB_CMD_TEST(2, test_jobs())
+      "cmd_checks": `TB_CMD_TEST(1, test_checks())
+      "cmd_errors": `TB_CMD_TEST(0, test_errors())
+      "cmd_abort": `TB_CMD_TEST(3, test_abort())
+      "cmd_fault": `TB_CMD_TEST(1, test_fault())
+      "cmd_cpl_full": `TB_CMD_TEST(1, test_cpl_full())
+      "cmd_prefetch": `TB_CMD_TEST(2, test_prefetch())
+      "cmd_reset": `TB_CMD_TEST(3, test_reset())
       default: fail({"unknown test ", test_name});
     endcase
     repeat (10) @(posedge clk);

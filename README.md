@@ -56,7 +56,17 @@ make perf      # the performance tests alone
 ```
 
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
-Python 3 with NumPy. `.ci/run` runs lint, elab and test from a fresh clone.
+Python 3 with NumPy. `.ci/run` runs lint, elab and test from a fresh clone,
+with lint and elab beside the test builds.
+
+Verilator compiles every test that a testbench calls into one C++ coroutine,
+and g++ takes about two minutes per megabyte of it. The large testbenches
+(`tb_qae_top`, `tb_cmd` and `tb_qae_axi`) are therefore built once per group
+of tests. A group is one bit of the `QAE_TEST_GROUPS` define, set in its own
+file list (for example `dv/top/tb_qae_top_group3.f`), and `tests.txt` names
+the list of each test's group. A test whose group is not compiled in fails.
+New tests go into a group whose largest generated file stays below about
+1.5 MB.
 `make synth` (full size) and `make pnr` (reduced size) need the OpenROAD flow
 in `FLOW_HOME`.
 
