@@ -220,9 +220,10 @@ Byte counters
 
 ``bytes_rd_o`` counts 64 bytes for every beat handed to a job client,
 ``bytes_wr_o`` the strobed bytes of every W beat of a job client, a few cycles
-after its handshake. Both clear on ``cnt_clear_i``. The upper 32 bits take a
-carry one cycle after the lower half wraps, so the counters are read once the
-traffic has drained.
+after its handshake. Both clear on ``cnt_clear_i``. To keep the 64-bit add out
+of one cycle, the upper 32 bits take a carry one cycle after the lower half
+wraps. The counter keeps the upper half plus one beside it and outputs that
+while the carry is pending, so both counters are exact in every cycle.
 
 Assertions
 ----------

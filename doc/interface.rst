@@ -280,9 +280,18 @@ Queue q has its registers at 0x100 + 0x80 * q.
 
 The counters and the error fields are written when a job of the queue
 completes and equal the values in its completion record. They do not change
-while a job runs, so a 64-bit value can only tear when a completion lands
-between the reads of its two halves, and firmware reads high, low and high
-again to detect it.
+while a job runs.
+
+Firmware reads a 64-bit value (``ERR``, ``ROWS_IN``, ``ROWS_OUT``,
+``BYTES_RD`` and ``BYTES_WR``) low word first. A read of a low word also copies
+the high word of the same value of the same queue into a holding register. The
+next read of that high word returns the copy and empties the register, and any
+other read of a high word returns the current value. A later low-word read
+replaces the copy, and reads of other registers leave it alone. Reset empties
+the register. Two reads, low then high, therefore return one value even when a
+completion lands between them. For example, if ``BYTES_RD`` of queue 3 changes
+from 0x0_FFFF_FFF0 to 0x1_0000_0040 between the two reads, firmware gets
+0xFFFF_FFF0 and 0x0, never 0x1_FFFF_FFF0.
 
 ``BASE_LO``, ``BASE_HI`` and ``SIZE`` take effect only while the queue is
 disabled and not running. A write to ``SIZE`` that takes effect also sets

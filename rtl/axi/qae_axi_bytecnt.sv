@@ -12,33 +12,43 @@ module qae_axi_bytecnt #(
     output logic [    63:0] count_o
 );
 
-  logic [31:0] low_q;
-  logic [31:0] high_q;
-  logic carry_q;
-  logic [32:0] low_sum;
+  localparam int unsigned HalfW = 32;
 
-  assign low_sum = {1'b0, low_q} + {{(33 - IncW) {1'b0}}, inc_i};
+  logic [HalfW-1:0] low_q;
+  logic [HalfW-1:0] high_q;
+  logic [HalfW-1:0] high_next_q;
+  logic             carry_q;
+  logic [  HalfW:0] low_sum;
 
-  // The upper half can trail the lower one by a cycle after a wrap. The
-  // counters are only read once the traffic has drained.
+  assign low_sum = {1'b0, low_q} + {{(HalfW + 1 - IncW) {1'b0}}, inc_i};
+
+  // The carry out of the lower half is applied a cycle late to keep the
+  // 64-bit add out of one cycle. We keep high_q + 1 ready beside high_q and
+  // pick it while the carry is pending, so the output never tears.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_q   <= '0;
-      high_q  <= '0;
-      carry_q <= 1'b0;
+      low_q       <= '0;
+      high_q      <= '0;
+      high_next_q <= HalfW'(1);
+      carry_q     <= 1'b0;
     end else if (clear_i) begin
-      low_q   <= '0;
-      high_q  <= '0;
-      carry_q <= 1'b0;
+      low_q       <= '0;
+      high_q      <= '0;
+      high_next_q <= HalfW'(1);
+      carry_q     <= 1'b0;
     end else begin
-      carry_q <= inc_valid_i && low_sum[32];
-      if (inc_valid_i) low_q <= low_sum[31:0];
-      if (carry_q) high_q <= high_q + 1'b1;
+      carry_q <= inc_valid_i && low_sum[HalfW];
+      if (inc_valid_i) low_q <= low_sum[HalfW-1:0];
+      if (carry_q) begin
+        high_q      <= high_next_q;
+        high_next_q <= high_next_q + 1'b1;
+      end
     end
   end
 
-  assign count_o = {high_q, low_q};
+  assign count_o = {carry_q ? high_next_q : high_q, low_q};
 
   `QAE_ASSERT_KNOWN(ByteCntKnown, count_o)
+  `QAE_ASSERT(ByteCntNextAhead, high_next_q == high_q + 1'b1)
 
 endmodule

@@ -90,6 +90,7 @@ module qae_cmd
   logic                              reg_wr_en;
   logic         [AxilAddrW-1:0]      reg_wr_addr;
   logic         [AxilDataW-1:0]      reg_wr_data;
+  logic                              reg_rd_en;
   logic         [AxilAddrW-1:0]      reg_rd_addr;
   logic         [AxilDataW-1:0]      reg_rd_data;
   logic                              ctrl_en;
@@ -174,6 +175,7 @@ module qae_cmd
       .wr_en_o         (reg_wr_en),
       .wr_addr_o       (reg_wr_addr),
       .wr_data_o       (reg_wr_data),
+      .rd_en_o         (reg_rd_en),
       .rd_addr_o       (reg_rd_addr),
       .rd_data_i       (reg_rd_data)
   );
@@ -184,6 +186,7 @@ module qae_cmd
       .wr_en_i      (reg_wr_en),
       .wr_addr_i    (reg_wr_addr),
       .wr_data_i    (reg_wr_data),
+      .rd_en_i      (reg_rd_en),
       .rd_addr_i    (reg_rd_addr),
       .rd_data_o    (reg_rd_data),
       .ctrl_en_o    (ctrl_en),

@@ -35,6 +35,7 @@ module qae_cmd_axil
     output logic                 wr_en_o,
     output logic [AxilAddrW-1:0] wr_addr_o,
     output logic [AxilDataW-1:0] wr_data_o,
+    output logic                 rd_en_o,
     output logic [AxilAddrW-1:0] rd_addr_o,
     input  logic [AxilDataW-1:0] rd_data_i
 );
@@ -72,6 +73,7 @@ module qae_cmd_axil
   assign wr_en_o = wr_commit && w_full_q;
   assign wr_addr_o = aw_addr_q;
   assign wr_data_o = w_data_q;
+  assign rd_en_o = ar_held_q;
   assign rd_addr_o = ar_addr_q;
 
   // Responses

@@ -13,6 +13,7 @@ module qae_cmd_regs
     input  logic                         wr_en_i,
     input  logic         [AxilAddrW-1:0] wr_addr_i,
     input  logic         [AxilDataW-1:0] wr_data_i,
+    input  logic                         rd_en_i,
     input  logic         [AxilAddrW-1:0] rd_addr_i,
     output logic         [AxilDataW-1:0] rd_data_o,
     output logic                         ctrl_en_o,
@@ -75,6 +76,12 @@ module qae_cmd_regs
   logic       [         31:0] parts_q       [NumQueues];
   logic       [         63:0] bytes_rd_q    [NumQueues];
   logic       [         63:0] bytes_wr_q    [NumQueues];
+
+  // High word held by the last low-word read
+  logic                       hold_valid_q;
+  logic       [   QueueW-1:0] hold_queue_q;
+  logic       [          6:0] hold_offset_q;
+  logic       [         31:0] hold_high_q;
 
   // Decode
   logic                       wr_global;
@@ -344,13 +351,54 @@ module qae_cmd_regs
     endcase
   end
 
-  assign rd_data_o = rd_queue ? queue_data : global_data;
+  // Split reads of 64-bit values. A low-word read keeps the high word of the
+  // same value, and the next read of that high word returns the kept copy, so
+  // a completion that lands between the two reads cannot tear the value.
+  logic        rd_low_word;
+  logic        hold_hit;
+  logic [31:0] rd_high_word;
+
+  always_comb begin
+    rd_low_word  = 1'b1;
+    rd_high_word = '0;
+    unique case (rd_qoff)
+      QRegErrLo: rd_high_word = detail_q[rd_qsel][63:32];
+      QRegRowsInLo: rd_high_word = rows_in_q[rd_qsel][63:32];
+      QRegRowsOutLo: rd_high_word = rows_out_q[rd_qsel][63:32];
+      QRegBytesRdLo: rd_high_word = bytes_rd_q[rd_qsel][63:32];
+      QRegBytesWrLo: rd_high_word = bytes_wr_q[rd_qsel][63:32];
+      default: rd_low_word = 1'b0;
+    endcase
+  end
+
+  assign hold_hit = hold_valid_q && rd_queue && (rd_qsel == hold_queue_q)
+      && (rd_qoff == hold_offset_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q  <= 1'b0;
+      hold_queue_q  <= '0;
+      hold_offset_q <= '0;
+      hold_high_q   <= '0;
+    end else if (rd_en_i && rd_queue && rd_low_word) begin
+      hold_valid_q  <= 1'b1;
+      hold_queue_q  <= rd_qsel;
+      hold_offset_q <= rd_qoff + 7'd4;
+      hold_high_q   <= rd_high_word;
+    end else if (rd_en_i && hold_hit) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  assign rd_data_o = !rd_queue ? global_data : (hold_hit ? hold_high_q : queue_data);
 
   // Assertions
   `QAE_ASSERT(regs_start_has_work, start_i |-> (head_q[start_queue_i] != tail_q[start_queue_i]))
   `QAE_ASSERT(regs_cpl_ok_without_fault, (cpl_done_i && cpl_res_i.ok) |-> !fault_q)
   `QAE_ASSERT(regs_start_not_busy, start_i |-> !job_running_i)
   `QAE_ASSERT_KNOWN(regs_irq_known, irq_o)
+  `QAE_ASSERT(regs_hold_is_high_word, hold_valid_q |-> (hold_offset_q[2] && !hold_offset_q[1]))
+  `QAE_COVER(regs_hold_differs, rd_en_i && hold_hit && (hold_high_q != queue_data))
   `QAE_COVER(regs_tail_meets_head,
              start_i && wr_queue && (wr_qsel == start_queue_i) && (wr_qoff == QRegTail))
   `QAE_COVER(regs_cpl_head_meets_tail,

@@ -585,13 +585,16 @@ module tb_cmd;
   end
   assign wrout_busy_model = !wr_idle[WrOut];
 
+  // Both counters start from bytes_base, which a test sets near a carry
+  longint unsigned bytes_base = 0;
+
   always @(posedge clk) begin
     if (!rst_n || cnt_clear) begin
-      bytes_rd <= '0;
-      bytes_wr <= '0;
+      bytes_rd <= bytes_base;
+      bytes_wr <= bytes_base;
     end else begin
       bytes_rd <= bytes_rd + 64'(pd_rows) * 8;
-      if (out_done) bytes_wr <= out_rows * 8;
+      if (out_done) bytes_wr <= bytes_base + out_rows * 8;
     end
   end
 
@@ -1584,6 +1587,71 @@ module tb_cmd;
             0, 0, 32'hB1, 4, 5), "job after reset");
   endtask
 
+  // Split reads of 64-bit registers across a carry of the low word
+  task automatic test_split_read();
+    localparam int Q = 3;
+    longint unsigned base[3] = '{
+        64'h0000_0000_FFFF_FF00,
+        64'h0000_0000_FFFF_FFF8,
+        64'h0000_0001_FFFF_FFF8
+    };
+    longint unsigned rd[3];
+    longint unsigned wr[3];
+    int idx;
+
+    fw_init();
+    enable_engine();
+
+    // Byte counts of three jobs, the last two past a carry. We compute them
+    // from the fake qae_axi, which starts both counters at bytes_base.
+    foreach (base[j]) begin
+      int rb;
+      int rp;
+      exp_cpl_t e;
+      rb = $urandom_range(1, 10);
+      rp = $urandom_range(1, 10);
+      rd[j] = base[j] + 64'(rb + rp) * 8;
+      wr[j] = base[j] + 64'(rp) * 8;
+      if (j == 0) begin
+        bytes_base = base[j];
+        e = ok_job(Q, 0, 32'h300, rb, rp);
+        e.check_counters = 1'b0;
+        run_one(Q, make_desc(OpJoinInner, 32'h300, make_table(rb, 0), make_table(rp, 0)), e,
+                "split read job 0");
+      end else begin
+        // Low word of the previous job, then its completion, then the high word
+        bit [ 6:0] lo_off;
+        bit [31:0] old_high;
+        lo_off   = (j == 1) ? QRegBytesRdLo : QRegBytesWrLo;
+        old_high = (j == 1) ? rd[j-1][63:32] : wr[j-1][63:32];
+        expect_reg(qreg(Q, lo_off), (j == 1) ? rd[j-1][31:0] : wr[j-1][31:0],
+                   "low word before the carry");
+        bytes_base = base[j];
+        fw_submit(Q, make_desc(OpJoinInner, 32'h300 + j, make_table(rb, 0), make_table(rp, 0)),
+                  idx);
+        fw_collect(1);
+        if (got_cpl[$].bytes_read != rd[j] || got_cpl[$].bytes_written != wr[j])
+          fail("completion byte counts");
+        expect_reg(qreg(Q, lo_off + 7'd4), old_high, "held high word after a completion");
+        expect_reg(qreg(Q, lo_off + 7'd4), (j == 1) ? rd[j][63:32] : wr[j][63:32],
+                   "live high word once the held one is read");
+      end
+    end
+
+    // Each low-word read replaces the held word, which belongs to one queue and value
+    expect_reg(qreg(Q, QRegBytesWrLo), wr[2][31:0], "BYTES_WR low");
+    expect_reg(qreg(Q, QRegBytesRdLo), rd[2][31:0], "BYTES_RD low");
+    expect_reg(qreg(Q, QRegBytesWrHi), wr[2][63:32], "BYTES_WR high after another low read");
+    expect_reg(qreg(Q + 1, QRegBytesRdHi), 0, "high word of another queue");
+    expect_reg(qreg(Q, QRegTag), 32'h302, "TAG between the halves");
+    expect_reg(qreg(Q, QRegBytesRdHi), rd[2][63:32], "BYTES_RD high");
+    expect_reg(qreg(Q, QRegRowsInLo), 32'((rd[2] - base[2]) / 8), "ROWS_IN low");
+    expect_reg(qreg(Q, QRegRowsInHi), 0, "ROWS_IN high");
+    expect_reg(qreg(Q, QRegErrLo), 0, "ERR low");
+    expect_reg(qreg(Q, QRegErrHi), 0, "ERR high");
+    bytes_base = 0;
+  endtask
+
   // A build can leave out groups of tests, one bit of QAE_TEST_GROUPS for each.
   // The tests that are compiled in all land in one C++ coroutine, which g++
   // needs minutes per megabyte to compile, so CI builds the groups apart.
@@ -1617,6 +1685,7 @@ module tb_cmd;
       "cmd_cpl_full": `TB_CMD_TEST(1, test_cpl_full())
       "cmd_prefetch": `TB_CMD_TEST(2, test_prefetch())
       "cmd_reset": `TB_CMD_TEST(3, test_reset())
+      "cmd_split_read": `TB_CMD_TEST(3, test_split_read())
       default: fail({"unknown test ", test_name});
     endcase
     repeat (10) @(posedge clk);

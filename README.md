@@ -113,4 +113,3 @@ the partition write bandwidth targets belong to units that are not built yet.
 | `make synth` of the full size failed in ABC technology mapping of the flattened design after 27 minutes. A hierarchical run (`SYNTH_HIERARCHICAL=1`) had not finished mapping qae_hash_commit when this was written. No timing figures are claimed. | cause not found yet |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage, formal proofs and the mutant runs are not in CI yet. The 30-row mutant table is drawn (`dv/mutants/mutants.tsv`) and has not been run. | time |
-| The upper word of a byte counter in qae_axi can trail the lower word by one cycle after a carry. The counters are read after traffic drains. | documented behaviour |
