@@ -35,12 +35,16 @@ perf: cases
 mutants:
 	$(PYTHON) scripts/run_mutants.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
-# Layout flow, outside CI
+# Layout flow, outside CI. SYNTH_TOP may name one unit (qae_cmd, qae_hash and
+# so on), which is synthesized and timed alone in build/synth/<unit>.
+SYNTH_WORK = $(CURDIR)/build/synth/$(SYNTH_TOP)
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	rm -rf build/synth/results build/synth/logs build/synth/reports build/synth/objects
-	$(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk WORK_HOME=$(CURDIR)/build/synth synth
-	@cat build/synth/summary.txt
+	rm -rf $(SYNTH_WORK)
+	$(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk WORK_HOME=$(SYNTH_WORK) \
+	  QAE_TIMING_DIR=$(SYNTH_WORK) synth
+	@cat $(SYNTH_WORK)/summary.txt
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }

@@ -11,6 +11,10 @@ report_checks -path_delay max -to $endpoints -group_path_count 20 -fields {slew 
   -digits 1 > $report_dir/worst_paths.txt
 report_checks -path_delay min -to $endpoints -group_path_count 5 -digits 1 \
   > $report_dir/hold_paths.txt
+
+# One line per endpoint, enough to list the worst paths of every module
+report_checks -path_delay max -to $endpoints -group_path_count 2000 -endpoint_path_count 1 \
+  -format end -digits 1 > $report_dir/worst_endpoints.txt
 report_worst_slack -max -digits 1 > $report_dir/summary.txt
 report_tns -digits 1 >> $report_dir/summary.txt
 report_design_area >> $report_dir/summary.txt
