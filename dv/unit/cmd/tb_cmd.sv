@@ -592,13 +592,16 @@ module tb_cmd;
   end
   assign wrout_busy_model = !wr_idle[WrOut];
 
+  // Both counters start from bytes_base, which a test sets near a carry
+  longint unsigned bytes_base = 0;
+
   always @(posedge clk) begin
     if (!rst_n || cnt_clear) begin
-      bytes_rd <= '0;
-      bytes_wr <= '0;
+      bytes_rd <= bytes_base;
+      bytes_wr <= bytes_base;
     end else begin
       bytes_rd <= bytes_rd + 64'(pd_rows) * 8;
-      if (out_done) bytes_wr <= out_rows * 8;
+      if (out_done) bytes_wr <= bytes_base + out_rows * 8;
     end
   end
 
@@ -1174,6 +1177,22 @@ module tb_cmd;
     expect_reg(qreg(q, QRegStatus), {16'd0, 8'(code), 8'h4}, {what, ": halt cleared"});
   endtask
 
+  // The cases are queued and run from one loop, so the test program holds one
+  // copy of reject_case instead of one per case.
+  typedef struct {
+    job_desc_t desc;
+    err_code_e code;
+    bit [63:0] detail;
+    string     what;
+  } reject_t;
+
+  reject_t rejects[$];
+
+  function automatic void add_reject(job_desc_t desc, err_code_e code, bit [63:0] detail,
+                                     string what);
+    rejects.push_back('{desc, code, detail, what});
+  endfunction
+
   task automatic test_checks();
     job_desc_t d;
     longint unsigned b;
@@ -1185,83 +1204,88 @@ module tb_cmd;
 
     d = make_desc(OpJoinInner, 1, b, p);
     d.opcode = 4'd7;
-    reject_case(d, ErrOpcode, 7, "check 1 opcode");
+    add_reject(d, ErrOpcode, 7, "check 1 opcode");
     d = make_desc(OpJoinInner, 2, b, p);
     d.fmt = 2'd2;
-    reject_case(d, ErrOpcode, 64'h102, "check 1 fmt of a join");
+    add_reject(d, ErrOpcode, 64'h102, "check 1 fmt of a join");
     d = make_desc(OpJoinSemi, 3, b, p, 0);
     d.fmt = 2'd1;
-    reject_case(d, ErrOpcode, 64'h101, "check 1 fmt of semi");
+    add_reject(d, ErrOpcode, 64'h101, "check 1 fmt of semi");
     d = make_desc(OpSort, 4, b, p);
     d.fmt = 2'd3;
-    reject_case(d, ErrOpcode, 64'h103, "check 1 fmt of sort");
+    add_reject(d, ErrOpcode, 64'h103, "check 1 fmt of sort");
     d = make_desc(OpSort, 5, b, p);
     d.fmt = 2'd2;
-    reject_case(d, ErrUnsupported, 0, "check 2 sort");
+    add_reject(d, ErrUnsupported, 0, "check 2 sort");
     d = make_desc(OpJoinInner, 6, b, p);
     d.pred_count = 3'd5;
-    reject_case(d, ErrUnsupported, 7, "check 2 more than four predicates");
+    add_reject(d, ErrUnsupported, 7, "check 2 more than four predicates");
     d = make_desc(OpJoinInner, 7, b, p);
     d.topk = 32'd5;
-    reject_case(d, ErrUnsupported, 7, "check 2 topk");
+    add_reject(d, ErrUnsupported, 7, "check 2 topk");
     d = make_desc(OpJoinInner, 8, b + 8, p + 8);
-    reject_case(d, ErrAlign, 1, "check 3 build");
+    add_reject(d, ErrAlign, 1, "check 3 build");
     d = make_desc(OpJoinInner, 9, b, p + 16);
     d.out_base[4] = 1'b1;
-    reject_case(d, ErrAlign, 2, "check 3 probe");
+    add_reject(d, ErrAlign, 2, "check 3 probe");
     d = make_desc(OpJoinInner, 10, b, p);
     d.out_base[5] = 1'b1;
     d.scratch_base[0] = 1'b1;
     d.scratch_lines = 1;
-    reject_case(d, ErrAlign, 3, "check 3 out");
+    add_reject(d, ErrAlign, 3, "check 3 out");
     d = make_desc(OpJoinInner, 11, b, p);
     d.scratch_base[0] = 1'b1;
     d.scratch_lines = 1;
-    reject_case(d, ErrAlign, 5, "check 3 scratch");
+    add_reject(d, ErrAlign, 5, "check 3 scratch");
     d = make_desc(OpJoinInner, 11, b, p);
     d.pred_count = 3'd1;
     d.pred_addr[3] = 1'b1;
-    reject_case(d, ErrAlign, 6, "check 3 predicate block");
+    add_reject(d, ErrAlign, 6, "check 3 predicate block");
     d = make_desc(OpJoinInner, 12, b, p);
     d.out_lines = 0;
     d.capacity = 16'hFFFF;
-    reject_case(d, ErrRegion, 3, "check 4 out_lines");
+    add_reject(d, ErrRegion, 3, "check 4 out_lines");
     d = make_desc(OpJoinInner, 13, b, p);
     d.capacity = 16'(TableEntries + 1);
-    reject_case(d, ErrRegion, 0, "check 4 capacity");
+    add_reject(d, ErrRegion, 0, "check 4 capacity");
     d = make_desc(OpJoinInner, 14, b, p);
     d.key_cols_m1 = 2'd2;
     d.key_type[1] = 4'd8;
     d.key_type[2] = 4'd12;
-    reject_case(d, ErrKey, 2, "check 5 key type");
+    add_reject(d, ErrKey, 2, "check 5 key type");
     d = make_desc(OpJoinInner, 15, b, p);
     d.key_cols_m1 = 2'd2;
     d.key_type[1] = 4'(TypeBytes);
     d.key_width_m1[1] = 4'd7;
     d.key_type[2] = 4'(TypeU8);
-    reject_case(d, ErrKey, 4, "check 5 key width");
+    add_reject(d, ErrKey, 4, "check 5 key width");
     d = make_desc(OpJoinNotIn, 16, b, p, 0);
     d.key_cols_m1 = 2'd1;
     d.key_type[1] = 4'(TypeU8);
-    reject_case(d, ErrNotIn, 0, "check 5 NOT IN");
+    add_reject(d, ErrNotIn, 0, "check 5 NOT IN");
 
     // Check 6, after the job started
     d = make_desc(OpJoinInner, 20, make_table(10, 0, 0), p);
-    reject_case(d, ErrTableDesc, 15, "check 6 column count");
+    add_reject(d, ErrTableDesc, 15, "check 6 column count");
     d = make_desc(OpJoinInner, 21, b, p);
     d.payload_col = 4'd2;
-    reject_case(d, ErrTableDesc, 2, "check 6 payload index");
+    add_reject(d, ErrTableDesc, 2, "check 6 payload index");
     d = make_desc(OpJoinInner, 22, b, p);
     d.probe_key_col[0] = 4'd3;
-    reject_case(d, ErrTableDesc, 256 + 3, "check 6 probe key index");
+    add_reject(d, ErrTableDesc, 256 + 3, "check 6 probe key index");
     d = make_desc(OpJoinInner, 23, make_table(10, 0, 2, 1), p);
-    reject_case(d, ErrTableDesc, 1, "check 6 alignment");
+    add_reject(d, ErrTableDesc, 1, "check 6 alignment");
     d = make_desc(OpJoinInner, 24, b, make_table(10, 0, 2, 0, 1));
-    reject_case(d, ErrTableDesc, 256 + 1, "check 6 rows");
+    add_reject(d, ErrTableDesc, 256 + 1, "check 6 rows");
     d = make_desc(OpJoinInner, 25, b, make_table(10, 0, 2, 0, 0, TypeI64));
-    reject_case(d, ErrKey, 256, "check 6 probe key type");
+    add_reject(d, ErrKey, 256, "check 6 probe key type");
     d = make_desc(OpJoinInner, 26, make_table(10, 0, 2, 1, 1, TypeF64), p);
-    reject_case(d, ErrTableDesc, 1, "check 6 order: alignment before rows and type");
+    add_reject(d, ErrTableDesc, 1, "check 6 order: alignment before rows and type");
+
+    foreach (rejects[i]) begin
+      reject_case(rejects[i].desc, rejects[i].code, rejects[i].detail, rejects[i].what);
+    end
+    rejects.delete();
 
     // A good job still runs afterwards
     d = make_desc(OpJoinInner, 30, b, p);
@@ -1574,6 +1598,84 @@ module tb_cmd;
             0, 0, 32'hB1, 4, 5), "job after reset");
   endtask
 
+  // Split reads of 64-bit registers across a carry of the low word
+  task automatic test_split_read();
+    localparam int Q = 3;
+    longint unsigned base[3] = '{
+        64'h0000_0000_FFFF_FF00,
+        64'h0000_0000_FFFF_FFF8,
+        64'h0000_0001_FFFF_FFF8
+    };
+    longint unsigned rd[3];
+    longint unsigned wr[3];
+    int idx;
+
+    fw_init();
+    enable_engine();
+
+    // Byte counts of three jobs, the last two past a carry. We compute them
+    // from the fake qae_axi, which starts both counters at bytes_base.
+    foreach (base[j]) begin
+      int rb;
+      int rp;
+      exp_cpl_t e;
+      rb = $urandom_range(1, 10);
+      rp = $urandom_range(1, 10);
+      rd[j] = base[j] + 64'(rb + rp) * 8;
+      wr[j] = base[j] + 64'(rp) * 8;
+      if (j == 0) begin
+        bytes_base = base[j];
+        e = ok_job(Q, 0, 32'h300, rb, rp);
+        e.check_counters = 1'b0;
+        run_one(Q, make_desc(OpJoinInner, 32'h300, make_table(rb, 0), make_table(rp, 0)), e,
+                "split read job 0");
+      end else begin
+        // Low word of the previous job, then its completion, then the high word
+        bit [ 6:0] lo_off;
+        bit [31:0] old_high;
+        lo_off   = (j == 1) ? QRegBytesRdLo : QRegBytesWrLo;
+        old_high = (j == 1) ? rd[j-1][63:32] : wr[j-1][63:32];
+        expect_reg(qreg(Q, lo_off), (j == 1) ? rd[j-1][31:0] : wr[j-1][31:0],
+                   "low word before the carry");
+        bytes_base = base[j];
+        fw_submit(Q, make_desc(OpJoinInner, 32'h300 + j, make_table(rb, 0), make_table(rp, 0)),
+                  idx);
+        fw_collect(1);
+        if (got_cpl[$].bytes_read != rd[j] || got_cpl[$].bytes_written != wr[j])
+          fail("completion byte counts");
+        expect_reg(qreg(Q, lo_off + 7'd4), old_high, "held high word after a completion");
+        expect_reg(qreg(Q, lo_off + 7'd4), (j == 1) ? rd[j][63:32] : wr[j][63:32],
+                   "live high word once the held one is read");
+      end
+    end
+
+    // Each low-word read replaces the held word, which belongs to one queue and value
+    expect_reg(qreg(Q, QRegBytesWrLo), wr[2][31:0], "BYTES_WR low");
+    expect_reg(qreg(Q, QRegBytesRdLo), rd[2][31:0], "BYTES_RD low");
+    expect_reg(qreg(Q, QRegBytesWrHi), wr[2][63:32], "BYTES_WR high after another low read");
+    expect_reg(qreg(Q + 1, QRegBytesRdHi), 0, "high word of another queue");
+    expect_reg(qreg(Q, QRegTag), 32'h302, "TAG between the halves");
+    expect_reg(qreg(Q, QRegBytesRdHi), rd[2][63:32], "BYTES_RD high");
+    expect_reg(qreg(Q, QRegRowsInLo), 32'((rd[2] - base[2]) / 8), "ROWS_IN low");
+    expect_reg(qreg(Q, QRegRowsInHi), 0, "ROWS_IN high");
+    expect_reg(qreg(Q, QRegErrLo), 0, "ERR low");
+    expect_reg(qreg(Q, QRegErrHi), 0, "ERR high");
+    bytes_base = 0;
+  endtask
+
+  // A build can leave out groups of tests, one bit of QAE_TEST_GROUPS for each.
+  // The tests that are compiled in all land in one C++ coroutine, which g++
+  // needs minutes per megabyte to compile, so CI builds the groups apart.
+`ifdef QAE_TEST_GROUPS
+  localparam bit [3:0] TestGroups = `QAE_TEST_GROUPS;
+`else
+  localparam bit [3:0] TestGroups = '1;
+`endif
+
+  `define TB_CMD_TEST(group, call) \
+  if (TestGroups[group]) call; \
+  else fail({test_name, " is not compiled into this build"});
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "cmd_regs";
@@ -1584,16 +1686,17 @@ module tb_cmd;
     rst_n <= 1'b1;
     @(posedge clk);
     case (test_name)
-      "cmd_regs": test_regs();
-      "cmd_wrr": test_wrr();
-      "cmd_jobs": test_jobs();
-      "cmd_checks": test_checks();
-      "cmd_errors": test_errors();
-      "cmd_abort": test_abort();
-      "cmd_fault": test_fault();
-      "cmd_cpl_full": test_cpl_full();
-      "cmd_prefetch": test_prefetch();
-      "cmd_reset": test_reset();
+      "cmd_regs": `TB_CMD_TEST(0, test_regs())
+      "cmd_wrr": `TB_CMD_TEST(1, test_wrr())
+      "cmd_jobs": `TB_CMD_TEST(2, test_jobs())
+      "cmd_checks": `TB_CMD_TEST(1, test_checks())
+      "cmd_errors": `TB_CMD_TEST(0, test_errors())
+      "cmd_abort": `TB_CMD_TEST(3, test_abort())
+      "cmd_fault": `TB_CMD_TEST(1, test_fault())
+      "cmd_cpl_full": `TB_CMD_TEST(1, test_cpl_full())
+      "cmd_prefetch": `TB_CMD_TEST(2, test_prefetch())
+      "cmd_reset": `TB_CMD_TEST(3, test_reset())
+      "cmd_split_read": `TB_CMD_TEST(3, test_split_read())
       default: fail({"unknown test ", test_name});
     endcase
     repeat (10) @(posedge clk);

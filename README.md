@@ -56,7 +56,17 @@ make perf      # the performance tests alone
 ```
 
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
-Python 3 with NumPy. `.ci/run` runs lint, elab and test from a fresh clone.
+Python 3 with NumPy. `.ci/run` runs lint, elab and test from a fresh clone,
+with lint and elab beside the test builds.
+
+Verilator compiles every test that a testbench calls into one C++ coroutine,
+and g++ takes about two minutes per megabyte of it. The large testbenches
+(`tb_qae_top`, `tb_cmd` and `tb_qae_axi`) are therefore built once per group
+of tests. A group is one bit of the `QAE_TEST_GROUPS` define, set in its own
+file list (for example `dv/top/tb_qae_top_group3.f`), and `tests.txt` names
+the list of each test's group. A test whose group is not compiled in fails.
+New tests go into a group whose largest generated file stays below about
+1.5 MB.
 `make synth` (full size) and `make pnr` (reduced size) need the OpenROAD flow
 in `FLOW_HOME`.
 
@@ -104,4 +114,3 @@ the partition write bandwidth targets belong to units that are not built yet.
 | `make synth` of the full size failed in ABC technology mapping of the flattened design after 27 minutes. A hierarchical run (`SYNTH_HIERARCHICAL=1`) had not finished mapping qae_hash_commit when this was written. No timing figures are claimed. | cause not found yet |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage, formal proofs and the mutant runs are not in CI yet. The 30-row mutant table is drawn (`dv/mutants/mutants.tsv`) and has not been run. | time |
-| The upper word of a byte counter in qae_axi can trail the lower word by one cycle after a carry. The counters are read after traffic drains. | documented behaviour |
