@@ -398,6 +398,25 @@ package qae_pkg;
     logic [31:0]         records;
   } spill_src_t;
 
+  // Commands of qae_part. Clear starts a side, histogram passes count its
+  // records, Allocate places its regions, scatter passes write them and Flush
+  // writes what is left and fills the side's directory.
+  typedef enum logic [2:0] {
+    PartOpClear     = 3'd0,
+    PartOpHistogram = 3'd1,
+    PartOpAllocate  = 3'd2,
+    PartOpScatter   = 3'd3,
+    PartOpFlush     = 3'd4
+  } part_op_e;
+
+  typedef struct packed {
+    part_op_e            op;
+    logic                level;
+    logic                side;
+    logic [AxiAddrW-1:0] region_base;
+    logic [AxiAddrW-1:0] region_limit;
+  } part_cmd_t;
+
   // ---------------------------------------------------------------------------
   // AXI client ports of qae_axi
   // ---------------------------------------------------------------------------

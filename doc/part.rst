@@ -1,0 +1,427 @@
+qae_part design note
+====================
+
+qae_part splits one side of a grace join into 64 partitions in the job's
+scratch region. A histogram pass counts the records of every partition, and
+the unit then places one contiguous region per partition at the worst-case
+coded size of its records. Scatter passes collect the records in staging
+groups of 16 per partition, send every full group through the spill encoder
+and gather the coded words in a 256-byte write-combining buffer per partition,
+which leaves as one four-beat burst on write client ``WrPart`` when it is full.
+At the end of a side, a flush writes the partial groups and buffers and fills
+the partition directory that reload reads.
+
+Records arrive as ``key_beat_t`` beats of up to four records. The partition of
+a record at level L is hash bits [31-6L:26-6L], so level 0 uses bits [31:26]
+and level 1 bits [25:20]. Records with ``key_null`` or ``bloom_miss`` set are
+neither counted nor written, because those rows are handled at once by the
+join.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``qae_part``
+     - Command sequence, histogram and record counters, directory RAM and the
+       count of spilled partitions.
+   * - ``qae_part_count``
+     - 64 counters that take up to four increments per cycle in any mix.
+   * - ``qae_part_alloc``
+     - Region placement, one partition per cycle through a four-stage
+       pipeline, and the scratch limit check.
+   * - ``qae_part_stage``
+     - Record window, slot assignment, the 16 staging banks, group reads and
+       the group queue in front of the encoder.
+   * - ``qae_part_wcb``
+     - Write-combining buffers, the spare pool, the drain queue and the write
+       client.
+   * - ``qae_part_pkg``
+     - Sizes, the staging record, the drain entry and the directory entry.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Description
+   * - ``flush_i``
+     - in
+     - Drops everything. Every control register, FIFO and the spare pool
+       return to their reset state in the next cycle. Writes already handed
+       to qae_axi are its own business (its abort).
+   * - ``start_i``
+     - in
+     - Start of a job. Same as ``flush_i``, and also clears
+       ``parts_spilled_o``. ``flush_i`` clears it too.
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - in/out
+     - One command (``part_cmd_t``). Ready only while no command runs.
+   * - ``done_o``, ``status_o``
+     - out
+     - One-cycle pulse when the command has finished, with ``ErrNone`` or,
+       after Allocate, ``ErrScratchOverflow``.
+   * - ``alloc_end_o``
+     - out
+     - First byte after the last region placed by the latest Allocate.
+   * - ``in_valid_i``, ``in_ready_o``, ``in_i``
+     - in/out
+     - Record beats (``key_beat_t``) of a histogram or scatter pass. A pass
+       ends with the beat that carries ``eos``. Ready is low outside passes.
+   * - ``enc_valid_o``, ``enc_ready_i``, ``enc_o``
+     - out/in
+     - Groups to the spill encoder (``spill_in_beat_t``), one to four beats
+       each, ``last`` on the final beat.
+   * - ``enc_idle_i``
+     - in
+     - The encoder holds no group. Used only by Flush.
+   * - ``pack_valid_i``, ``pack_ready_o``, ``pack_i``
+     - in/out
+     - Coded words from the packer (``spill_out_beat_t``). Ready is low only
+       while all 16 spare buffers are waiting to drain, and during the
+       buffer walk of Flush.
+   * - ``wr_req_*``, ``wr_data_*``
+     - out/in
+     - Write client ``WrPart`` of qae_axi.
+   * - ``dir_req_i``, ``dir_level_i``, ``dir_side_i``, ``dir_part_i``
+     - in
+     - Directory read of one partition of side 0 or 1 at level 0 or 1.
+   * - ``dir_valid_o``, ``dir_src_o``, ``dir_bytes_o``
+     - out
+     - The cycle after a request: the region as ``spill_src_t`` (base,
+       64-byte lines covering the coded bytes, records) and the coded bytes.
+   * - ``parts_spilled_o``
+     - out
+     - Non-empty partitions of every side flushed since the job started.
+
+Commands
+--------
+
+A side is processed with the commands below, in this order. Histogram and
+scatter passes may each be repeated, and the passes of a side must present
+the same records in total. A side is flushed once, because a flushed
+partition ends in a partial buffer and cannot be appended to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Command
+     - Action
+   * - Clear
+     - Starts a side at ``cmd_i.level``. Zeroes the histogram and record
+       counters, the fill of every staging group and every buffer. Must not
+       be given while a previous side is still flushing.
+   * - Histogram
+     - Counts the records of the input until ``eos``. Nothing is written and
+       nothing is emitted. ``in_ready_o`` stays high.
+   * - Allocate
+     - Places the regions from ``region_base`` (rounded up to 256 bytes) in
+       partition order and checks them against ``region_limit``. Takes about
+       70 cycles.
+   * - Scatter
+     - Stages the records of the input until ``eos``. Groups and buffers
+       that are not full stay open for the next pass.
+   * - Flush
+     - Sends every partial group to the encoder, waits until the encoder is
+       idle, writes every partial buffer, and stores base, coded size and
+       record count of every partition in the directory of ``cmd_i.level``
+       and ``cmd_i.side``.
+       ``done_o`` comes when every burst has been handed to qae_axi.
+
+Write responses are not tracked here. The sequencer must wait for
+``wr_idle_o[WrPart]`` of qae_axi before a phase reads the regions.
+
+Regions
+-------
+
+A spilled group of n records is one header word followed by four blocks (key
+bits [127:64], key bits [63:0], row ID and payload), each padded to whole
+64-bit words. Because the encoder always takes the cheapest option and the
+bit-packed option never exceeds the field width, a block of n values of W bits
+is at most ceil(n W / 64) words. A group therefore takes at most
+1 + 3n + ceil(n / 2) words, which is 57 words for 16 records.
+
+Groups are cut only when they are full or at Flush, so a partition of r
+records holds ceil(r / 16) groups. Summed over the groups, the coded size is at
+most 28 r + 12 ceil(r / 16) bytes, and a region is that size rounded up to a
+multiple of 256 bytes. For example, 17 records give at most 476 + 24 = 500
+bytes, so the region is 512 bytes. An empty partition gets no space, and its
+base equals the base of the next partition.
+
+Allocate walks the partitions in order, one per cycle. It reads the count,
+forms the two product terms, adds them and rounds to 256-byte blocks, and adds
+the block count to the running end, so no stage holds more than one wide add.
+After partition 63 it compares the end with ``region_limit`` rounded down to
+256 bytes, and ``status_o`` is ``ErrScratchOverflow`` when the regions do not
+fit. The regions are placed in either case, so firmware sees the same bases
+when it retries with a larger region.
+
+Scatter
+-------
+
+Records enter a 16-entry window, null keys and Bloom misses are dropped there,
+and the survivors are packed. A beat is taken while the window holds at most
+12 records. Each cycle, the up to four oldest records are given the next slots
+of their partition's group (the fill of the partition plus the number of older
+records of the same partition in that cycle). Slot k of every partition lives
+in staging bank k, a one-read, one-write RAM of 64 records, so the records of
+one partition always land in different banks, whatever their number.
+
+The oldest records are taken in order, and the take ends at the first record
+that would collide, which happens in these cases:
+
+* it has the slot of an older record of another partition (a bank conflict)
+* its slot is past 15, because an older record completes its group in the
+  same cycle
+* it would complete a second group in the cycle, or no group credit is left
+
+With random partitions about 3.1 records are taken per cycle, and four per
+cycle when all records go to one partition.
+
+A group that completes is read from all 16 banks in the cycle of its last
+writes. Those writes are forwarded into the read data in the next cycle,
+because a bank returns undefined data on a read of the word it writes. The
+partition can therefore take new records at slot 0 in the very next cycle.
+The group goes into a queue of four groups, held as one RAM per beat of four
+records, and leaves for the encoder one beat per cycle. A group credit is
+taken when the group completes and returned when its last beat has been read,
+so the queue never overflows.
+
+Write combining
+---------------
+
+There are 80 buffers of 256 bytes. Each partition owns one, and 16 spares sit
+in a pool. The buffers are stored as eight banks of 64-bit words (320 x 64
+each), and word position p of a buffer is in bank p mod 8, so the up to eight
+words of a packer beat, rotated by the partition's fill, always go to eight
+different banks. A beat that fills its buffer puts its remaining words at the
+start of a spare, the spare becomes the partition's buffer, and the full
+buffer is queued with its burst address (region base plus 256 bytes for every
+full buffer before it). The drain reads the four lines of the queue head, one
+per cycle, and returns the buffer to the pool after its last read. Regions and
+buffers are 256-byte aligned, so a burst never crosses 4 KB.
+
+Flush writes each partial buffer as one burst of the lines that hold data.
+The last line carries strobes only for the words written, so ``dir_bytes_o``
+is exactly the coded size and the bytes after it in memory are left alone.
+Reload reads ``lines`` whole lines and stops after ``records`` records. A
+partial buffer is swapped for a spare like a full one, so the pool holds 16
+buffers again once everything has drained.
+
+Errors, flush and reset
+-----------------------
+
+The unit raises only ``ErrScratchOverflow``. A write that fails is reported by
+qae_axi on its error port with client ``WrPart``, and the sequencer ends the
+job. The unit itself finishes its current command normally in that case.
+``flush_i`` drops every record in the window, the banks and the queues, and
+the next job starts clean. RAM contents are never read before they are
+written in a side, so neither a flush nor a reset needs to clear them.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``RecordsConserved``
+     - Once the stage has drained and every fill is zero, the records taken
+       equal the records sent to the encoder.
+   * - ``RecordsNotInvented``
+     - Never more records sent to the encoder than taken.
+   * - ``PoolConserved``
+     - Spares, queued and draining buffers and a queue entry in flight always
+       make 16.
+   * - ``BurstAligned``, ``BurstInPage``
+     - Every burst starts on 256 bytes and ends inside its 4 KB page.
+   * - ``OneWriterPerBank``
+     - No staging bank is written twice in a cycle.
+   * - ``TakeIsPrefix``
+     - The records taken in a cycle are the oldest ones.
+   * - ``ScatterWithinHistogram``
+     - No partition receives more records than its histogram counted.
+   * - handshakes
+     - Command, input, encoder, packer and write client hold valid and data
+       until taken.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/part``) runs qae_part with the real qae_axi and
+the AXI memory model of the qae_axi testbench, with a 100-cycle write
+response latency (200 in the performance test) and 10% random deassertion of
+AWREADY, WREADY and BVALID. The spill encoder is a testbench model
+(``tb_part_spill_model``) that codes every block bit-packed at the depth of
+its values. That is a legal coding but not the real encoder's option choice.
+With ``TB_PART_SPILL_RTL`` defined the testbench instantiates ``qae_spill_enc``
+instead, and that build has not been run yet.
+
+The testbench computes the partition of every record from its hash, the
+expected region bases from the bound above, and, after the flush, reads every
+region back from memory and decodes it by the block coding rules of the
+interface specification (bit-packed, constant and DPCM plus Rice). Each
+partition must decode to exactly its input records as a multiset, the coded
+size must match the directory, every burst must lie in its partition's region
+with each line written once, and the bytes after the coded end of a region
+must be unchanged. Functional tests add 5% null-key and Bloom-miss records,
+random beat fill, 10% input gaps, 10% encoder stalls and random packer word
+counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``part_random``, ``part_random_s2``
+     - 20,000 records with random 16-byte keys
+   * - ``part_one_partition``
+     - 5,000 records in one partition, so every beat is four records of it
+   * - ``part_one_record``
+     - a single record
+   * - ``part_group_edges``
+     - partitions of 1, 15, 16, 17, 31, 32, 33, 48, 64 and 65 records,
+       shuffled
+   * - ``part_every_partition``
+     - every partition at level 1, two passes per side, then a second side
+       placed after the first, and the first side's directory read again
+   * - ``part_overflow``
+     - a region one byte short gives ``ErrScratchOverflow``, the exact size
+       passes
+   * - ``part_write_error``
+     - SLVERR on 4 KB of the region is reported for ``WrPart``, and the unit
+       still completes its flush
+   * - ``part_flush``, ``part_reset``
+     - a flush or a reset in mid-scatter, then a clean job
+   * - ``perf_part_scatter``
+     - 65,536 records with random 8-byte keys and 8-byte payloads in full
+       beats, then the same keys without payload
+
+The performance figure is W beats over the cycles in which WREADY was
+offered, counted while the scatter input streams. The testbench model emits
+one group per packer beat, which loses some of the port for short last beats,
+so the real packer, which may share a beat between groups of one partition,
+should do no worse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Measured
+     - Target
+   * - 8-byte keys with 8-byte payloads
+     - 0.975
+     - at least 0.90
+   * - 8-byte keys alone
+     - 0.579
+     - none, bounded by four records per cycle
+
+Driving a grace join
+--------------------
+
+This section describes how the job sequencer is expected to use the unit for
+a join whose build side does not fit in the table. It is not wired yet.
+
+Build side
+~~~~~~~~~~
+
+The build phase inserts rows until qae_hash reports the table full at row F,
+the first row that did not fit. Every row before F is in the table and no row
+from F on is, so the build side now consists of the table contents and the
+build table from row F. We partition both into side 0 at level 0:
+
+1. Clear with level 0 and side 0.
+2. A histogram pass over the table scan (the outer-join scan without the
+   match test, which emits every row of every key), then a histogram pass
+   over the build table read again from row F.
+3. Allocate with ``region_base`` at ``scratch_base`` and ``region_limit`` at
+   ``scratch_base`` + 64 ``scratch_lines``. ``ErrScratchOverflow`` ends the
+   job.
+4. A scatter pass over the table scan and a scatter pass over the build table
+   from row F, then Flush. The table is cleared afterwards.
+
+The table does not store the hash, so the scan records must get their
+CRC-32C recomputed from the key before they reach the unit, as qae_keynorm
+computes it. Null-key build rows from row F on are emitted under right and
+full outer joins in the scatter pass only, because histogram passes emit
+nothing. With the Bloom filter on, the read passes from row F must also set
+the filter (in one of the two passes), or probe rows that match those build
+rows would be rejected.
+
+Probe side
+~~~~~~~~~~
+
+The probe table is partitioned into side 1 at level 0 in the same way: Clear,
+one histogram pass, Allocate from ``alloc_end_o`` of the build side, one
+scatter pass and Flush. Null-key probe rows and, with the Bloom filter on,
+Bloom misses are dropped by the unit. They are emitted as unmatched (left
+outer, full outer, anti) in the scatter pass and not in the histogram pass.
+Before any region is read back, the sequencer waits for
+``wr_idle_o[WrPart]`` of qae_axi, so that every write response has returned.
+
+Partition pairs
+~~~~~~~~~~~~~~~
+
+For each partition p, the sequencer reads the directory entries of
+(level 0, side 0, p) and (level 0, side 1, p) and hands them to qae_spill_dec
+as ``spill_src_t``. The build partition is reloaded into the empty table as a
+build phase, the probe partition is streamed against it as a probe phase, and
+right and full outer joins then run the unmatched scan. The table is cleared
+before the next pair. Reloaded records carry recomputed hashes and their
+original row IDs and payloads, so results need no translation.
+
+A pair is skipped only when both partitions are empty. An empty build
+partition still streams its probe partition, whose rows are all unmatched,
+and an empty probe partition still needs the unmatched scan under right and
+full outer joins. NOT IN needs no special case here, because a build side
+with a null key never reaches the probe side, and per partition an empty
+build partition simply returns its probe rows with non-null keys.
+
+Second level
+~~~~~~~~~~~~
+
+When the reload of build partition p fills the table, p is partitioned again
+at level 1 (hash bits [25:20]) into the level-1 directories, which leaves the
+level-0 directories intact for the partitions after p. The sequencer runs
+Clear with level 1 and side 0, a histogram pass over the reload of build
+partition p, Allocate from the current ``alloc_end_o``, a scatter pass over
+the same reload and Flush. The probe partition p follows as side 1 at level
+1. The 64 level-1 pairs are then joined as above, and the walk continues with
+partition p + 1 at level 0.
+
+Chunks
+~~~~~~
+
+A level-1 build partition that still does not fit is joined in chunks of
+table size. So is a level-1 partitioning whose directory shows a single
+non-empty build partition, because another level would not split it either
+(a hot key has one hash). The build partition is reloaded until the table
+reports full at record index F', the probe partition is streamed against this
+chunk, the table is cleared, and the next chunk reloads the partition from
+its base and drops the first F' records before the table. Every build row is
+in exactly one chunk, so inner results, matched right and full outer rows and
+the unmatched build rows of each chunk's scan are emitted per chunk without
+duplicates.
+
+Probe rows need a match bitmap because a probe row may match in any chunk. It
+holds one bit per record of the probe partition, in reload order, in scratch
+memory after ``alloc_end_o`` (512 records per line), and it is zeroed before
+the first chunk. While a chunk is probed, the bitmap is streamed in alongside
+the probe partition and written back with the bits of the rows that matched.
+A semi join emits a probe row only when it matches and its bit was still
+clear. After the last chunk, a final pass over the probe partition with the
+bitmap emits every probe row whose bit is clear, as (probe, null) under left
+and full outer joins and as a row ID under anti and NOT IN.

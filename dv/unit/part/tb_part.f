@@ -1,0 +1,8 @@
++incdir+rtl/include
+-f rtl/lib.f
+-f rtl/axi/axi.f
+-f rtl/part/part.f
+dv/unit/axi/qae_axi_tb_pkg.sv
+dv/unit/axi/qae_axi_mem_model.sv
+dv/unit/part/tb_part_spill_model.sv
+dv/unit/part/tb_part.sv
