@@ -1,37 +1,48 @@
 `include "qae_assert.svh"
 
-// Join result writer. Each beat of up to four results is packed into 32-bit
-// words at fixed lane offsets, rotated to the write position and merged into
-// the open 64-byte line. Full lines go to a line queue, and every group of
-// four lines from the base leaves as one burst once its last line is in. An
-// eos writes the open line with word strobes and closes the burst early.
+// Result writer of joins and sorts. Each beat of up to four join results or
+// two sort records is packed into 32-bit words at fixed lane offsets, rotated
+// to the write position and merged into the open 64-byte line. Full lines go
+// to a line queue, and every group of four lines from the base leaves as one
+// burst once its last line is in. An eos writes the open line with word
+// strobes and closes the burst early.
 module qae_out
   import qae_pkg::*;
   import qae_out_pkg::*;
 (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             flush_i,
-    input  logic             start_i,
-    input  out_cfg_t         cfg_i,
-    input  logic             res_valid_i,
-    output logic             res_ready_o,
-    input  res_beat_t        res_i,
-    output logic             wr_req_valid_o,
-    input  logic             wr_req_ready_i,
-    output wr_req_t          wr_req_o,
-    output logic             wr_data_valid_o,
-    input  logic             wr_data_ready_i,
-    output wr_data_t         wr_data_o,
-    output logic             done_o,
-    output logic             err_o,
-    output logic      [63:0] rows_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              flush_i,
+    input  logic              start_i,
+    input  out_cfg_t          cfg_i,
+    input  logic              res_valid_i,
+    output logic              res_ready_o,
+    input  res_beat_t         res_i,
+    input  logic              sort_valid_i,
+    output logic              sort_ready_o,
+    input  sort_beat_t        sort_i,
+    output logic              wr_req_valid_o,
+    input  logic              wr_req_ready_i,
+    output wr_req_t           wr_req_o,
+    output logic              wr_data_valid_o,
+    input  logic              wr_data_ready_i,
+    output wr_data_t          wr_data_o,
+    output logic              done_o,
+    output logic              err_o,
+    output logic       [63:0] rows_o
 );
 
   typedef logic [LineWords-1:0][WordW-1:0] words_t;
 
   // log2 of the words in a record
-  function automatic logic [1:0] record_shift(out_fmt_e fmt);
+  function automatic logic [1:0] record_shift(logic sort, sort_fmt_e sort_fmt, out_fmt_e fmt);
+    if (sort) begin
+      unique case (sort_fmt)
+        SortFmtRowId:  return 2'd0;
+        SortFmtRowPay: return 2'd2;
+        default:       return 2'd3;
+      endcase
+    end
     unique case (fmt)
       FmtRowId:   return 2'd0;
       FmtPairPay: return 2'd2;
@@ -63,6 +74,28 @@ module qae_out
     return words;
   endfunction
 
+  // Sort records: whole, (row ID, reserved, payload) or row ID alone
+  function automatic words_t pack_sort(sort_fmt_e fmt, sort_rec_t [SortLanes-1:0] rec);
+    words_t words;
+    words = '0;
+    for (int unsigned l = 0; l < SortLanes; l++) begin
+      unique case (fmt)
+        SortFmtRowId: begin
+          words[l] = rec[l].row_id;
+        end
+        SortFmtRowPay: begin
+          words[4*l]   = rec[l].row_id;
+          words[4*l+2] = rec[l].payload[31:0];
+          words[4*l+3] = rec[l].payload[63:32];
+        end
+        default: begin
+          words[8*l+:8] = rec[l];
+        end
+      endcase
+    end
+    return words;
+  endfunction
+
   logic clear;
   logic alive_q;
 
@@ -73,12 +106,18 @@ module qae_out
   // ---------------------------------------------------------------------------
 
   out_fmt_e fmt_q;
+  logic sort_q;
+  sort_fmt_e sort_fmt_q;
   logic [1:0] shift_q;
   logic [RoomW-1:0] room_q;
   logic err_q;
   logic eos_wait_q;
   logic credit_ok;
   logic take;
+  logic in_valid;
+  logic in_ready;
+  logic [Lanes-1:0] in_lanes;
+  logic in_eos;
   logic [Lanes-1:0] fits;
   logic [Lanes-1:0] keep;
   logic [2:0] kept;
@@ -91,25 +130,38 @@ module qae_out
     end
   end
 
-  assign keep = res_i.valid & fits;
-  assign res_ready_o = alive_q && (flush_i || (!start_i && !eos_wait_q && credit_ok));
-  assign take = res_valid_i && res_ready_o && !flush_i;
+  // One intake for both streams, the job's kind choosing
+  assign in_valid = sort_q ? sort_valid_i : res_valid_i;
+  assign in_lanes = sort_q ? Lanes'(sort_i.valid) : res_i.valid;
+  assign in_eos = sort_q ? sort_i.eos : res_i.eos;
+  assign in_ready = alive_q && (flush_i || (!start_i && !eos_wait_q && credit_ok));
+  assign res_ready_o = in_ready && !sort_q;
+  assign sort_ready_o = in_ready && sort_q;
+
+  assign keep = in_lanes & fits;
+  assign take = in_valid && in_ready && !flush_i;
 
   // Job configuration, and the number of records that still fit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fmt_q   <= FmtPair;
-      shift_q <= 2'd1;
-      room_q  <= '0;
-      err_q   <= 1'b0;
+      fmt_q      <= FmtPair;
+      sort_q     <= 1'b0;
+      sort_fmt_q <= SortFmtRecord;
+      shift_q    <= 2'd1;
+      room_q     <= '0;
+      err_q      <= 1'b0;
     end else if (start_i) begin
-      fmt_q   <= cfg_i.fmt;
-      shift_q <= record_shift(cfg_i.fmt);
-      room_q  <= RoomW'(cfg_i.limit_bytes >> (2 + record_shift(cfg_i.fmt)));
-      err_q   <= 1'b0;
+      fmt_q <= cfg_i.fmt;
+      sort_q <= cfg_i.sort;
+      sort_fmt_q <= cfg_i.sort_fmt;
+      shift_q <= record_shift(cfg_i.sort, cfg_i.sort_fmt, cfg_i.fmt);
+      room_q <= RoomW'(cfg_i.limit_bytes >> (2 + record_shift(
+          cfg_i.sort, cfg_i.sort_fmt, cfg_i.fmt
+      )));
+      err_q <= 1'b0;
     end else if (take) begin
       room_q <= room_q - RoomW'(kept);
-      if ((res_i.valid & ~fits) != '0) begin
+      if ((in_lanes & ~fits) != '0) begin
         err_q <= 1'b1;
       end
     end
@@ -127,15 +179,15 @@ module qae_out
     end else if (clear) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= take && (kept != '0 || res_i.eos);
+      beat_valid_q <= take && (kept != '0 || in_eos);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      beat_eos_q   <= res_i.eos;
+      beat_eos_q   <= in_eos;
       beat_words_q <= (WordIdxW + 1)'(kept) << shift_q;
-      beat_data_q  <= pack_records(fmt_q, res_i.res);
+      beat_data_q  <= sort_q ? pack_sort(sort_fmt_q, sort_i.rec) : pack_records(fmt_q, res_i.res);
     end
   end
 
@@ -405,7 +457,7 @@ module qae_out
     end else begin
       alive_q <= 1'b1;
       done_q  <= settled;
-      if (take && res_i.eos) begin
+      if (take && in_eos) begin
         eos_wait_q <= 1'b1;
       end else if (settled) begin
         eos_wait_q <= 1'b0;
@@ -445,19 +497,25 @@ module qae_out
   assign req_line = wr_req_o.addr[AxiAddrW-1:LineLsb];
 
   `QAE_ASSERT_KNOWN(ResReadyKnown, res_ready_o)
+  `QAE_ASSERT_KNOWN(SortReadyKnown, sort_ready_o)
   `QAE_ASSERT_KNOWN(ReqValidKnown, wr_req_valid_o)
   `QAE_ASSERT_KNOWN(DataValidKnown, wr_data_valid_o)
   `QAE_ASSERT_KNOWN(DoneKnown, done_o)
-  `QAE_ASSERT(ResLanesPacked, res_valid_i |-> lanes_packed(res_i.valid, res_i.eos))
+  `QAE_ASSERT(ResLanesPacked, (res_valid_i && !sort_q) |-> lanes_packed(res_i.valid, res_i.eos))
+  `QAE_ASSERT(SortLanesPacked, (sort_valid_i && sort_q) |-> lanes_packed(Lanes'(sort_i.valid),
+                                                                         sort_i.eos))
 
   // Handshakes, released by a flush
   logic res_stall;
+  logic sort_stall;
   logic req_stall;
   logic data_stall;
   assign res_stall  = res_valid_i && !res_ready_o;
+  assign sort_stall = sort_valid_i && !sort_ready_o;
   assign req_stall  = wr_req_valid_o && !wr_req_ready_i;
   assign data_stall = wr_data_valid_o && !wr_data_ready_i;
   `QAE_ASSERT(ResInHeld, res_stall |=> (flush_i || (res_valid_i && $stable(res_i))))
+  `QAE_ASSERT(SortInHeld, sort_stall |=> (flush_i || (sort_valid_i && $stable(sort_i))))
   `QAE_ASSERT(ReqOutHeld, req_stall |=> (flush_i || (wr_req_valid_o && $stable(wr_req_o))))
   `QAE_ASSERT(DataOutHeld, data_stall |=> (flush_i || (wr_data_valid_o && $stable(wr_data_o))))
 
@@ -477,7 +535,8 @@ module qae_out
   `QAE_ASSERT(EosStepAlone, eos_step_q |-> !beat_valid_q)
   `QAE_ASSERT(WholeRecords,
               data_fire |-> ((line_words & (((WordIdxW + 1)'(1) << shift_q) - 1'b1)) == '0))
-  `QAE_COVER(Overflow, take && (res_i.valid & ~fits) != '0)
+  `QAE_COVER(Overflow, take && (in_lanes & ~fits) != '0)
+  `QAE_COVER(SortRecords, take && sort_q && in_lanes == Lanes'(2'b11))
   `QAE_COVER(EosMidLine, eos_push && !line_full)
   `QAE_COVER(ShortBurst, close && burst_lines != 3'(AxiMaxBeats))
 

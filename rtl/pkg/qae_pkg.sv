@@ -478,11 +478,32 @@ package qae_pkg;
     logic               scan_unmatched_only;
   } hash_cfg_t;
 
+  // A sort job writes sort beats in sort_fmt, a join writes results in fmt
   typedef struct packed {
+    logic                sort;
+    sort_fmt_e           sort_fmt;
     out_fmt_e            fmt;
     logic [AxiAddrW-1:0] base;
     logic [AxiAddrW-1:0] limit_bytes;
   } out_cfg_t;
+
+  // Sort merge. Run r is taken from the run table, or with use_table clear it
+  // starts at base + r * run_records * 32 and the last run holds what is left
+  // of records. run_records must then be even, so every run is line aligned.
+  typedef struct packed {
+    logic [AxiAddrW-1:0] base;
+    logic [31:0]         records;
+  } merge_run_t;
+
+  typedef struct packed {
+    logic                       use_table;
+    logic [AxiAddrW-1:0]        base;
+    logic [31:0]                run_records;
+    logic [$clog2(MergeWays):0] run_count;
+    logic [31:0]                records;
+    logic                       topk_en;
+    logic [31:0]                topk;
+  } merge_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Register map (byte offsets on the AXI4-Lite slave)

@@ -331,6 +331,11 @@ module qae_top
     .res_valid_i    (res_valid),
     .res_ready_o    (res_ready),
     .res_i          (res),
+    .sort_valid_i   (1'b0),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .sort_ready_o   (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .sort_i         ('0),
     .wr_req_valid_o (wr_req_valid[WrOut]),
     .wr_req_ready_i (wr_req_ready[WrOut]),
     .wr_req_o       (wr_req[WrOut]),

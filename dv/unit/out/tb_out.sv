@@ -21,6 +21,9 @@ module tb_out;
   logic res_valid;
   logic res_ready;
   res_beat_t res;
+  logic sort_valid;
+  logic sort_ready;
+  sort_beat_t sort_beat;
   logic req_valid;
   logic req_ready;
   wr_req_t req;
@@ -45,6 +48,9 @@ module tb_out;
       .res_valid_i    (res_valid),
       .res_ready_o    (res_ready),
       .res_i          (res),
+      .sort_valid_i   (sort_valid),
+      .sort_ready_o   (sort_ready),
+      .sort_i         (sort_beat),
       .wr_req_valid_o (req_valid),
       .wr_req_ready_i (req_ready),
       .wr_req_o       (req),
@@ -82,6 +88,9 @@ module tb_out;
   int unsigned           rec_bytes;
   longint unsigned       max_records;
   join_res_t             sent          [$];  // records taken by the DUT, in order
+  sort_rec_t             sent_sort     [$];  // the same for a sort job
+  bit                    sort_job;
+  sort_fmt_e             sort_fmt;
   longint unsigned       eos_records   [$];  // records taken before each eos
   int unsigned           dones;
   longint unsigned       bytes_written;
@@ -95,6 +104,14 @@ module tb_out;
     endcase
   endfunction
 
+  function automatic int unsigned sort_size_of(sort_fmt_e f);
+    case (f)
+      SortFmtRowId: return 4;
+      SortFmtRowPay: return 16;
+      default: return 32;
+    endcase
+  endfunction
+
   // Byte i of a record as the specification lays it out
   function automatic bit [7:0] record_byte(join_res_t r, int unsigned i);
     bit [127:0] image;
@@ -102,11 +119,32 @@ module tb_out;
     return image[8*i+:8];
   endfunction
 
+  // Sort records: key bytes 0-15, row ID, reserved, payload; pairs of row ID,
+  // zero word and payload; or the row ID alone
+  function automatic bit [7:0] sort_byte(sort_rec_t r, int unsigned i);
+    bit [255:0] image;
+    case (sort_fmt)
+      SortFmtRowId: image = 256'(r.row_id);
+      SortFmtRowPay: image = 256'({r.payload, 32'h0, r.row_id});
+      default: image = {r.payload, r.rsvd, r.row_id, r.key_bytes};
+    endcase
+    return image[8*i+:8];
+  endfunction
+
+  function automatic longint unsigned sent_count();
+    return sort_job ? sent_sort.size() : sent.size();
+  endfunction
+
+  function automatic bit [7:0] expected_byte(longint unsigned index, int unsigned i);
+    return sort_job ? sort_byte(sent_sort[index], i) : record_byte(sent[index], i);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stream driver
   // ---------------------------------------------------------------------------
 
   res_beat_t send_q[$];
+  sort_beat_t sort_send_q[$];
   int unsigned valid_pct;
   int unsigned req_pct;
   int unsigned data_pct;
@@ -114,7 +152,9 @@ module tb_out;
   longint unsigned last_done;
 
   logic res_taken;
-  assign res_taken = res_valid && res_ready;
+  logic sort_taken;
+  assign res_taken  = res_valid && res_ready;
+  assign sort_taken = sort_valid && sort_ready;
 
   // ---------------------------------------------------------------------------
   // Write client model: requests queue up, and data beats go to the oldest
@@ -135,7 +175,7 @@ module tb_out;
     if (beat.last !== (beat_idx == head.len))
       fail($sformatf("last %b on beat %0d of a %0d-beat burst", beat.last, beat_idx, head.len + 1));
     if (beat.strb == '0) fail("beat without strobes");
-    written = sent.size() < max_records ? sent.size() : max_records;
+    written = sent_count() < max_records ? sent_count() : max_records;
     for (int b = 0; b < 64; b++) begin
       if (beat.strb[b]) begin
         addr = line + b;
@@ -147,20 +187,20 @@ module tb_out;
                "write at %h, record %0d, but %0d records were taken (limit %0d)",
                addr,
                index,
-               sent.size(),
+               sent_count(),
                max_records
                ));
         if (rel >= limit) fail($sformatf("write at %h outside the region", addr));
         if (mem.exists(addr)) fail($sformatf("byte %h written twice", addr));
         mem[addr] = beat.data[8*b+:8];
-        if (mem[addr] !== record_byte(sent[index], rel % rec_bytes))
+        if (mem[addr] !== expected_byte(index, rel % rec_bytes))
           fail($sformatf(
                "byte %h of record %0d is %h, expected %h",
                addr,
                index,
                mem[addr],
-               record_byte(
-                   sent[index], rel % rec_bytes
+               expected_byte(
+                   index, rel % rec_bytes
                )
                ));
         bytes_written++;
@@ -214,6 +254,7 @@ module tb_out;
 
     if (!rst_n) begin
       res_valid  <= 1'b0;
+      sort_valid <= 1'b0;
       req_ready  <= 1'b0;
       data_ready <= 1'b0;
       pend_q.delete();
@@ -231,6 +272,19 @@ module tb_out;
           res_valid <= 1'b1;
         end else begin
           res_valid <= 1'b0;
+        end
+      end
+      if (sort_taken && !flush) begin
+        if (first_take == 0) first_take = cycle;
+        for (int l = 0; l < SortLanes; l++) if (sort_beat.valid[l]) sent_sort.push_back(sort_beat.rec[l]);
+        if (sort_beat.eos) eos_records.push_back(sent_sort.size());
+      end
+      if (sort_taken || !sort_valid) begin
+        if (sort_send_q.size() != 0 && coin(valid_pct)) begin
+          sort_beat  <= sort_send_q.pop_front();
+          sort_valid <= 1'b1;
+        end else begin
+          sort_valid <= 1'b0;
         end
       end
 
@@ -270,6 +324,43 @@ module tb_out;
     return r;
   endfunction
 
+  function automatic sort_rec_t random_record();
+    sort_rec_t r;
+    r.key_bytes = {$urandom(), $urandom(), $urandom(), $urandom()};
+    r.row_id    = next_row;
+    r.rsvd      = $urandom();
+    r.payload   = {$urandom(), $urandom()};
+    next_row++;
+    return r;
+  endfunction
+
+  // Sort beats of one or two records ending with an eos
+  task automatic queue_sort_phase(int unsigned count, int unsigned full_pct);
+    sort_beat_t  beat;
+    int unsigned lanes;
+    while (count != 0) begin
+      beat = '0;
+      for (int l = 0; l < SortLanes; l++) beat.rec[l] = random_record();
+      lanes = coin(full_pct) ? SortLanes : 1;
+      if (lanes > count) lanes = count;
+      for (int unsigned l = 0; l < lanes; l++) beat.valid[l] = 1'b1;
+      count -= lanes;
+      beat.eos = count == 0 && coin(60);
+      sort_send_q.push_back(beat);
+    end
+    if (sort_send_q.size() == 0 || !sort_send_q[$].eos) begin
+      beat = '0;
+      beat.rec[0] = random_record();
+      beat.eos = 1'b1;
+      sort_send_q.push_back(beat);
+    end
+  endtask
+
+  task automatic queue_any_phase(int unsigned count, int unsigned full_pct);
+    if (sort_job) queue_sort_phase(count, full_pct);
+    else queue_phase(count, full_pct);
+  endtask
+
   // Beats carrying count results and ending with an eos
   task automatic queue_phase(int unsigned count, int unsigned full_pct);
     res_beat_t   beat;
@@ -296,15 +387,18 @@ module tb_out;
     wait_idle();
     base = job_base;
     limit = job_limit;
-    rec_bytes = size_of(f);
+    rec_bytes = sort_job ? sort_size_of(sort_fmt) : size_of(f);
     max_records = limit / rec_bytes;
     sent.delete();
+    sent_sort.delete();
     eos_records.delete();
     dones = 0;
     bytes_written = 0;
     mem.delete();
     @(posedge clk);
     cfg.fmt <= f;
+    cfg.sort <= sort_job;
+    cfg.sort_fmt <= sort_fmt;
     cfg.base <= AxiAddrW'(job_base);
     cfg.limit_bytes <= AxiAddrW'(job_limit);
     start <= 1'b1;
@@ -314,7 +408,9 @@ module tb_out;
   endtask
 
   task automatic wait_idle();
-    while (send_q.size() != 0 || res_valid || dones < eos_records.size()) @(posedge clk);
+    while (send_q.size() != 0 || res_valid || sort_send_q.size() != 0 || sort_valid ||
+           dones < eos_records.size())
+      @(posedge clk);
     repeat (3) @(posedge clk);
   endtask
 
@@ -324,10 +420,10 @@ module tb_out;
     wait_idle();
     if (dones != eos_records.size())
       fail($sformatf("%0d done pulses for %0d eos beats", dones, eos_records.size()));
-    want = sent.size() < max_records ? sent.size() : max_records;
+    want = sent_count() < max_records ? sent_count() : max_records;
     if (bytes_written != want * rec_bytes || mem.size() != want * rec_bytes)
       fail($sformatf("%0d bytes written, expected %0d", bytes_written, want * rec_bytes));
-    if (err !== (sent.size() > max_records)) fail("err_o wrong at the end of the job");
+    if (err !== (sent_count() > max_records)) fail("err_o wrong at the end of the job");
     if (pend_q.size() != 0) fail("burst left without its data");
     checks++;
   endtask
@@ -348,7 +444,7 @@ module tb_out;
       data_pct  = $urandom_range(100, 20);
       start_job(f, random_base(), 64'h10_0000);
       phases = $urandom_range(4, 1);
-      for (int p = 0; p < phases; p++) queue_phase($urandom_range(400), $urandom_range(100));
+      for (int p = 0; p < phases; p++) queue_any_phase($urandom_range(400), $urandom_range(100));
       finish_job();
     end
   endtask
@@ -405,6 +501,39 @@ module tb_out;
     if (rate < 3.6) fail($sformatf("16-byte records at %0.2f results per cycle", rate));
   endtask
 
+  // Sort records in one format, then regions around the number that fits
+  task automatic test_sort(sort_fmt_e f);
+    longint unsigned lim;
+    int unsigned n;
+    sort_job = 1'b1;
+    sort_fmt = f;
+    run_jobs(FmtPair, 30);
+    for (int c = 0; c < 12; c++) begin
+      valid_pct = $urandom_range(100, 50);
+      req_pct = $urandom_range(100, 30);
+      data_pct = $urandom_range(100, 30);
+      lim = 64 * $urandom_range(20, 1);
+      if (c >= 9) lim = lim + $urandom_range(63, 1);
+      n = lim / sort_size_of(f);
+      start_job(FmtPair, random_base(), lim);
+      case (c % 3)
+        0: queue_sort_phase(n, 50);
+        1: queue_sort_phase(n + 1, 50);
+        default: queue_sort_phase(n > 0 ? n - 1 : 0, 50);
+      endcase
+      finish_job();
+    end
+  endtask
+
+  // A join job after sort jobs and the other way round
+  task automatic test_sort_mixed();
+    for (int j = 0; j < 12; j++) begin
+      sort_job = j % 2;
+      sort_fmt = sort_fmt_e'(j % 3);
+      run_jobs(FmtPairPay, 1);
+    end
+  endtask
+
   // Flush or reset in mid-traffic, then a clean job
   task automatic test_flush();
     out_fmt_e formats[3] = '{FmtPair, FmtPairPay, FmtRowId};
@@ -450,6 +579,10 @@ module tb_out;
     cycle = 0;
     checks = 0;
     next_row = 0;
+    sort_job = 1'b0;
+    sort_fmt = SortFmtRecord;
+    sort_valid = 1'b0;
+    sort_beat = '0;
     valid_pct = 100;
     req_pct = 100;
     data_pct = 100;
@@ -466,6 +599,10 @@ module tb_out;
       "out_overflow": test_overflow();
       "out_rate": test_rate();
       "out_flush": test_flush();
+      "out_sort_record": test_sort(SortFmtRecord);
+      "out_sort_rowpay": test_sort(SortFmtRowPay);
+      "out_sort_rowid": test_sort(SortFmtRowId);
+      "out_sort_mixed": test_sort_mixed();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (checks == 0) fail("no checks ran");
