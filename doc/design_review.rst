@@ -96,7 +96,7 @@ First review
      - medium
      - Every merge node keeps as many candidates ahead as its comparator has
        stages (extended by the second review, case 5).
-     - not built yet (qae_merge). In the test plan.
+     - ``perf_merge_64`` and the qae_merge unit tests (``merge_*``)
 
 Second review
 -------------
@@ -150,4 +150,4 @@ Second review
      - medium
      - Nodes that emit two records per cycle keep at least twice as many
        candidates per input as comparator stages.
-     - not built yet (qae_merge). In the test plan.
+     - ``perf_merge_64``

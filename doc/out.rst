@@ -1,9 +1,9 @@
 qae_out design note
 ===================
 
-qae_out writes join results into the output region of a job as the records of
-the interface specification (Results). It takes up to four results per cycle,
-packs them into 64-byte lines, collects the lines into bursts of up to four
+qae_out writes join results or sorted records into the output region of a
+job as the records of the interface specification (Results). It takes up to
+four join results or two sort records per cycle, packs them into 64-byte lines, collects the lines into bursts of up to four
 beats and hands the bursts to qae_axi through write client ``WrOut``. It keeps
 the region limit, counts the records that have been handed over and reports
 the end of each result stream once its data has left.
@@ -43,8 +43,14 @@ Ports
        in that cycle.
    * - ``res_valid_i``, ``res_ready_o``, ``res_i``
      - in/out
-     - Result beats (``res_beat_t``). ``res_ready_o`` depends on registers
-       and on ``start_i`` and ``flush_i`` only.
+     - Result beats (``res_beat_t``) of a join job. ``res_ready_o`` depends
+       on registers and on ``start_i`` and ``flush_i`` only, and it stays low
+       in a sort job.
+   * - ``sort_valid_i``, ``sort_ready_o``, ``sort_i``
+     - in/out
+     - Sort beats (``sort_beat_t``) of a sort job, from qae_merge. They share
+       the intake with the result beats, and ``sort_ready_o`` stays low in a
+       join job.
    * - ``wr_req_*``, ``wr_data_*``
      - out/in
      - Write client. A request is offered once all its lines are buffered.
@@ -63,15 +69,19 @@ Ports
 Packing
 -------
 
-A record is one, two or four 32-bit words, and lane l of a beat always
-starts at word l times the record size, so the intake places the results of
+``cfg_i.sort_job`` selects the stream of the job, and ``cfg_i.sort_fmt`` the
+record of a sort: the whole 32-byte record, a 16-byte record of row ID, a zero
+word and the payload, or the 4-byte row ID. A record is one, two, four or
+eight 32-bit words, and lane l of a beat always starts at word l times the
+record size, so the intake places the results of
 a beat without a compaction network. It keeps the first lanes of the beat up
 to the number of records that still fit. The next stage rotates the packed
 words to the write position in the open line and merges them under a word
 mask. When the words reach the end of the line, the line goes to the line
 queue with a strobe per word, and the rest of the beat starts the next line.
 The base is 64-byte aligned and every record size divides 64, so a record
-never straddles two lines.
+never straddles two lines. A full beat of two 32-byte sort records fills a
+whole line.
 
 For example, with 16-byte records and three records already in the open
 line, a full beat puts its first record in words 12 to 15, the line leaves,
@@ -166,12 +176,11 @@ Assertions
 
    * - Assertion
      - Property
-   * - ``ResInHeld``, ``ReqOutHeld``, ``DataOutHeld``
+   * - ``ResInHeld``, ``SortInHeld``, ``ReqOutHeld``, ``DataOutHeld``
      - An offered beat or request that is not taken stays offered and
        unchanged, unless a flush comes.
-   * - ``ResLanesPacked``
-     - Result lanes are packed from lane 0, and a beat without results
-       carries eos.
+   * - ``ResLanesPacked``, ``SortLanesPacked``
+     - Lanes are packed from lane 0, and a beat without records carries eos.
    * - ``ReqInRegion``, ``ReqInGroup``
      - A burst lies inside the region and inside its group of four lines.
    * - ``BeatInBurst``, ``BurstFits``
@@ -214,14 +223,23 @@ the region and in their 256-byte group.
      - A flush or a reset in mid-traffic, then a clean job. Nothing is offered
        during a flush, no port is active in reset, and no result is taken in
        the first cycle after it.
+   * - ``out_sort_record``, ``out_sort_rowpay``, ``out_sort_rowid``
+     - 30 sort jobs in one format with one to four streams each, one or two
+       records per beat, then 12 regions below, at and above the number of
+       records that fit. Bytes are checked against the sort record layout,
+       including the reserved word of a 32-byte record and the zero word of
+       a 16-byte one.
+   * - ``out_sort_mixed``
+     - Join and sort jobs in turn, so the stream choice and the record size
+       are taken afresh at every start.
    * - ``perf_out_rate``
      - Rate without backpressure in all three formats. It prints
        ``PERF perf_out_rate`` for 16-byte records and fails below 3.6 results
        per cycle.
 
-All six tests passed, built and run the way the project test runner does,
-and the three format tests, the overflow test and the flush test also passed
-on eight further seeds. Five one-line faults put into a copy of the RTL (an
+All ten tests pass under the project test runner. Before the sort port was
+added, the three join format tests, the overflow test and the flush test also
+passed on eight further seeds. Five one-line faults put into a copy of the RTL (an
 off-by-one region limit, partial line strobes kept after an eos, a short
 burst left open, a wrong record count shift and an early ``done_o``) were
 each caught.

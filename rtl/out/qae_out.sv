@@ -152,11 +152,11 @@ module qae_out
       err_q      <= 1'b0;
     end else if (start_i) begin
       fmt_q <= cfg_i.fmt;
-      sort_q <= cfg_i.sort;
+      sort_q <= cfg_i.sort_job;
       sort_fmt_q <= cfg_i.sort_fmt;
-      shift_q <= record_shift(cfg_i.sort, cfg_i.sort_fmt, cfg_i.fmt);
+      shift_q <= record_shift(cfg_i.sort_job, cfg_i.sort_fmt, cfg_i.fmt);
       room_q <= RoomW'(cfg_i.limit_bytes >> (2 + record_shift(
-          cfg_i.sort, cfg_i.sort_fmt, cfg_i.fmt
+          cfg_i.sort_job, cfg_i.sort_fmt, cfg_i.fmt
       )));
       err_q <= 1'b0;
     end else if (take) begin

@@ -480,7 +480,7 @@ package qae_pkg;
 
   // A sort job writes sort beats in sort_fmt, a join writes results in fmt
   typedef struct packed {
-    logic                sort;
+    logic                sort_job;
     sort_fmt_e           sort_fmt;
     out_fmt_e            fmt;
     logic [AxiAddrW-1:0] base;

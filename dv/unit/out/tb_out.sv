@@ -276,7 +276,8 @@ module tb_out;
       end
       if (sort_taken && !flush) begin
         if (first_take == 0) first_take = cycle;
-        for (int l = 0; l < SortLanes; l++) if (sort_beat.valid[l]) sent_sort.push_back(sort_beat.rec[l]);
+        for (int l = 0; l < SortLanes; l++)
+        if (sort_beat.valid[l]) sent_sort.push_back(sort_beat.rec[l]);
         if (sort_beat.eos) eos_records.push_back(sent_sort.size());
       end
       if (sort_taken || !sort_valid) begin
@@ -397,7 +398,7 @@ module tb_out;
     mem.delete();
     @(posedge clk);
     cfg.fmt <= f;
-    cfg.sort <= sort_job;
+    cfg.sort_job <= sort_job;
     cfg.sort_fmt <= sort_fmt;
     cfg.base <= AxiAddrW'(job_base);
     cfg.limit_bytes <= AxiAddrW'(job_limit);

@@ -1,0 +1,325 @@
+Sort merge design note
+======================
+
+qae_merge reads up to 64 sorted runs of 32-byte sort records from scratch
+memory and merges them into one sorted stream of two records per cycle for
+qae_out. Records are ordered by their 16-byte normalized key, memory byte 0
+first, and then by row ID. Row IDs are unique within a job, so two records
+never compare equal and the order is total. The reduced size merges eight
+runs.
+
+A job starts with a run setup of one run per cycle. The prefetch then keeps a
+1 KB buffer per run filled through read client ``RdMerge``, and a tree of
+two-way merge nodes takes records from the buffers and hands the smallest
+ones to the root. The root and the two nodes below it pick two records per
+cycle, every other node one.
+
+.. code-block:: text
+
+   RdMerge --> prefetch banks (even runs, odd runs) --> 64 leaf windows
+                                                            |
+                 32 nodes, 16, 8, 4 (one record per cycle)  |
+                 2 nodes, root (two records per cycle)      v
+                                     top-K --> output FIFO --> qae_out
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``qae_merge``
+     - Job state, run setup, the tree, top-K, the output FIFO and the stream
+       checks.
+   * - ``qae_merge_fetch``
+     - Per-run read state, request issue, the two prefetch banks and their
+       feeders into the leaf windows.
+   * - ``qae_merge_node``
+     - Two input windows, the diagonal ring, the sliced comparators and the
+       pick logic of one node.
+   * - ``qae_merge_pkg``
+     - Sizes, the link type between levels and the record order function.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Port
+     - Dir
+     - Description
+   * - ``start_i``, ``cfg_i``, ``run_table_i``
+     - in
+     - Start of a job (``merge_cfg_t``, ``merge_run_t`` per run). The
+       configuration is taken in the start cycle, and the run table is read
+       during the setup that follows, one run per cycle.
+   * - ``flush_i``
+     - in
+     - Empties the unit at once. Outstanding reads must be dropped by
+       qae_axi at the same time.
+   * - ``abort_i``
+     - in
+     - Stops the job. No read is requested after the abort cycle except one
+       already offered, the tree stops, and ``busy_o`` falls once every
+       outstanding read has returned.
+   * - ``rd_req_*``, ``rd_data_*``
+     - out/in
+     - Client ``RdMerge`` of qae_axi. Read data is always taken.
+   * - ``out_valid_o``, ``out_ready_i``, ``out_o``
+     - out/in
+     - Sorted records (``sort_beat_t``), lanes packed from lane 0, eos on
+       the last beat.
+   * - ``busy_o``
+     - out
+     - High from the start until the eos beat has left and every read has
+       returned, or after an abort or error until the reads have returned.
+   * - ``err_o``
+     - out
+     - A read beat came back with ``err`` set. The job stops as on an
+       abort. Sticky until the next start.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Meaning
+   * - ``use_table``
+     - Runs come from ``run_table_i`` (base and record count per run) when
+       set. Otherwise run r starts at ``base`` + r x ``run_records`` x 32,
+       every run holds ``run_records`` records and the last one holds what
+       is left of ``records``.
+   * - ``base``, ``run_records``, ``records``
+     - Layout of uniform runs. ``run_records`` must be even so that every
+       run starts on a 64-byte line.
+   * - ``run_count``
+     - Number of runs, up to 64 (8 reduced). Runs at and above it are empty.
+   * - ``topk_en``, ``topk``
+     - Stop after ``topk`` records. With ``topk`` of zero the stream is a
+       single eos beat and no run is read.
+
+Run bases in the table must be 64-byte aligned. A run with an odd record
+count ends in a line whose upper half is ignored. Run setup takes 64 cycles
+(8 reduced) whatever the run count, because empty runs must be closed in the
+tree as well.
+
+Prefetch
+--------
+
+Each run owns a ring of 16 lines (1 KB) in one of two ``qae_ram_1r1w``
+banks, even runs in one and odd runs in the other (512 x 512 bits each at full
+size). Per run we keep the next line address, the lines still to request, the
+records still to hand to the tree, the free lines (credit), the lines waiting
+in the ring and the ring pointers.
+
+A run may request when its credit covers a whole burst, which is four lines
+or the rest of the run. A round-robin arbiter over the runs loads one request
+per cycle into the request register, tagged with the run number, and the
+credit drops by the burst length at once. qae_axi returns a client's data in
+request order, but we don't need that order because the tag on every beat
+names the run and each run's own bursts come back in order. A beat is written
+at the run's write pointer and counted as waiting in the same edge, so a line
+can be read in the next cycle.
+
+With 16 lines per run a run can have up to four bursts in flight. The rings
+drain at two records, one line, per cycle in total, and 200 cycles of latency
+need about 200 lines in flight, which is about three lines per run when all
+64 runs are busy.
+
+Each bank has a feeder that picks, in round robin, a run with a waiting line
+and room in its leaf window for that line and for every line of the run
+already in the feeder pipeline. The line is read in the next cycle, registered
+and pushed into the leaf window as one or two records, with the end of the
+run on its last line. Reading a line frees one line of credit. The two banks
+can feed four records per cycle, twice the rate of the root, so a feeder is
+rarely the bottleneck. One run gets at most one line every two cycles.
+
+Merge nodes
+-----------
+
+A node merges inputs A and B. Each input is a window of candidates, a short
+shift queue with the head at position 0, plus a flag set when the input has
+ended. A pick takes the smaller head, and then the next pick compares the
+winner's successor with the loser. Comparing 160 bits (key and row ID) in one
+cycle does not fit the clock, so the comparator works in three pipelined
+slices: key bytes 0 to 7, key bytes 8 to 15, then the row ID. The result of a
+comparison is known three cycles after it starts, too late for a pick that
+needs it in the next cycle.
+
+We therefore compare ahead along the merge path. After k more picks the heads
+will be A[i] and B[k-i] for some i from 0 to k, depending on how those picks
+split. A diagonal of depth k holds the comparison of A[d] with B[k-d] for
+every d from 0 to k. Each cycle the node launches the next diagonal, relative
+to the current heads, once both windows hold the candidates it needs (or the
+input has ended), and the diagonal takes three cycles to finish. Diagonals
+wait in a small ring, oldest first. Each carries the number of picks from A
+since it was launched, and when it reaches the front this number is the lane
+that holds the comparison of the current heads. A pick is a selection of a
+finished bit, so the feedback loop is a few multiplexers deep.
+
+For example, a one-record node keeps diagonals of depth 0 to 3. The depth-3
+diagonal compares (A0, B3), (A1, B2), (A2, B1) and (A3, B0). If the next three
+picks are A, B and A, the heads are then A2 and B1, and the pick uses lane 2.
+
+A node that picks one record per cycle has four lanes and four ring slots and
+looks four candidates ahead on each input. A node that picks two records per
+cycle consumes two diagonals per cycle. Its second pick reads the next
+diagonal at the lane shifted by the first pick. It keeps eight diagonals of up
+to eight lanes, launches two per cycle and looks eight candidates ahead on
+each input, twice as many as a one-record node. Windows hold two more
+entries per record picked per cycle (six and twelve entries) so that arrivals
+can come in while the node picks.
+
+A position beyond the last candidate of an ended input counts as larger than
+any record. When both heads are beyond the end, the node sends the end of
+its stream to its parent and stops. A child sends a record only when the
+parent window has room for it at the start of the cycle.
+
+The ``NoEarlyDry`` assertion checks that a pick never finds an input empty
+unless the input has ended, which is what the launch condition guarantees.
+
+Rate
+----
+
+``perf_merge_64`` merged 64 runs of 8,192 random records (524,288 records)
+at 1.895 records per cycle, counted from the start cycle to the eos beat, so
+the run setup and the first memory latency are included. The read model
+returned data on 95% of cycles and the write client of qae_out was ready 90%
+of the time. The target is 1.8 records per cycle. At 95% read data the port
+itself allows 1.9, so the tree and the prefetch lose very little. Note that
+qae_axi measured 0.915 lines per cycle with 64 streams, which would hold a
+merge behind it to about 1.83 records per cycle. That figure was not measured
+through qae_axi here.
+
+Top-K and the end of a job
+--------------------------
+
+The root's records go through the top-K count into a four-entry output FIFO.
+The beat that reaches K records keeps only the records up to K and carries
+eos. After the eos beat, or after an abort or a read error, no more reads are
+requested and ``busy_o`` falls once every outstanding read has returned. The
+data still in the tree is dropped at the next start. An abort or a read error
+never produces an eos, so the job sequencer must end the stream itself.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``OrderedInBeat``, ``OrderedAcrossBeats``
+     - Every record leaving the unit is larger than the one before it.
+   * - ``NothingLostOrDoubled``
+     - At eos the unit has sent exactly the configured records, or K of
+       them under top-K, unless the job was stopped.
+   * - ``OutHeld``, ``ReqHeld``
+     - An offered beat or request stays unchanged until taken.
+   * - ``OutOrdered``, ``PairOrdered`` (node)
+     - Each node's output is ordered.
+   * - ``InFits``, ``NothingAfterLast``, ``NoEarlyDry`` (node)
+     - Windows never overflow, nothing arrives after the end, and no pick
+       finds an input empty before its end.
+   * - ``RingBound``, ``LinesMatchRecords`` (prefetch)
+     - Credit and waiting lines never exceed the ring, and a run never holds
+       more lines than its remaining records.
+   * - ``BeatTagIsRun``, ``BeatExpected``
+     - Read data names a run and was requested.
+
+Verification
+------------
+
+The testbench ``tb_merge`` (dv/unit/merge) builds the runs itself. It draws
+records with unique row IDs and keys of one of four kinds (random, four
+values, a shared first half, or one key for all), deals them to runs, sorts
+each run and lays the runs out in a memory image. The expected stream is the
+testbench's own sort of all records, cut at K. The read model takes requests
+with ready low 10% of the time, returns each burst 200 cycles later in
+request order, with the data valid dropped on 20% of cycles (5% in the
+performance test), and checks that every request reads lines of run data and
+that no line is read twice. The output ready is low 10% of the time.
+
+Every record that leaves is checked against both invariants. It must be
+larger than the one before it (the output is ordered), and it must be the
+model's next record, key, row ID, payload and reserved word included, with no
+row ID seen twice. At eos the count must equal the model's and every row ID
+must have been seen (the output is a permutation of the input, cut at K). A
+full job must also have read every line of every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Cases
+   * - ``merge_random``
+     - Six jobs of random keys (two of them with a shared first key half),
+       runs of 16 to 120 records, two to eight runs, the last one short.
+   * - ``merge_dup_keys``
+     - 900 records over four key values, and 301 records of one key, so the
+       order comes from the row IDs alone.
+   * - ``merge_one_run``
+     - One run of 500 records, one run of one record, one run of two.
+   * - ``merge_64_runs``
+     - Exactly 64 runs (8 reduced) of 48 records, then 64 runs of 20 with
+       the last one seven short.
+   * - ``merge_uneven``
+     - Run tables with runs of 0 to 150 records, short and odd runs, spread
+       over memory with gaps, the last case with every way in use.
+   * - ``merge_topk``
+     - K of 0, 1, 37 (inside one run), 700 (across runs), 5,000 (more than
+       the input) and exactly the input, over 16 runs of 100.
+   * - ``merge_abort``, ``merge_read_err``
+     - An abort at a random time, or a read error on a random line of a
+       random run. No read request is taken after it except one already
+       offered, what did come out is a prefix of the model's stream, and
+       ``busy_o`` falls only after every read has returned. A clean job
+       follows each one.
+   * - ``merge_flush``
+     - A flush or a reset at a random time in mid-stream, then a clean job.
+       No port is active in reset, and no read data is taken in the first
+       cycle after it.
+   * - ``perf_merge_64``
+     - 64 runs of 8,192 random records, row-ID output through qae_out with
+       its write client ready low 10% of the time. Every row ID written is
+       checked against the model. It prints ``PERF perf_merge_64``, records
+       per cycle from the start to the eos beat.
+
+All ten tests passed at full size (64 ways), built with the test runner's
+Verilator flags. Four of the functional tests (``merge_random``,
+``merge_one_run``, ``merge_64_runs`` and ``merge_uneven``) also passed at the
+reduced size during bring-up, but the test list builds only the full size. Timing and area have not been measured,
+because the unit is not in ``qae_top`` yet and no synthesis of it was run.
+
+Known limits
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Limit
+     - Reason
+   * - A single run streams at most one line every two cycles into its leaf
+     - A run may have only as many lines in the feeder pipeline as its window
+       has room for. Presorted input, where one run supplies a long stretch of
+       the output, merges at about one record per cycle.
+   * - The node windows and comparator stages are flops, about 300 bits per
+       window entry, 63 nodes at full size
+     - A window is read at several positions every cycle, so it cannot be a
+       RAM. The area has not been estimated.
+   * - The run setup always takes one cycle per way
+     - Empty runs must be closed in the tree too.
+   * - More than 64 runs need extra passes through scratch memory
+     - The passes are run by the job sequencer, which does not drive
+       qae_merge yet.

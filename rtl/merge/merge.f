@@ -1,0 +1,4 @@
+rtl/merge/qae_merge_pkg.sv
+rtl/merge/qae_merge_node.sv
+rtl/merge/qae_merge_fetch.sv
+rtl/merge/qae_merge.sv

@@ -1,0 +1,2 @@
+-f rtl/lib.f
+-f rtl/merge/merge.f
