@@ -442,6 +442,28 @@ pointer into the side RAM would make key entries write-once and remove both
 arrays, at the price of a side word of about 20 bits instead of 5. That change
 has not been made.
 
+Timing
+------
+
+We synthesized qae_hash_commit on its own with Yosys and ABC against the
+ASAP7 slow-corner RVT libraries at 2,780 ps, with ABC buffering and sizing but
+no placement and no wires, so the figures are optimistic. With the
+single-cycle commit, ABC did not finish mapping within 20 minutes. The
+three-stage commit maps in about ten minutes on a loaded machine, and its
+worst path is 3,331 ps, which does not fit. It runs from the write-set
+registers through their bank arbitration, their ready signal and the advance
+of the commit pipeline into the commit and its counters.
+
+The ready signal must come from registers. Taking a new set only when one of
+the two places is free at the start of the cycle cut the path but cost about
+a tenth of the insert rate. Also taking one when the older set's remaining
+writes all use different banks (it then surely leaves in this cycle, since it
+goes ahead of every other write and read) kept the insert rate at 1.99 rows
+per cycle in our own testbench and brought the worst path to 2,004 ps, ending
+at the directory write ports of the write sets. That version has not been
+through the independent testbench yet and is not in the RTL. The walk lane
+and the reorder buffer have not been synthesized on their own.
+
 Phases, flush and clear
 -----------------------
 

@@ -102,6 +102,7 @@ module qae_fv_hash_rob
       .side_data_o  (),
       .head_o       (head_o),
       .head_rel_o   (head_rel_o),
+      .stream_free_o(),
       .empty_o      (),
       .out_space_i  (out_space_i),
       .beat_valid_o (beat_valid_o),
@@ -236,6 +237,8 @@ module qae_fv_hash_rob
                    (group_i[l].pos == u_dut.written_q[slot]) && (group_i[l].count <= 3'd4)
                    && ((group_i[l].pos + RobPosW'(group_i[l].count) - held)
                    <= RobPosW'(RobCols)))
+    // Groups for the stream buffer of the oldest slot are not covered here
+    `QAE_FV_ASSUME(GroupInColumns, group_valid_i[l], !group_i[l].stream)
     // An unmatched probe has no other result
     `QAE_FV_ASSUME(GroupSynth, group_valid_i[l] && group_i[l].synth,
                    (group_i[l].count == 3'd1) && group_i[l].done && (group_i[l].pos == '0)
