@@ -686,6 +686,94 @@ For example, the values 1000, 1001, 1003, 1003 of type ``u32`` cost 40 bits
 bit-packed (D = 10), are not constant, and cost 32 + 3 * (0 + 1 + 1) + 3 = 41
 bits as Rice with k = 1 (mapped differences 2, 4, 0). Bit-packed wins.
 
+Spilled partitions
+~~~~~~~~~~~~~~~~~~
+
+A spilled partition is a region of the job's scratch area that holds coded
+groups back to back, starting at the region's first byte. A group holds 1 to
+16 records of one partition. Each record is split into four fields, and each
+field of the group is coded as one block by the rules of Block coding above.
+
+.. list-table:: Fields of a spilled record
+   :header-rows: 1
+   :widths: 12 28 10 50
+
+   * - Field
+     - Contents
+     - W
+     - Note
+   * - 0
+     - key bits [127:64]
+     - 64
+     - normalized key bytes 0 to 7
+   * - 1
+     - key bits [63:0]
+     - 64
+     - normalized key bytes 8 to 15
+   * - 2
+     - row ID
+     - 32
+     -
+   * - 3
+     - payload
+     - 64
+     -
+
+A group is one header word followed by the payloads of the four blocks in
+field order. Every block payload is padded with zero bits to whole words, so
+each block starts on a word boundary. Hashes are not stored, because reload
+computes them again, and null keys are never spilled.
+
+.. list-table:: Group header
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``count_m1``
+     - records in the group minus one
+   * - 4 + 14f + 1 : 4 + 14f
+     - ``mode[f]``
+     - block coding of field f: 0 bit-packed, 1 constant, 2 DPCM plus Rice,
+       3 invalid
+   * - 4 + 14f + 8 : 4 + 14f + 2
+     - ``param[f]``
+     - bit width b of a bit-packed block, Rice parameter k of a Rice block,
+       zero for a constant block
+   * - 4 + 14f + 13 : 4 + 14f + 9
+     - ``words[f]``
+     - payload words of block f
+   * - 63:60
+     - reserved
+     - zero
+
+The group header replaces the four block header words of a page. Field
+values are unsigned, so only Rice differences are mapped by ``zz``. The
+encoder always makes the exact choice of Block coding, with the bit-packed
+width b equal to the bit depth D. A decoder accepts any legal group.
+
+Because bit-packing at the full width is always an option, a group of n
+records takes at most 1 + 3n + ceil(n / 2) words, which is 57 words for 16
+records. A region that is
+sized at 57 words for every 16 records, rounded up to whole groups, never
+overflows.
+
+For example, the records (key 0x0000_0000_0000_0007 in bytes 0 to 7 and
+zero after, row ID 100, payload 5) and (key 0x0000_0000_0000_0009, row ID 101,
+payload 5) form a group of 4 words. Field 0 is bit-packed at b = 4 (8 bits,
+one word), field 1 is bit-packed at b = 0 (no payload), field 2 is bit-packed
+at b = 7 (14 bits against 35 for the best Rice option, one word) and field 3
+is bit-packed at b = 3 (6 bits against 64 for constant, one word).
+
+A reload names the region by its address, its length in 64-byte lines and
+its record count. The decoder reads the lines in order, decodes groups until
+the record count is reached and ignores the rest of the last line. A group
+with mode 3, a width or parameter out of range, a bit-packed or constant
+block whose ``words`` disagrees with its contents, a nonzero reserved field,
+more records than are left, or an end beyond the region is a format error.
+
 Keys and hashing
 ----------------
 

@@ -34,7 +34,7 @@ module qae_spill_pack
   localparam int unsigned Gather = 12;
   localparam int unsigned GatherW = $clog2(Gather + 1);
   localparam int unsigned Sources = SpillFields + 1;
-  localparam int unsigned OutDepth = 32;
+  localparam int unsigned OutDepth = 64;
   localparam int unsigned OPtrW = $clog2(OutDepth);
   localparam int unsigned OCountW = OPtrW + 1;
 
@@ -232,6 +232,8 @@ module qae_spill_pack
   out_word_t [Gather-1:0] gathered;
 
   always_comb begin
+    logic [GatherW-1:0] offset;
+    offset = '0;
     for (int j = 0; j < Gather; j++) begin
       gathered[j] = '0;
       gathered[j].part = g2_part_q;
@@ -239,7 +241,8 @@ module qae_spill_pack
       if (g2_take_q[0] != '0 && j == 0) gathered[j].word = g2_hdr_q;
       for (int f = 0; f < SpillFields; f++) begin
         if (GatherW'(j) >= g2_start_q[f+1] && GatherW'(j) < g2_start_q[f+1] + g2_take_q[f+1]) begin
-          gathered[j].word = queue_q[f][g2_rd_q[f]+qptr_t'(GatherW'(j)-g2_start_q[f+1])];
+          offset = GatherW'(j) - g2_start_q[f+1];
+          gathered[j].word = queue_q[f][g2_rd_q[f]+qptr_t'(offset)];
         end
       end
     end

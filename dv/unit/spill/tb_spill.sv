@@ -100,32 +100,6 @@ module tb_spill;
     end
   end
 
-  bit trace;
-  int stat_stall, stat_noout, stat_inwait, stat_outroom, stat_noinfo;
-  always @(posedge clk) begin
-    if (trace) begin
-      stat_stall += u_dut.u_enc.stall;
-      stat_noout += !code_valid;
-      stat_inwait += enc_valid && !enc_ready;
-      stat_outroom += !u_dut.u_enc.u_pack.out_room;
-      stat_noinfo += !u_dut.u_enc.u_pack.info_head_valid;
-    end
-    if (trace && $test$plusargs("cycles")) begin
-      $display(
-          "%0d in %b/%b s0 %b beats %0d hdrv %b stall %b code s1..4 %b%b%b%b info %0d q %0d %0d %0d %0d started %b g2 %b outc %0d out %b/%b",
-          cycle, enc_valid, enc_ready, u_dut.u_enc.s0_valid_q, u_dut.u_enc.beat_count,
-          u_dut.u_enc.hdr_valid, u_dut.u_enc.stall, u_dut.u_enc.u_code.s1_valid_q,
-          u_dut.u_enc.u_code.s2_valid_q, u_dut.u_enc.u_code.s3_valid_q,
-          u_dut.u_enc.u_code.s4_valid_q, u_dut.u_enc.u_pack.info_count,
-          u_dut.u_enc.u_pack.queue_count_q[0], u_dut.u_enc.u_pack.queue_count_q[1],
-          u_dut.u_enc.u_pack.queue_count_q[2], u_dut.u_enc.u_pack.queue_count_q[3],
-          u_dut.u_enc.u_pack.started_q, u_dut.u_enc.u_pack.g2_valid_q,
-          u_dut.u_enc.u_pack.out_count_q, code_valid, code_ready);
-      $display("    rem %p take %p head words %p", u_dut.u_enc.u_pack.rem_q,
-               u_dut.u_enc.u_pack.take, u_dut.u_enc.u_pack.info_head.words);
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Record generation
   // ---------------------------------------------------------------------------
@@ -794,15 +768,6 @@ module tb_spill;
     words_rate = real'(words_out) / real'(last_out_cycle - first_in_cycle + 1);
     $display("%s: %0.3f words per cycle", test_name, words_rate);
     $display("PERF %s %0.3f target >= 3.6", test_name, rate);
-    if (trace)
-      $display(
-          "stall %0d noout %0d inwait %0d outroom %0d noinfo %0d",
-          stat_stall,
-          stat_noout,
-          stat_inwait,
-          stat_outroom,
-          stat_noinfo
-      );
     if (rate < 3.6) fail($sformatf("packer rate %0.3f records per cycle", rate));
   endtask
 
@@ -832,7 +797,6 @@ module tb_spill;
 
   initial begin
     int seed;
-    trace = $test$plusargs("trace");
     if (!$value$plusargs("test=%s", test_name)) test_name = "spill_roundtrip";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
@@ -893,15 +857,6 @@ module tb_spill;
     repeat (10) @(posedge clk);
     $display("%s: %0d records in, %0d words out, %0d records reloaded", test_name, records_in,
              words_out, keys_out);
-    if (trace)
-      $display(
-          "stall %0d noout %0d inwait %0d outroom %0d noinfo %0d",
-          stat_stall,
-          stat_noout,
-          stat_inwait,
-          stat_outroom,
-          stat_noinfo
-      );
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,292 @@
+qae_spill design note
+=====================
+
+qae_spill codes the records of a grace join's partitions on their way to
+scratch memory and decodes them again on reload. On the way out it takes
+staging groups of up to 16 records of one partition, four records per beat,
+codes every field of the group as one block of the page block coding, and
+hands out dense 64-bit words, up to one 512-bit beat per cycle. On reload it
+reads one partition region, decodes the four fields of each group side by
+side and returns key records with their hashes, four per beat. The group
+format is in the interface specification (Block coding and Spilled
+partitions). DPCM followed by Rice coding follows "An Efficient VLSI
+Architecture of Parallel Bit Plane Encoder Based on CCSDS IDC" (section 3.1,
+DC encoder). The exact option choice by summing code lengths per option and
+the output shifter that packs valid bits into 64-bit words follow the paper
+on a high-speed CCSDS 122.0-B-1 compression architecture with region of
+interest support (sections Initial encoding modules and Output Module).
+
+Structure
+---------
+
+.. code-block:: text
+
+   spill_in_beat_t --> input register --+--> beat FIFO (16) -----------------+
+                                        |                                     v
+                                        +--> qae_spill_cost x 4 --> header --> qae_spill_code
+                                                                    FIFO (16)     |
+                                                      four word queues, group info v
+                                                                             qae_spill_pack --> spill_out_beat_t
+
+   rd_req/rd_data <--> qae_spill_fetch --> qae_spill_parse --> qae_pagedec_lane x 4
+                       (256 x 512 lines)    (headers, lines)        |
+                                                                    v
+                                              value stores (16 quads) --> CRC x 4 --> key_beat_t
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``qae_spill``
+     - The encoder and the decoder side by side. They share only the flush.
+   * - ``qae_spill_enc``
+     - Input register, beat FIFO, the four cost pipelines, the header FIFO,
+       the code stage and the packer.
+   * - ``qae_spill_cost``
+     - Running quotient sums of one field, the payload length of every
+       option and the minimum tree.
+   * - ``qae_spill_code``
+     - Differences, code words, compaction of four code words into one chunk
+       and the held bits of each field.
+   * - ``qae_spill_pack``
+     - Word queues of the four fields, the group serializer and the output
+       queue.
+   * - ``qae_spill_dec``
+     - Decoder top: reader, parser, the four lanes, value stores, beat
+       assembly and hashing.
+   * - ``qae_spill_fetch``
+     - Read requests, the 256-line buffer and the line FIFO.
+   * - ``qae_spill_parse``
+     - Group headers, format checks, lane descriptors and line dispatch.
+
+The decoder borrows ``qae_pagedec_lane`` (with ``qae_pagedec_recon``) from
+the page decoder and ``qae_keynorm_crc`` from the key normalizer, so both
+units run one Rice decoder design and one hash.
+
+Ports
+-----
+
+.. list-table:: qae_spill_enc
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Description
+   * - ``flush_i``
+     - in
+     - Drops every beat, group and word inside, including a group that was
+       half taken in.
+   * - ``in_valid_i``, ``in_ready_o``, ``in_i``
+     - in/out/in
+     - Staging groups (``spill_in_beat_t``). A group is one to four beats,
+       lanes packed from lane 0, only the beat with ``last`` may be partly
+       filled, and every beat of a group has the same ``part``.
+       ``in_ready_o`` depends only on the fill level of the beat FIFO.
+   * - ``out_valid_o``, ``out_ready_i``, ``out_o``
+     - out/in/out
+     - Coded words (``spill_out_beat_t``), ``word[count-1:0]`` valid, all of
+       one partition. Groups of one partition that follow each other share
+       beats. ``last`` is set when the beat's last word ends a group, so a
+       beat before a change of partition always has it.
+   * - ``idle_o``
+     - out
+     - No record, group or word is inside.
+
+.. list-table:: qae_spill_dec
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Description
+   * - ``flush_i``
+     - in
+     - Drops everything. Read data still in flight is dropped by its tag.
+   * - ``start_i``, ``src_i``
+     - in
+     - Start pulse and the region (``spill_src_t``). ``start_i`` is only
+       allowed while ``busy_o`` is low, and ``src_i`` must stay stable until
+       ``done_o``.
+   * - ``rd_req_*``, ``rd_data_*``
+     - out/in
+     - Read client (RdSpill), one to four lines per request, tag is the
+       start epoch. ``rd_data_ready_o`` is always high.
+   * - ``out_valid_o``, ``out_ready_i``, ``out_o``
+     - out/in/out
+     - Key records (``key_beat_t``) in region order, ``key_null`` and
+       ``bloom_miss`` clear, eos on the last beat. A region of zero records
+       gives one eos beat with no valid lane.
+   * - ``done_o``
+     - out
+     - One-cycle pulse when the eos beat is taken.
+   * - ``busy_o``
+     - out
+     - High from ``start_i`` until the eos beat is taken and every requested
+       line has returned and been consumed.
+   * - ``err_o``
+     - out
+     - A read came back with an error, or a group broke a rule of the
+       format. It stays set until the next start or flush.
+
+Exact option choice
+-------------------
+
+Each field has its own cost pipeline, so the four blocks of a group are
+chosen at the same time. The options are those of the page coding:
+bit-packed (0), constant (1) and Rice with k from 0 to W - 1 (2 + k), which
+is 66 options for a 64-bit field and 34 for the row ID.
+
+#. The input register splits the beat into fields, and the first stage forms
+   the four differences (lane 0 of a later beat uses lane 3 of the beat
+   before) and maps them with ``zz``.
+#. For every k the second stage takes the five quotient bits ``m[k+4:k]`` of
+   each difference, marks the option illegal when a higher bit is set or the
+   quotient exceeds 16, adds the four quotients and adds the result to the
+   group's running sum. It also ORs the values for the bit depth and notes
+   any nonzero difference. A first beat restarts the sums.
+#. On the group's last beat the sums are turned into payload lengths: n * D
+   for bit-packed, W for constant when every difference is zero, and
+   W + sum + (n - 1)(k + 1) for Rice. An illegal option gets the all-ones
+   cost.
+#. Four stages of four-way minimum pick the option. The earlier candidate
+   wins a tie, and candidates are in option order, so the lowest option
+   number wins.
+
+Because each beat only adds four 5-bit numbers per option, no adder in the
+choice is wider than 11 bits, and a group can start every cycle. The header
+of a group is ready eight cycles after its last beat. Until then the beats
+wait in the beat FIFO, whose 16 entries cover the pipeline at full rate.
+The header FIFO never fills, because each header in it still has a beat in
+the beat FIFO.
+
+Code stage and packer
+---------------------
+
+The code stage takes a beat when the header of its group is at the head of
+the header FIFO. It forms the differences again rather than storing them,
+which halves the beat FIFO. Each lane gets its code word (the value itself
+for bit-packed and for the first value, q zero bits, a one and k bits of m
+for Rice) and its length, at most 80 bits. The four code words of a field
+are then shifted to their running offsets and ORed into one chunk of up to
+320 bits, which is the compaction of sparse valid bits into a dense stream.
+Each field keeps up to 63 held bits, appends the chunk, and writes the whole
+words, at most six per cycle, into its own 32-word queue. The last beat of a
+group pads the held bits to a word.
+
+The packer has to emit the header and then the four blocks in order, while
+the code stage fills all four queues at once. Its serializer takes up to 12
+words per cycle from the current group in stream order, so a group of 35
+words takes three cycles, and puts them in a 64-word output queue. The
+output register takes up to eight words from the queue, stopping where the
+partition changes. The serializer claims words one cycle before it reads
+them, and a queue frees them only when they are read, so the code stage never
+overwrites a claimed word. The code stage stalls as a whole when a field
+queue holds more than 20 words. A group's block never exceeds 20 words, so
+the serializer can always finish the group it is on, and the stall cannot
+deadlock.
+
+Decoder
+-------
+
+The reader issues requests of up to four lines while the line buffer has
+room for them, counting lines in flight, so 256 lines cover the 200-cycle
+latency at one line per cycle. The parser works on one line per cycle. At a
+group header it checks the header, hands one descriptor to each lane,
+reserves the group's quads in the value stores and pushes the line to the
+lanes whose blocks overlap it. The following lines of the group go to the
+lanes they overlap. A line that ends one group and starts the next is
+handled once for each, which costs a cycle per group.
+
+The lanes are the page decoder's, with two block contexts each, so a Rice
+block and the next one alternate and keep four values per cycle. A lane may
+finish quads out of order, so each field writes its quads into its own
+16-quad store at the reserved index. When all four stores hold the next
+quad, it becomes a beat. The hashes are computed in two stages from the key
+on its way into the first output register, so they leave with the record.
+The eos beat is the one whose records reach the region's record count.
+
+When the reader or the parser finds an error, or a lane reports one, the next
+beat carries eos at once with no further records, and ``err_o`` is set. The
+sequencer then flushes the unit as for any job error.
+
+Measured rates
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 12 46
+
+   * - Test
+     - Measured
+     - Target
+     - Setup
+   * - ``perf_spill_pack``
+     - 3.648 records per cycle (7.98 words per cycle)
+     - at least 3.6
+     - 2,000 groups of 16 records, random 8-byte keys (key bits [63:0]
+       zero), random payloads, consecutive row IDs, 64 groups per partition
+       in a row, output always ready
+   * - ``perf_spill_pack_scatter``
+     - 3.201 records per cycle
+     - at least 3.6
+     - as above, with a random partition for every group (known issue)
+   * - ``perf_spill_reload``
+     - 3.132 records per cycle
+     - at least 3.6
+     - 2,000 groups of random 8-byte keys, consecutive row IDs and 16-bit
+       payloads, 200-cycle memory latency, 10% of read request readies
+       deasserted, output always ready (known issue)
+
+Such a group of random keys and payloads codes to 35 words, so at eight words
+per cycle it cannot go faster than 3.66 records per cycle. When every group
+belongs to another partition its last beat holds three words, and a group
+takes five beats. Holding the tail words of each partition until its next
+group (64 tails of up to seven words) would remove this, and it has not been
+built. Reload is limited by the value stores. A group holds its quads from
+dispatch until its last field is decoded, the lanes index only 16 quads, and
+the parser waits for quad space in about a quarter of its cycles. Wider
+quad indices in the shared lane would lift this limit.
+
+Verification
+------------
+
+The unit testbench drives the encoder and compares every output word with a
+model that codes the groups from the specification and computes every
+option's cost by itself. The output streams of all partitions are then
+written to a memory model and reloaded, and every record and both hashes
+are compared. The memory returns bursts in order after a random or fixed
+latency, and every ready the testbench drives is randomly deasserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``spill_enc_random``
+     - 3,000 groups of random, zero, all-ones, alternating, sorted, constant
+       and small values, group sizes 1 to 16, random partitions
+   * - ``spill_enc_options``
+     - groups drawn until the model picks every bit-packed depth 0 to W, the
+       constant block and every Rice k from 0 to W - 3 in every field (k of
+       W - 2 and above never wins, because a Rice code then costs at least W
+       bits per value)
+   * - ``spill_roundtrip``, ``spill_roundtrip_seed9``
+     - 1,500 random groups through encoder, memory and decoder
+   * - ``spill_roundtrip_short``
+     - 800 groups of one to four records over four partitions
+   * - ``spill_dec_options``
+     - the decoder alone on groups coded by the model with forced options:
+       every bit-packed width from 0 to W and every Rice k from 0 to W - 1
+   * - ``spill_flush``
+     - a flush of the encoder and of the decoder in mid-traffic, then a
+       clean round trip
+   * - ``spill_dec_bad``
+     - a header with mode 3 gives ``err_o`` and an early eos, and the next
+       reload is correct
+
+Reset in mid-traffic, SLVERR on reload reads and formal proofs were not run
+on this unit.
