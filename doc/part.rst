@@ -262,11 +262,15 @@ Verification
 The unit testbench (``dv/unit/part``) runs qae_part with the real qae_axi and
 the AXI memory model of the qae_axi testbench, with a 100-cycle write
 response latency (200 in the performance test) and 10% random deassertion of
-AWREADY, WREADY and BVALID. The spill encoder is a testbench model
-(``tb_part_spill_model``) that codes every block bit-packed at the depth of
-its values. That is a legal coding but not the real encoder's option choice.
-With ``TB_PART_SPILL_RTL`` defined the testbench instantiates ``qae_spill_enc``
-instead, and that build has not been run yet.
+AWREADY, WREADY and BVALID. The spill encoder is either a testbench model
+(``tb_part_spill_model``, file list ``tb_part.f``) or, with
+``TB_PART_SPILL_RTL`` defined, the real ``qae_spill_enc`` (file list
+``tb_part_spill.f``). The model codes every block bit-packed at the depth of
+its values, which is a legal coding but not the encoder's option choice, and
+it can stall its input and vary the words per packer beat. The tests listed
+in ``tests.txt`` use the model. Every test below was also run against
+``qae_spill_enc`` and passed, and tests on ``tb_part_spill.f`` belong in the
+list once qae_spill and qae_part sit on the same branch.
 
 The testbench computes the partition of every record from its hash, the
 expected region bases from the bound above, and, after the flush, reads every
@@ -310,23 +314,26 @@ counts.
        beats, then the same keys without payload
 
 The performance figure is W beats over the cycles in which WREADY was
-offered, counted while the scatter input streams. The testbench model emits
-one group per packer beat, which loses some of the port for short last beats,
-so the real packer, which may share a beat between groups of one partition,
-should do no worse.
+offered, counted while the scatter input streams. With random partitions the
+stage takes about 3.1 records per cycle, and the packer ends a beat at every
+change of partition, so a group of 16 records with 8-byte keys and payloads
+(about 37 words) leaves in five beats.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 15 15 30
 
    * - Figure
-     - Measured
+     - Encoder model
+     - qae_spill_enc
      - Target
    * - 8-byte keys with 8-byte payloads
-     - 0.975
+     - 0.976
+     - 0.936
      - at least 0.90
    * - 8-byte keys alone
-     - 0.579
+     - 0.577
+     - 0.554
      - none, bounded by four records per cycle
 
 Driving a grace join

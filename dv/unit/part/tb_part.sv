@@ -307,19 +307,15 @@ module tb_part;
   longint unsigned scatter_taken = 0;
   longint unsigned scatter_enc = 0;
   longint unsigned scatter_pack = 0;
-  longint unsigned cut_empty = 0;
-  longint unsigned cut_wrap = 0;
-  longint unsigned cut_group = 0;
-  longint unsigned cut_conflict = 0;
   bit full_beats = 1'b0;
   int unsigned gap_pct = 0;
   int unsigned skip_pct = 0;
 
   // Records of each side and where its passes end
-  tb_rec_t side_recs[2][$];
-  int unsigned pass_end[2][$];
-  longint unsigned region_base[2];
-  longint unsigned region_limit[2];
+  tb_rec_t side_recs[4][$];
+  int unsigned pass_end[4][$];
+  longint unsigned region_base[4];
+  longint unsigned region_limit[4];
   int unsigned spilled_expected = 0;
 
   // Write beats and offered WREADY cycles over the scatter passes
@@ -343,14 +339,6 @@ module tb_part;
     if (u_dut.state_q inside {qae_part_pkg::PartScatter, qae_part_pkg::PartSettle}) begin
       scatter_cycles++;
       for (int l = 0; l < Lanes; l++) scatter_taken += u_dut.take[l];
-      if (u_dut.u_stage.present[0] && u_dut.u_stage.take != '1) begin
-        automatic int l = 0;
-        while (l < Lanes && u_dut.u_stage.take[l]) l++;
-        if (!u_dut.u_stage.present[l]) cut_empty++;
-        else if (u_dut.u_stage.slot[l][4]) cut_wrap++;
-        else if (u_dut.u_stage.complete[l]) cut_group++;
-        else cut_conflict++;
-      end
       scatter_enc += enc_valid && enc_ready;
       scatter_pack += pack_valid && pack_ready;
     end
@@ -474,7 +462,7 @@ module tb_part;
                       bit measure);
     err_code_e result;
     fork
-      command(op, level, side, 0, 0, result);
+      command(op, level, side[0], 0, 0, result);
       feed(side, first, last, measure);
     join
     check(result == ErrNone, $sformatf("%s pass ended with %s", op.name(), result.name()));
@@ -492,19 +480,19 @@ module tb_part;
   task automatic run_side(int side, bit level, bit measure, output err_code_e alloc_status);
     err_code_e   result;
     int unsigned first = 0;
-    command(PartOpClear, level, side, 0, 0, result);
+    command(PartOpClear, level, side[0], 0, 0, result);
     foreach (pass_end[side][i]) begin
       pass(PartOpHistogram, side, level, first, pass_end[side][i], 1'b0);
       first = pass_end[side][i];
     end
-    command(PartOpAllocate, level, side, region_base[side], region_limit[side], alloc_status);
+    command(PartOpAllocate, level, side[0], region_base[side], region_limit[side], alloc_status);
     if (alloc_status != ErrNone) return;
     first = 0;
     foreach (pass_end[side][i]) begin
       pass(PartOpScatter, side, level, first, pass_end[side][i], measure);
       first = pass_end[side][i];
     end
-    command(PartOpFlush, level, side, 0, 0, result);
+    command(PartOpFlush, level, side[0], 0, 0, result);
     check(result == ErrNone, "flush status");
     wait_writes();
   endtask
@@ -659,7 +647,7 @@ module tb_part;
     for (int p = 0; p < 64; p++) begin
       spill_src_t src;
       logic [31:0] bytes;
-      read_dir(side, level, p, src, bytes);
+      read_dir(side % 2, level, p, src, bytes);
       region_lo[p] = 256 * block;
       region_hi[p] = 256 * (block + region_blocks(count[p]));
       check(src.addr == region_lo[p], $sformatf(
@@ -808,24 +796,29 @@ module tb_part;
     one_side(0, 1'b0, 1'b0);
   endtask
 
-  // Every partition of the second level, in two passes per side, then a
-  // second side placed after the first
+  // Every partition of the second level, in two passes per side, beside a
+  // level-0 side whose directory must survive
   task automatic test_every_partition();
-    for (int p = 0; p < 64; p++) add_in_part(0, $urandom_range(60, 1), p, 1'b1);
-    shuffle(0);
-    pass_end[0].push_back(side_recs[0].size() / 3);
-    pass_end[0].push_back(side_recs[0].size());
-    one_side(0, 1'b1, 1'b0);
-    for (int p = 0; p < 64; p++) add_in_part(1, $urandom_range(40, 1), p, 1'b1);
-    add_random(1, 3000, 1'b1, 1'b0);
-    shuffle(1);
-    pass_end[1].push_back(1000);
-    pass_end[1].push_back(side_recs[1].size());
-    region_base[1]  = alloc_end + 64;
-    region_limit[1] = region_base[1] + 64'h100_0000;
-    one_side(1, 1'b1, 1'b0);
-    // The first side's directory survives the second
-    check_side(0, 1'b1, 1'b0);
+    add_random(0, 2000, 1'b0, 1'b1);
+    pass_end[0].push_back(2000);
+    one_side(0, 1'b0, 1'b0);
+    for (int p = 0; p < 64; p++) add_in_part(2, $urandom_range(60, 1), p, 1'b1);
+    shuffle(2);
+    pass_end[2].push_back(side_recs[2].size() / 3);
+    pass_end[2].push_back(side_recs[2].size());
+    region_base[2]  = alloc_end;
+    region_limit[2] = region_base[2] + 64'h100_0000;
+    one_side(2, 1'b1, 1'b0);
+    for (int p = 0; p < 64; p++) add_in_part(3, $urandom_range(40, 1), p, 1'b1);
+    add_random(3, 3000, 1'b1, 1'b0);
+    shuffle(3);
+    pass_end[3].push_back(1000);
+    pass_end[3].push_back(side_recs[3].size());
+    region_base[3]  = alloc_end + 64;
+    region_limit[3] = region_base[3] + 64'h100_0000;
+    one_side(3, 1'b1, 1'b0);
+    check_side(0, 1'b0, 1'b0);
+    check_side(2, 1'b1, 1'b0);
   endtask
 
   // A limit one block short fails, and the exact limit passes
@@ -930,8 +923,6 @@ module tb_part;
     $display("scatter: %0.3f records, %0.3f encoder beats, %0.3f packed beats per cycle",
              real'(scatter_taken) / scatter_cycles, real'(scatter_enc) / scatter_cycles,
              real'(scatter_pack) / scatter_cycles);
-    $display("scatter: %0d cycles, takes cut by window %0d, wrap %0d, group %0d, bank %0d",
-             scatter_cycles, cut_empty, cut_wrap, cut_group, cut_conflict);
     scatter_cycles = 0;
     scatter_taken = 0;
     scatter_enc = 0;
