@@ -140,7 +140,8 @@ already in the feeder pipeline. The line is read in the next cycle, registered
 and pushed into the leaf window as one or two records, with the end of the
 run on its last line. Reading a line frees one line of credit. The two banks
 can feed four records per cycle, twice the rate of the root, so a feeder is
-rarely the bottleneck. One run gets at most one line every two cycles.
+rarely the bottleneck. A run has at most three lines on their way to its
+six-entry window.
 
 Merge nodes
 -----------
@@ -296,7 +297,10 @@ full job must also have read every line of every run.
        per cycle from the start to the eos beat.
 
 All ten tests passed at full size (64 ways), built with the test runner's
-Verilator flags. Four of the functional tests (``merge_random``,
+Verilator command and run with its random initial state, before the sort flag
+of ``out_cfg_t`` was renamed to ``sort_job``. A run of the test runner after
+the rename did not get through its Verilator build within 40 minutes on a
+heavily loaded machine, so the tests have not been run on the final RTL. Four of the functional tests (``merge_random``,
 ``merge_one_run``, ``merge_64_runs`` and ``merge_uneven``) also passed at the
 reduced size during bring-up, but the test list builds only the full size. Timing and area have not been measured,
 because the unit is not in ``qae_top`` yet and no synthesis of it was run.
@@ -310,10 +314,11 @@ Known limits
 
    * - Limit
      - Reason
-   * - A single run streams at most one line every two cycles into its leaf
-     - A run may have only as many lines in the feeder pipeline as its window
-       has room for. Presorted input, where one run supplies a long stretch of
-       the output, merges at about one record per cycle.
+   * - Input in which one run supplies a long stretch of the output (for
+       example runs that are already in order one after another) merges at
+       no more than one record per cycle. This was not measured.
+     - Every node below the top two levels picks one record per cycle, and
+       such a stretch passes through one node at each level.
    * - The node windows and comparator stages are flops, about 300 bits per
        window entry, 63 nodes at full size
      - A window is read at several positions every cycle, so it cannot be a

@@ -348,6 +348,8 @@ module qae_cmd_seq
             out_cfg_o.limit_bytes <= AxiAddrW'({desc_i.out_lines, LineShift'(0)});
             out_cfg_o.fmt   <= (desc_i.opcode inside {OpJoinSemi, OpJoinAnti, OpJoinNotIn})
                 ? FmtRowId : out_fmt_e'(desc_i.fmt);
+            out_cfg_o.sort_job <= desc_i.opcode == OpSort;
+            out_cfg_o.sort_fmt <= sort_fmt_e'(desc_i.fmt);
             hash_clear_o <= 1'b1;
             out_start_o <= 1'b1;
             cnt_clear_o <= 1'b1;
