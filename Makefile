@@ -14,7 +14,7 @@ FLOW_HOME ?=
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
        QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 
-.PHONY: lint elab cases test perf synth pnr mutants clean
+.PHONY: lint elab cases test perf synth synth-stat pnr mutants clean
 
 lint:
 	$(PYTHON) scripts/lint.py
@@ -45,6 +45,17 @@ synth:
 	$(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk WORK_HOME=$(SYNTH_WORK) \
 	  QAE_TIMING_DIR=$(SYNTH_WORK) synth
 	@cat $(SYNTH_WORK)/summary.txt
+
+# Cells of every module before mapping, reduced size, in build/synth/stat.txt
+STAT_FILES = $(shell $(PYTHON) scripts/flist.py rtl/qae.f) \
+             $(shell $(PYTHON) scripts/flist.py syn/models/models.f)
+
+synth-stat:
+	mkdir -p build/synth
+	TMPDIR=/tmp yosys -q -l build/synth/stat.log -p "read_slang --keep-hierarchy -D SYNTHESIS \
+	  -D QAE_SYNTH_MACROS -D QAE_REDUCED -I rtl/include --top qae_top $(STAT_FILES); \
+	  hierarchy -top qae_top; blackbox fakeram* fakeregfile* ICGx1*; proc; opt_clean; \
+	  tee -q -o build/synth/stat.txt stat -width"
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }

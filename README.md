@@ -67,6 +67,7 @@ file list (for example `dv/top/tb_qae_top_group3.f`), and `tests.txt` names
 the list of each test's group. A test whose group is not compiled in fails.
 New tests go into a group whose largest generated file stays below about
 1.5 MB.
+
 `make synth` (full size) and `make pnr` (reduced size) need the OpenROAD flow
 in `FLOW_HOME`.
 
@@ -97,6 +98,18 @@ The AXI, page decode and result writer figures are unit measurements without
 memory backpressure beyond the stated ready deassertion. The merge rate and
 the partition write bandwidth targets belong to units that are not built yet.
 
+The build figures below come from a machine shared with other builds, at a
+load average of 40 to 60 on 8 cores. The builds before and after the test
+groups ran side by side there, so they compare with each other but not with
+an idle machine.
+
+| Figure | Measured | Target | Make target |
+| --- | --- | --- | --- |
+| CI run on 8 cores from a fresh clone | 17.6 minutes before the test groups. Not measured since on an idle machine. | ten minutes | `.ci/run` (`make lint`, `make elab`, `make test`) |
+| CI run on 2 cores | not measured | | `.ci/run` |
+| largest generated C++ file of a testbench | 7.5 MB (`tb_qae_top`) before, 1.9 MB after (`tb_qae_top` group 0) | | `make test` |
+| `tb_qae_top` build under the same load | not finished after 122 minutes before (15.6 CPU-minutes in its 7.5 MB file at that point), 49 to 52 minutes after for each of groups 1 to 4 built side by side | | `make test` |
+
 ## Known issues
 
 | Issue | Reason |
@@ -110,6 +123,6 @@ the partition write bandwidth targets belong to units that are not built yet.
 | qae_hash keeps its 64-entry insert window (keys 64 x 128 bits, entry bodies 64 x 111 bits) in flops because every entry is compared or written by up to eight lanes each cycle. | a register file by design, not a RAM |
 | qae_pagedec buffers null bitmaps in a 648 Kbit RAM sized for 65,535-row pages. A page-row limit in the format would shrink it in proportion. | page format allows 65,535 rows |
 | A single DPCM plus Rice block decodes at 4 values every 2 cycles in qae_pagedec. Full rate needs two Rice blocks in a lane. | the decoder alternates between two blocks |
-| `make synth` of the full size failed in ABC technology mapping of the flattened design after 27 minutes. A hierarchical run (`SYNTH_HIERARCHICAL=1`) had not finished mapping qae_hash_commit when this was written. No timing figures are claimed. | cause not found yet |
+| `make synth` of the full size did not finish ABC technology mapping of the flattened design in 27 minutes, so it now maps module by module (`SYNTH_HIERARCHICAL=1`). A full-size run of `make synth` had not reached the timing report when this was written, and no timing figures are claimed for `qae_top`. | qae_hash_ins, qae_hash_commit and qae_hash_rob keep multi-ported state in flop arrays read and written at several variable indices per cycle, about 850,000 2:1 muxes before optimization (`make synth-stat`, a W-bit N-way mux counted as W(N-1)), which ABC's speed script does not finish |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage, formal proofs and the mutant runs are not in CI yet. The 30-row mutant table is drawn (`dv/mutants/mutants.tsv`) and has not been run. | time |
