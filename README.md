@@ -108,7 +108,8 @@ an idle machine.
 | CI run on 8 cores from a fresh clone | 17.6 minutes before the test groups. Not measured since on an idle machine. | ten minutes | `.ci/run` (`make lint`, `make elab`, `make test`) |
 | CI run on 2 cores | not measured | | `.ci/run` |
 | largest generated C++ file of a testbench | 7.5 MB (`tb_qae_top`) before, 1.9 MB after (`tb_qae_top` group 0) | | `make test` |
-| `tb_qae_top` build under the same load | not finished after 122 minutes before (15.6 CPU-minutes in its 7.5 MB file at that point), 49 to 52 minutes after for each of groups 1 to 4 built side by side | | `make test` |
+| g++ CPU time of the file that holds the test program, same load | more than 15.6 minutes before (7.5 MB, stopped unfinished), 1.5 minutes after (1.84 MB, `tb_qae_top` group 1) | | `make test` |
+| `tb_qae_top` build under the same load | not finished after 122 minutes before (15.6 CPU-minutes in its 7.5 MB file at that point), 49 to 52 minutes after for each of groups 1 to 4, built side by side and with merged C++ files, which the runner no longer uses | | `make test` |
 
 ## Known issues
 
@@ -124,5 +125,6 @@ an idle machine.
 | qae_pagedec buffers null bitmaps in a 648 Kbit RAM sized for 65,535-row pages. A page-row limit in the format would shrink it in proportion. | page format allows 65,535 rows |
 | A single DPCM plus Rice block decodes at 4 values every 2 cycles in qae_pagedec. Full rate needs two Rice blocks in a lane. | the decoder alternates between two blocks |
 | `make synth` of the full size did not finish ABC technology mapping of the flattened design in 27 minutes, so it now maps module by module (`SYNTH_HIERARCHICAL=1`). A full-size run of `make synth` had not reached the timing report when this was written, and no timing figures are claimed for `qae_top`. | qae_hash_ins, qae_hash_commit and qae_hash_rob keep multi-ported state in flop arrays read and written at several variable indices per cycle, about 850,000 2:1 muxes before optimization (`make synth-stat`, a W-bit N-way mux counted as W(N-1)), which ABC's speed script does not finish |
+| `.ci/run` has not been timed on an idle machine since the test groups, so the ten-minute aim on 8 cores is not shown to be met, and the time on 2 cores is not known. Under load, the join-test build of `tb_qae_top`, the four `tb_cmd` and four `tb_qae_axi` builds and their 59 tests took 21 CPU-minutes (`make test`). Every group compiles the RTL model again. | only a shared machine at a load average of 40 to 60 was available |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage, formal proofs and the mutant runs are not in CI yet. The 30-row mutant table is drawn (`dv/mutants/mutants.tsv`) and has not been run. | time |
