@@ -32,8 +32,8 @@ Units in brackets are not built yet.
   and interleaved responses, a reorder buffer, 4 KB splits, SLVERR and DECERR
   reports, and the write engine (qae_axi).
 - Column page decoding of bit-packed, constant and DPCM plus Rice blocks with
-  null bitmaps, two decode lanes of four values per cycle from a single block
-  of either coding, and up to nine columns per table (qae_pagedec).
+  null bitmaps, two decode lanes and up to nine columns per table
+  (qae_pagedec).
 - Order-preserving key normalization of one to four columns (integers,
   doubles with -0.0 and NaN rules, fixed-width bytes) and CRC-32C hashing
   (qae_keynorm).
@@ -67,6 +67,7 @@ file list (for example `dv/top/tb_qae_top_group3.f`), and `tests.txt` names
 the list of each test's group. A test whose group is not compiled in fails.
 New tests go into a group whose largest generated file stays below about
 1.5 MB.
+
 `make synth` (full size) and `make pnr` (reduced size) need the OpenROAD flow
 in `FLOW_HOME`.
 
@@ -91,12 +92,24 @@ The unit figures come from unit testbenches, the engine figures from
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
 | page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
 | page decode, two columns | 3.764 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
-| page decode, one u64 column of Rice blocks | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
 
 The AXI, page decode and result writer figures are unit measurements without
 memory backpressure beyond the stated ready deassertion. The merge rate and
 the partition write bandwidth targets belong to units that are not built yet.
+
+The build figures below come from a machine shared with other builds, at a
+load average of 40 to 60 on 8 cores. The builds before and after the test
+groups ran side by side there, so they compare with each other but not with
+an idle machine.
+
+| Figure | Measured | Target | Make target |
+| --- | --- | --- | --- |
+| CI run on 8 cores from a fresh clone | 17.6 minutes before the test groups. Not measured since on an idle machine. | ten minutes | `.ci/run` (`make lint`, `make elab`, `make test`) |
+| CI run on 2 cores | not measured | | `.ci/run` |
+| largest generated C++ file of a testbench | 7.5 MB (`tb_qae_top`) before, 1.9 MB after (`tb_qae_top` group 0) | | `make test` |
+| g++ CPU time of the file that holds the test program, same load | more than 15.6 minutes before (7.5 MB, stopped unfinished), 1.5 minutes after (1.84 MB, `tb_qae_top` group 1) | | `make test` |
+| `tb_qae_top` build under the same load | not finished after 122 minutes before (15.6 CPU-minutes in its 7.5 MB file at that point), 49 to 52 minutes after for each of groups 1 to 4, built side by side and with merged C++ files, which the runner no longer uses | | `make test` |
 
 ## Known issues
 
@@ -109,8 +122,9 @@ the partition write bandwidth targets belong to units that are not built yet.
 | A probe whose matches exceed its reorder-buffer share streams about 1 result per cycle, not 4, because duplicate stripes are linked one at a time. | stripes would need links that skip ahead |
 | The commit step of an insert pair in qae_hash (forwarding over the 64-entry window and two chained allocations) is one cycle and is probably longer than 2,780 ps. | not timed yet |
 | qae_hash keeps its 64-entry insert window (keys 64 x 128 bits, entry bodies 64 x 111 bits) in flops because every entry is compared or written by up to eight lanes each cycle. | a register file by design, not a RAM |
-| qae_pagedec reads the lines that hold bitmap words 64 and up of a page with more than 4,096 rows a second time, and `bytes_read` counts them. The counter paragraph of the interface specification still says that every line is read once. | specification text not updated yet |
-| The one-cycle Rice issue loop of qae_pagedec (about 24 logic levels by our count) has not been timed. | not synthesized on its own |
-| `make synth` of the full size failed in ABC technology mapping of the flattened design after 27 minutes. A hierarchical run (`SYNTH_HIERARCHICAL=1`) had not finished mapping qae_hash_commit when this was written. No timing figures are claimed. | cause not found yet |
+| qae_pagedec buffers null bitmaps in a 648 Kbit RAM sized for 65,535-row pages. A page-row limit in the format would shrink it in proportion. | page format allows 65,535 rows |
+| A single DPCM plus Rice block decodes at 4 values every 2 cycles in qae_pagedec. Full rate needs two Rice blocks in a lane. | the decoder alternates between two blocks |
+| `make synth` of the full size did not finish ABC technology mapping of the flattened design in 27 minutes, so it now maps module by module (`SYNTH_HIERARCHICAL=1`). A full-size run of `make synth` had not reached the timing report when this was written, and no timing figures are claimed for `qae_top`. | qae_hash_ins, qae_hash_commit and qae_hash_rob keep multi-ported state in flop arrays read and written at several variable indices per cycle, about 850,000 2:1 muxes before optimization (`make synth-stat`, a W-bit N-way mux counted as W(N-1)), which ABC's speed script does not finish |
+| `.ci/run` has not been timed on an idle machine since the test groups, so the ten-minute aim on 8 cores is not shown to be met, and the time on 2 cores is not known. Under load, the join-test build of `tb_qae_top`, the four `tb_cmd` and four `tb_qae_axi` builds and their 59 tests took 21 CPU-minutes (`make test`). Every group compiles the RTL model again. | only a shared machine at a load average of 40 to 60 was available |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage, formal proofs and the mutant runs are not in CI yet. The 30-row mutant table is drawn (`dv/mutants/mutants.tsv`) and has not been run. | time |
