@@ -117,6 +117,13 @@ Registers
 
 Registers are 32 bits wide. Reset values are zero except where given.
 
+A bit that the tables below do not name is reserved. It reads as zero, and
+writing it has no effect. The named fields of the same write still take
+effect, so firmware may write a register with reserved bits set (for example
+0xFFFF_FFFF to ``CPL_BASE_LO``) and read back only the named fields. Bits
+that act only when written (``FAULT_CLEAR``, the abort and clear bits of a
+queue's ``CTRL``) also read as zero.
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
@@ -307,7 +314,9 @@ queue busy, the engine therefore runs ``WEIGHT[0]`` jobs of queue 0, then
 when its descriptor is fetched, so a doorbell that arrives after that decision
 waits for the next one. A change of ``WEIGHT`` takes effect from the next grant
 of that queue. When no queue has work, the pointer and its grant count keep
-their values.
+their values. Reset places the pointer at queue 0 with no grants used, so the
+first job after a reset comes from the lowest-numbered queue that has work,
+whatever the pointer was before.
 
 While a job runs, the engine fetches the next granted descriptor in advance.
 This prefetch belongs to its own queue, not to the running job. A fetch error
@@ -321,6 +330,14 @@ queue is next granted.
 completion of a descriptor that was rejected or could not be fetched has been
 written. A descriptor therefore yields exactly one completion, and firmware
 can treat every entry that has a completion as consumed.
+
+Completions of one queue are written in ring order. A prefetched descriptor
+can fail its fetch or checks 1 to 5 while an earlier descriptor of the same
+queue still runs. Its completion is then written after the running job's
+completion, and the queue halts when that completion is written. If the
+running job itself ends with an error, the halt discards the prefetch, and the
+descriptor is fetched and checked again after the clear, so it still yields
+exactly one completion.
 
 A job starts only after its descriptor passed the checks of the next section
 and one completion ring slot has been reserved for it. A completion for a
@@ -569,6 +586,12 @@ entries of 16 bytes. The engine reads all 256 bytes.
      - w = ``width_m1`` + 1 bytes, held as an unsigned big-endian integer of
        the smallest width W >= 8w, so the first byte is the most significant
 
+The type alone sets the width of every column that is not ``bytes``. For such
+a column, ``width_m1`` in the table descriptor and in the page headers, and
+``key_width_m1[k]`` of a key column in the job descriptor, are ignored. They
+may hold any value, no check compares them, and they change no result. A
+``bytes`` column is checked as stated under Checks and Column pages.
+
 Column pages
 ~~~~~~~~~~~~
 
@@ -717,6 +740,11 @@ column that is nullable in its table is preceded by a null byte. The null byte
 is 0x00 for a null and 0x01 for a value when nulls come first, and 0x01 for a
 null and 0x00 for a value when ``nulls_last`` is set. The value bytes of a null
 are zero before any inversion. The null bytes count toward the 16 bytes.
+A null in a sort key column does not make the record a null key. The record
+is sorted like any other by its key bytes, so its null byte places it before
+or after the values of that column and later key columns and the row ID
+order it among equal bytes. No sort row is dropped or emitted apart. A key
+column that is not nullable has no null byte.
 
 For a join, direction and null placement do not apply. A row whose key has a
 null in any column has its key-null flag set, its key bytes zero, and never

@@ -36,13 +36,15 @@ Testbench
        address watches, traffic statistics), ``qae_page_enc`` (page encoder)
        and ``qae_fw`` (firmware model)
    * - ``dv/tb/qae_axi_mem.sv``
-     - AXI4 slave on the engine's master port
+     - AXI4 slave on the engine's master port, also used by the qae_axi unit
+       testbench
    * - ``dv/tb/qae_axil_if.sv``
      - AXI4-Lite master interface with register read and write tasks
    * - ``dv/tb/qae_tb_pkg.sv``
      - tables, jobs and results shared by the models and the tests
    * - ``dv/tb/qae_ref_pkg.sv``
-     - transaction-level reference model of joins, used by the join tests
+     - transaction-level reference model of joins and sorts, the scheduler
+       order and the named bits of every register
    * - ``dv/top/tb_qae_top.sv``
      - harness: clock, reset, ``qae_top``, memory model, watchdog and test
        dispatch
@@ -70,27 +72,46 @@ old contents.
    * - Setting
      - Default
      - Effect
-   * - ``latency``
+   * - ``rd_latency``, ``wr_latency``
      - 200
      - cycles from an accepted AR to its first R beat, and from a complete
        write burst to its B response
-   * - ``ready_pct``
+   * - ``ar_ready_pct``, ``aw_ready_pct``, ``w_ready_pct``
      - 90
-     - percentage of cycles in which each of ARREADY, AWREADY and WREADY is
-       high, drawn independently every cycle
-   * - ``valid_pct``
+     - percentage of cycles in which each ready is high, drawn independently
+       every cycle
+   * - ``r_valid_pct``, ``b_valid_pct``
      - 90
      - percentage of cycles in which RVALID or BVALID is offered when a
        response is due
+   * - ``reorder``, ``interleave``
+     - on
+     - return due bursts in random order, and interleave the beats of
+       different bursts
    * - ``add_error``
      - none
      - SLVERR or DECERR for every burst that overlaps an address range, for a
        number of bursts or forever
+   * - ``beat_errors``
+     - off
+     - fail only the read beats inside a range without a count, so that a
+       range can end inside a burst
+   * - ``unique_write_ids``
+     - off
+     - report a write ID reused while its burst is outstanding
+
+``set_timing(latency, ready_pct, valid_pct)`` sets both latencies, every
+ready and both valids at once. The qae_axi unit testbench turns on
+``beat_errors`` and ``unique_write_ids``. The model logs every AR and AW, every
+failed burst, every B response, the response sent for each line and the cycle
+each read burst completed, and it counts the cycles in which WREADY was
+offered. A write watch keeps the cycle of every W beat into its range, which
+is how the performance tests time output and partition writes.
 
 Read bursts are returned in a random order among those that are due, and every
 R beat is drawn afresh, so beats of different IDs interleave. Bursts of one ID
 keep their order. An errored read burst returns all of its beats with the
-error response. An errored write burst is answered with the error and never
+error response unless ``beat_errors`` is set. An errored write burst is answered with the error and never
 reaches memory. A reset drops every outstanding transaction, because the
 specification asks the system to reset the interconnect together with the
 block.
@@ -311,6 +332,33 @@ specification.
 ``sys_abort_s21`` runs ``sys_abort`` with a second seed, on which an abort
 lands while qae_pagedec has a read request waiting.
 
+Three system tests check rules that the specification settled later. Each
+takes its expectation from the reference model (``qae_wrr_model`` for the
+scheduler, ``reg_named_mask`` for the named bits of a register).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``sys_wrr_reset``
+     - Two jobs of queue 6 (weight 3) leave the pointer there with one grant
+       unused. Jobs on queues 6, 7 and 2, placed while the engine is
+       disabled, then run 6, 7, 2. After a reset the same placement runs
+       2, 6, 7, because reset puts the pointer on queue 0.
+   * - ``sys_reserved_bits``
+     - Every RW register written with all reserved bits set reads back its
+       named fields only, and the named fields of that write take effect.
+       Read-only registers read zero in their reserved bits. A queue's
+       ``CTRL`` written twenty times with reserved bits while its job runs
+       neither aborts the job nor clears a later halt.
+   * - ``sys_cpl_order``
+     - Queue 3 (weight 4) holds a long job A, then B, then C. B is rejected by
+       check 1, or its descriptor fetch fails, while A runs. A's completion
+       comes first, B's follows, C waits for the clear. When A itself fails,
+       B's prefetch is dropped and B completes once, after the clear.
+
 Environment self-tests
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -330,7 +378,8 @@ Environment self-tests
        example of the specification (1000, 1001, 1003, 1003) costs 40 bits
        bit-packed and 41 bits as Rice with k = 1.
    * - ``env_mem``
-     - A random master of its own reads and writes through the memory model:
+     - A random master of its own reads and writes through the memory model
+       (its qae_axi unit tests are listed with the unit):
        data and RLAST of every beat, bursts completed out of order and beats
        interleaved, first beat no earlier than the latency, ARREADY high in
        80 to 97% of cycles, partial strobes, W ahead of AW, SLVERR and DECERR
@@ -379,14 +428,15 @@ Design review
      - Covered by
    * - 1
      - capacity boundary with a younger insert
-     - join tests (grace joins are not built, so the boundary is checked as
-       ``ERR_TABLE_FULL`` with its row ID)
+     - ``join_cap`` (``ERR_TABLE_FULL`` with its row ID), and
+       ``join_grace_edges`` for the grace join (known issue until it is built)
    * - 2
      - null keys emitted once under grace outer joins
-     - join tests, once grace partitioning exists
+     - ``join_grace_edges``, ``join_grace_bloom`` (known issues until grace
+       partitioning is built)
    * - 3
      - partition write bandwidth
-     - ``make perf``, once qae_part exists
+     - ``perf_part_write`` (known issue until qae_part is built)
    * - 4
      - reload rate of spilled partitions
      - qae_spill unit test, once qae_spill exists
@@ -407,7 +457,8 @@ Design review
      - ``make perf``
    * - 10
      - merge node look-ahead
-     - qae_merge unit test, once qae_merge exists
+     - qae_merge unit test, and ``perf_merge_rate`` at the top level (known
+       issue until sort is built)
 
 .. list-table:: Second review
    :header-rows: 1

@@ -16,22 +16,54 @@ Reference model
 counters. It works in the order the engine does.
 
 1. Descriptor checks 1 to 5 run on the descriptor that the firmware model
-   would write for the job, and check 6 on the two table descriptors.
-2. Build rows are normalized and inserted in input order. Every non-null row
-   takes one table entry, so with capacity C the (C + 1)-th non-null row ends
-   the job with ``ERR_TABLE_FULL`` and its row ID. Null-key rows take no entry.
-3. Probe rows are matched by their 16-byte normalized key. The seven join
+   would write for the job, and check 6 on the table descriptors.
+2. Rows that fail a predicate of their table are dropped before anything
+   else and keep no part in the job, but they count in ``rows_in``. A
+   predicate compares in the order of the normalized key (signed values
+   signed, -0.0 equal to +0.0, NaN equal to itself above +infinity), and a
+   null passes only IS NULL.
+3. Build rows are normalized and inserted in input order. A new key takes one
+   entry and its further rows fill stripes of 1, 2 and then 4 entries, so
+   with capacity C the first row that needs an entry beyond C ends the job
+   with ``ERR_TABLE_FULL`` and its row ID. Null-key rows take no entry.
+4. Probe rows are matched by their 16-byte normalized key. The seven join
    types follow the result table of the specification, including null-key
    rows on either side and the three NOT IN cases.
-4. ``rows_in``, ``rows_out``, ``bytes_read`` (the 64-byte lines covering each
-   column stream read, each column once) and ``bytes_written`` are derived.
-   A NOT IN job whose build side holds a null key reads no probe column.
+5. A sort orders the surviving rows by the 16-byte sort key and then the row
+   ID, cuts the list at top-K and writes the fields of the chosen format.
+6. ``rows_in``, ``rows_out``, ``parts_spilled``, ``bytes_read`` (the 64-byte
+   lines covering each column stream read, once per column use) and
+   ``bytes_written`` are derived. A NOT IN job whose build side holds a null
+   key reads no probe column. The column uses are the key columns in key
+   order, the payload column, and one per predicate.
+
+The features that the specification still lists as not built (sort, top-K,
+predicates, grace partitioning) each have a flag in the model. With the flag
+clear the model follows the specification as it stands (``ERR_UNSUPPORTED``,
+``ERR_TABLE_FULL``). A test of a feature sets the flag, so it expects the
+finished feature and stays a known issue until the design has it. With grace
+partitioning, a full table no longer ends the job and the result is that of an
+unlimited table. The specification does not yet say what the extra passes
+of a grace join add to ``rows_in`` and ``bytes_read`` or how partitions are
+counted, so for a grace join those two counters are checked as lower bounds
+and ``parts_spilled`` as at least one. Every other counter is exact, and the
+queue's status registers (including ``PARTS``) must equal the completion.
+
+The package also holds ``qae_wrr_model``, the scheduling order from a given
+pointer and grant count, and ``reg_named_mask``, the named bits of every
+register, which the system tests use.
 
 The package also holds the key normalization for joins and sorts (sign flip,
 double total order, bytes, null bytes and direction), the bitwise CRC-32C and
 ``same_multiset``. Records are brought to one canonical form before they are
 compared, so a 4-byte record reads as (probe row, null row, zero payload) and a
 format 0 record has a zero payload.
+
+Every sort result is checked against two invariants computed from the input
+table alone, besides its equality with the model and the oracles: the output
+is a permutation of the rows that pass the predicates (with top-K, of the K
+first, and no row left out orders before the last row written), and it is
+ordered by normalized key and then row ID.
 
 The self-test ``tb_qae_ref`` needs no design. It checks the model against
 hand-worked values (the CRC-32C check value and two published vectors, every
@@ -60,11 +92,20 @@ repository root.
    python3 dv/oracle/gen_cases.py --cases dv/tests/cases --out build/cases
 
 The sqlite3 oracle states each join in SQL (``JOIN``, ``NOT EXISTS``, SQL's own
-``NOT IN`` and ``UNION ALL`` for the outer joins) over typed values. Doubles go
+``NOT IN`` and ``UNION ALL`` for the outer joins) over typed values, on tables
+first filtered by the predicates as a ``WHERE`` clause, and each sort as
+``ORDER BY`` with ``ASC``/``DESC`` and ``NULLS FIRST``/``NULLS LAST`` per
+column, then the row ID, and ``LIMIT`` for top-K. For ordering, unsigned
+64-bit and ``bytes`` values go in as big-endian blobs. Doubles go
 in with -0.0 as 0.0 and every NaN as the text ``'NaN'``, so NaN equals itself
-and never equals a number. The NumPy oracle normalizes the keys to 16 bytes by
+and never equals a number. The NumPy oracle normalizes join keys to 16 bytes by
 the specification's rules and joins with ``unique``, ``argsort`` and
-``searchsorted``. The two therefore share no key comparison. The SV reader
+``searchsorted``. It evaluates predicates on typed arrays and sorts with
+``lexsort`` over per-column ranks from ``unique``, so it shares no key
+comparison with the sqlite3 oracle. For sorts the generator also orders the
+rows by the specification's 16-byte key encoding and fails when that order
+differs from sqlite3's. A case with ``grace`` set ignores its capacity, as a
+grace join does. The SV reader
 ``qae_ref_case`` loads both file kinds.
 
 Join tests
@@ -132,6 +173,53 @@ generated case whose name starts with the prefix.
 Table sizes follow the package's table size, so the reduced build runs the
 same tests at 2,048 entries.
 
+Feature tests
+-------------
+
+These tests are written against the finished features. The ones whose
+feature is not built are listed as known issues with the reason "feature not
+built yet" and must pass once the feature is right.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Cases
+   * - ``join_width_m1``
+     - random joins whose columns of other types than ``bytes`` carry random
+       ``width_m1`` values in the job descriptor, the table descriptors and
+       the page headers, which must change nothing
+   * - ``join_pred``, ``join_predcase``
+     - every join type with one to four predicates on both tables, random and
+       through both oracles (every operation, nulls, NaN and infinity
+       constants, ``bytes`` columns)
+   * - ``join_bloom``
+     - every join type run with the Bloom filter off and on: both equal the
+       model and each other
+   * - ``join_grace_2x``, ``join_grace_10x``, ``join_grace_bloom``,
+       ``join_gracecase``
+     - build sides of 2, 4 and 10 times the capacity for every join type,
+       with duplicates, a hot key and nulls, with and without the Bloom
+       filter, and through both oracles
+   * - ``join_grace_edges``
+     - overflow on the last insert for every join type, three null-key build
+       rows right after the overflow row under right and full outer, NOT IN
+       with a null build key in the spilled part and without one
+   * - ``sort_random``, ``sort_formats``, ``sort_topk``, ``sort_pred``
+     - one to four key columns of any type within 16 bytes with per-column
+       direction and null placement, all three formats, top-K of 1 to beyond
+       the row count, predicates
+   * - ``sort_f64``, ``sort_nulls``
+     - -0.0 and +0.0 tie and keep input order, every NaN sorts as one value
+       above +infinity, and a null in a key column is ordered by its null byte
+       under all four direction and placement choices (full records)
+   * - ``sort_runs``
+     - 24,676 rows, more than three runs, merged
+   * - ``sort_oracle``
+     - the generated sort cases, including one worked by hand, against
+       sqlite3 and NumPy
+
 Performance tests
 -----------------
 
@@ -160,6 +248,22 @@ and passes only when its results are correct and the figure meets its target.
    * - ``perf_build_single``
      - 32,768 build rows of one key, semi join
      - build rate at least 1.8
+   * - ``perf_probe_chain``
+     - one probe of the key of 32,768 build rows, results per cycle from the
+       first output W beat to the last
+     - at least 3.6
+   * - ``perf_probe_bloom``
+     - the uniform setup with the Bloom filter on
+     - probe rate at least 3.6
+   * - ``perf_part_write``
+     - grace join of 65,536 random 8-byte keys with 8-byte payloads, W beats
+       over the cycles in which WREADY was offered, during the first run of
+       partition writes (the build side's scatter)
+     - at least 0.90
+   * - ``perf_merge_rate``
+     - sort of 64 runs of 8,192 random u64 keys, row-ID output, records per
+       cycle from the first output W beat to the last
+     - at least 1.8
 
 The uniform and skewed build rates are printed with ``target none``.
 

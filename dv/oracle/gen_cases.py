@@ -12,10 +12,11 @@ import sys
 
 import oracle_numpy
 import oracle_sqlite
-from qae_keys import (ERR, OPS, TYPE_CODES, CANON_NAN, crc32c, f64_raw, join_key,
+from qae_keys import (ERR, OPS, PRED_OPS, TYPE_CODES, CANON_NAN, crc32c, f64_raw, join_key,
                       key_bytes, sort_key, value_bits)
 
 RECORD_BYTES = {"pair": 8, "pair_payload": 16, "row_id": 4}
+SORT_RECORD_BYTES = {0: 32, 1: 16, 2: 4}
 
 
 # Value generation
@@ -179,7 +180,101 @@ def apply_nulls(rng, keys, ratio, ncols):
 
 # Case assembly
 
+def small_value(rng, type_name, width, domain):
+    """A value from a small domain, so that predicates and sort keys meet."""
+    if type_name == "f64":
+        return variant_f64(rng, random_f64(rng)) if rng.random() < 0.5 else \
+            f64_raw(float(rng.randrange(-domain, domain)))
+    bits = 8 * width if type_name == "bytes" else value_bits(type_name)
+    value = rng.randrange(-domain, domain) if type_name.startswith("i") else rng.randrange(domain)
+    return value & ((1 << bits) - 1)
+
+
+def add_pred_columns(rng, spec, columns_of, key_cols_of):
+    """Predicates of a spec, each on a key column or on a column of its own.
+
+    Returns (side, role, op, constant) tuples; columns are added to columns_of.
+    """
+    preds = []
+    for index, pred in enumerate(spec.get("preds", [])):
+        side = pred.get("side", "build")
+        columns = columns_of[side]
+        rows = len(columns[0]["values"]) if columns else 0
+        col = pred.get("col", "new")
+        if col.startswith("key:"):
+            role = ("key", int(col[4:]))
+            target = next(c for c in columns if c["role"] == role)
+        else:
+            role = ("pred", index)
+            width = pred.get("width", 8)
+            null_ratio = pred.get("null_ratio", 0.0)
+            values = [None if rng.random() < null_ratio else
+                      small_value(rng, pred["type"], width, pred.get("domain", 8))
+                      for _ in range(rows)]
+            target = {"role": role, "type": pred["type"], "width": width,
+                      "nullable": any(v is None for v in values), "values": values}
+            columns.append(target)
+        if "value" in pred:
+            constant = parse_value(pred["value"], target["type"])
+        else:
+            present = [v for v in target["values"] if v is not None]
+            constant = rng.choice(present) if present else 0
+        preds.append((side, role, pred["op"], constant & ((1 << 64) - 1)))
+    return preds
+
+
+def make_sort_case(name, spec):
+    rng = random.Random(spec.get("seed", 1))
+    rows = len(spec["explicit"]) if "explicit" in spec else spec["rows"]
+    null_ratio = spec.get("null_ratio", 0.0)
+    domain = spec.get("domain", 16)
+    keys = []
+    columns = []
+    for k, key in enumerate(spec["keys"]):
+        type_name, width = key["type"], key.get("width", 8)
+        nullable = key.get("nullable", null_ratio > 0)
+        if "explicit" in spec:
+            values = [parse_value(row[k], type_name) for row in spec["explicit"]]
+        else:
+            values = [None if nullable and rng.random() < null_ratio else
+                      small_value(rng, type_name, width, domain) for _ in range(rows)]
+        nullable = nullable or any(v is None for v in values)
+        keys.append((type_name, width, nullable, bool(key.get("desc", False)),
+                     bool(key.get("nulls_last", False))))
+        columns.append({"role": ("key", k), "type": type_name, "width": width,
+                        "nullable": nullable, "values": values})
+    rows = len(columns[0]["values"])
+    payload_en = "payload" in spec
+    if payload_en:
+        values = [None if rng.random() < spec["payload"].get("null_ratio", 0.0) else
+                  rng.getrandbits(64) for _ in range(rows)]
+        columns.append({"role": ("payload", 0), "type": "u64", "width": 8,
+                        "nullable": any(v is None for v in values), "values": values})
+    preds = add_pred_columns(rng, spec, {"build": columns, "probe": []}, None)
+    rng.shuffle(columns)
+
+    def column_of(role):
+        return next(i for i, c in enumerate(columns) if c["role"] == role)
+
+    return {
+        "name": name, "op": "sort", "fmt": spec.get("fmt", 0), "capacity": 0,
+        "grace": False, "out_lines": spec.get("out_lines", 0),
+        "page_rows": spec.get("page_rows", 1024), "enc_mode": spec.get("enc_mode", -1),
+        "tag": spec.get("tag", rng.getrandbits(32)), "topk": spec.get("topk", 0),
+        "sort_keys": keys, "key_types": [(k[0], k[1]) for k in keys],
+        "payload_en": payload_en,
+        "payload_col": column_of(("payload", 0)) if payload_en else 0,
+        "build_key_col": [column_of(("key", k)) for k in range(len(keys))],
+        "probe_key_col": [0] * len(keys),
+        "build_cols": columns, "probe_cols": [], "build_keys": [], "probe_keys": [],
+        "preds": [(0, column_of(role), op, const) for _, role, op, const in preds],
+        "expect": spec.get("expect"),
+    }
+
+
 def make_case(name, spec, table_entries):
+    if spec["op"] == "sort":
+        return make_sort_case(name, spec)
     rng = random.Random(spec.get("seed", 1))
     key_types = [(k["type"], k.get("width", 8)) for k in spec["keys"]]
     ncols = len(key_types)
@@ -244,6 +339,11 @@ def make_case(name, spec, table_entries):
     probe_cols = layout(probe_keys, None, spec.get("probe", {}).get("extra_cols", 0),
                         False, forced)
 
+    pred_specs = add_pred_columns(rng, spec, {"build": build_cols, "probe": probe_cols}, None)
+    if pred_specs and spec.get("shuffle_cols", True):
+        rng.shuffle(build_cols)
+        rng.shuffle(probe_cols)
+
     def column_of(columns, role):
         return next(i for i, c in enumerate(columns) if c["role"] == role)
 
@@ -277,9 +377,14 @@ def make_case(name, spec, table_entries):
             needed += taken
         capacity = needed if capacity == "exact" else needed - int(capacity[6:])
 
+    preds = [(int(side == "probe"),
+              column_of(build_cols if side == "build" else probe_cols, role), pred_op, const)
+             for side, role, pred_op, const in pred_specs]
+
     return {
         "name": name, "op": op, "fmt": fmt,
-        "capacity": capacity,
+        "capacity": capacity, "grace": bool(spec.get("grace", False)), "topk": 0,
+        "preds": preds,
         "out_lines": spec.get("out_lines", 0),
         "page_rows": spec.get("page_rows", 1024),
         "enc_mode": spec.get("enc_mode", -1),
@@ -294,6 +399,8 @@ def make_case(name, spec, table_entries):
 
 
 def record_bytes(case):
+    if case["op"] == "sort":
+        return SORT_RECORD_BYTES[case["fmt"]]
     if case["op"] in ("semi", "anti", "not_in"):
         return RECORD_BYTES["row_id"]
     return RECORD_BYTES["pair_payload"] if case["fmt"] == 1 else RECORD_BYTES["pair"]
@@ -307,8 +414,26 @@ def finish(case, outcome):
         fit = case["out_lines"] * 64 // record_bytes(case)
         if total > fit:
             status, rows_out = ERR["ERR_OUT_OVERFLOW"], fit
-    return {"status": status, "detail": detail, "rows_in": rows_in,
-            "rows_out": rows_out, "records": records}
+    result = {"status": status, "detail": detail, "rows_in": rows_in,
+              "rows_out": rows_out, "records": records}
+    if case["op"] == "sort":
+        result["sorted"] = True
+    return result
+
+
+def sort_by_key_encoding(case):
+    """Third sort order, from the specification's 16-byte key alone."""
+    rows = len(case["build_cols"][0]["values"]) if case["build_cols"] else 0
+    keep = oracle_numpy.pred_mask(case, 0, rows)
+    order = []
+    for r in range(rows):
+        if keep[r]:
+            raws = [case["build_cols"][c]["values"][r] for c in case["build_key_col"]]
+            order.append((sort_key(case["sort_keys"], raws), r))
+    order.sort()
+    if case["topk"]:
+        order = order[:case["topk"]]
+    return [r for _, r in order]
 
 
 # Files
@@ -320,15 +445,22 @@ def hex_value(value):
 def write_case(case, path):
     lines = ["qae_case 1", f"name {case['name']}"]
     lines.append("job {} {} {} {} {} {} {} {} {} {:x}".format(
-        OPS[case["op"]], case["fmt"], case["capacity"], len(case["key_types"]),
+        8 if case["op"] == "sort" else OPS[case["op"]], case["fmt"], case["capacity"],
+        len(case["key_types"]),
         int(case["payload_en"]), case["payload_col"], case["out_lines"],
         case["page_rows"], case["enc_mode"], case["tag"]))
-    for k, (type_name, width) in enumerate(case["key_types"]):
+    order = case.get("sort_keys") or [(t, w, False, False, False) for t, w in case["key_types"]]
+    for k, (type_name, width, _, desc, nulls_last) in enumerate(order):
         lines.append(f"key {k} {TYPE_CODES[type_name]} {width} "
-                     f"{case['build_key_col'][k]} {case['probe_key_col'][k]}")
+                     f"{case['build_key_col'][k]} {case['probe_key_col'][k]} "
+                     f"{int(desc)} {int(nulls_last)}")
+    lines.append(f"topk {case['topk']}")
+    lines.append(f"preds {len(case['preds'])}")
+    for side, col, op, constant in case["preds"]:
+        lines.append(f"pred {col} {side} {PRED_OPS[op]} {constant:x}")
     for side in ("build", "probe"):
         columns = case[f"{side}_cols"]
-        rows = len(case[f"{side}_keys"])
+        rows = len(columns[0]["values"]) if columns else 0
         lines.append(f"table {side} {rows} {len(columns)}")
         for c, col in enumerate(columns):
             lines.append(f"col {c} {TYPE_CODES[col['type']]} {col['width']} "
@@ -341,12 +473,17 @@ def write_case(case, path):
 
 
 def write_expected(result, source, path):
+    if "sorted" in result:
+        source += "-sort"
     lines = ["qae_expect 1", f"source {source}",
              f"status {result['status']} {result['detail']:x}",
              f"rows_in {result['rows_in'] if result['rows_in'] is not None else 0}",
              f"rows_out {result['rows_out']}",
              f"records {len(result['records'])}"]
-    lines += [f"{p:x} {b:x} {v:x}" for p, b, v in result["records"]]
+    if "sorted" in result:
+        lines += [f"{r:x} {v:x} {k:x}" for r, v, k in result["records"]]
+    else:
+        lines += [f"{p:x} {b:x} {v:x}" for p, b, v in result["records"]]
     lines.append("end")
     path.write_text("\n".join(lines) + "\n")
 
@@ -363,6 +500,8 @@ def check_expect(case, result):
         return f"detail {result['detail']}, hand-worked {expect['detail']}"
     if "rows_out" in expect and expect["rows_out"] != result["rows_out"]:
         return f"rows_out {result['rows_out']}, hand-worked {expect['rows_out']}"
+    if "order" in expect and expect["order"] != [r for r, _, _ in result["records"]]:
+        return f"order {[r for r, _, _ in result['records']]}, hand-worked {expect['order']}"
     if "records" in expect:
         want = sorted(tuple(r) for r in expect["records"])
         if want != result["records"]:
@@ -439,7 +578,10 @@ def main():
         by_sqlite = finish(case, oracle_sqlite.run(case, args.table_entries))
         by_numpy = finish(case, oracle_numpy.run(case, args.table_entries))
         problem = None
-        if by_sqlite != by_numpy:
+        if case["op"] == "sort" and [r for r, _, _ in by_sqlite["records"]] != \
+                sort_by_key_encoding(case):
+            problem = "sqlite3 order differs from the order of the specification's keys"
+        elif by_sqlite != by_numpy:
             problem = "sqlite3 and NumPy disagree"
             for field in by_sqlite:
                 if by_sqlite[field] != by_numpy[field]:

@@ -1,10 +1,66 @@
-"""Join oracle on Python's sqlite3: the relational definition written as SQL."""
+"""Join and sort oracle on Python's sqlite3: the relational definition written as SQL."""
 
 import sqlite3
 
-from qae_keys import NULL_ROW, sql_value
+from qae_keys import NULL_ROW, f64_canonical, f64_value, is_signed, signed_value, sort_key, \
+    sql_value, value_bits, CANON_NAN
 
 U64_MASK = (1 << 64) - 1
+SQL_OPS = {"eq": "=", "ne": "<>", "lt": "<", "le": "<=", "gt": ">", "ge": ">="}
+
+
+def order_value(type_name, width, raw):
+    """A value whose SQL order is the column's order: signed integers as
+    integers, unsigned 64-bit values and bytes as big-endian blobs, doubles as
+    reals with NaN as the text 'NaN', which sorts after every number."""
+    if raw is None:
+        return None
+    if type_name == "f64":
+        raw = f64_canonical(raw)
+        return "NaN" if raw == CANON_NAN else f64_value(raw)
+    if type_name == "bytes":
+        return raw.to_bytes(width, "big")
+    if is_signed(type_name):
+        return signed_value(type_name, raw)
+    if value_bits(type_name) == 64:
+        return raw.to_bytes(8, "big")
+    return raw
+
+
+def pred_constant(column, constant):
+    type_name = column["type"]
+    if type_name == "bytes":
+        constant &= (1 << (8 * column["width"])) - 1
+    elif type_name != "f64":
+        constant &= (1 << value_bits(type_name)) - 1
+    return order_value(type_name, column["width"], constant)
+
+
+def _filter(db, name, source, columns, preds, side):
+    """Table name holding the rows of source that pass the side's predicates.
+    Predicate columns are loaded as c<index> beside the row ID."""
+    mine = [(col, op, constant) for pred_side, col, op, constant in preds if pred_side == side]
+    db.execute(f"CREATE TABLE {name}_pc (rid INTEGER PRIMARY KEY"
+               + "".join(f", c{i}" for i in range(len(mine))) + ")")
+    rows = len(columns[0]["values"]) if columns else 0
+    values = []
+    for r in range(rows):
+        values.append([r] + [order_value(columns[col]["type"], columns[col]["width"],
+                                         columns[col]["values"][r]) for col, _, _ in mine])
+    marks = ", ".join("?" * (len(mine) + 1))
+    db.executemany(f"INSERT INTO {name}_pc VALUES ({marks})", values)
+    terms, args = [], []
+    for i, (col, op, constant) in enumerate(mine):
+        if op == "is_null":
+            terms.append(f"c{i} IS NULL")
+        elif op == "not_null":
+            terms.append(f"c{i} IS NOT NULL")
+        else:
+            terms.append(f"c{i} {SQL_OPS[op]} ?")
+            args.append(pred_constant(columns[col], constant))
+    where = " AND ".join(terms) or "1"
+    db.execute(f"CREATE TABLE {name} AS SELECT s.* FROM {source} AS s JOIN {name}_pc AS f "
+               f"ON s.rid = f.rid WHERE {where}", args)
 
 
 def _load(db, name, key_types, keys, payloads):
@@ -25,6 +81,8 @@ def _load(db, name, key_types, keys, payloads):
 
 def run(case, table_entries):
     """Return (status, detail, rows_in, records, fit) for one case."""
+    if case["op"] == "sort":
+        return run_sort(case)
     key_types = case["key_types"]
     ncols = len(key_types)
     op = case["op"]
@@ -34,8 +92,11 @@ def run(case, table_entries):
     payloads = case["build_payload"] if case["payload_en"] else None
 
     db = sqlite3.connect(":memory:")
-    _load(db, "b", key_types, build_keys, payloads)
-    _load(db, "p", key_types, probe_keys, None)
+    _load(db, "b_all", key_types, build_keys, payloads)
+    _load(db, "p_all", key_types, probe_keys, None)
+    preds = case.get("preds", [])
+    _filter(db, "b", "b_all", case["build_cols"], preds, 0)
+    _filter(db, "p", "p_all", case["probe_cols"], preds, 1)
 
     match = " AND ".join(f"p.k{k} = b.k{k}" for k in range(ncols))
     not_null_b = " AND ".join(f"b.k{k} IS NOT NULL" for k in range(ncols))
@@ -50,6 +111,8 @@ def run(case, table_entries):
         f"{key_list} FROM b WHERE {not_null_b.replace('b.', '')} ORDER BY rid").fetchall()
     used = 0
     room_end = {}
+    if case.get("grace"):
+        ranked = []
     for rid, rank, *key in ranked:
         key = tuple(key)
         if rank == 0:
@@ -104,3 +167,40 @@ def run(case, table_entries):
                for p, b, v in db.execute(query)]
     db.close()
     return 0, 0, rows_in, sorted(records), len(records)
+
+
+def run_sort(case):
+    """Return (status, detail, rows_in, records, fit) of a sort: ORDER BY over
+    the key columns with their direction and null placement, then the row ID."""
+    columns = case["build_cols"]
+    rows = len(columns[0]["values"]) if columns else 0
+    keys = case["sort_keys"]
+    db = sqlite3.connect(":memory:")
+    names = [f"k{k}" for k in range(len(keys))]
+    db.execute("CREATE TABLE s_all (rid INTEGER PRIMARY KEY, " + ", ".join(names) + ", pay)")
+    values = []
+    for r in range(rows):
+        row = [r]
+        for c, (type_name, width, _, _, _) in zip(case["build_key_col"], keys):
+            row.append(order_value(type_name, width, columns[c]["values"][r]))
+        pay = columns[case["payload_col"]]["values"][r] if case["payload_en"] else 0
+        row.append(None if pay is None else (pay - (1 << 64) if pay >= 1 << 63 else pay))
+        values.append(row)
+    db.executemany(f"INSERT INTO s_all VALUES ({', '.join('?' * (len(keys) + 2))})", values)
+    _filter(db, "s", "s_all", columns, case.get("preds", []), 0)
+    order = ", ".join(f"k{k} {'DESC' if desc else 'ASC'} NULLS {'LAST' if last else 'FIRST'}"
+                      for k, (_, _, _, desc, last) in enumerate(keys))
+    query = f"SELECT rid, pay FROM s ORDER BY {order}, rid"
+    if case["topk"]:
+        query += f" LIMIT {case['topk']}"
+    fmt = case["fmt"]
+    records = []
+    for rid, pay in db.execute(query):
+        payload = 0 if pay is None or fmt == 2 else pay & U64_MASK
+        key = 0
+        if fmt == 0:
+            raws = [columns[c]["values"][rid] for c in case["build_key_col"]]
+            key = int.from_bytes(sort_key(keys, raws), "big")
+        records.append((rid, payload, key))
+    db.close()
+    return 0, 0, rows, records, len(records)

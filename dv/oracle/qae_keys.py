@@ -15,6 +15,10 @@ OPS = {
     "semi": 4, "anti": 5, "not_in": 6,
 }
 
+PRED_OPS = {
+    "eq": 0, "ne": 1, "lt": 2, "le": 3, "gt": 4, "ge": 5, "is_null": 6, "not_null": 7,
+}
+
 NULL_ROW = 0xFFFFFFFF
 CANON_NAN = 0x7FF8000000000000
 

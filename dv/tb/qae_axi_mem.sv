@@ -1,4 +1,4 @@
-// AXI4 slave memory model with latency, backpressure, reordering and fault injection
+// AXI4 slave memory model of the unit and top-level testbenches
 `include "qae_assert.svh"
 
 // The model keeps its queues in one procedural block, where blocking updates
@@ -54,11 +54,13 @@ module qae_axi_mem
   localparam logic [3:0] CacheModifiable = 4'b0011;
 
   typedef struct {
+    int unsigned       serial;
     logic [AxiIdW-1:0] id;
     longint unsigned   addr;
     int unsigned       len;
     int unsigned       beat;
     logic [1:0]        resp;
+    logic [1:0]        beat_resp[AxiMaxBeats];
     longint unsigned   due;
     longint unsigned   aw_cycle;
     bit [511:0]        data[AxiMaxBeats];
@@ -66,9 +68,11 @@ module qae_axi_mem
   } burst_t;
 
   typedef struct {
-    bit [511:0] data;
-    bit [63:0]  strb;
-    bit         last;
+    bit [511:0]      data;
+    bit [63:0]       strb;
+    bit              last;
+    longint unsigned cycle;
+    longint unsigned offered;
   } wbeat_t;
 
   // Set by the testbench before reset ends. The self-test clears
@@ -83,6 +87,9 @@ module qae_axi_mem
   int unsigned             w_beats_open;
   int                      r_cur;
   int                      b_cur;
+  int unsigned             serial;
+  int unsigned             r_open;
+  bit                      r_open_valid;
   longint unsigned         cycle;
 
   // Handshake stability of the engine's requests
@@ -146,15 +153,28 @@ module qae_axi_mem
         store.protocol_error($sformatf("AR ID %0d reused while outstanding", axi_arid_i));
     if (rd_q.size() >= MaxReads)
       store.protocol_error($sformatf("more than %0d reads outstanding", MaxReads));
+    b.serial = serial++;
     b.id = axi_arid_i;
     b.addr = longint'(axi_araddr_i);
     b.len = int'(axi_arlen_i) & 3;
     b.beat = 0;
-    b.due = cycle + longint'(store.latency);
+    b.due = cycle + longint'(store.rd_latency);
     b.aw_cycle = 0;
-    b.resp = store.burst_resp(b.addr, 64 * (b.len + 1), 1'b0);
+    b.resp = AxiRespOkay;
+    if (store.beat_errors) begin
+      for (int i = 0; i <= int'(b.len); i++) begin
+        b.beat_resp[i] = store.beat_resp(b.addr + 64 * longint'(i));
+        if (b.resp == AxiRespOkay) b.resp = b.beat_resp[i];
+      end
+    end
+    if (b.resp == AxiRespOkay) begin
+      b.resp = store.burst_resp(b.addr, 64 * (b.len + 1), 1'b0);
+      for (int i = 0; i < AxiMaxBeats; i++) b.beat_resp[i] = b.resp;
+    end
     store.note_burst(b.addr, 64 * (b.len + 1), 1'b0);
     store.rd_bursts++;
+    store.ar_log.push_back('{b.addr, b.len + 1, AxiRespOkay, cycle});
+    if (b.resp != AxiRespOkay) store.rd_err_log.push_back('{b.addr, b.len + 1, b.resp, cycle});
     rd_q.push_back(b);
   endtask
 
@@ -162,6 +182,15 @@ module qae_axi_mem
     burst_t b;
     check_burst("AW", longint'(axi_awaddr_i), axi_awlen_i, axi_awsize_i, axi_awburst_i,
                 axi_awcache_i, axi_awprot_i);
+    if (store.unique_write_ids) begin
+      foreach (aw_q[i])
+        if (aw_q[i].id == axi_awid_i)
+          store.protocol_error($sformatf("AW ID %0d reused while outstanding", axi_awid_i));
+      foreach (wr_q[i])
+        if (wr_q[i].id == axi_awid_i)
+          store.protocol_error($sformatf("AW ID %0d reused while outstanding", axi_awid_i));
+    end
+    b.serial = serial++;
     b.id = axi_awid_i;
     b.addr = longint'(axi_awaddr_i);
     b.len = int'(axi_awlen_i) & 3;
@@ -171,6 +200,7 @@ module qae_axi_mem
     b.resp = AxiRespOkay;
     store.note_burst(b.addr, 64 * (b.len + 1), 1'b1);
     store.wr_bursts++;
+    store.aw_log.push_back('{b.addr, b.len + 1, AxiRespOkay, cycle});
     aw_q.push_back(b);
   endtask
 
@@ -183,6 +213,8 @@ module qae_axi_mem
     beat.data = axi_wdata_i;
     beat.strb = axi_wstrb_i;
     beat.last = axi_wlast_i;
+    beat.cycle = cycle;
+    beat.offered = store.wready_cycles;
     owner = 0;
     foreach (w_q[i]) if (w_q[i].last) owner++;
     if (owner < aw_q.size()) begin
@@ -230,17 +262,20 @@ module qae_axi_mem
         end
         line = (b.addr >> 6) + longint'(i);
         if (beat.strb != 0) store.check_write_beat(line << 6);
+        store.note_w_beat(line << 6, beat.cycle, beat.offered);
         if (store.line_writes.exists(line)) store.line_writes[line]++;
         else store.line_writes[line] = 1;
         store.line_aw_cycle[line] = b.aw_cycle;
       end
       b.resp = store.burst_resp(b.addr, 64 * (b.len + 1), 1'b1);
-      b.due  = cycle + longint'(store.latency);
+      b.due  = cycle + longint'(store.wr_latency);
+      if (b.resp != AxiRespOkay) store.wr_err_log.push_back('{b.addr, b.len + 1, b.resp, cycle});
       wr_q.push_back(b);
     end
   endtask
 
-  // Index of a random burst that is due and the oldest of its ID, or -1
+  // Index of a burst that is due and the oldest of its ID, or -1. Without
+  // reordering it is the oldest burst that is due.
   function automatic int pick(ref burst_t q[$]);
     int candidates[$];
     foreach (q[i]) begin
@@ -251,6 +286,7 @@ module qae_axi_mem
       if (!older) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
+    if (!store.reorder) return candidates[0];
     return candidates[$urandom_range(candidates.size()-1, 0)];
   endfunction
 
@@ -258,12 +294,18 @@ module qae_axi_mem
     axi_rvalid_o <= 1'b0;
     axi_rlast_o  <= 1'b0;
     r_cur = -1;
-    if (!chance(store.valid_pct)) return;
-    r_cur = pick(rd_q);
+    if (!chance(store.r_valid_pct)) return;
+    if (!store.interleave && r_open_valid) begin
+      foreach (rd_q[i]) if (rd_q[i].serial == r_open) r_cur = i;
+    end else begin
+      r_cur = pick(rd_q);
+    end
     if (r_cur < 0) return;
+    r_open = rd_q[r_cur].serial;
+    r_open_valid = 1'b1;
     axi_rvalid_o <= 1'b1;
     axi_rid_o    <= rd_q[r_cur].id;
-    axi_rresp_o  <= rd_q[r_cur].resp;
+    axi_rresp_o  <= rd_q[r_cur].beat_resp[rd_q[r_cur].beat];
     axi_rlast_o  <= rd_q[r_cur].beat == rd_q[r_cur].len;
     axi_rdata_o  <= store.read_line(rd_q[r_cur].addr + 64 * longint'(rd_q[r_cur].beat));
   endtask
@@ -271,7 +313,7 @@ module qae_axi_mem
   task automatic drive_b();
     axi_bvalid_o <= 1'b0;
     b_cur = -1;
-    if (!chance(store.valid_pct)) return;
+    if (!chance(store.b_valid_pct)) return;
     b_cur = pick(wr_q);
     if (b_cur < 0) return;
     axi_bvalid_o <= 1'b1;
@@ -285,21 +327,32 @@ module qae_axi_mem
     if (store.line_reads.exists(line)) store.line_reads[line]++;
     else store.line_reads[line] = 1;
     store.note_data(line << 6, 1'b0);
+    store.rd_resp_sent[line] = rd_q[r_cur].beat_resp[rd_q[r_cur].beat];
     store.r_beats++;
-    if (rd_q[r_cur].beat == rd_q[r_cur].len) rd_q.delete(r_cur);
-    else rd_q[r_cur].beat++;
+    if (rd_q[r_cur].beat == rd_q[r_cur].len) begin
+      store.rd_done_cycle[rd_q[r_cur].addr] = cycle;
+      rd_q.delete(r_cur);
+      r_open_valid = 1'b0;
+    end else begin
+      rd_q[r_cur].beat++;
+    end
   endtask
 
   task automatic finish_b();
     burst_t b;
     b = wr_q[b_cur];
     wr_q.delete(b_cur);
+    store.b_log.push_back('{b.addr, b.len + 1, b.resp, cycle});
     for (int i = 0; i <= int'(b.len); i++) begin
       longint unsigned line;
       line = (b.addr >> 6) + longint'(i);
       store.line_b_cycle[line] = cycle;
       store.note_data(line << 6, 1'b1);
-      if (b.resp == AxiRespOkay) store.write_strb(line << 6, b.data[i], b.strb[i]);
+      if (b.resp == AxiRespOkay) begin
+        store.write_strb(line << 6, b.data[i], b.strb[i]);
+        if (store.line_stored.exists(line)) store.line_stored[line]++;
+        else store.line_stored[line] = 1;
+      end
     end
   endtask
 
@@ -338,6 +391,7 @@ module qae_axi_mem
       w_q.delete();
       w_beats_open = 0;
       r_cur        = -1;
+      r_open_valid = 1'b0;
       b_cur        = -1;
       ar_wait      = 1'b0;
       aw_wait      = 1'b0;
@@ -360,6 +414,7 @@ module qae_axi_mem
       check_stable();
 
       // Transfers of this edge
+      if (axi_wready_o) store.wready_cycles++;
       if (axi_arvalid_i && axi_arready_o) accept_ar();
       if (axi_awvalid_i && axi_awready_o) accept_aw();
       if (axi_wvalid_i && axi_wready_o) accept_w();
@@ -368,15 +423,18 @@ module qae_axi_mem
       pair_writes();
 
       // Outputs of the next cycle
-      axi_arready_o <= chance(store.ready_pct);
-      axi_awready_o <= chance(store.ready_pct);
-      axi_wready_o  <= chance(store.ready_pct);
+      axi_arready_o <= chance(store.ar_ready_pct);
+      axi_awready_o <= chance(store.aw_ready_pct);
+      axi_wready_o  <= chance(store.w_ready_pct);
       if (!axi_rvalid_o || axi_rready_i) drive_r();
       if (!axi_bvalid_o || axi_bready_i) drive_b();
     end
   end
 
-  initial cycle = 0;
+  initial begin
+    cycle = 0;
+    serial = 0;
+  end
 
   // Handshakes
   `QAE_ASSERT_HANDSHAKE(ArHandshake, axi_arvalid_i, axi_arready_o, ar_bits())

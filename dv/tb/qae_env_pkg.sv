@@ -47,7 +47,18 @@ package qae_env_pkg;
     longint unsigned bursts;
     bit              data_seen;
     longint unsigned data_cycle;
+    // Write watches: the cycle of every W beat into the range, and the
+    // count of cycles with WREADY offered up to that beat
+    longint unsigned w_cycle[$];
+    longint unsigned w_offered[$];
   } mem_watch_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     beats;
+    bit [1:0]        resp;
+    longint unsigned cycle;
+  } mem_burst_log_t;
 
   class qae_mem_store;
     bit              [511:0] line_data[longint unsigned];
@@ -56,11 +67,34 @@ package qae_env_pkg;
     longint unsigned         line_aw_cycle[longint unsigned];
     longint unsigned         line_b_cycle[longint unsigned];
 
-    // Timing of the memory model
-    int unsigned             latency                              = 200;
-    int unsigned             ready_pct                            = 90;
-    int unsigned             valid_pct                            = 90;
+    // Timing of the memory model. Ready and valid figures are the
+    // percentage of cycles in which the model offers the signal.
+    int unsigned             rd_latency                           = 200;
+    int unsigned             wr_latency                           = 200;
+    int unsigned             ar_ready_pct                         = 90;
+    int unsigned             aw_ready_pct                         = 90;
+    int unsigned             w_ready_pct                          = 90;
+    int unsigned             r_valid_pct                          = 90;
+    int unsigned             b_valid_pct                          = 90;
+    bit                      reorder                              = 1'b1;
+    bit                      interleave                           = 1'b1;
     longint unsigned         cycle                                = 0;
+
+    // The unit testbench of qae_axi also holds the engine to one
+    // outstanding write burst per ID, and fails read beats by their own
+    // address, so that a range can end inside a burst
+    bit                      unique_write_ids                     = 1'b0;
+    bit                      beat_errors                          = 1'b0;
+
+    // Burst logs: every AR and AW, failed bursts, B responses
+    mem_burst_log_t          ar_log                          [$];
+    mem_burst_log_t          aw_log                          [$];
+    mem_burst_log_t          rd_err_log                      [$];
+    mem_burst_log_t          wr_err_log                      [$];
+    mem_burst_log_t          b_log                           [$];
+    bit              [1:0]   rd_resp_sent[longint unsigned];
+    longint unsigned         rd_done_cycle[longint unsigned];
+    int unsigned             line_stored[longint unsigned];
 
     // Fault injection, write windows and address watches
     mem_err_rule_t           err_rules                       [$];
@@ -79,6 +113,31 @@ package qae_env_pkg;
     longint unsigned         wr_bursts                            = 0;
     longint unsigned         r_beats                              = 0;
     longint unsigned         w_beats                              = 0;
+    longint unsigned         wready_cycles                        = 0;
+
+    // One latency for both directions and one figure for every ready and
+    // for the response valids
+    function void set_timing(int unsigned latency, int unsigned ready_pct,
+                             int unsigned valid_pct = 90);
+      rd_latency   = latency;
+      wr_latency   = latency;
+      ar_ready_pct = ready_pct;
+      aw_ready_pct = ready_pct;
+      w_ready_pct  = ready_pct;
+      r_valid_pct  = valid_pct;
+      b_valid_pct  = valid_pct;
+    endfunction
+
+    function void clear_logs();
+      ar_log.delete();
+      aw_log.delete();
+      rd_err_log.delete();
+      wr_err_log.delete();
+      b_log.delete();
+      rd_resp_sent.delete();
+      rd_done_cycle.delete();
+      line_stored.delete();
+    endfunction
 
     // Unwritten memory reads as a fixed pattern of its address, so that a
     // consumer that relies on zero padding or stale bytes shows up.
@@ -163,6 +222,20 @@ package qae_env_pkg;
       err_rules.delete();
     endfunction
 
+    // Response of one read beat under the rules without a count
+    function bit [1:0] beat_resp(longint unsigned line_addr);
+      foreach (err_rules[i])
+        if (!err_rules[i].is_write && err_rules[i].count < 0 && line_addr < err_rules[i].hi &&
+            line_addr + 64 > err_rules[i].lo)
+          return err_rules[i].resp;
+      return AxiRespOkay;
+    endfunction
+
+    // Bursts a counted rule may still fail
+    function int err_rule_left(int index);
+      return err_rules[index].count;
+    endfunction
+
     // Response of a burst over [addr, addr + bytes), charging the first rule
     // that matches
     function bit [1:0] burst_resp(longint unsigned addr, int unsigned bytes, bit is_write);
@@ -222,6 +295,18 @@ package qae_env_pkg;
           watches[i].hit = 1'b1;
           watches[i].last_cycle = cycle;
           watches[i].bursts++;
+        end
+      end
+    endfunction
+
+    // W beat of a line, known once its burst is paired with its address
+    function void note_w_beat(longint unsigned line_addr, longint unsigned beat_cycle,
+                              longint unsigned offered);
+      foreach (watches[i]) begin
+        if (watches[i].is_write && line_addr < watches[i].hi && line_addr + 64 > watches[i].lo)
+        begin
+          watches[i].w_cycle.push_back(beat_cycle);
+          watches[i].w_offered.push_back(offered);
         end
       end
     endfunction
@@ -472,7 +557,7 @@ package qae_env_pkg;
         header = '0;
         header.magic = PageMagic;
         header.col_type = col.col_type;
-        header.width_m1 = (col.col_type == TypeBytes) ? 4'(col.width - 1) : 4'd0;
+        header.width_m1 = (col.col_type == TypeBytes) ? 4'(col.width - 1) : col.width_field;
         header.has_nulls = has_nulls;
         header.rows = 16'(page_n);
         header.values = 16'(vals.size());
@@ -502,6 +587,11 @@ package qae_env_pkg;
     longint unsigned probe_td  = 0;
     longint unsigned out_base  = 0;
     int unsigned     out_lines = 0;
+    longint unsigned scratch_base = 0;
+    int unsigned     scratch_lines = 0;
+    longint unsigned pred_addr = 0;
+    int              out_watch = -1;
+    int              scratch_watch = -1;
     int unsigned     rec_bytes = 0;
     int unsigned     ncpl      = 0;
     bit              done      = 1'b0;
@@ -541,6 +631,8 @@ package qae_env_pkg;
     bit                        verbose                       = 1'b0;
     bit                        draining                      = 1'b0;
     int unsigned               poll_cycles                   = 32;
+    // Performance tests watch the W beats into the regions of each job
+    bit                        watch_writes                  = 1'b0;
     int unsigned               tag_next                      = 32'h100;
 
     qae_sub                    by_key[int];
@@ -690,7 +782,8 @@ package qae_env_pkg;
         void'(encode_column(t.cols[c], page_rows, enc_mode));
         td.col[c].addr = t.cols[c].stream_addr;
         td.col[c].col_type = t.cols[c].col_type;
-        td.col[c].width_m1 = (t.cols[c].col_type == TypeBytes) ? 4'(t.cols[c].width - 1) : 4'd0;
+        td.col[c].width_m1 = (t.cols[c].col_type == TypeBytes) ? 4'(t.cols[c].width - 1) :
+            t.cols[c].width_field;
         td.col[c].nullable = t.cols[c].nullable;
         td.col[c].bytes = t.cols[c].stream_bytes;
         td.col[c].rows = t.rows();
@@ -741,6 +834,39 @@ package qae_env_pkg;
       sub.out_base = alloc(64 * longint'(sub.out_lines));
       mem.allow_write(sub.out_base, sub.out_base + 64 * longint'(sub.out_lines));
 
+      // Scratch for runs of a sort or partitions of a join, when asked for
+      sub.scratch_lines = job.scratch_lines;
+      if (sub.scratch_lines == 0 && job.op == OpSort) sub.scratch_lines = job.build.rows() + 256;
+      if (sub.scratch_lines != 0) begin
+        sub.scratch_base = alloc(64 * longint'(sub.scratch_lines), 4096);
+        mem.allow_write(sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines));
+      end
+
+      if (watch_writes) begin
+        sub.out_watch = mem.add_watch(sub.out_base, sub.out_base + 64 * longint'(sub.out_lines),
+                                      1'b1);
+        if (sub.scratch_lines != 0)
+          sub.scratch_watch = mem.add_watch(
+              sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines), 1'b1);
+      end
+
+      // Predicate block, four 16-byte entries
+      if (job.pred.size() != 0) begin
+        sub.pred_addr = alloc(64);
+        for (int i = 0; i < MaxPreds; i++) begin
+          pred_entry_t entry;
+          entry = '0;
+          if (i < job.pred.size()) begin
+            entry.col = 4'(job.pred[i].col);
+            entry.side = job.pred[i].side;
+            entry.op = job.pred[i].op;
+            entry.constant = job.pred[i].constant;
+          end
+          mem.write64(sub.pred_addr + 16 * longint'(i), entry[63:0]);
+          mem.write64(sub.pred_addr + 16 * longint'(i) + 8, entry[127:64]);
+        end
+      end
+
       d = '0;
       d.opcode = job.op;
       d.fmt = 2'(job.fmt);
@@ -757,7 +883,8 @@ package qae_env_pkg;
           d.build_key_col[k] = 4'(job.build_key_col[k]);
           d.probe_key_col[k] = 4'(job.probe_key_col[k]);
           d.key_type[k] = job.key_type[k];
-          d.key_width_m1[k] = (job.key_type[k] == TypeBytes) ? 4'(job.key_width[k] - 1) : 4'd0;
+          d.key_width_m1[k] = (job.key_type[k] == TypeBytes) ? 4'(job.key_width[k] - 1) :
+              job.key_width_field[k];
           d.desc[k] = job.desc[k];
           d.nulls_last[k] = job.nulls_last[k];
         end
@@ -765,6 +892,10 @@ package qae_env_pkg;
       d.payload_en = job.payload_en;
       d.payload_col = 4'(job.payload_col);
       d.topk = job.topk;
+      d.scratch_base = sub.scratch_base;
+      d.scratch_lines = sub.scratch_lines;
+      d.pred_addr = sub.pred_addr;
+      d.pred_count = 3'(job.pred.size());
       sub.desc = d;
       return sub;
     endfunction
@@ -957,6 +1088,10 @@ package qae_env_pkg;
         longint unsigned addr;
         addr = sub.out_base + i * sub.rec_bytes;
         r = '0;
+        if (sub.job.op == OpSort) begin
+          res.srt.push_back(read_sort_record(addr, sub.rec_bytes));
+          continue;
+        end
         if (sub.rec_bytes == 4) begin
           for (int b = 0; b < 4; b++) r.probe_row[8*b+:8] = mem.read8(addr + longint'(b));
           r.build_row = NullRowId;
@@ -969,6 +1104,31 @@ package qae_env_pkg;
         end
         res.rec.push_back(r);
       end
+    endfunction
+
+    // Sort records: 32 bytes of key (byte 0 most significant), row ID,
+    // reserved word and payload, 16 bytes of row ID, reserved word and
+    // payload, or 4-byte row IDs. A reserved word that is not zero is kept
+    // in the key field of a short record, so that it shows as a mismatch.
+    function tb_sort_t read_sort_record(longint unsigned addr, int unsigned bytes);
+      tb_sort_t  r;
+      bit [63:0] word;
+      r = '0;
+      if (bytes == 32) begin
+        for (int b = 0; b < 16; b++) r.key[127-8*b-:8] = mem.read8(addr + longint'(b));
+        word = mem.read64(addr + 16);
+        r.row_id = word[31:0];
+        if (word[63:32] != 0) r.key = ~r.key;
+        r.payload = mem.read64(addr + 24);
+      end else if (bytes == 16) begin
+        word = mem.read64(addr);
+        r.row_id = word[31:0];
+        r.key = 128'(word[63:32]);
+        r.payload = mem.read64(addr + 8);
+      end else begin
+        for (int b = 0; b < 4; b++) r.row_id[8*b+:8] = mem.read8(addr + longint'(b));
+      end
+      return r;
     endfunction
 
     // No byte past the last record is written, and nothing outside the
@@ -1002,6 +1162,7 @@ package qae_env_pkg;
       res.rows_out = sub.cpl.rows_out;
       res.bytes_read = sub.cpl.bytes_read;
       res.bytes_written = sub.cpl.bytes_written;
+      res.parts_spilled = sub.cpl.parts_spilled;
     endfunction
 
     task read_results(qae_job job, cpl_rec_t cpl, output qae_result res);
@@ -1040,6 +1201,8 @@ package qae_env_pkg;
       st.bytes_read = wide;
       reg_read64(queue_reg(q, QRegBytesWrLo), wide);
       st.bytes_written = wide;
+      reg_read(queue_reg(q, QRegParts), value);
+      st.parts_spilled = value;
     endtask
 
     task clear_halt(int q);

@@ -124,6 +124,29 @@ package qae_ref_case_pkg;
         job.key_width[k]     = int'(next_int());
         job.build_key_col[k] = int'(next_int());
         job.probe_key_col[k] = int'(next_int());
+        job.desc[k]          = next_int() != 0;
+        job.nulls_last[k]    = next_int() != 0;
+      end
+      if (!expect_word("topk")) begin
+        $fclose(fd);
+        return 1'b0;
+      end
+      job.topk = int'(next_int());
+      if (!expect_word("preds")) begin
+        $fclose(fd);
+        return 1'b0;
+      end
+      for (int n = int'(next_int()), i = 0; i < n; i++) begin
+        tb_pred_t pred;
+        if (!expect_word("pred")) begin
+          $fclose(fd);
+          return 1'b0;
+        end
+        pred.col      = int'(next_int());
+        pred.side     = next_int() != 0;
+        pred.op       = pred_op_e'(next_int());
+        pred.constant = 64'(next_hex());
+        job.pred.push_back(pred);
       end
       job.build = new("build");
       job.probe = new("probe");
@@ -138,6 +161,7 @@ package qae_ref_case_pkg;
         return 1'b0;
       end
       $fclose(fd);
+      if (job.op == OpSort) job.probe = null;
       return 1'b1;
     endfunction
 
@@ -174,6 +198,18 @@ package qae_ref_case_pkg;
         return 1'b0;
       end
       count = int'(next_int());
+      // Sort records in order: row ID, payload, normalized key
+      if (source.len() > 5 && source.substr(source.len() - 5, source.len() - 1) == "-sort") begin
+        source = source.substr(0, source.len() - 6);
+        for (int unsigned i = 0; i < count; i++) begin
+          tb_sort_t rec;
+          rec.row_id  = 32'(next_hex());
+          rec.payload = 64'(next_hex());
+          rec.key     = next_hex();
+          res.srt.push_back(rec);
+        end
+        count = 0;
+      end
       for (int unsigned i = 0; i < count; i++) begin
         tb_res_t rec;
         rec.probe_row = 32'(next_hex());

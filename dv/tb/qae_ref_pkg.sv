@@ -124,6 +124,7 @@ package qae_ref_pkg;
   endfunction
 
   function automatic int unsigned record_bytes(qae_job job);
+    if (job.op == OpSort) return (job.fmt == 0) ? 32 : (job.fmt == 1) ? 16 : 4;
     if (is_probe_only_op(job.op)) return 4;
     return (job.fmt == 1) ? 16 : 8;
   endfunction
@@ -144,8 +145,130 @@ package qae_ref_pkg;
         $sformatf("(probe %0h, build %0h, payload %0h)", rec.probe_row, rec.build_row, rec.payload);
   endfunction
 
+  // Weighted round robin over queues that all hold their work before the
+  // engine is enabled. Reset leaves the pointer at queue 0 with no grants
+  // used, and an idle engine keeps both.
+  class qae_wrr_model;
+    int unsigned pointer = 0;
+    int unsigned used = 0;
+
+    function void reset();
+      pointer = 0;
+      used = 0;
+    endfunction
+
+    // Queue of every job in start order
+    function void order(int unsigned weights[NumQueues], int unsigned jobs[NumQueues],
+                        ref int queue_order[$]);
+      int unsigned remaining[NumQueues] = jobs;
+      int unsigned total = 0;
+      foreach (jobs[q]) total += jobs[q];
+      queue_order.delete();
+      while (queue_order.size() < total) begin
+        int unsigned grants = (weights[pointer] == 0) ? 1 : weights[pointer];
+        if (remaining[pointer] > 0 && used < grants) begin
+          queue_order.push_back(int'(pointer));
+          remaining[pointer]--;
+          used++;
+          continue;
+        end
+        for (int step = 1; step <= NumQueues; step++) begin
+          int unsigned next = (pointer + step) % NumQueues;
+          if (remaining[next] > 0) begin
+            pointer = next;
+            used = 0;
+            break;
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  // Named bits of a register as read back, zero for reserved bits and for
+  // bits that act only when written
+  function automatic bit [31:0] reg_named_mask(int unsigned addr);
+    int unsigned offset;
+    if (addr >= RegQueueBase && addr < RegQueueBase + NumQueues * QueueStride) begin
+      offset = (addr - RegQueueBase) % QueueStride;
+      case (offset)
+        QRegBaseLo: return 32'hFFFF_FFC0;
+        QRegBaseHi: return 32'h0000_FFFF;
+        QRegSize: return 32'h0000_001F;
+        QRegTail, QRegHead: return 32'h0000_FFFF;
+        QRegWeight: return 32'h0000_00FF;
+        QRegCtrl: return 32'h0000_0001;
+        QRegStatus: return 32'h0000_FF07;
+        QRegErrLo, QRegErrHi, QRegTag, QRegRowsInLo, QRegRowsInHi, QRegRowsOutLo, QRegRowsOutHi,
+            QRegParts, QRegBytesRdLo, QRegBytesRdHi, QRegBytesWrLo, QRegBytesWrHi:
+        return 32'hFFFF_FFFF;
+        default: return 32'h0;
+      endcase
+    end
+    case (addr)
+      RegId, RegFaultTag: return 32'hFFFF_FFFF;
+      RegConfig: return 32'hFFFF_F11F;
+      RegCtrl: return 32'h0000_0001;
+      RegStatus: return 32'h0000_003F;
+      RegIrqEnable, RegIrqStatus: return 32'h0000_0003;
+      RegCplBaseLo: return 32'hFFFF_FFC0;
+      RegCplBaseHi, RegCplTail, RegCplHead: return 32'h0000_FFFF;
+      RegCplSize: return 32'h0000_001F;
+      RegFaultStatus: return 32'hFFFF_003F;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // A predicate compares in the order of the normalized key, so signed
+  // values compare signed, -0.0 equals +0.0 and NaN equals itself above
+  // +infinity. A null passes only IS NULL.
+  function automatic bit pred_holds(qae_column col, int unsigned row, tb_pred_t pred);
+    bit [127:0] value;
+    bit [127:0] constant;
+    if (pred.op == PredIsNull) return col.is_null[row];
+    if (pred.op == PredNotNull) return !col.is_null[row];
+    if (col.is_null[row]) return 1'b0;
+    value    = norm_column(col.col_type, col.width, col.value[row]);
+    constant = norm_column(col.col_type, col.width, 128'(pred.constant));
+    unique case (pred.op)
+      PredEq: return value == constant;
+      PredNe: return value != constant;
+      PredLt: return value < constant;
+      PredLe: return value <= constant;
+      PredGt: return value > constant;
+      PredGe: return value >= constant;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Rows of one side that survive every predicate on that side
+  function automatic bit row_passes(qae_job job, bit probe_side, int unsigned row);
+    qae_table table_h = probe_side ? job.probe : job.build;
+    foreach (job.pred[i])
+      if (job.pred[i].side == probe_side && !pred_holds(table_h.cols[job.pred[i].col], row,
+                                                          job.pred[i]))
+        return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned sort_record_bytes(int unsigned fmt);
+    return (fmt == 0) ? 32 : (fmt == 1) ? 16 : 4;
+  endfunction
+
+  // Sort records in output order compare by key and then row ID
+  function automatic bit sort_before(tb_sort_t a, tb_sort_t b);
+    if (a.key != b.key) return a.key < b.key;
+    return a.row_id < b.row_id;
+  endfunction
+
   class qae_ref_model;
     int unsigned table_entries = TableEntries;
+
+    // Features the specification lists as not built. A test of a feature
+    // sets its flag, so its expectation is the finished feature's.
+    bit          sort_built = 1'b0;
+    bit          pred_built = 1'b0;
+    bit          topk_built = 1'b0;
+    bit          grace_built = 1'b0;
 
     // Descriptor as the firmware lays it out, with aligned stand-in addresses
     function job_desc_t make_desc(qae_job job);
@@ -163,13 +286,18 @@ package qae_ref_pkg;
       d.payload_en  = job.payload_en;
       d.payload_col = 4'(job.payload_col);
       d.topk        = job.topk;
+      d.pred_count  = 3'(job.pred.size());
+      d.pred_addr   = (job.pred.size() != 0) ? 48'h3000 : 48'h0;
+      d.scratch_base = 48'h20_0000;
+      d.scratch_lines = job.scratch_lines;
       for (int k = 0; k < MaxKeyCols; k++) begin
         d.build_key_col[k] = 4'(job.build_key_col[k]);
         d.probe_key_col[k] = 4'(job.probe_key_col[k]);
         d.key_type[k]      = 4'(job.key_type[k]);
         d.desc[k]          = job.desc[k];
         d.nulls_last[k]    = job.nulls_last[k];
-        if (job.key_type[k] == TypeBytes) d.key_width_m1[k] = 4'(job.key_width[k] - 1);
+        d.key_width_m1[k]  = (job.key_type[k] == TypeBytes) ? 4'(job.key_width[k] - 1) :
+            job.key_width_field[k];
       end
       return d;
     endfunction
@@ -183,7 +311,7 @@ package qae_ref_pkg;
         t.col[c].addr = 48'(table_h.cols[c].stream_addr);
         t.col[c].col_type = 4'(table_h.cols[c].col_type);
         t.col[c].width_m1 = (table_h.cols[c].col_type == TypeBytes) ?
-            4'(table_h.cols[c].width - 1) : 4'd0;
+            4'(table_h.cols[c].width - 1) : table_h.cols[c].width_field;
         t.col[c].nullable = table_h.cols[c].nullable;
         t.col[c].bytes = table_h.cols[c].stream_bytes;
         t.col[c].rows = table_h.cols[c].value.size();
@@ -215,9 +343,10 @@ package qae_ref_pkg;
         return;
       end
 
-      if (!is_join || d.pred_count != 0 || d.topk != 0) begin
+      if ((!is_join && !sort_built) || (d.pred_count != 0 && !pred_built) ||
+          (d.topk != 0 && (!topk_built || is_join))) begin
         status = ErrUnsupported;
-        detail = is_join ? 64'd7 : 64'd0;
+        detail = (!is_join && !sort_built) ? 64'd0 : 64'd7;
         return;
       end
 
@@ -332,6 +461,16 @@ package qae_ref_pkg;
       return total;
     endfunction
 
+    // Column uses of one side: keys in key order, the payload column of the
+    // build side, then one use per predicate on the side
+    function void column_uses(qae_job job, bit probe_side, ref int unsigned cols[$]);
+      cols.delete();
+      for (int k = 0; k < int'(job.key_cols); k++)
+        cols.push_back(probe_side ? job.probe_key_col[k] : job.build_key_col[k]);
+      if (!probe_side && job.payload_en) cols.push_back(job.payload_col);
+      foreach (job.pred[i]) if (job.pred[i].side == probe_side) cols.push_back(job.pred[i].col);
+    endfunction
+
     function bit [63:0] payload_of(qae_job job, int unsigned row);
       qae_column col;
       if (!job.payload_en || job.fmt != 1) return '0;
@@ -357,7 +496,7 @@ package qae_ref_pkg;
       int unsigned            capacity;
       int unsigned            used = 0;
       int unsigned            build_rows = job.build.rows();
-      int unsigned            probe_rows = job.probe.rows();
+      int unsigned            probe_rows = (job.probe == null) ? 0 : job.probe.rows();
       bit                     build_null = 1'b0;
       bit                     probe_read;
       int unsigned            bmap                          [bit [KeyW-1:0]] [$];
@@ -369,23 +508,31 @@ package qae_ref_pkg;
       int unsigned            build_cols                    [$];
       int unsigned            probe_cols                    [$];
       int unsigned            fit;
+      int unsigned            build_kept = 0;
 
       // Descriptor and table descriptor checks
       check_desc(d, status, detail);
       if (status == ErrNone) check_table(d, make_table_desc(job.build), 1'b0, status, detail);
-      if (status == ErrNone) check_table(d, make_table_desc(job.probe), 1'b1, status, detail);
+      if (status == ErrNone && job.op != OpSort)
+        check_table(d, make_table_desc(job.probe), 1'b1, status, detail);
       if (status != ErrNone) begin
         res.status     = status;
         res.err_detail = detail;
         return res;
       end
 
+      if (job.op == OpSort) return run_sort(job, d);
+
       // Build with the capacity boundary. A new key takes one entry, and its
       // further rows fill stripes of 1, 2, then 4 entries that are allocated
-      // whole and cut at the capacity.
+      // whole and cut at the capacity. Once grace partitioning is built, a
+      // full table sends the rest of the build to partitions and the result
+      // is that of an unlimited table.
       capacity = (job.capacity == 0) ? table_entries : job.capacity;
       for (int unsigned r = 0; r < build_rows; r++) begin
         int unsigned need;
+        if (!row_passes(job, 1'b0, r)) continue;
+        build_kept++;
         join_key(job, 1'b0, r, key, key_null);
         if (key_null) begin
           build_null = 1'b1;
@@ -394,10 +541,21 @@ package qae_ref_pkg;
         if (!bmap.exists(key)) need = 1;
         else if (room[key] > 0) need = 0;
         else need = (stripes[key] == 0) ? 1 : (stripes[key] == 1) ? 2 : 4;
-        if (need > 0 && used >= capacity) begin
-          res.status     = ErrTableFull;
-          res.err_detail = 64'(r);
-          return res;
+        if (need > 0 && used >= capacity && !res.grace) begin
+          if (!grace_built) begin
+            res.status     = ErrTableFull;
+            res.err_detail = 64'(r);
+            return res;
+          end
+          res.grace = 1'b1;
+        end
+        if (res.grace) begin
+          if (!bmap.exists(key)) begin
+            stripes[key] = 0;
+            room[key] = 0;
+          end
+          bmap[key].push_back(r);
+          continue;
         end
         if (!bmap.exists(key)) begin
           used++;
@@ -418,11 +576,12 @@ package qae_ref_pkg;
       // Probe
       probe_read = !(job.op == OpJoinNotIn && build_null);
       for (int unsigned p = 0; p < probe_rows && probe_read; p++) begin
+        if (!row_passes(job, 1'b1, p)) continue;
         join_key(job, 1'b1, p, key, key_null);
         if (key_null) begin
           if (job.op inside {OpJoinLeftOuter, OpJoinFullOuter, OpJoinAnti})
             emit(res, job, p, NullRowId);
-          else if (job.op == OpJoinNotIn && build_rows == 0) emit(res, job, p, NullRowId);
+          else if (job.op == OpJoinNotIn && build_kept == 0) emit(res, job, p, NullRowId);
         end else if (bmap.exists(key)) begin
           matched[key] = 1'b1;
           if (job.op inside {OpJoinInner, OpJoinLeftOuter, OpJoinRightOuter, OpJoinFullOuter}) begin
@@ -438,17 +597,15 @@ package qae_ref_pkg;
       // Unmatched build rows
       if (job.op inside {OpJoinRightOuter, OpJoinFullOuter}) begin
         for (int unsigned r = 0; r < build_rows; r++) begin
+          if (!row_passes(job, 1'b0, r)) continue;
           join_key(job, 1'b0, r, key, key_null);
           if (key_null || !matched.exists(key)) emit(res, job, NullRowId, r);
         end
       end
 
       // Counters
-      for (int k = 0; k < int'(job.key_cols); k++) begin
-        build_cols.push_back(job.build_key_col[k]);
-        probe_cols.push_back(job.probe_key_col[k]);
-      end
-      if (job.payload_en) build_cols.push_back(job.payload_col);
+      column_uses(job, 1'b0, build_cols);
+      column_uses(job, 1'b1, probe_cols);
       res.rows_in = 64'(build_rows) + (probe_read ? 64'(probe_rows) : 64'd0);
       res.bytes_read = column_lines_bytes(job.build, build_cols) +
           (probe_read ? column_lines_bytes(job.probe, probe_cols) : 0);
@@ -464,6 +621,100 @@ package qae_ref_pkg;
       return res;
     endfunction
 
+    // Row ID of the first build row that finds the table full, -1 when the
+    // build fits
+    function int first_full_row(qae_job job, int unsigned capacity);
+      int unsigned   used = 0;
+      int unsigned   stripes[bit [KeyW-1:0]];
+      int unsigned   room   [bit [KeyW-1:0]];
+      bit [KeyW-1:0] key;
+      bit            key_null;
+      for (int unsigned r = 0; r < job.build.rows(); r++) begin
+        int unsigned need;
+        if (!row_passes(job, 1'b0, r)) continue;
+        join_key(job, 1'b0, r, key, key_null);
+        if (key_null) continue;
+        if (!stripes.exists(key)) need = 1;
+        else if (room[key] > 0) need = 0;
+        else need = (stripes[key] == 0) ? 1 : (stripes[key] == 1) ? 2 : 4;
+        if (need > 0 && used >= capacity) return int'(r);
+        if (!stripes.exists(key)) begin
+          used++;
+          stripes[key] = 0;
+          room[key] = 0;
+        end else if (need == 0) begin
+          room[key]--;
+        end else begin
+          int unsigned grant = (capacity - used < need) ? capacity - used : need;
+          used += grant;
+          stripes[key]++;
+          room[key] = grant - 1;
+        end
+      end
+      return -1;
+    endfunction
+
+    // Expected outcome of a sort: the input rows that pass the predicates,
+    // ordered by normalized key and row ID, cut at top-K
+    function qae_result run_sort(qae_job job, job_desc_t d);
+      qae_result   res = new();
+      tb_sort_t    all[$];
+      int unsigned cols[$];
+      int unsigned key_bytes = 0;
+      int unsigned rows = job.build.rows();
+      int unsigned count;
+      int unsigned fit;
+
+      // Null bytes count toward the 16 bytes, and only the table descriptor
+      // says which key columns are nullable
+      for (int k = 0; k < int'(job.key_cols); k++)
+        key_bytes += column_key_bytes(job.key_type[k], job.key_width[k]) +
+            (job.build.cols[job.build_key_col[k]].nullable ? 1 : 0);
+      if (key_bytes > KeyBytes) begin
+        res.status = ErrKey;
+        res.err_detail = 64'd4;
+        return res;
+      end
+
+      for (int unsigned r = 0; r < rows; r++) begin
+        tb_sort_t rec;
+        qae_column col;
+        if (!row_passes(job, 1'b0, r)) continue;
+        void'(sort_key(job, r, rec.key));
+        rec.row_id  = r;
+        rec.payload = '0;
+        if (job.payload_en) begin
+          col = job.build.cols[job.payload_col];
+          if (!col.is_null[r])
+            rec.payload = 64'(col.value[r] & width_mask(type_value_bits(col.col_type, col.width)));
+        end
+        all.push_back(rec);
+      end
+      all.sort() with ({item.key, item.row_id});
+
+      count = (job.topk != 0 && job.topk < all.size()) ? job.topk : all.size();
+      for (int unsigned i = 0; i < count; i++) begin
+        tb_sort_t rec = all[i];
+        if (job.fmt != 0) rec.key = '0;
+        if (job.fmt == 2) rec.payload = '0;
+        res.srt.push_back(rec);
+      end
+
+      column_uses(job, 1'b0, cols);
+      res.rows_in = 64'(rows);
+      res.bytes_read = column_lines_bytes(job.build, cols);
+      res.rows_out = 64'(res.srt.size());
+      if (job.out_lines != 0) begin
+        fit = job.out_lines * 64 / sort_record_bytes(job.fmt);
+        if (res.srt.size() > fit) begin
+          res.status   = ErrOutOverflow;
+          res.rows_out = 64'(fit);
+        end
+      end
+      res.bytes_written = res.rows_out * sort_record_bytes(job.fmt);
+      return res;
+    endfunction
+
     // Result records of any source in canonical form
     function qae_result canon(qae_job job, qae_result res);
       qae_result out = new();
@@ -473,6 +724,9 @@ package qae_ref_pkg;
       out.rows_out      = res.rows_out;
       out.bytes_read    = res.bytes_read;
       out.bytes_written = res.bytes_written;
+      out.parts_spilled = res.parts_spilled;
+      out.grace         = res.grace;
+      out.srt           = res.srt;
       foreach (res.rec[i]) out.rec.push_back(canon_record(job, res.rec[i]));
       return out;
     endfunction

@@ -7,6 +7,9 @@ package qae_tb_pkg;
     col_type_e   col_type;
     int unsigned width;  // bytes of a TypeBytes column, 1 to 16
     bit          nullable;
+    // width_m1 as written for a column of another type than bytes, which
+    // the engine must ignore
+    bit [3:0]    width_field = '0;
     bit [127:0]  value[$];
     bit          is_null[$];
     // Set by the page encoder: stream address and length in memory
@@ -38,6 +41,15 @@ package qae_tb_pkg;
     endfunction
   endclass
 
+  // One predicate: column index in its table, side (0 build or sort input,
+  // 1 probe), operation and a constant of the column's raw value
+  typedef struct {
+    int unsigned col;
+    bit          side;
+    pred_op_e    op;
+    bit [63:0]   constant;
+  } tb_pred_t;
+
   // A job as firmware states it, before it is laid out as a descriptor
   class qae_job;
     opcode_e     op = OpJoinInner;
@@ -54,11 +66,16 @@ package qae_tb_pkg;
     int unsigned key_width[MaxKeyCols];
     bit          desc[MaxKeyCols];
     bit          nulls_last[MaxKeyCols];
+    // key_width_m1 as written for a key column of another type than bytes
+    bit [3:0]    key_width_field[MaxKeyCols];
     bit          payload_en = 1'b0;
     int unsigned payload_col = 0;
     int unsigned topk = 0;
-    // Output region in 64-byte lines, zero lets the firmware model size it
+    tb_pred_t    pred[$];
+    // Output and scratch regions in 64-byte lines, zero lets the firmware
+    // model size them
     int unsigned out_lines = 0;
+    int unsigned scratch_lines = 0;
     // Page encoding: rows per page, and block mode (-1 exact choice,
     // 0 bit-packed, 1 constant where legal, 2 Rice where legal)
     int unsigned page_rows = 1024;
@@ -72,15 +89,30 @@ package qae_tb_pkg;
     bit [63:0] payload;
   } tb_res_t;
 
-  // Expected or observed outcome of one job
+  // One sort record: normalized key, row ID and payload. Formats 1 and 2
+  // leave the key zero, and format 2 the payload too.
+  typedef struct packed {
+    bit [127:0] key;
+    bit [31:0]  row_id;
+    bit [63:0]  payload;
+  } tb_sort_t;
+
+  // Expected or observed outcome of one job. Join records are a multiset,
+  // sort records a sequence.
   class qae_result;
     tb_res_t     rec[$];
+    tb_sort_t    srt[$];
     bit [7:0]    status = 8'd0;
     bit [63:0]   err_detail = '0;
     longint unsigned rows_in = 0;
     longint unsigned rows_out = 0;
     longint unsigned bytes_read = 0;
     longint unsigned bytes_written = 0;
+    longint unsigned parts_spilled = 0;
+    // Set by the reference model for a join that goes to grace
+    // partitioning. The specification gives no exact rule yet for the rows
+    // and bytes that its extra passes read or for the partitions it counts.
+    bit          grace = 1'b0;
   endclass
 
 endpackage

@@ -61,14 +61,141 @@ function automatic void join_test_error(string what);
   $display("JOIN CHECK FAILED: %s", what);
 endfunction
 
+// Counters of a finished job. A grace join has exact records, rows_out and
+// bytes_written. Its rows_in and bytes_read are at least those of one pass
+// over the inputs and at least one partition is spilled, because the
+// specification does not count its extra passes yet.
+function automatic void join_test_counters(string what, qae_result got, qae_result want,
+                                           string source);
+  bit bad;
+  if (want.grace)
+    bad = got.rows_in < want.rows_in || got.bytes_read < want.bytes_read ||
+        got.parts_spilled == 0;
+  else
+    bad = got.rows_in != want.rows_in || got.bytes_read != want.bytes_read ||
+        got.parts_spilled != want.parts_spilled;
+  if (bad || got.rows_out != want.rows_out || got.bytes_written != want.bytes_written)
+    join_test_error($sformatf(
+                    "%s: rows in/out %0d/%0d, bytes read/written %0d/%0d, parts %0d, %s says %0d/%0d, %0d/%0d, %0d%s",
+                    what,
+                    got.rows_in,
+                    got.rows_out,
+                    got.bytes_read,
+                    got.bytes_written,
+                    got.parts_spilled,
+                    source,
+                    want.rows_in,
+                    want.rows_out,
+                    want.bytes_read,
+                    want.bytes_written,
+                    want.parts_spilled,
+                    want.grace ? " (grace join, lower bounds on rows in, bytes read)" : ""
+                    ));
+endfunction
+
+function automatic string sort_text(tb_sort_t rec);
+  return $sformatf("(row %0h, key %032h, payload %0h)", rec.row_id, rec.key, rec.payload);
+endfunction
+
+// The two invariants of a sort, from the input table alone: the output is a
+// permutation of the rows that pass the predicates (top-K: of the K first of
+// them, no row left out ordering before a row that is in), and it is
+// ordered by normalized key and then row ID
+function automatic void sort_invariants(string what, qae_job job, qae_result got);
+  bit          seen      [int unsigned];
+  bit [127:0]  key_of    [int unsigned];
+  int unsigned kept = 0;
+  bit [127:0]  key;
+  int unsigned bad_order = 0;
+  int unsigned bad_rows = 0;
+  int unsigned expected_count;
+
+  for (int unsigned r = 0; r < job.build.rows(); r++) begin
+    if (!qae_ref_pkg::row_passes(job, 1'b0, r)) continue;
+    void'(qae_ref_pkg::sort_key(job, r, key));
+    key_of[r] = key;
+    kept++;
+  end
+  expected_count = (job.topk != 0 && job.topk < kept) ? job.topk : kept;
+  if (got.status == ErrOutOverflow) expected_count = got.srt.size();
+  if (got.srt.size() != expected_count)
+    join_test_error($sformatf("%s: sort wrote %0d records, the input holds %0d to write", what,
+                              got.srt.size(), expected_count));
+  foreach (got.srt[i]) begin
+    int unsigned row = got.srt[i].row_id;
+    if (!key_of.exists(row) || seen.exists(row)) begin
+      if (bad_rows == 0)
+        join_test_error($sformatf("%s: record %0d names row %0h, %s", what, i, row,
+                                  key_of.exists(row) ? "a second time" : "not an input row"));
+      bad_rows++;
+      continue;
+    end
+    seen[row] = 1'b1;
+    if (i > 0 && key_of.exists(got.srt[i-1].row_id)) begin
+      tb_sort_t previous;
+      tb_sort_t current;
+      previous.key = key_of[got.srt[i-1].row_id];
+      previous.row_id = got.srt[i-1].row_id;
+      current.key = key_of[row];
+      current.row_id = row;
+      if (!qae_ref_pkg::sort_before(previous, current)) begin
+        if (bad_order == 0)
+          join_test_error($sformatf("%s: record %0d %s does not order after %s", what, i,
+                                    sort_text(current), sort_text(previous)));
+        bad_order++;
+      end
+    end
+  end
+  // Rows left out by top-K order after the last row written
+  if (bad_rows == 0 && got.srt.size() != 0 && got.srt.size() < kept) begin
+    tb_sort_t last;
+    last.key = key_of[got.srt[got.srt.size()-1].row_id];
+    last.row_id = got.srt[got.srt.size()-1].row_id;
+    foreach (key_of[r]) begin
+      tb_sort_t other;
+      if (seen.exists(r)) continue;
+      other.key = key_of[r];
+      other.row_id = r;
+      if (qae_ref_pkg::sort_before(other, last)) begin
+        join_test_error($sformatf("%s: row %0h was left out but orders before the last row written",
+                                  what, r));
+        break;
+      end
+    end
+  end
+  if (bad_order > 1 || bad_rows > 1)
+    join_test_error($sformatf("%s: %0d records out of order, %0d bad rows", what, bad_order,
+                              bad_rows));
+endfunction
+
+// Sort records as a sequence, a prefix after an output overflow
+function automatic void sort_compare(string what, qae_result got, qae_result want, string source,
+                                     bit prefix);
+  int unsigned n = got.srt.size();
+  if (!prefix && n != want.srt.size()) begin
+    join_test_error($sformatf("%s: %0d sort records, %s has %0d", what, n, source, want.srt.size()));
+    return;
+  end
+  if (n > want.srt.size()) n = want.srt.size();
+  for (int unsigned i = 0; i < n; i++) begin
+    if (got.srt[i] != want.srt[i]) begin
+      join_test_error($sformatf("%s: sort record %0d is %s, %s has %s", what, i,
+                                sort_text(got.srt[i]), source, sort_text(want.srt[i])));
+      return;
+    end
+  end
+endfunction
+
 // Compares the engine's outcome with the reference model and any oracle files.
 // Records are only compared when the job succeeded or overflowed its output
-// region, and after an overflow the records written must be a sub-multiset.
+// region, and after an overflow the records written must be a sub-multiset
+// (a prefix for a sort).
 function automatic void join_test_compare(string what, qae_job job, qae_result got_raw,
                                           qae_result ref_raw, qae_result oracles[$]);
   qae_ref_pkg::qae_ref_model model = join_test_model;
   qae_result                 got = model.canon(job, got_raw);
   qae_result                 want = model.canon(job, ref_raw);
+  bit                        is_sort = (job.op == OpSort);
   string                     why;
 
   if (got.status != want.status ||
@@ -85,32 +212,28 @@ function automatic void join_test_compare(string what, qae_job job, qae_result g
   end
 
   if (want.status == ErrNone) begin
-    if (got.rows_in != want.rows_in || got.rows_out != want.rows_out ||
-        got.bytes_read != want.bytes_read || got.bytes_written != want.bytes_written)
-      join_test_error($sformatf(
-                      "%s: rows in/out %0d/%0d, bytes read/written %0d/%0d, expected %0d/%0d, %0d/%0d",
-                      what,
-                      got.rows_in,
-                      got.rows_out,
-                      got.bytes_read,
-                      got.bytes_written,
-                      want.rows_in,
-                      want.rows_out,
-                      want.bytes_read,
-                      want.bytes_written
-                      ));
-    if (!model.same_multiset(got, want, why))
+    join_test_counters(what, got, want, "the model");
+    if (is_sort) begin
+      sort_invariants(what, job, got);
+      sort_compare(what, got, want, "the model", 1'b0);
+    end else if (!model.same_multiset(got, want, why)) begin
       join_test_error($sformatf("%s: against the reference model, %s", what, why));
+    end
   end else if (want.status == ErrOutOverflow) begin
-    if (got.rows_out != want.rows_out)
-      join_test_error(
-          $sformatf("%s: overflow wrote %0d records, %0d fit", what, got.rows_out, want.rows_out));
-    if (!model.sub_multiset(got, want, why))
+    if (got.rows_out != want.rows_out || got.bytes_written != want.bytes_written)
+      join_test_error($sformatf("%s: overflow wrote %0d records (%0d bytes), %0d fit", what,
+                                got.rows_out, got.bytes_written, want.rows_out));
+    if (is_sort) begin
+      sort_invariants(what, job, got);
+      sort_compare(what, got, want, "the model", 1'b1);
+    end else if (!model.sub_multiset(got, want, why)) begin
       join_test_error($sformatf("%s: records after overflow, %s", what, why));
+    end
   end
 
   foreach (oracles[i]) begin
     qae_result oracle = model.canon(job, oracles[i]);
+    string     source = $sformatf("oracle %0d", i);
     if (oracle.status != got.status) begin
       join_test_error($sformatf(
                       "%s: status %0d, oracle %0d says %0d", what, got.status, i, oracle.status));
@@ -121,7 +244,8 @@ function automatic void join_test_compare(string what, qae_job job, qae_result g
           $sformatf(
           "%s: detail 0x%0h, oracle %0d says 0x%0h", what, got.err_detail, i, oracle.err_detail));
     if (got.status == ErrNone) begin
-      if (oracle.rows_in != got.rows_in || oracle.rows_out != got.rows_out)
+      if (oracle.rows_out != got.rows_out ||
+          (want.grace ? got.rows_in < oracle.rows_in : oracle.rows_in != got.rows_in))
         join_test_error($sformatf(
                         "%s: rows in/out %0d/%0d, oracle %0d says %0d/%0d",
                         what,
@@ -131,10 +255,12 @@ function automatic void join_test_compare(string what, qae_job job, qae_result g
                         oracle.rows_in,
                         oracle.rows_out
                         ));
-      if (!model.same_multiset(got, oracle, why))
+      if (is_sort) sort_compare(what, got, oracle, source, 1'b0);
+      else if (!model.same_multiset(got, oracle, why))
         join_test_error($sformatf("%s: against oracle %0d, %s", what, i, why));
     end else if (got.status == ErrOutOverflow) begin
-      if (!model.sub_multiset(got, oracle, why))
+      if (is_sort) sort_compare(what, got, oracle, source, 1'b1);
+      else if (!model.sub_multiset(got, oracle, why))
         join_test_error($sformatf("%s: records after overflow against oracle %0d, %s", what, i, why
                         ));
     end
@@ -144,18 +270,22 @@ endfunction
 // Runs one job on the next queue and checks it. The output region is sized
 // from the expected result, so a large job does not get a worst-case region.
 task automatic join_test_run(string what, qae_job job, qae_result oracles[$] = {});
+  qae_result got;
+  join_test_run_got(what, job, got, oracles);
+endtask
+
+task automatic join_test_run_got(string what, qae_job job, output qae_result got,
+                                 input qae_result oracles[$] = {});
   qae_ref_pkg::qae_ref_model model = join_test_model;
   qae_result                 expected;
-  qae_result                 got;
   qae_result                 regs;
   int unsigned               q = join_test_queue;
   longint unsigned           started;
 
   expected = model.run(job);
   if (job.out_lines == 0 && expected.status == ErrNone)
-    job.out_lines = int'((longint'(expected.rec.size()) * qae_ref_pkg::record_bytes(
-        job
-    ) + 63) / 64) + 1;
+    job.out_lines = int'((longint'(expected.rec.size() + expected.srt.size()) *
+                          qae_ref_pkg::record_bytes(job) + 63) / 64) + 1;
 
   started = join_perf_clock;
   fw.run_job(int'(q), job, got);
@@ -168,7 +298,8 @@ task automatic join_test_run(string what, qae_job job, qae_result oracles[$] = {
   fw.status(int'(q), regs);
   if (regs.status != got.status || regs.err_detail != got.err_detail ||
       regs.rows_in != got.rows_in || regs.rows_out != got.rows_out ||
-      regs.bytes_read != got.bytes_read || regs.bytes_written != got.bytes_written)
+      regs.bytes_read != got.bytes_read || regs.bytes_written != got.bytes_written ||
+      regs.parts_spilled != got.parts_spilled)
     join_test_error($sformatf("%s: queue %0d registers differ from the completion", what, q));
   if (got.status != ErrNone) fw.clear_halt(int'(q));
 
@@ -217,6 +348,7 @@ task automatic join_test_cases_run(string prefix);
       oracles.push_back(oracle);
     end
     if (oracles.size() != 2) continue;
+    if (job.capacity != 0 && join_test_model.grace_built) join_test_give_scratch(job);
     join_test_run(name, job, oracles);
     count++;
   end
@@ -372,7 +504,7 @@ function automatic bit [127:0] join_test_value(col_type_e col_type, int unsigned
   return value & qae_ref_pkg::width_mask(bits);
 endfunction
 
-function automatic qae_job join_test_random_job(int unsigned max_rows);
+function automatic qae_job join_test_random_job(int unsigned max_rows, int op_choice = -1);
   qae_job job = new();
   col_type_e types[10] = '{
       TypeI8,
@@ -404,7 +536,7 @@ function automatic qae_job join_test_random_job(int unsigned max_rows);
   bit [127:0] salt[MaxKeyCols];
   qae_table tables[2];
 
-  job.op = ops[$urandom_range(6, 0)];
+  job.op = (op_choice < 0) ? ops[$urandom_range(6, 0)] : opcode_e'(op_choice);
   job.fmt = (qae_ref_pkg::is_probe_only_op(job.op)) ? 0 : $urandom_range(1, 0);
   job.key_cols = (job.op == OpJoinNotIn) ? 1 : $urandom_range(4, 1);
   for (int k = 0; k < int'(job.key_cols); k++) begin
@@ -480,6 +612,384 @@ task automatic join_test_random(int unsigned jobs, int unsigned max_rows);
   end
 endtask
 
+// width_m1 of columns that are not bytes is ignored wherever it is written:
+// job descriptor, table descriptors and page headers
+task automatic join_test_width_fields(int unsigned jobs, int unsigned max_rows);
+  for (int i = 0; i < int'(jobs); i++) begin
+    qae_job job = join_test_random_job(max_rows);
+    int unsigned set = 0;
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      job.key_width_field[k] = 4'($urandom_range(15, 1));
+      if (k < int'(job.key_cols) && job.key_type[k] != TypeBytes) set++;
+    end
+    foreach (job.build.cols[c]) job.build.cols[c].width_field = 4'($urandom_range(15, 1));
+    foreach (job.probe.cols[c]) job.probe.cols[c].width_field = 4'($urandom_range(15, 1));
+    join_test_run($sformatf(
+                  "width fields %0d (op %0d, %0d key columns, %0d not bytes)",
+                  i,
+                  job.op,
+                  job.key_cols,
+                  set
+                  ), job);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Predicates, Bloom filter, grace joins and sorts
+// ---------------------------------------------------------------------------
+
+localparam opcode_e JoinOps[7] = '{
+    OpJoinInner,
+    OpJoinLeftOuter,
+    OpJoinRightOuter,
+    OpJoinFullOuter,
+    OpJoinSemi,
+    OpJoinAnti,
+    OpJoinNotIn
+};
+
+// One to four predicates on random columns of either table. Constants are
+// mostly values of the column, so that equality and the bounds bite.
+function automatic void join_test_add_preds(qae_job job, bit sort_only = 1'b0);
+  int unsigned count = $urandom_range(MaxPreds, 1);
+  job.pred.delete();
+  for (int i = 0; i < int'(count); i++) begin
+    tb_pred_t  pred;
+    qae_table  table_h;
+    qae_column col;
+    pred.side = sort_only ? 1'b0 : 1'($urandom_range(1, 0));
+    table_h = pred.side ? job.probe : job.build;
+    if (table_h.rows() == 0) begin
+      pred.side = 1'b0;
+      table_h = job.build;
+    end
+    pred.col = $urandom_range(table_h.cols.size() - 1, 0);
+    col = table_h.cols[pred.col];
+    pred.op = pred_op_e'($urandom_range(7, 0));
+    if (table_h.rows() != 0 && $urandom_range(3, 0) != 0)
+      pred.constant = 64'(col.value[$urandom_range(table_h.rows() - 1, 0)]);
+    else pred.constant = {$urandom(), $urandom()};
+    job.pred.push_back(pred);
+  end
+endfunction
+
+// Every join type with predicates on both tables
+task automatic join_test_preds(int unsigned per_op, int unsigned max_rows);
+  join_test_model.pred_built = 1'b1;
+  foreach (JoinOps[o]) begin
+    for (int i = 0; i < int'(per_op); i++) begin
+      qae_job job = join_test_random_job(max_rows, int'(JoinOps[o]));
+      join_test_add_preds(job);
+      join_test_run($sformatf("predicates, op %0d, %0d predicates, job %0d", job.op,
+                              job.pred.size(), i), job);
+    end
+  end
+endtask
+
+// The same job with the Bloom filter off and on gives the same records
+task automatic join_test_bloom(int unsigned per_op, int unsigned max_rows);
+  string why;
+  foreach (JoinOps[o]) begin
+    for (int i = 0; i < int'(per_op); i++) begin
+      qae_job    job = join_test_random_job(max_rows, int'(JoinOps[o]));
+      qae_result off;
+      qae_result on;
+      job.bloom = 1'b0;
+      join_test_run_got($sformatf("bloom off, op %0d, job %0d", job.op, i), job, off);
+      job.bloom = 1'b1;
+      job.tag = '0;
+      join_test_run_got($sformatf("bloom on, op %0d, job %0d", job.op, i), job, on);
+      if (off.status != on.status ||
+          !join_test_model.same_multiset(join_test_model.canon(job, on),
+                                         join_test_model.canon(job, off), why))
+        join_test_error($sformatf("op %0d job %0d: bloom on differs from bloom off, %s", job.op,
+                                  i, why));
+    end
+  end
+endtask
+
+// Table entries a build side needs: one per distinct key and whole stripes
+// of 1, 2 and then 4 entries for its further rows
+function automatic int unsigned join_test_entries(qae_job job);
+  int unsigned rows_of[bit [KeyW-1:0]];
+  int unsigned total = 0;
+  for (int unsigned r = 0; r < job.build.rows(); r++) begin
+    bit [KeyW-1:0] key;
+    bit            key_null;
+    if (!qae_ref_pkg::row_passes(job, 1'b0, r)) continue;
+    qae_ref_pkg::join_key(job, 1'b0, r, key, key_null);
+    if (key_null) continue;
+    if (rows_of.exists(key)) rows_of[key]++;
+    else rows_of[key] = 1;
+  end
+  foreach (rows_of[key]) begin
+    int unsigned taken = 1;
+    int unsigned stripe = 1;
+    while (taken < rows_of[key]) begin
+      taken += stripe;
+      stripe = (stripe == 1 && taken == 2) ? 2 : 4;
+    end
+    total += taken;
+  end
+  return total;
+endfunction
+
+// u64 keys with duplicates, a hot key and nulls on both sides, and a probe
+// side that half matches
+function automatic qae_job join_test_grace_job(opcode_e op, int unsigned build_rows,
+                                               int unsigned probe_rows, int unsigned null_pct);
+  bit     [63:0] build_keys [$];
+  bit     [63:0] probe_keys [$];
+  bit            build_nulls[$];
+  bit            probe_nulls[$];
+  bit     [63:0] distinct   [$];
+  bit            used       [bit [63:0]];
+  qae_job        job;
+  qae_column     payload;
+
+  distinct.push_back(join_test_unique(used));
+  for (int i = 0; i < int'(build_rows); i++) begin
+    int unsigned pick = $urandom_range(99, 0);
+    if (pick < 10) build_keys.push_back(distinct[0]);
+    else if (pick < 40 && distinct.size() > 1)
+      build_keys.push_back(distinct[$urandom_range(distinct.size() - 1, 1)]);
+    else begin
+      distinct.push_back(join_test_unique(used));
+      build_keys.push_back(distinct[distinct.size()-1]);
+    end
+    build_nulls.push_back($urandom_range(99, 0) < null_pct);
+  end
+  for (int i = 0; i < int'(probe_rows); i++) begin
+    if ($urandom_range(1, 0) == 0) probe_keys.push_back(distinct[$urandom_range(distinct.size() - 1, 0)]);
+    else probe_keys.push_back(join_test_unique(used));
+    probe_nulls.push_back($urandom_range(99, 0) < null_pct);
+  end
+  job = join_test_u64_job(op, build_keys, build_nulls, probe_keys, probe_nulls);
+  job.fmt = qae_ref_pkg::is_probe_only_op(op) ? 0 : 1;
+  job.payload_en = 1'b1;
+  payload = new(TypeU64, 8, 1'b0);
+  foreach (build_keys[i]) payload.push(128'({$urandom(), $urandom()}));
+  job.build.cols.push_back(payload);
+  job.payload_col = 1;
+  job.page_rows = 512;
+  return job;
+endfunction
+
+// Scratch large enough for any partitioning of both sides
+function automatic void join_test_give_scratch(qae_job job);
+  int unsigned rows = job.build.rows() + ((job.probe == null) ? 0 : job.probe.rows());
+  job.scratch_lines = 2 * rows + 2 * PartFanout * PartFanout * 4;
+endfunction
+
+// Build sides of several times the table capacity, every join type
+task automatic join_test_grace(int unsigned times, int unsigned capacity, bit bloom);
+  join_test_model.grace_built = 1'b1;
+  foreach (JoinOps[o]) begin
+    qae_job job = join_test_grace_job(JoinOps[o], times * capacity, times * capacity, 5);
+    // NOT IN with a null build key returns nothing, so one job runs without
+    if (JoinOps[o] == OpJoinNotIn) begin
+      for (int r = 0; r < int'(job.build.rows()); r++) job.build.cols[0].is_null[r] = 1'b0;
+      job.build.cols[0].nullable = 1'b0;
+    end
+    job.capacity = capacity;
+    job.bloom = bloom;
+    join_test_give_scratch(job);
+    join_test_run($sformatf("grace join %0dx capacity %0d, op %0d, bloom %0d, %0d entries needed",
+                            times, capacity, job.op, bloom, join_test_entries(job)), job);
+  end
+endtask
+
+// Overflow on the last insert, null-key build rows right after the overflow
+// row, and NOT IN with a null build key in a spilled part
+task automatic join_test_grace_edges();
+  join_test_model.grace_built = 1'b1;
+  foreach (JoinOps[o]) begin
+    qae_job    job = join_test_grace_job(JoinOps[o], 300, 300, 0);
+    bit [63:0] fresh;
+    bit        taken;
+    // A new key on the last row, so exactly that insert finds the table full
+    do begin
+      fresh = {$urandom(), $urandom()};
+      taken = 1'b0;
+      foreach (job.build.cols[0].value[r]) if (job.build.cols[0].value[r] == 128'(fresh)) taken = 1'b1;
+    end while (taken);
+    job.build.cols[0].push(128'(fresh));
+    job.build.cols[1].push(128'({$urandom(), $urandom()}));
+    job.capacity = join_test_entries(job) - 1;
+    join_test_give_scratch(job);
+    join_test_run($sformatf("grace join, full on the last insert, op %0d", job.op), job);
+  end
+  for (int variant = 0; variant < 2; variant++) begin
+    opcode_e       op = (variant == 0) ? OpJoinRightOuter : OpJoinFullOuter;
+    qae_job        job = join_test_grace_job(op, 400, 300, 0);
+    qae_job        prefix;
+    int unsigned   boundary;
+    // The capacity is the entries of the first 200 rows, so row 200 or the
+    // first row after it that needs an entry overflows. Three null-key rows
+    // follow it directly.
+    prefix = join_test_grace_job(op, 0, 0, 0);
+    for (int r = 0; r < 200; r++) begin
+      prefix.build.cols[0].push(job.build.cols[0].value[r]);
+      prefix.build.cols[1].push(job.build.cols[1].value[r]);
+    end
+    job.capacity = join_test_entries(prefix);
+    boundary = join_test_model.first_full_row(job, job.capacity);
+    job.build.cols[0].nullable = 1'b1;
+    for (int r = boundary + 1; r < int'(boundary) + 4 && r < int'(job.build.rows()); r++)
+      job.build.cols[0].is_null[r] = 1'b1;
+    join_test_give_scratch(job);
+    join_test_run($sformatf("grace join, null build keys after overflow row %0d, op %0d",
+                            boundary, job.op), job);
+  end
+  for (int variant = 0; variant < 2; variant++) begin
+    qae_job job = join_test_grace_job(OpJoinNotIn, 640, 200, 0);
+    job.capacity = 64;
+    job.build.cols[0].nullable = 1'b1;
+    // A null key deep in the spilled part, or none at all
+    if (variant == 0) job.build.cols[0].is_null[600] = 1'b1;
+    join_test_give_scratch(job);
+    join_test_run($sformatf("grace NOT IN, %s null build key in a spilled part",
+                            (variant == 0) ? "a" : "no"), job);
+  end
+endtask
+
+// A random sort job: one to four key columns of any type within 16 bytes
+// counting null bytes, per-column direction and null placement, payload,
+// format and top-K drawn at random
+function automatic qae_job join_test_sort_job(int unsigned rows, int unsigned domain,
+                                              int fmt = -1, int topk = -1);
+  col_type_e types[10] = '{
+      TypeI8,
+      TypeI16,
+      TypeI32,
+      TypeI64,
+      TypeU8,
+      TypeU16,
+      TypeU32,
+      TypeU64,
+      TypeF64,
+      TypeBytes
+  };
+  qae_job      job = new();
+  int unsigned key_bytes = 0;
+  int unsigned null_pct = ($urandom_range(2, 0) == 0) ? 0 : $urandom_range(25, 1);
+  qae_column   cols[$];
+  int          order[$];
+  bit [127:0]  salt;
+
+  job.op = OpSort;
+  job.fmt = (fmt < 0) ? $urandom_range(2, 0) : fmt;
+  job.topk = (topk < 0) ? (($urandom_range(2, 0) == 0) ? $urandom_range(rows + 5, 1) : 0) : topk;
+  job.key_cols = $urandom_range(4, 1);
+  for (int k = 0; k < int'(job.key_cols); k++) begin
+    bit nullable;
+    int unsigned bytes;
+    do begin
+      job.key_type[k]  = types[$urandom_range(9, 0)];
+      job.key_width[k] = (job.key_type[k] == TypeBytes) ? $urandom_range(8, 1) : 8;
+      nullable = (null_pct != 0) && $urandom_range(1, 0) == 1;
+      bytes = qae_ref_pkg::column_key_bytes(job.key_type[k], job.key_width[k]) + nullable;
+    end while (key_bytes + bytes > KeyBytes - 2 * (job.key_cols - 1 - k));
+    key_bytes += bytes;
+    job.desc[k] = 1'($urandom_range(1, 0));
+    job.nulls_last[k] = 1'($urandom_range(1, 0));
+    salt = {$urandom(), $urandom(), $urandom(), $urandom()};
+    begin
+      qae_column col = new(job.key_type[k], job.key_width[k], nullable);
+      for (int r = 0; r < int'(rows); r++)
+        col.push(join_test_value(job.key_type[k], job.key_width[k], domain, salt),
+                 nullable && $urandom_range(99, 0) < null_pct);
+      cols.push_back(col);
+    end
+  end
+  job.payload_en = $urandom_range(3, 0) != 0;
+  begin
+    qae_column col = new(TypeU64, 8, 1'b1);
+    for (int r = 0; r < int'(rows); r++) col.push(128'({$urandom(), $urandom()}), $urandom_range(9, 0) == 0);
+    cols.push_back(col);
+  end
+  foreach (cols[i]) order.push_back(i);
+  order.shuffle();
+  job.build = new("input");
+  foreach (order[i]) begin
+    job.build.cols.push_back(cols[order[i]]);
+    if (order[i] < int'(job.key_cols)) job.build_key_col[order[i]] = i;
+    else job.payload_col = i;
+  end
+  job.probe = null;
+  job.page_rows = $urandom_range(3, 0) == 0 ? $urandom_range(64, 1) : $urandom_range(2048, 65);
+  return job;
+endfunction
+
+task automatic join_test_sorts(int unsigned jobs, int unsigned rows, int unsigned domain,
+                               int fmt = -1, int topk = -1, bit preds = 1'b0);
+  join_test_model.sort_built = 1'b1;
+  join_test_model.topk_built = 1'b1;
+  join_test_model.pred_built = 1'b1;
+  for (int i = 0; i < int'(jobs); i++) begin
+    qae_job job = join_test_sort_job(rows, domain, fmt, topk);
+    if (preds) join_test_add_preds(job, 1'b1);
+    join_test_run($sformatf("sort %0d (%0d key columns, fmt %0d, top-K %0d, %0d rows, %0d predicates)",
+                            i, job.key_cols, job.fmt, job.topk, rows, job.pred.size()), job);
+  end
+endtask
+
+// Doubles only: -0.0 and +0.0 tie and keep input order, every NaN sorts as
+// one value above +infinity, in both directions and with nulls
+task automatic join_test_sort_f64();
+  join_test_model.sort_built = 1'b1;
+  for (int variant = 0; variant < 4; variant++) begin
+    qae_job    job = new();
+    qae_column col = new(TypeF64, 8, variant >= 2);
+    job.op = OpSort;
+    job.fmt = 0;
+    job.key_cols = 1;
+    job.key_type[0] = TypeF64;
+    job.key_width[0] = 8;
+    job.desc[0] = variant[0];
+    job.nulls_last[0] = variant[0];
+    for (int r = 0; r < 400; r++)
+      col.push(join_test_value(TypeF64, 8, 0, '0), variant >= 2 && $urandom_range(9, 0) == 0);
+    job.build = new("input");
+    job.build.cols.push_back(col);
+    job.probe = null;
+    job.page_rows = 100;
+    join_test_run($sformatf("sort of doubles, desc %0d, nulls %s", job.desc[0],
+                            (variant >= 2) ? "present" : "absent"), job);
+  end
+endtask
+
+// Null key columns in a sort: nullable columns with and without nulls, all
+// four direction and placement choices, the full record with its null bytes
+task automatic join_test_sort_nulls();
+  join_test_model.sort_built = 1'b1;
+  for (int variant = 0; variant < 8; variant++) begin
+    qae_job    job = new();
+    qae_column first = new(TypeI32, 4, 1'b1);
+    qae_column second = new(TypeU16, 2, variant >= 4);
+    job.op = OpSort;
+    job.fmt = 0;
+    job.key_cols = 2;
+    job.key_type = '{TypeI32, TypeU16, TypeU64, TypeU64};
+    job.key_width = '{4, 2, 8, 8};
+    job.build_key_col = '{0, 1, 0, 0};
+    job.desc[0] = variant[0];
+    job.nulls_last[0] = variant[1];
+    job.desc[1] = variant[1];
+    job.nulls_last[1] = variant[0];
+    for (int r = 0; r < 300; r++) begin
+      first.push(128'(32'($urandom_range(20, 0) - 10)), $urandom_range(4, 0) == 0);
+      second.push(128'($urandom_range(5, 0)), variant >= 4 && $urandom_range(4, 0) == 0);
+    end
+    job.build = new("input");
+    job.build.cols.push_back(first);
+    job.build.cols.push_back(second);
+    job.probe = null;
+    job.page_rows = 70;
+    join_test_run($sformatf("sort with null keys, variant %0d", variant), job);
+  end
+endtask
+
 // ---------------------------------------------------------------------------
 // Performance
 // ---------------------------------------------------------------------------
@@ -489,7 +999,8 @@ function automatic void join_perf_print(string name, real value, string op, real
 endfunction
 
 // Half the table of unique keys, every key probed twice, 8-byte results
-task automatic join_perf_uniform(output real probe_rate, output real build_rate);
+task automatic join_perf_uniform(output real probe_rate, output real build_rate,
+                                 input bit bloom = 1'b0);
   bit     [63:0] build_keys[$];
   bit     [63:0] probe_keys[$];
   bit            no_nulls  [$];
@@ -504,8 +1015,9 @@ task automatic join_perf_uniform(output real probe_rate, output real build_rate)
   join_test_shuffle(probe_keys);
   job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, probe_keys, no_nulls);
   job.page_rows = 4096;
+  job.bloom = bloom;
   join_perf_start();
-  join_test_run("uniform probe", job);
+  join_test_run(bloom ? "uniform probe, bloom on" : "uniform probe", job);
   probe_rate = join_perf_rate(JoinPerfProbe);
   build_rate = join_perf_rate(JoinPerfBuild);
 endtask
@@ -541,9 +1053,132 @@ task automatic join_perf_skewed(output real probe_rate, output real build_rate);
   build_rate = join_perf_rate(JoinPerfBuild);
 endtask
 
+// W beats into a watched range: the span of the first run of beats (a gap
+// of more than gap_cycles ends it), the beats in it and the cycles in which
+// WREADY was offered over that span
+function automatic bit join_perf_w_span(int watch, longint unsigned gap_cycles,
+                                        output longint unsigned beats,
+                                        output longint unsigned cycles,
+                                        output longint unsigned offered);
+  int unsigned n = mem.watches[watch].w_cycle.size();
+  int unsigned last = 0;
+  beats = 0;
+  cycles = 0;
+  offered = 0;
+  if (n == 0) return 1'b0;
+  while (last + 1 < n &&
+         mem.watches[watch].w_cycle[last+1] - mem.watches[watch].w_cycle[last] <= gap_cycles)
+    last++;
+  beats   = last + 1;
+  cycles  = mem.watches[watch].w_cycle[last] - mem.watches[watch].w_cycle[0] + 1;
+  offered = mem.watches[watch].w_offered[last] - mem.watches[watch].w_offered[0] + 1;
+  return 1'b1;
+endfunction
+
+// A probe of the one key of 32,768 build rows: results per cycle from the
+// first output beat to the last
+task automatic join_perf_chain(output real rate, output bit measured);
+  bit              [63:0] build_keys[$];
+  bit                     no_nulls  [$];
+  bit              [63:0] hot = {$urandom(), $urandom()};
+  qae_job                 job;
+  qae_sub                 sub;
+  qae_result              got;
+  longint unsigned        beats;
+  longint unsigned        cycles;
+  longint unsigned        offered;
+
+  repeat (TableEntries) build_keys.push_back(hot);
+  job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, '{hot}, no_nulls);
+  job.page_rows = 4096;
+  job.out_lines = TableEntries * 8 / 64 + 1;
+  join_test_run_got("chain probe", job, got);
+  sub = fw.find_job(job);
+  measured = 1'b0;
+  rate = 0.0;
+  if (got.status != ErrNone || got.rows_out != TableEntries) return;
+  if (!join_perf_w_span(sub.out_watch, 100000, beats, cycles, offered)) return;
+  rate = real'(got.rows_out) / real'(cycles);
+  measured = 1'b1;
+  $display("chain probe: %0d results in %0d W beats over %0d cycles", got.rows_out, beats, cycles);
+endtask
+
+// Partition write bandwidth in the scatter of a grace join: random 8-byte
+// keys with 8-byte payloads, twice the table on the build side. The first
+// run of W beats into scratch is the build side's scatter.
+task automatic join_perf_part_write(output real bandwidth, output bit measured);
+  bit              [63:0] build_keys[$];
+  bit              [63:0] probe_keys[$];
+  bit                     no_nulls  [$];
+  bit                     used      [bit [63:0]];
+  qae_job                 job;
+  qae_sub                 sub;
+  qae_result              got;
+  qae_column              payload;
+  longint unsigned        beats;
+  longint unsigned        cycles;
+  longint unsigned        offered;
+
+  join_test_model.grace_built = 1'b1;
+  for (int i = 0; i < 2 * int'(TableEntries); i++) build_keys.push_back(join_test_unique(used));
+  for (int i = 0; i < 2048; i++) probe_keys.push_back(build_keys[$urandom_range(build_keys.size() - 1, 0)]);
+  job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, probe_keys, no_nulls);
+  payload = new(TypeU64, 8, 1'b0);
+  foreach (build_keys[i]) payload.push(128'({$urandom(), $urandom()}));
+  job.build.cols.push_back(payload);
+  job.payload_en = 1'b1;
+  job.payload_col = 1;
+  job.fmt = 1;
+  job.page_rows = 4096;
+  join_test_give_scratch(job);
+  join_test_run_got("partition write", job, got);
+  sub = fw.find_job(job);
+  measured = 1'b0;
+  bandwidth = 0.0;
+  if (got.status != ErrNone || sub.scratch_watch < 0) return;
+  if (!join_perf_w_span(sub.scratch_watch, 2000, beats, cycles, offered)) return;
+  bandwidth = real'(beats) / real'(offered);
+  measured = 1'b1;
+  $display("partition write: %0d W beats, %0d cycles with WREADY offered, %0d cycles", beats,
+           offered, cycles);
+endtask
+
+// Final 64-way merge of random runs with row-ID output: records per cycle
+// from the first output beat to the last
+task automatic join_perf_merge(output real rate, output bit measured);
+  qae_job          job = new();
+  qae_column       col = new(TypeU64, 8, 1'b0);
+  qae_sub          sub;
+  qae_result       got;
+  longint unsigned beats;
+  longint unsigned cycles;
+  longint unsigned offered;
+
+  join_test_model.sort_built = 1'b1;
+  job.op = OpSort;
+  job.fmt = 2;
+  job.key_cols = 1;
+  job.key_type[0] = TypeU64;
+  job.key_width[0] = 8;
+  for (int r = 0; r < int'(MergeWays * RunRecords); r++) col.push(128'({$urandom(), $urandom()}));
+  job.build = new("input");
+  job.build.cols.push_back(col);
+  job.probe = null;
+  job.page_rows = 8192;
+  join_test_run_got("merge", job, got);
+  sub = fw.find_job(job);
+  measured = 1'b0;
+  rate = 0.0;
+  if (got.status != ErrNone) return;
+  if (!join_perf_w_span(sub.out_watch, 100000, beats, cycles, offered)) return;
+  rate = real'(got.rows_out) / real'(cycles);
+  measured = 1'b1;
+  $display("merge: %0d records in %0d W beats over %0d cycles", got.rows_out, beats, cycles);
+endtask
+
 task automatic join_perf_setup();
-  mem.latency   = 200;
-  mem.ready_pct = 90;
+  mem.set_timing(200, 90);
+  fw.watch_writes = 1'b1;
   fw.init();
 endtask
 
@@ -554,6 +1189,7 @@ endtask
 task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, output bit known);
   real probe_rate, build_rate, skewed_probe, skewed_build;
   bit perf_missed = 1'b0;
+  bit measured;
 
   known = 1'b1;
   void'($value$plusargs("cases=%s", join_test_cases));
@@ -575,6 +1211,29 @@ task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, outp
         join_perf_print("probe_skewed", skewed_probe, ">", probe_rate / 2.0);
         $display("PERF build_skewed %0.3f target none", skewed_build);
         perf_missed = !(skewed_probe > probe_rate / 2.0);
+      end
+      "perf_probe_chain": begin
+        join_perf_chain(probe_rate, measured);
+        if (measured) join_perf_print("perf_probe_chain", probe_rate, ">=", 3.6);
+        else join_test_error("perf_probe_chain: no figure, the chain probe did not finish correctly");
+        perf_missed = measured && probe_rate < 3.6;
+      end
+      "perf_probe_bloom": begin
+        join_perf_uniform(probe_rate, build_rate, 1'b1);
+        join_perf_print("perf_probe_bloom", probe_rate, ">=", 3.6);
+        perf_missed = probe_rate < 3.6;
+      end
+      "perf_part_write": begin
+        join_perf_part_write(probe_rate, measured);
+        if (measured) join_perf_print("perf_part_write", probe_rate, ">=", 0.90);
+        else join_test_error("perf_part_write: no figure, the grace join wrote no partitions");
+        perf_missed = measured && probe_rate < 0.90;
+      end
+      "perf_merge_rate": begin
+        join_perf_merge(probe_rate, measured);
+        if (measured) join_perf_print("perf_merge_rate", probe_rate, ">=", 1.8);
+        else join_test_error("perf_merge_rate: no figure, the sort did not finish correctly");
+        perf_missed = measured && probe_rate < 1.8;
       end
       "perf_build_single": begin
         bit     [63:0] build_keys                     [$];
@@ -599,6 +1258,37 @@ task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, outp
       "join_every_key_twice_full": join_test_twice_full();
       "join_last_insert_full": join_test_last_insert();
       "join_random_large": join_test_random(2, 4000);
+      "join_width_m1": join_test_width_fields(12, 300);
+      "join_pred": join_test_preds(2, 300);
+      "join_bloom": join_test_bloom(2, 400);
+      "join_grace_2x": join_test_grace(2, 256, 1'b0);
+      "join_grace_10x": join_test_grace(10, 64, 1'b0);
+      "join_grace_bloom": join_test_grace(4, 128, 1'b1);
+      "join_grace_edges": join_test_grace_edges();
+      "sort_random": join_test_sorts(10, 500, 40);
+      "sort_formats": for (int fmt = 0; fmt < 3; fmt++) join_test_sorts(3, 300, 50, fmt, 0);
+      "sort_topk": begin
+        int limits[6] = '{1, 7, 100, 599, 600, 1000};
+        foreach (limits[i]) join_test_sorts(1, 600, 30, -1, limits[i]);
+      end
+      "sort_f64": join_test_sort_f64();
+      "sort_nulls": join_test_sort_nulls();
+      "sort_pred": join_test_sorts(6, 400, 30, -1, 0, 1'b1);
+      "sort_runs": join_test_sorts(2, 3 * RunRecords + 100, 1000, 2, 0);
+      "sort_oracle": begin
+        join_test_model.sort_built = 1'b1;
+        join_test_model.topk_built = 1'b1;
+        join_test_model.pred_built = 1'b1;
+        join_test_cases_run("sort_");
+      end
+      "join_predcase": begin
+        join_test_model.pred_built = 1'b1;
+        join_test_cases_run("predcase_");
+      end
+      "join_gracecase": begin
+        join_test_model.grace_built = 1'b1;
+        join_test_cases_run("gracecase_");
+      end
       default: begin
         // join_random_<n> differ by seed only, and join_<prefix> runs the
         // generated cases whose names start with the prefix

@@ -698,11 +698,9 @@ endtask
 task automatic sys_wrr();
   int unsigned weights       [NumQueues];
   int unsigned jobs_per_queue[NumQueues];
-  int unsigned remaining     [NumQueues];
   int          expected_q    [        $];
   qae_sub      subs          [        $];
   qae_result   want          [        $];
-  int          pointer;
   int          ring_index;
   int unsigned total;
 
@@ -722,27 +720,14 @@ task automatic sys_wrr();
       fw.place(q, sub, ring_index);
       subs.push_back(sub);
     end
-    remaining[q] = jobs_per_queue[q];
     total += jobs_per_queue[q];
   end
 
-  // Order by the scheduling rules: up to WEIGHT grants in a row, zero as one,
-  // then on to the next queue that has work
-  pointer = 0;
-  while (expected_q.size() < total) begin
-    int unsigned grants;
-    grants = (weights[pointer] == 0) ? 1 : weights[pointer];
-    while (grants > 0 && remaining[pointer] > 0) begin
-      expected_q.push_back(pointer);
-      remaining[pointer]--;
-      grants--;
-    end
-    for (int step = 1; step <= NumQueues; step++) begin
-      if (remaining[(pointer+step)%NumQueues] > 0) begin
-        pointer = (pointer + step) % NumQueues;
-        break;
-      end
-    end
+  // Order by the scheduling rules from the reset state of the pointer
+  begin
+    qae_ref_pkg::qae_wrr_model wrr;
+    wrr = new();
+    wrr.order(weights, jobs_per_queue, expected_q);
   end
 
   engine_enable(1'b1);
@@ -867,7 +852,7 @@ task automatic sys_cpl_fault();
     if (mem.cycle - start > 200_000) qae_fail("completion write never issued");
     @(posedge clk);
   end
-  fw.wait_cycles(mem.latency + 100);
+  fw.wait_cycles(mem.rd_latency + 100);
 
   expect_reg(RegFaultStatus, {16'(lost.idx), 10'd0, AxiRespSlvErr, 3'd1, 1'b1}, "FAULT_STATUS");
   expect_reg(RegFaultTag, lost.desc.tag, "FAULT_TAG");
@@ -1016,7 +1001,7 @@ task automatic sys_abort();
   // one completion
   for (int i = 0; i < 12; i++) begin
     int unsigned delay;
-    delay = mem.latency + 120 * i;
+    delay = mem.rd_latency + 120 * i;
     job = small_job(16, 16, 8);
     sub = fw.prepare(job);
     probe_watch = mem.add_watch(
@@ -1175,9 +1160,9 @@ task automatic sys_race();
                                 fw.cpl_base + 64 * longint'(next) + 64, 1'b1);
       fw.place(4, sub, ring_index);
       wait_watch(cpl_watch, 200_000, "completion write");
-      fw.wait_cycles(mem.latency + offset - 6);
+      fw.wait_cycles(mem.rd_latency + offset - 6);
       fw.reg_write(RegCplHead, next);
-      fw.wait_cycles(mem.latency + 200);
+      fw.wait_cycles(mem.rd_latency + 200);
       expect_reg(RegCplTail, (next + 1) % size, "CPL_TAIL after the race", 32'hFFFF);
       expect_reg(RegCplHead, next, "CPL_HEAD after the race", 32'hFFFF);
       expect_reg(RegIrqStatus, 1, "IRQ_STATUS with one record left", 32'h1);
@@ -1846,6 +1831,252 @@ task automatic sys_reject_ring();
 endtask
 
 // ---------------------------------------------------------------------------
+// Scheduler pointer after a reset
+// ---------------------------------------------------------------------------
+
+// Completion queues in ring order from the given log position on
+function automatic string queue_order_text(int from);
+  string text = "";
+  for (int i = from; i < fw.cpl_log.size(); i++) text = {text, $sformatf(" %0d", fw.cpl_log[i].queue_id)};
+  return text;
+endfunction
+
+task automatic expect_queue_order(int from, int want[$], string what);
+  if (fw.cpl_log.size() - from != want.size())
+    qae_fail($sformatf("%s: %0d completions, expected %0d", what, fw.cpl_log.size() - from,
+                       want.size()));
+  foreach (want[i])
+    if (int'(fw.cpl_log[from+i].queue_id) != want[i]) begin
+      string expected = "";
+      foreach (want[j]) expected = {expected, $sformatf(" %0d", want[j])};
+      qae_fail($sformatf("%s: queues%s, expected%s", what, queue_order_text(from), expected));
+    end
+endtask
+
+task automatic sys_wrr_reset();
+  int unsigned               weights[NumQueues];
+  int unsigned               jobs   [NumQueues];
+  int                        want   [$];
+  qae_sub                    subs   [$];
+  qae_ref_pkg::qae_wrr_model wrr;
+  int                        ring_index;
+  int                        from;
+
+  wrr = new();
+  fw.init();
+
+  // Leave the pointer on queue 6 with one of its three grants unused
+  weights = '{1, 1, 1, 1, 1, 1, 3, 1};
+  set_weight(6, 3);
+  for (int j = 0; j < 2; j++) begin
+    qae_sub sub = fw.prepare(small_job(8, 8, 6));
+    fw.place(6, sub, ring_index);
+    subs.push_back(sub);
+  end
+  wait_all(subs);
+  foreach (subs[i]) check_ok(subs[i], expect_join(subs[i].job), 1'b0);
+  jobs = '{0, 0, 0, 0, 0, 0, 2, 0};
+  wrr.order(weights, jobs, want);
+
+  // Without a reset the idle pointer keeps its place and grant count
+  for (int round = 0; round < 2; round++) begin
+    int queues[$] = '{6, 7, 2};
+    subs.delete();
+    if (round == 1) begin
+      apply_reset($urandom_range(20, 3));
+      fw.reset_state();
+      fw.init();
+      set_weight(6, 3);
+      wrr.reset();
+    end
+    engine_enable(1'b0);
+    foreach (queues[i]) begin
+      qae_sub sub = fw.prepare(small_job(8, 8, 6));
+      fw.place(queues[i], sub, ring_index);
+      subs.push_back(sub);
+    end
+    jobs = '{0, 0, 1, 0, 0, 0, 1, 1};
+    wrr.order(weights, jobs, want);
+    from = fw.cpl_log.size();
+    engine_enable(1'b1);
+    wait_all(subs);
+    foreach (subs[i]) check_ok(subs[i], expect_join(subs[i].job), 1'b0);
+    expect_queue_order(from, want, (round == 0) ? "idle engine" : "after a reset");
+    $display("sys_wrr_reset: %s, queues%s", (round == 0) ? "idle engine" : "after a reset",
+             queue_order_text(from));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Reserved register bits
+// ---------------------------------------------------------------------------
+
+// Writes value with every reserved bit set and expects the named fields back.
+// The abort and clear bits of a queue's CTRL and the bit of FAULT_CLEAR act
+// when written, so they are left to the value.
+task automatic write_with_reserved(int unsigned addr, bit [31:0] value, bit [31:0] want,
+                                   string what);
+  bit [31:0] mask = qae_ref_pkg::reg_named_mask(addr);
+  bit [31:0] action = '0;
+  if (addr == RegFaultClear) action = 32'h1;
+  else if (addr >= RegQueueBase && (addr - RegQueueBase) % QueueStride == QRegCtrl)
+    action = 32'h6;
+  fw.reg_write(addr, value | ~(mask | action));
+  expect_reg(addr, want & mask, what);
+endtask
+
+task automatic sys_reserved_bits();
+  qae_sub    sub;
+  int        ring_index;
+  bit [31:0] value;
+
+  // Engine disabled and queues disabled, so nothing is fetched
+  write_with_reserved(RegCtrl, 32'h0, 32'h0, "CTRL with reserved bits");
+  write_with_reserved(RegIrqEnable, 32'h0, 32'h0, "IRQ_ENABLE with reserved bits");
+  write_with_reserved(RegCplBaseLo, 32'h0012_3440, 32'h0012_3440, "CPL_BASE_LO");
+  write_with_reserved(RegCplBaseHi, 32'h0000_7A01, 32'h0000_7A01, "CPL_BASE_HI");
+  write_with_reserved(RegCplSize, 32'h0000_0005, 32'h5, "CPL_SIZE");
+  write_with_reserved(RegCplHead, 32'h0000_0003, 32'h3, "CPL_HEAD");
+  write_with_reserved(RegFaultClear, 32'h0000_0000, 32'h0, "FAULT_CLEAR");
+  expect_reg(RegIrqStatus, 32'h1, "IRQ_STATUS with CPL_HEAD apart from CPL_TAIL");
+  fw.wait_cycles(4);
+  if (irq !== 1'b0) qae_fail("irq_o high with only reserved bits of IRQ_ENABLE written");
+  for (int q = 0; q < NumQueues; q++) begin
+    string what = $sformatf("queue %0d", q);
+    write_with_reserved(fw.queue_reg(q, QRegBaseLo), 32'h0004_5680, 32'h0004_5680,
+                        {what, " BASE_LO"});
+    write_with_reserved(fw.queue_reg(q, QRegBaseHi), 32'h0000_1200 + q, 32'h1200 + q,
+                        {what, " BASE_HI"});
+    write_with_reserved(fw.queue_reg(q, QRegSize), 32'h0000_0004, 32'h4, {what, " SIZE"});
+    write_with_reserved(fw.queue_reg(q, QRegTail), 32'h0000_0003, 32'h3, {what, " TAIL"});
+    write_with_reserved(fw.queue_reg(q, QRegWeight), 32'h0000_0007, 32'h7, {what, " WEIGHT"});
+    write_with_reserved(fw.queue_reg(q, QRegCtrl), 32'h0000_0000, 32'h0, {what, " CTRL"});
+    expect_reg(fw.queue_reg(q, QRegStatus), 32'h0, {what, " QSTATUS, nothing fetched"});
+    expect_reg(fw.queue_reg(q, QRegHead), 32'h0, {what, " HEAD, nothing fetched"});
+  end
+  expect_reg(RegStatus, 32'h0, "STATUS with only reserved bits of CTRL written");
+
+  // Read-only registers read zero in their reserved bits
+  begin
+    int unsigned addrs[$] = '{RegConfig, RegStatus, RegIrqStatus, RegCplTail, RegFaultStatus};
+    foreach (addrs[i]) begin
+      fw.reg_read(addrs[i], value);
+      if ((value & ~qae_ref_pkg::reg_named_mask(addrs[i])) != 0)
+        qae_fail($sformatf("register 0x%03x reads 0x%08x with reserved bits set", addrs[i],
+                           value));
+    end
+  end
+
+  // A working setup, then a job whose queue CTRL is rewritten with reserved
+  // bits while it runs. It must neither abort nor clear anything.
+  fw.reset_state();
+  fw.init();
+  write_with_reserved(RegCtrl, 32'h1, 32'h1, "CTRL enable with reserved bits");
+  write_with_reserved(fw.queue_reg(2, QRegWeight), 32'h2, 32'h2, "WEIGHT of a live queue");
+  sub = fw.prepare(small_job(3000, 3000, 500));
+  fw.place(2, sub, ring_index);
+  for (int i = 0; i < 20; i++) begin
+    fw.wait_cycles($urandom_range(400, 50));
+    fw.reg_write(fw.queue_reg(2, QRegCtrl), 32'hFFFF_FFF9);
+    read_qstatus(2, value);
+    if ((value & ~qae_ref_pkg::reg_named_mask(fw.queue_reg(2, QRegStatus))) != 0)
+      qae_fail($sformatf("QSTATUS reads 0x%08x with reserved bits set", value));
+  end
+  fw.wait_sub(sub);
+  check_ok(sub, expect_join(sub.job));
+  expect_reg(fw.queue_reg(2, QRegCtrl), 32'h1, "queue CTRL after the writes");
+  expect_halted(2, 1'b0, "queue CTRL written with reserved bits");
+
+  // A failed job, whose QSTATUS and CTRL then read with reserved bits clear
+  sub = fw.prepare(small_job(8, 8, 6));
+  sub.desc.opcode = 4'd9;
+  fw.place(2, sub, ring_index);
+  fw.wait_sub(sub);
+  check_error(sub, ErrOpcode, 9, "opcode 9");
+  read_qstatus(2, value);
+  if ((value & ~qae_ref_pkg::reg_named_mask(fw.queue_reg(2, QRegStatus))) != 0)
+    qae_fail($sformatf("QSTATUS of a halted queue reads 0x%08x", value));
+  // Reserved bits alone must not clear the halt
+  fw.reg_write(fw.queue_reg(2, QRegCtrl), 32'hFFFF_FFF9);
+  expect_halted(2, 1'b1, "halt after CTRL with reserved bits only");
+  fw.clear_halt(2);
+  expect_halted(2, 1'b0, "halt after the clear bit");
+endtask
+
+// ---------------------------------------------------------------------------
+// Completion order within a queue
+// ---------------------------------------------------------------------------
+
+function automatic int cpl_position(qae_sub sub);
+  foreach (fw.cpl_log[i])
+    if (int'(fw.cpl_log[i].queue_id) == sub.q && fw.cpl_log[i].ring_index == sub.idx) return i;
+  return -1;
+endfunction
+
+task automatic sys_cpl_order();
+  fw.init();
+  for (int variant = 0; variant < 3; variant++) begin
+    qae_sub          a;
+    qae_sub          b;
+    qae_sub          c;
+    int              ring_index;
+    int              b_watch;
+    longint unsigned slot;
+    longint unsigned lo;
+    longint unsigned hi;
+    string           what;
+
+    what = (variant == 0) ? "prefetch rejected by its checks" :
+           (variant == 1) ? "prefetch fetch fails" : "running job fails, prefetch rejected";
+    engine_enable(1'b0);
+    set_weight(3, 4);
+    a = fw.prepare(small_job(4000, 4000, 1500));
+    b = fw.prepare(small_job(16, 16, 8));
+    c = fw.prepare(small_job(16, 16, 8));
+    if (variant != 1) b.desc.opcode = 4'd7;
+    fw.place(3, a, ring_index);
+    fw.place(3, b, ring_index);
+    fw.place(3, c, ring_index);
+    slot = fw.ring_base[3] + 64 * longint'(b.idx);
+    if (variant == 1) mem.add_error(slot, slot + 64, 1'b0, AxiRespDecErr, 1);
+    lo = a.job.build.cols[0].stream_addr;
+    hi = lo + a.job.build.cols[0].stream_bytes;
+    if (variant == 2) mem.add_error(lo, hi, 1'b0, AxiRespSlvErr);
+    b_watch = mem.add_watch(slot, slot + 64, 1'b0);
+    engine_enable(1'b1);
+
+    fw.wait_sub(a);
+    if (variant == 2) begin
+      check_read_error(a, lo, hi, what);
+      // The halt drops the prefetch, so B waits for the clear
+      expect_quiet(only(b), 3000, what);
+      mem.clear_errors();
+      fw.clear_halt(3);
+    end else begin
+      check_ok(a, expect_join(a.job), 1'b0);
+    end
+    fw.wait_sub(b);
+    if (variant == 1) check_error(b, ErrDescFetch, {14'd0, AxiRespDecErr, slot[47:0]}, what);
+    else check_error(b, ErrOpcode, 7, what);
+    $display("sys_cpl_order: %s, descriptor B first read in cycle %0d, A completed in cycle %0d",
+             what, mem.watches[b_watch].first_cycle, a.cpl_cycle);
+    if (cpl_position(b) < cpl_position(a))
+      qae_fail($sformatf("%s: B completed in slot %0d before A in slot %0d", what,
+                         cpl_position(b), cpl_position(a)));
+    expect_quiet(only(c), 3000, {what, ": C while the queue is halted"});
+    expect_halted(3, 1'b1, what);
+    expect_head(3, c.idx, {what, ": HEAD at C"});
+    fw.clear_halt(3);
+    fw.wait_sub(c);
+    check_ok(c, expect_join(c.job));
+    expect_quiet(none(), 2000, what);
+    if (a.ncpl != 1 || b.ncpl != 1 || c.ncpl != 1)
+      qae_fail($sformatf("%s: completions A %0d B %0d C %0d", what, a.ncpl, b.ncpl, c.ncpl));
+    if (cpl_position(c) < cpl_position(b)) qae_fail($sformatf("%s: C completed before B", what));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatch
 // ---------------------------------------------------------------------------
 
@@ -1865,6 +2096,9 @@ task automatic run_sys_test(string name, output bit known);
     "sys_reset":         sys_reset();
     "sys_halt_prefetch": sys_halt_prefetch();
     "sys_reject_ring":   sys_reject_ring();
+    "sys_wrr_reset":     sys_wrr_reset();
+    "sys_reserved_bits": sys_reserved_bits();
+    "sys_cpl_order":     sys_cpl_order();
     default:             known = 1'b0;
   endcase
 endtask

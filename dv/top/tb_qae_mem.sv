@@ -305,13 +305,13 @@ module tb_qae_mem;
       qae_fail($sformatf(
                "no reordering seen (%0d out of order, %0d interleaved)", out_of_order, interleaved
                ));
-    if (min_latency < mem.latency)
+    if (min_latency < mem.rd_latency)
       qae_fail($sformatf("read returned after %0d cycles", min_latency));
     if (arready_high * 100 < arready_seen * 80 || arready_high * 100 > arready_seen * 97)
       qae_fail($sformatf("ARREADY high %0d of %0d cycles", arready_high, arready_seen));
 
     // Writes with partial strobes, W before AW on some
-    mem.latency = 30;
+    mem.set_timing(30, 90);
     for (int i = 0; i < 60; i++) begin
       longint unsigned addr;
       addr = random_burst(base, 512, len);
@@ -341,7 +341,7 @@ module tb_qae_mem;
     mem.clear_errors();
 
     // Outstanding reads are dropped by reset
-    mem.latency = 50;
+    mem.set_timing(50, 90);
     for (int i = 0; i < 8; i++) issue_read(base + 64 * 4 * longint'(i), 3, AxiRespOkay);
     @(negedge clk);
     rst_n = 1'b0;

@@ -296,7 +296,8 @@ module tb_qae_top;
     known = 1'b0;
     if (test_name.substr(0, 3) == "sys_") begin
       run_sys_test(test_name, known);
-    end else if (test_name.substr(0, 4) == "join_" || test_name.substr(0, 4) == "perf_") begin
+    end else if (test_name.substr(0, 4) == "join_" || test_name.substr(0, 4) == "perf_" ||
+                 test_name.substr(0, 4) == "sort_") begin
 `ifdef QAE_JOIN_TESTS
       run_join_test(test_name, fw, mem, known);
 `else

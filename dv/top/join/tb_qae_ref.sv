@@ -678,6 +678,111 @@ module tb_qae_ref;
   endtask
 
   // Every generated case against both oracle files
+  // Predicates, sorts and the grace flag, worked by hand
+  function automatic qae_job sort_job(bit [63:0] values[$], bit nulls[$], bit desc,
+                                      bit nulls_last, int unsigned topk);
+    qae_job    job = new();
+    qae_column col = new(TypeF64, 8, 1'b1);
+    foreach (values[i]) col.push(128'(values[i]), nulls[i]);
+    job.op = OpSort;
+    job.fmt = 2;
+    job.key_cols = 1;
+    job.key_type[0] = TypeF64;
+    job.key_width[0] = 8;
+    job.desc[0] = desc;
+    job.nulls_last[0] = nulls_last;
+    job.topk = topk;
+    job.build = new("input");
+    job.build.cols.push_back(col);
+    return job;
+  endfunction
+
+  function automatic void check_order(string what, qae_job job, int unsigned order[$]);
+    qae_result   got = model.run(job);
+    string       seen = "";
+    bit          same = (got.status == ErrNone) && (got.srt.size() == order.size());
+    foreach (got.srt[i]) begin
+      seen = {seen, $sformatf(" %0d", got.srt[i].row_id)};
+      if (i < order.size() && got.srt[i].row_id != order[i]) same = 1'b0;
+    end
+    check(same, $sformatf("%s: status %0d, order%s", what, got.status, seen));
+    check(got.rows_out == order.size() && got.bytes_written == 4 * order.size(),
+          $sformatf("%s: rows_out %0d bytes_written %0d", what, got.rows_out, got.bytes_written));
+  endfunction
+
+  task automatic test_features();
+    bit [63:0] doubles[$] = '{
+        64'h4004_0000_0000_0000,
+        64'h8000_0000_0000_0000,
+        64'h7FF8_0000_0000_0000,
+        64'hFFF0_0000_0000_0000,
+        64'h0,
+        64'h0,
+        64'h7FF0_0000_0000_0000,
+        64'hFFF0_0000_0000_0001
+    };
+    bit nulls[$] = '{0, 0, 0, 0, 1, 0, 0, 0};
+    qae_job job;
+    tb_pred_t pred;
+
+    // Sorts are rejected until sort is built
+    job = sort_job(doubles, nulls, 1'b0, 1'b0, 0);
+    check_job("sort, not built", job, ErrUnsupported, 0);
+    model.sort_built = 1'b1;
+    model.topk_built = 1'b1;
+    check_order("sort ascending, nulls first", job, '{4, 3, 1, 5, 0, 6, 2, 7});
+    check_order("sort descending, nulls last", sort_job(doubles, nulls, 1'b1, 1'b1, 0),
+                '{2, 7, 6, 0, 1, 5, 3, 4});
+    check_order("top-3 ascending", sort_job(doubles, nulls, 1'b0, 1'b0, 3), '{4, 3, 1});
+
+    // Predicates: build key above 1, then build key IS NULL
+    model.pred_built = 1'b1;
+    job = one_key_job(OpJoinInner, 0, TypeI32, '{1, 2, 3, 0}, '{0, 0, 0, 1}, '{1, 2, 3}, '{});
+    pred.col = 0;
+    pred.side = 1'b0;
+    pred.op = PredGt;
+    pred.constant = 64'd1;
+    job.pred.push_back(pred);
+    check_job("inner, build key > 1", job, ErrNone, 0, '{1, 1, 0, 2, 2, 0});
+    job.pred[0].op = PredIsNull;
+    job.op = OpJoinRightOuter;
+    check_job("right outer, build key IS NULL", job, ErrNone, 0, '{NullRowId, 3, 0});
+    job.op = OpJoinLeftOuter;
+    job.pred[0].side = 1'b1;
+    job.pred[0].op = PredNe;
+    job.pred[0].constant = 64'd2;
+    check_job("left outer, probe key <> 2", job, ErrNone, 0, '{0, 0, 0, 2, 2, 0});
+    // A null never passes a comparison, even <>
+    job.op = OpJoinRightOuter;
+    job.pred[0].side = 1'b0;
+    check_job("right outer, build key <> 2", job, ErrNone, 0, '{0, 0, 0, 2, 2, 0});
+    // NOT IN: a predicate that drops the null build row leaves a normal NOT IN
+    job = one_key_job(OpJoinNotIn, 0, TypeI32, '{1, 5, 0}, '{0, 0, 1}, '{1, 2, 5, 0}, '{0, 0, 0, 1});
+    check_job("NOT IN with a null build key", job, ErrNone, 0, '{});
+    pred.op = PredNotNull;
+    job.pred.push_back(pred);
+    check_job("NOT IN, null build row dropped", job, ErrNone, 0, '{1, NullRowId, 0});
+    // Signed order and the double rules in comparisons
+    job = one_key_job(OpJoinSemi, 0, TypeI8, '{-3, 4}, '{}, '{-3, 4, -3}, '{});
+    pred.side = 1'b1;
+    pred.op = PredLt;
+    pred.constant = 64'hFF;
+    job.pred.push_back(pred);
+    check_job("semi, probe i8 key < -1", job, ErrNone, 0, '{0, NullRowId, 0, 2, NullRowId, 0});
+
+    // Grace: a table of two entries and five keys
+    job = one_key_job(OpJoinInner, 0, TypeU64, '{1, 2, 3, 4, 5}, '{}, '{5, 1}, '{});
+    job.capacity = 2;
+    check_job("capacity 2, no grace", job, ErrTableFull, 2);
+    model.grace_built = 1'b1;
+    check_job("capacity 2, grace", job, ErrNone, 0, '{0, 4, 0, 1, 0, 0});
+    check(model.run(job).grace, "grace join not flagged");
+    model.grace_built = 1'b0;
+    model.sort_built = 1'b0;
+    model.topk_built = 1'b0;
+    model.pred_built = 1'b0;
+  endtask
+
   task automatic test_cases();
     int fd;
     string name;
@@ -701,6 +806,11 @@ module tb_qae_ref;
         continue;
       end
       check(case_name == name, $sformatf("case %s names itself %s", name, case_name));
+      // Cases of features not built yet are compared as the finished feature
+      model.sort_built = 1'b1;
+      model.topk_built = 1'b1;
+      model.pred_built = 1'b1;
+      model.grace_built = (name.len() > 10 && name.substr(0, 9) == "gracecase_");
       got = model.run(job);
       for (int i = 0; i < 2; i++) begin
         string file = (i == 0) ? "expected_sqlite.txt" : "expected_numpy.txt";
@@ -730,6 +840,9 @@ module tb_qae_ref;
                 ));
           same = model.same_multiset(got, want, why);
           check(same, $sformatf("%s vs %s: %s", name, source, why));
+          same = got.srt.size() == want.srt.size();
+          foreach (got.srt[k]) if (k < want.srt.size() && got.srt[k] != want.srt[k]) same = 1'b0;
+          check(same, $sformatf("%s vs %s: sort records differ", name, source));
         end
       end
       count++;
@@ -754,6 +867,7 @@ module tb_qae_ref;
       "ref_multiset": test_multiset();
       "ref_vectors": test_vectors();
       "ref_cases": test_cases();
+      "ref_features": test_features();
       default: check(1'b0, {"unknown test '", test_name, "'"});
     endcase
     if (errors != 0 || checks == 0) begin

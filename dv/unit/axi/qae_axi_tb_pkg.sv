@@ -5,20 +5,6 @@ package qae_axi_tb_pkg;
   typedef logic [AxiDataW-1:0] line_t;
   typedef logic [AxiStrbW-1:0] strb_t;
 
-  // Contents of a line that was never written: every 32-bit word differs
-  function automatic line_t pattern(logic [47:0] line);
-    line_t value;
-    for (int w = 0; w < AxiDataW / 32; w++) begin
-      logic [31:0] h;
-      h = line[31:0] * 32'h9E37_79B1 ^ line[47:16] * 32'h85EB_CA77 ^ (w + 1) * 32'hC2B2_AE3D;
-      h = h ^ (h >> 15);
-      h = h * 32'h2C1B_3C6D;
-      h = h ^ (h >> 12);
-      value[w*32+:32] = h ^ line[31:0];
-    end
-    return value;
-  endfunction
-
   // Apply byte strobes
   function automatic line_t merge(line_t old_value, line_t new_value, strb_t strb);
     line_t value = old_value;

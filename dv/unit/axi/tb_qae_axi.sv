@@ -7,6 +7,7 @@
 module tb_qae_axi;
   import qae_pkg::*;
   import qae_axi_tb_pkg::*;
+  import qae_env_pkg::qae_mem_store;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the engine
@@ -146,48 +147,49 @@ module tb_qae_axi;
       .m_axi_rready_o (rready)
   );
 
-  qae_axi_mem_model mem (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .awid_i   (awid),
-      .awaddr_i (awaddr),
-      .awlen_i  (awlen),
-      .awsize_i (awsize),
-      .awburst_i(awburst),
-      .awcache_i(awcache),
-      .awprot_i (awprot),
-      .awvalid_i(awvalid),
-      .awready_o(awready),
-      .wdata_i  (wdata),
-      .wstrb_i  (wstrb),
-      .wlast_i  (wlast),
-      .wvalid_i (wvalid),
-      .wready_o (wready),
-      .bid_o    (bid),
-      .bresp_o  (bresp),
-      .bvalid_o (bvalid),
-      .bready_i (bready),
-      .arid_i   (arid),
-      .araddr_i (araddr),
-      .arlen_i  (arlen),
-      .arsize_i (arsize),
-      .arburst_i(arburst),
-      .arcache_i(arcache),
-      .arprot_i (arprot),
-      .arvalid_i(arvalid),
-      .arready_o(arready),
-      .rid_o    (rid),
-      .rdata_o  (rdata),
-      .rresp_o  (rresp),
-      .rlast_o  (rlast),
-      .rvalid_o (rvalid),
-      .rready_i (rready)
+  qae_axi_mem mem (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .axi_awid_i   (awid),
+      .axi_awaddr_i (awaddr),
+      .axi_awlen_i  (awlen),
+      .axi_awsize_i (awsize),
+      .axi_awburst_i(awburst),
+      .axi_awcache_i(awcache),
+      .axi_awprot_i (awprot),
+      .axi_awvalid_i(awvalid),
+      .axi_awready_o(awready),
+      .axi_wdata_i  (wdata),
+      .axi_wstrb_i  (wstrb),
+      .axi_wlast_i  (wlast),
+      .axi_wvalid_i (wvalid),
+      .axi_wready_o (wready),
+      .axi_bid_o    (bid),
+      .axi_bresp_o  (bresp),
+      .axi_bvalid_o (bvalid),
+      .axi_bready_i (bready),
+      .axi_arid_i   (arid),
+      .axi_araddr_i (araddr),
+      .axi_arlen_i  (arlen),
+      .axi_arsize_i (arsize),
+      .axi_arburst_i(arburst),
+      .axi_arcache_i(arcache),
+      .axi_arprot_i (arprot),
+      .axi_arvalid_i(arvalid),
+      .axi_arready_o(arready),
+      .axi_rid_o    (rid),
+      .axi_rdata_o  (rdata),
+      .axi_rresp_o  (rresp),
+      .axi_rlast_o  (rlast),
+      .axi_rvalid_o (rvalid),
+      .axi_rready_i (rready)
   );
 
   // ---------------------------------------------------------------------------
   // Test state
   // ---------------------------------------------------------------------------
 
+  qae_mem_store store;
   string test_name;
   longint unsigned cycle = 0;
   longint unsigned max_cycles = 400000;
@@ -335,7 +337,7 @@ module tb_qae_axi;
   function automatic bit traffic_done();
     if (!plans_empty()) return 1'b0;
     for (int c = 0; c < NumRdClients; c++) if (rd_expect[c].size() != 0) return 1'b0;
-    if (mem.rd_out.size() != 0 || mem.b_out.size() != 0 || mem.aw_q.size() != 0) return 1'b0;
+    if (mem.rd_q.size() != 0 || mem.wr_q.size() != 0 || mem.aw_q.size() != 0) return 1'b0;
     if (rd_idle != '1 || wr_idle != '1) return 1'b0;
     return 1'b1;
   endfunction
@@ -382,10 +384,11 @@ module tb_qae_axi;
       fail($sformatf("client %0d got a beat it never asked for", client));
     idx  = rd_expect[client][0];
     line = (rd_recs[idx].addr >> 6) + rd_expect_beat[client];
-    if (!mem.rd_resp_sent.exists(line))
+    if (!store.rd_resp_sent.exists(line))
       fail($sformatf("client %0d got line %h before memory sent it", client, line));
-    expect_err = (mem.rd_resp_sent[line] != AxiRespOkay);
-    check(beat.data == pattern(line), $sformatf("client %0d line %h data mismatch", client, line));
+    expect_err = (store.rd_resp_sent[line] != AxiRespOkay);
+    check(beat.data == store.background_line(line << 6),
+          $sformatf("client %0d line %h data mismatch", client, line));
     check(beat.tag == rd_recs[idx].tag, $sformatf(
           "client %0d line %h tag %0d, expected %0d", client, line, beat.tag, rd_recs[idx].tag));
     check(beat.last == (rd_expect_beat[client] + 1 == rd_recs[idx].beats), $sformatf(
@@ -450,8 +453,8 @@ module tb_qae_axi;
     foreach (wr_recs[i]) begin
       bit issued = 1'b0;
       if (wr_recs[i].client == WrCmd) continue;
-      foreach (mem.aw_log[k]) begin
-        if (mem.aw_log[k].addr == wr_recs[i].cmd.addr) issued = 1'b1;
+      foreach (store.aw_log[k]) begin
+        if (store.aw_log[k].addr == wr_recs[i].cmd.addr) issued = 1'b1;
       end
       if (awvalid && awaddr == wr_recs[i].cmd.addr) issued = 1'b1;
       if (!issued) begin
@@ -469,9 +472,9 @@ module tb_qae_axi;
   int unsigned b_log_seen = 0;
   // Checks of the state before this edge, run ahead of the drivers
   function automatic void idle_checks();
-    while (b_log_seen < mem.b_log.size()) begin
-      int owner = wr_owner_client(mem.b_log[b_log_seen].addr);
-      if (owner < 0) fail($sformatf("B for %h that nobody wrote", mem.b_log[b_log_seen].addr));
+    while (b_log_seen < store.b_log.size()) begin
+      int owner = wr_owner_client(store.b_log[b_log_seen].addr);
+      if (owner < 0) fail($sformatf("B for %h that nobody wrote", store.b_log[b_log_seen].addr));
       wr_pieces_out[owner]--;
       b_log_seen++;
     end
@@ -480,10 +483,10 @@ module tb_qae_axi;
     for (int c = 0; c < NumRdClients; c++) begin
       if (rd_idle[c]) begin
         check(rd_expect[c].size() == 0, $sformatf("read client %0d idle with reads pending", c));
-        foreach (mem.rd_out[i]) begin
-          if (rd_owner_client(mem.rd_out[i].addr) == c) begin
+        foreach (mem.rd_q[i]) begin
+          if (rd_owner_client(mem.rd_q[i].addr) == c) begin
             fail($sformatf(
-                 "read client %0d idle while burst %h is outstanding", c, mem.rd_out[i].addr));
+                 "read client %0d idle while burst %h is outstanding", c, mem.rd_q[i].addr));
           end
         end
       end
@@ -653,10 +656,10 @@ module tb_qae_axi;
     longint unsigned exp_bytes_wr = 0;
 
     // Every read burst on AR is a piece of an accepted request, issued once
-    foreach (mem.ar_log[i]) begin
-      longint unsigned addr = mem.ar_log[i].addr;
+    foreach (store.ar_log[i]) begin
+      longint unsigned addr = store.ar_log[i].addr;
       if (ar_seen.exists(addr)) fail($sformatf("AR at %h issued twice", addr));
-      ar_seen[addr] = mem.ar_log[i].beats;
+      ar_seen[addr] = store.ar_log[i].beats;
     end
     foreach (rd_recs[i]) begin
       split_request(rd_recs[i].addr, rd_recs[i].beats, pieces);
@@ -678,21 +681,21 @@ module tb_qae_axi;
     if (ar_seen.size() != 0) fail("AR bursts that match no requested piece");
 
     // Dropped reads are not issued after the abort, except the AR on the bus then
-    foreach (mem.ar_log[i]) begin
-      longint unsigned line = mem.ar_log[i].addr >> 6;
+    foreach (store.ar_log[i]) begin
+      longint unsigned line = store.ar_log[i].addr >> 6;
       if (aborted && rd_recs[rd_line_owner[line]].dropped) begin
-        if (mem.ar_log[i].time_cycle > mem_cycle_at_abort
-            && !(abort_ar_valid && abort_ar_addr == mem.ar_log[i].addr)) begin
-          fail($sformatf("dropped read %h issued after the abort", mem.ar_log[i].addr));
+        if (store.ar_log[i].cycle > mem_cycle_at_abort
+            && !(abort_ar_valid && abort_ar_addr == store.ar_log[i].addr)) begin
+          fail($sformatf("dropped read %h issued after the abort", store.ar_log[i].addr));
         end
       end
     end
 
     // Every write piece once, and the memory image
-    foreach (mem.aw_log[i]) begin
-      longint unsigned addr = mem.aw_log[i].addr;
+    foreach (store.aw_log[i]) begin
+      longint unsigned addr = store.aw_log[i].addr;
       if (aw_seen.exists(addr)) fail($sformatf("AW at %h issued twice", addr));
-      aw_seen[addr] = mem.aw_log[i].beats;
+      aw_seen[addr] = store.aw_log[i].beats;
     end
     foreach (wr_recs[i]) begin
       wr_cmd_t cmd = wr_recs[i].cmd;
@@ -712,18 +715,19 @@ module tb_qae_axi;
       for (int b = 0; b < cmd.beats; b++) begin
         longint unsigned line = (cmd.addr >> 6) + b;
         bit errored = 1'b0;
-        foreach (mem.wr_err_log[e]) begin
-          if (line >= (mem.wr_err_log[e].addr >> 6)
-              && line < (mem.wr_err_log[e].addr >> 6) + mem.wr_err_log[e].beats)
+        foreach (store.wr_err_log[e]) begin
+          if (line >= (store.wr_err_log[e].addr >> 6)
+              && line < (store.wr_err_log[e].addr >> 6) + store.wr_err_log[e].beats)
             errored = 1'b1;
         end
         if (wr_recs[i].discarded || errored) begin
-          check(!mem.write_count.exists(line), $sformatf(
+          check(!store.line_stored.exists(line), $sformatf(
                 "line %h written though discarded or failed", line));
         end else begin
-          check(mem.write_count.exists(line) && mem.write_count[line] == 1, $sformatf(
+          check(store.line_stored.exists(line) && store.line_stored[line] == 1, $sformatf(
                 "line %h not written exactly once", line));
-          check(mem.line_data(line) == merge(pattern(line), cmd.data[b], cmd.strb[b]), $sformatf(
+          check(store.read_line(line << 6) ==
+                merge(store.background_line(line << 6), cmd.data[b], cmd.strb[b]), $sformatf(
                 "line %h holds the wrong bytes", line));
         end
         if (!wr_recs[i].discarded && wr_recs[i].client != WrCmd && i >= wr_recs_counted) begin
@@ -732,20 +736,20 @@ module tb_qae_axi;
       end
     end
     if (aw_seen.size() != 0) fail("AW bursts that match no accepted write");
-    foreach (mem.write_count[line]) begin
+    foreach (store.line_stored[line]) begin
       if (!wr_line_owner.exists(line)) fail($sformatf("line %h written but never requested", line));
     end
 
     // Read error reports: one per failed burst that was not dropped
-    foreach (mem.rd_err_log[e]) begin
-      longint unsigned addr = mem.rd_err_log[e].addr;
+    foreach (store.rd_err_log[e]) begin
+      longint unsigned addr = store.rd_err_log[e].addr;
       int idx = rd_line_owner[addr>>6];
       int found = -1;
       // A failed burst of a dropped read is reported only when its last beat
       // came in at least two cycles before the abort
-      bit expect_report = !rd_recs[idx].dropped || (mem.rd_done_cycle.exists(
+      bit expect_report = !rd_recs[idx].dropped || (store.rd_done_cycle.exists(
           addr
-      ) && mem.rd_done_cycle[addr] < rd_recs[idx].drop_cycle);
+      ) && store.rd_done_cycle[addr] < rd_recs[idx].drop_cycle);
       foreach (rd_reports[s]) if (rd_reports[s].addr == addr) found = s;
       if (found < 0) begin
         if (expect_report) fail($sformatf("no read error report for burst %h", addr));
@@ -753,7 +757,7 @@ module tb_qae_axi;
         if (!expect_report) fail($sformatf("read error report for dropped burst %h", addr));
         check(rd_reports[found].client == rd_recs[idx].client, $sformatf(
               "read error %h client", addr));
-        check(rd_reports[found].resp == mem.rd_err_log[e].resp, $sformatf(
+        check(rd_reports[found].resp == store.rd_err_log[e].resp, $sformatf(
               "read error %h response", addr));
         check(rd_reports[found].tag == rd_recs[idx].tag, $sformatf("read error %h tag", addr));
         rd_reports.delete(found);
@@ -763,14 +767,14 @@ module tb_qae_axi;
       fail($sformatf("read error report for %h without a failed burst", rd_reports[0].addr));
 
     // Write error reports: one per failed piece
-    foreach (mem.wr_err_log[e]) begin
-      longint unsigned addr = mem.wr_err_log[e].addr;
+    foreach (store.wr_err_log[e]) begin
+      longint unsigned addr = store.wr_err_log[e].addr;
       int found = -1;
       foreach (wr_reports[s]) if (wr_reports[s].addr == addr) found = s;
       if (found < 0) fail($sformatf("no write error report for piece %h", addr));
       check(wr_reports[found].client == wr_owner_client(addr), $sformatf(
             "write error %h client", addr));
-      check(wr_reports[found].resp == mem.wr_err_log[e].resp, $sformatf(
+      check(wr_reports[found].resp == store.wr_err_log[e].resp, $sformatf(
             "write error %h response", addr));
       check(wr_reports[found].tag == '0, $sformatf("write error %h tag", addr));
       wr_reports.delete(found);
@@ -846,15 +850,15 @@ module tb_qae_axi;
       wr_data_beat[c]  = 0;
       wr_pieces_out[c] = 0;
     end
-    mem.ar_log.delete();
-    mem.aw_log.delete();
-    mem.b_log.delete();
-    mem.rd_err_log.delete();
-    mem.wr_err_log.delete();
-    mem.write_count.delete();
-    mem.rd_resp_sent.delete();
-    mem.rd_done_cycle.delete();
-    mem.lines.delete();
+    store.ar_log.delete();
+    store.aw_log.delete();
+    store.b_log.delete();
+    store.rd_err_log.delete();
+    store.wr_err_log.delete();
+    store.line_stored.delete();
+    store.rd_resp_sent.delete();
+    store.rd_done_cycle.delete();
+    store.line_data.delete();
     b_log_seen = 0;
     rd_job_beats = 0;
     wr_recs_counted = 0;
@@ -883,9 +887,9 @@ module tb_qae_axi;
 
   // Out-of-order and interleaved read data on every client, with writes beside
   task automatic test_ooo();
-    mem.rd_latency = 60;
-    mem.reorder = 1'b1;
-    mem.interleave = 1'b1;
+    store.rd_latency = 60;
+    store.reorder = 1'b1;
+    store.interleave = 1'b1;
     set_client_rates(20, 70, 20);
     for (int c = 0; c < NumRdClients; c++) plan_random_reads(c, 1000);
     for (int c = 0; c < NumWrClients; c++) plan_random_writes(c, 400);
@@ -894,8 +898,8 @@ module tb_qae_axi;
 
   // Every length at every line around a 4 KB boundary, reads and writes
   task automatic test_split();
-    mem.rd_latency = 20;
-    mem.wr_latency = 20;
+    store.rd_latency = 20;
+    store.wr_latency = 20;
     set_client_rates(0, 90, 10);
     for (int c = 0; c < NumRdClients; c++) begin
       for (int beats = 1; beats <= 4; beats++) begin
@@ -917,12 +921,12 @@ module tb_qae_axi;
     begin
       int split_reads = 0;
       int split_writes = 0;
-      foreach (mem.ar_log[i]) begin
-        longint unsigned addr = mem.ar_log[i].addr;
+      foreach (store.ar_log[i]) begin
+        longint unsigned addr = store.ar_log[i].addr;
         if (addr % 4096 == 0 && rd_recs[rd_line_owner[addr>>6]].addr != addr) split_reads++;
       end
-      foreach (mem.aw_log[i]) begin
-        longint unsigned addr = mem.aw_log[i].addr;
+      foreach (store.aw_log[i]) begin
+        longint unsigned addr = store.aw_log[i].addr;
         if (addr % 4096 == 0 && wr_recs[wr_line_owner[addr>>6]].cmd.addr != addr) split_writes++;
       end
       // Per client: beats 2 to 4 from lines 61..63 cross (3 + 2 + 1 cases)
@@ -933,13 +937,13 @@ module tb_qae_axi;
 
   // Heavy backpressure on every channel and every client
   task automatic test_backpressure();
-    mem.rd_latency = 40;
-    mem.wr_latency = 40;
-    mem.ar_stall_pct = 70;
-    mem.aw_stall_pct = 70;
-    mem.w_stall_pct = 60;
-    mem.r_gap_pct = 50;
-    mem.b_gap_pct = 50;
+    store.rd_latency = 40;
+    store.wr_latency = 40;
+    store.ar_ready_pct = 30;
+    store.aw_ready_pct = 30;
+    store.w_ready_pct = 40;
+    store.r_valid_pct = 50;
+    store.b_valid_pct = 50;
     set_client_rates(40, 25, 50);
     for (int c = 0; c < NumRdClients; c++) plan_random_reads(c, 400);
     for (int c = 0; c < NumWrClients; c++) plan_random_writes(c, 200);
@@ -954,75 +958,71 @@ module tb_qae_axi;
 
   // Failed read bursts by address range and by count
   task automatic test_rd_err();
+    int count_rule;
     longint unsigned slv_base = take_region(NumRdClients * 16384);
     longint unsigned dec_base = take_region(4096);
-    mem.rd_latency = 40;
+    store.rd_latency = 40;
     set_client_rates(10, 80, 10);
 
     // Each client streams over a SLVERR window that starts on a 4 KB
     // boundary and ends two lines into a burst
     for (int c = 0; c < NumRdClients; c++) begin
       longint unsigned region = slv_base + c * 16384;
-      mem.err_ranges.push_back('{lo: region + 4096, hi: region + 8192 + 128, resp: AxiRespSlvErr,
-                               write: 1'b0});
+      store.add_error(region + 4096, region + 8192 + 128, 1'b0, AxiRespSlvErr);
       for (int k = 0; k < 24; k++) plan_read(c, region + 4096 - 448 + 256 * k, 4, 8'(k));
     end
-    mem.err_ranges.push_back('{lo: dec_base + 64 * 3, hi: dec_base + 64 * 9, resp: AxiRespDecErr,
-                             write: 1'b0});
+    store.add_error(dec_base + 64 * 3, dec_base + 64 * 9, 1'b0, AxiRespDecErr);
     for (int k = 0; k < 6; k++)
       plan_read(RdSpill, dec_base + 64 * 16 + 128 * k - 64 * 13, 2, 8'(100 + k));
     drain();
-    check(mem.rd_err_log.size() > 20, "too few failed read bursts");
+    check(store.rd_err_log.size() > 20, "too few failed read bursts");
 
     // A failed read that is the client's only one
     for (int c = 0; c < NumRdClients; c++) begin
       plan_read(c, dec_base + 64 * 40 + 256 * c, 2, 8'(200 + c));
-      mem.err_ranges.push_back('{lo: dec_base + 64 * 40 + 256 * c,
-                               hi: dec_base + 64 * 41 + 256 * c, resp: AxiRespSlvErr, write: 1'b0
-                               });
+      store.add_error(dec_base + 64 * 40 + 256 * c, dec_base + 64 * 41 + 256 * c, 1'b0,
+                      AxiRespSlvErr);
       drain();
     end
 
     // Count based: the next bursts fail with DECERR
-    mem.rd_err_count = 7;
-    mem.rd_err_count_resp = AxiRespDecErr;
+    store.add_error(0, 64'hFFFF_FFFF_FFFF, 1'b0, AxiRespDecErr, 7);
+    count_rule = store.err_rules.size() - 1;
     for (int c = 0; c < NumRdClients; c++) plan_random_reads(c, 10);
     drain();
-    check(mem.rd_err_count == 0, "count-based read errors not all used");
+    check(store.err_rule_left(count_rule) == 0, "count-based read errors not all used");
   endtask
 
   // Failed write pieces by address range and by count
   task automatic test_wr_err();
+    int count_rule;
     longint unsigned base = take_region(64 * 1024);
-    mem.wr_latency = 40;
+    store.wr_latency = 40;
     set_client_rates(10, 80, 10);
-    mem.err_ranges.push_back('{lo: base + 4096, hi: base + 4096 + 64 * 10, resp: AxiRespSlvErr,
-                             write: 1'b1});
-    mem.err_ranges.push_back('{lo: base + 8192, hi: base + 8192 + 64 * 10, resp: AxiRespDecErr,
-                             write: 1'b1});
+    store.add_error(base + 4096, base + 4096 + 64 * 10, 1'b1, AxiRespSlvErr);
+    store.add_error(base + 8192, base + 8192 + 64 * 10, 1'b1, AxiRespDecErr);
     for (int c = 0; c < NumWrClients; c++) begin
       for (int k = 0; k < 12; k++) begin
         plan_write(c, base + 4096 - 64 * 5 + c * 4096 + 192 * k, 3, 1'b0);
       end
     end
     drain();
-    check(mem.wr_err_log.size() >= 6, "too few failed write pieces");
+    check(store.wr_err_log.size() >= 6, "too few failed write pieces");
 
     // A failed write that is the client's only one, so the report races idle
     base = take_region(NumWrClients * 4096);
     for (int c = 0; c < NumWrClients; c++) begin
       plan_write(c, base + 4096 + 64 * 12, 1, 1'b1);
-      mem.err_ranges.push_back('{lo: base + 4096 + 64 * 12, hi: base + 4096 + 64 * 13,
-                               resp: AxiRespDecErr, write: 1'b1});
+      store.add_error(base + 4096 + 64 * 12, base + 4096 + 64 * 13, 1'b1, AxiRespDecErr);
       drain();
       base += 4096;
     end
 
-    mem.wr_err_count = 5;
-    mem.wr_err_count_resp = AxiRespSlvErr;
+    store.add_error(0, 64'hFFFF_FFFF_FFFF, 1'b1, AxiRespSlvErr, 5);
+    count_rule = store.err_rules.size() - 1;
     for (int c = 0; c < NumWrClients; c++) plan_random_writes(c, 10);
     drain();
-    check(mem.wr_err_count == 0, "count-based write errors not all used");
+    check(store.err_rule_left(count_rule) == 0, "count-based write errors not all used");
   endtask
 
   function automatic bit write_half_taken();
@@ -1037,9 +1037,9 @@ module tb_qae_axi;
   task automatic test_abort();
     int dropped;
     int dropped_out;
-    mem.rd_latency   = 300;
-    mem.wr_latency   = 50;
-    mem.aw_stall_pct = 97;
+    store.rd_latency   = 300;
+    store.wr_latency   = 50;
+    store.aw_ready_pct = 3;
     set_client_rates(0, 90, 0);
     for (int c = 0; c < NumRdClients; c++) plan_random_reads(c, 60);
     for (int c = 0; c < NumWrClients; c++) plan_random_writes(c, 20);
@@ -1048,18 +1048,18 @@ module tb_qae_axi;
     dropped = 0;
     dropped_out = 0;
     foreach (rd_recs[i]) if (rd_recs[i].dropped) dropped++;
-    foreach (mem.rd_out[i]) begin
-      if (rd_recs[rd_line_owner[mem.rd_out[i].addr>>6]].dropped) dropped_out++;
+    foreach (mem.rd_q[i]) begin
+      if (rd_recs[rd_line_owner[mem.rd_q[i].addr>>6]].dropped) dropped_out++;
     end
     check(dropped > RdSlots / 4, $sformatf("only %0d reads dropped", dropped));
     check(dropped_out > 0, "no dropped read was outstanding at the memory");
     check(wr_discard_candidates > 0, "no buffered write was left to discard");
     wr_discard_candidates = 0;
-    mem.aw_stall_pct = 10;
+    store.aw_ready_pct = 90;
 
     // A new job starts while the dropped reads are still out
     wait_cycles(10);
-    check(mem.rd_out.size() != 0, "dropped reads returned too early for this test");
+    check(mem.rd_q.size() != 0, "dropped reads returned too early for this test");
     for (int c = 0; c < NumRdClients; c++) plan_random_reads(c, 30);
     for (int c = 0; c < NumWrClients; c++) plan_random_writes(c, 10);
     drain();
@@ -1068,14 +1068,14 @@ module tb_qae_axi;
     // Job clients stop taking data, so beats wait in the output queue and
     // the reorder buffer when the abort comes. Write clients stop inside a
     // burst.
-    mem.rd_latency = 60;
+    store.rd_latency = 60;
     set_client_rates(0, 90, 70);
     for (int c = 0; c < NumRdClients; c++) begin
       longint unsigned lo = next_region;
       plan_random_reads(c, 80);
       // Every RdSpill burst fails, some before the abort and some after it
       if (c == RdSpill) begin
-        mem.err_ranges.push_back('{lo: lo, hi: next_region, resp: AxiRespSlvErr, write: 1'b0});
+        store.add_error(lo, next_region, 1'b0, AxiRespSlvErr);
       end
     end
     for (int c = 0; c < NumWrClients; c++) plan_random_writes(c, 40);
@@ -1116,13 +1116,13 @@ module tb_qae_axi;
 
     // AWREADY returns in the abort cycle while a full job slot waits behind
     // the AW register, so the slot would be issued in that very cycle
-    mem.aw_stall_pct = 100;
+    store.aw_ready_pct = 0;
     set_client_rates(0, 100, 0);
     plan_random_writes(WrOut, 3);
     wait_cycles(40);
     check(awvalid && !awready, "no write waiting on AW");
     @(negedge clk);
-    mem.aw_stall_pct = 0;
+    store.aw_ready_pct = 100;
     pulse_abort();
     check(wr_discard_candidates > 0, "no full slot behind the AW register");
     drain();
@@ -1130,8 +1130,8 @@ module tb_qae_axi;
 
   // Reset in mid-traffic, then a request in the first cycle after it
   task automatic test_reset();
-    mem.rd_latency = 80;
-    mem.wr_latency = 40;
+    store.rd_latency = 80;
+    store.wr_latency = 40;
     set_client_rates(10, 80, 10);
     for (int round = 0; round < 3; round++) begin
       for (int c = 0; c < NumRdClients; c++) plan_random_reads(c, 40);
@@ -1172,12 +1172,12 @@ module tb_qae_axi;
   task automatic test_perf_rd(bit streams64);
     int unsigned requests = 2048;
     real rate;
-    mem.rd_latency = 200;
-    mem.ar_stall_pct = 10;
-    mem.aw_stall_pct = 10;
-    mem.w_stall_pct = 10;
-    mem.r_gap_pct = 0;
-    mem.b_gap_pct = 0;
+    store.rd_latency = 200;
+    store.ar_ready_pct = 90;
+    store.aw_ready_pct = 90;
+    store.w_ready_pct = 90;
+    store.r_valid_pct = 100;
+    store.b_valid_pct = 100;
     set_client_rates(0, 100, 0);
     if (!streams64) begin
       // Starts one line into a page, so every sixteenth request is split
@@ -1202,12 +1202,12 @@ module tb_qae_axi;
     int unsigned requests = 2048;
     real rate;
     longint unsigned base = take_region(requests * 256 + 4096) + 64 * 2;
-    mem.wr_latency = 200;
-    mem.ar_stall_pct = 10;
-    mem.aw_stall_pct = 10;
-    mem.w_stall_pct = 10;
-    mem.r_gap_pct = 0;
-    mem.b_gap_pct = 0;
+    store.wr_latency = 200;
+    store.ar_ready_pct = 90;
+    store.aw_ready_pct = 90;
+    store.w_ready_pct = 90;
+    store.r_valid_pct = 100;
+    store.b_valid_pct = 100;
     set_client_rates(0, 100, 0);
     for (int unsigned k = 0; k < requests; k++) plan_write(WrPart, base + 256 * k, 4, 1'b1);
     drain();
@@ -1234,6 +1234,10 @@ module tb_qae_axi;
     wr_data_valid = '0;
     wr_data = '0;
     set_client_rates(0, 100, 0);
+    store = new();
+    store.unique_write_ids = 1'b1;
+    store.beat_errors = 1'b1;
+    mem.store = store;
     if (!$value$plusargs("test=%s", test_name)) test_name = "axi_ooo";
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("seed=%d", seed));
@@ -1260,7 +1264,7 @@ module tb_qae_axi;
     if (test_name != "axi_reset") final_checks();
     check(checks > 0, "no check ran");
     $display("%s: %0d checks, %0d read beats, %0d write beats", test_name, checks, rd_beats_total,
-             mem.w_beats);
+             store.w_beats);
     $display("TEST PASSED");
     $finish(0);
   end
