@@ -270,10 +270,17 @@ The uniform and skewed build rates are printed with ``target none``.
 Current results
 ---------------
 
-All reference model self-tests pass, and the two oracles agree on all 94
-generated cases. Every join and performance test has been run at full size on
-the complete design with Verilator, random initial state and assertions on.
-The reduced size has not been run yet. The measured figures are below.
+All reference model self-tests pass (``ref_features`` included), and the two
+oracles agree with each other, with every hand-worked expectation and, for
+sorts, with the order of the specification's key encoding on all 126
+generated cases. ``ref_cases`` finds the model equal to both oracles on every
+case, the cases of predicates, grace joins and sorts included. The qae_axi
+unit tests pass on the shared memory model with the figures of the unit
+(0.953, 0.918 and 1.000 against 0.90).
+
+The figures below are from the earlier run of the join and performance
+tests at full size on the complete design with Verilator, random initial
+state and assertions on. The reduced size has not been run yet.
 
 .. list-table::
    :header-rows: 1
@@ -295,7 +302,7 @@ The reduced size has not been run yet. The measured figures are below.
      - 1.95 and 1.97
      - none
 
-Two design faults are open, and ``dv/top/join/tests.txt`` marks their tests as
-known. In ``join_cap`` the table fills early once a key reaches its third row,
-and in ``join_inner`` a build column that is both key and payload is counted
-twice in ``bytes_read``.
+The feature tests of predicates, grace joins and sorts, and the figures
+``perf_part_write`` and ``perf_merge_rate``, are known issues until their
+features are built. ``perf_probe_bloom`` is listed as known because the Bloom
+filter is not built, so its figure does not measure the filter.
