@@ -278,9 +278,15 @@ case, the cases of predicates, grace joins and sorts included. The qae_axi
 unit tests pass on the shared memory model with the figures of the unit
 (0.953, 0.918 and 1.000 against 0.90).
 
-The figures below are from the earlier run of the join and performance
-tests at full size on the complete design with Verilator, random initial
-state and assertions on. The reduced size has not been run yet.
+The top-level tests have not been run with the environment as it stands
+now, apart from the memory model self-test ``env_mem``, which passes. The
+build of ``tb_qae_top`` did not finish, because the compiler was stopped for
+lack of memory twice on the C++ file that holds the test tasks. The new system,
+join, sort and performance tests, and the existing top-level tests on the
+shared memory model, are therefore not yet run. The figures below are from
+the earlier run of the join and performance tests at full size on the
+complete design with Verilator, random initial state and assertions on. The
+reduced size has not been run yet.
 
 .. list-table::
    :header-rows: 1
@@ -306,3 +312,5 @@ The feature tests of predicates, grace joins and sorts, and the figures
 ``perf_part_write`` and ``perf_merge_rate``, are known issues until their
 features are built. ``perf_probe_bloom`` is listed as known because the Bloom
 filter is not built, so its figure does not measure the filter.
+``perf_probe_chain`` is listed as a missed target, because a probe whose
+matches exceed its reorder-buffer share streams about one result per cycle.
