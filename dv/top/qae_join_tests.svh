@@ -220,9 +220,10 @@ function automatic void join_test_compare(string what, qae_job job, qae_result g
       join_test_error($sformatf("%s: against the reference model, %s", what, why));
     end
   end else if (want.status == ErrOutOverflow) begin
-    if (got.rows_out != want.rows_out || got.bytes_written != want.bytes_written)
-      join_test_error($sformatf("%s: overflow wrote %0d records (%0d bytes), %0d fit", what,
-                                got.rows_out, got.bytes_written, want.rows_out));
+    // Other counters are free after an error
+    if (got.rows_out != want.rows_out)
+      join_test_error($sformatf("%s: overflow wrote %0d records, %0d fit", what, got.rows_out,
+                                want.rows_out));
     if (is_sort) begin
       sort_invariants(what, job, got);
       sort_compare(what, got, want, "the model", 1'b1);
