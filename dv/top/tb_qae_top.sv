@@ -265,11 +265,12 @@ module tb_qae_top;
   // A build can leave out groups of tests, one bit of QAE_TEST_GROUPS for each.
   // The tests that are compiled in all land in one C++ coroutine, which g++
   // needs minutes per megabyte to compile, so CI builds the groups apart and
-  // in parallel. Group 5 holds the join and performance tests.
+  // in parallel. Groups 5 to 8 hold the join, performance, feature and sort
+  // tests, group 9 the system tests of the settled interface rules.
 `ifdef QAE_TEST_GROUPS
-  localparam bit [5:0] TestGroups = `QAE_TEST_GROUPS;
+  localparam bit [9:0] TestGroups = `QAE_TEST_GROUPS;
 `else
-  localparam bit [5:0] TestGroups = '1;
+  localparam bit [9:0] TestGroups = '1;
 `endif
 
   `include "qae_sys_tests.svh"
@@ -306,9 +307,10 @@ module tb_qae_top;
     known = 1'b0;
     if (test_name.substr(0, 3) == "sys_") begin
       run_sys_test(test_name, known);
-    end else if (test_name.substr(0, 4) == "join_" || test_name.substr(0, 4) == "perf_") begin
+    end else if (test_name.substr(0, 4) == "join_" || test_name.substr(0, 4) == "perf_" ||
+                 test_name.substr(0, 4) == "sort_") begin
 `ifdef QAE_JOIN_TESTS
-      if (TestGroups[5]) run_join_test(test_name, fw, mem, known);
+      run_join_test(test_name, fw, mem, known);
 `else
       qae_fail("join tests are not compiled in (QAE_JOIN_TESTS)");
 `endif
