@@ -251,6 +251,9 @@ module tb_qae_filter_top;
       );
   end
 
+  // Only the join test helpers are used here, none of the grouped tests
+  localparam bit [9:0] TestGroups = '0;
+
   `include "qae_join_tests.svh"
   `include "qae_filter_tests.svh"
 
