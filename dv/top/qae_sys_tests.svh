@@ -1351,8 +1351,8 @@ task automatic desc_case(int number, int q, output int unsigned code, output bit
       detail = 0;
     end
     8: begin
-      name = "predicates";
-      sub.desc.pred_count = 1;
+      name = "more than four predicates";
+      sub.desc.pred_count = 5;
       code = ErrUnsupported;
       detail = 7;
     end
@@ -1461,8 +1461,8 @@ task automatic desc_case(int number, int q, output int unsigned code, output bit
       detail = 9;
     end
     26: begin
-      name = "predicates before alignment";
-      sub.desc.pred_count = 4;
+      name = "predicate count before alignment";
+      sub.desc.pred_count = 5;
       sub.desc.build_table += 8;
       code   = ErrUnsupported;
       detail = 7;
