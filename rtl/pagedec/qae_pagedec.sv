@@ -81,6 +81,9 @@ module qae_pagedec
   logic                                        bm_req_ready;
   rd_req_t                                     bm_req;
   logic                                        bm_wr_valid;
+  logic                                        ring_push;
+  slot_t                                       ring_slot;
+  null_ent_t                                   ring_entry;
   logic                                        bm_wr_ready;
   slot_t                                       bm_wr_slot;
   null_ent_t                                   bm_wr_entry;
@@ -302,6 +305,13 @@ module qae_pagedec
   assign null_space  = ring_space & ~refetch_busy;
   assign bm_wr_ready = !null_push;
 
+  // A ring write for a slot past the last column is dropped. None occurs in
+  // operation, but before the first reset edge takes hold the state is random,
+  // and the RAM must not see an address outside its range even then.
+  assign ring_push   = (null_push || bm_wr_valid) && (int'(ring_slot) < MaxCols);
+  assign ring_slot   = null_push ? null_slot : bm_wr_slot;
+  assign ring_entry  = null_push ? null_entry : bm_wr_entry;
+
   qae_pagedec_refetch u_refetch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -328,9 +338,9 @@ module qae_pagedec
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear),
-      .push_i     (null_push || bm_wr_valid),
-      .slot_i     (null_push ? null_slot : bm_wr_slot),
-      .entry_i    (null_push ? null_entry : bm_wr_entry),
+      .push_i     (ring_push),
+      .slot_i     (ring_slot),
+      .entry_i    (ring_entry),
       .space_o    (ring_space),
       .free_o     (ring_free),
       .fill_i     (null_fill),
@@ -415,5 +425,6 @@ module qae_pagedec
   `QAE_ASSERT_KNOWN(rd_req_valid_known_a, rd_req_valid_o)
   `QAE_ASSERT(no_out_in_flush_a, flush_i |-> !row_valid_o && !rd_req_valid_o)
   `QAE_ASSERT(no_rows_after_err_a, $rose(err_o) |=> !$rose(row_valid_o))
+  `QAE_ASSERT(ring_slot_a, (null_push || bm_wr_valid) |-> (int'(ring_slot) < MaxCols))
 
 endmodule
