@@ -704,6 +704,52 @@ module tb_spill;
     test_roundtrip(300);
   endtask
 
+  // Reset in mid-traffic on either side, then a round trip that starts in the
+  // first cycle after reset
+  task automatic test_reset();
+    word_q_t words;
+    rec_q_t recs;
+    int lines;
+    for (int g = 0; g < 200; g++) queue_group($urandom_range(0, 63), random_group(random_size()));
+    beat_ptr = 0;
+    repeat ($urandom_range(20, 60)) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    clear_expectations();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!enc_idle || busy) fail("unit not idle after reset");
+
+    for (int g = 0; g < 60; g++) begin
+      choice_t choice[NumFields];
+      word_q_t group;
+      rec_q_t  grp;
+      grp   = random_group(16);
+      group = code_group(grp, choice);
+      words = {words, group};
+      recs  = {recs, grp};
+    end
+    lines = store_region(RegionBase, words);
+    exp_keys = recs;
+    reload_done = 1'b0;
+    allow_err = 1'b1;
+    region_lo = RegionBase;
+    region_hi = RegionBase + 64 * lines;
+    src   <= '{addr: AxiAddrW'(RegionBase), lines: 32'(lines), records: 32'(recs.size())};
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    repeat ($urandom_range(30, 120)) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    if (busy) fail("decoder busy in reset");
+
+    for (int g = 0; g < 300; g++) queue_group($urandom_range(0, 63), random_group(random_size()));
+    run_encoder();
+    reload_partitions();
+  endtask
+
   // A bad header gives an error and an early eos, and the next reload works
   task automatic test_dec_bad();
     word_q_t words;
@@ -834,6 +880,7 @@ module tb_spill;
       "spill_dec_options": test_dec_options();
       "spill_flush": test_flush();
       "spill_dec_bad": test_dec_bad();
+      "spill_reset": test_reset();
       "perf_spill_pack": begin
         in_gap_pct = 0;
         code_ready_pct = 100;
