@@ -1124,10 +1124,12 @@ reads one page stream per column use: the key columns in key order, then the
 payload column of the build table, then one stream per predicate on the
 table in predicate order. A column that serves twice, such as a key column
 that is also the payload column or the column of a predicate, is read
-twice. Each stream is read as
-the 64-byte lines that cover it, each once, so ``bytes_read`` is the sum of
-those lines over the column uses. Descriptor, table descriptor and completion traffic is
-not counted. ``bytes_written`` is ``rows_out`` times the record size. After an
+twice. Each stream is read as the 64-byte lines that cover it, each once,
+and ``bytes_read`` is the sum of those lines over the column uses. There is
+one exception. The engine keeps only the first 64 bitmap words (4,096 rows)
+of a page's null bitmap on chip, so the lines that hold bitmap words 64 and
+up of a longer nullable page are read a second time and counted again.
+Descriptor, table descriptor and completion traffic is not counted. ``bytes_written`` is ``rows_out`` times the record size. After an
 error or an abort, the counters hold what was done up to that point and their
 values are free.
 
