@@ -84,7 +84,11 @@ is not waived was not killed. Outcomes are also written to
 Rules
 -----
 
-* The table holds 30 rows, and half of them are in control logic.
+* The first draw holds 30 rows, and half of them are in control logic. A
+  second draw of ten rows covers qae_filter, qae_bloom, qae_spill, qae_part
+  and qae_merge, which were built after the first. Row M004 has left the
+  table because the line of qae_out it named was rewritten when qae_out
+  gained its sort port.
 * The table is committed before any run. Later draws only add rows.
 * A row leaves the table only when its copy does not build or its line is
   gone from the RTL.
