@@ -1,5 +1,5 @@
-// Unit testbench of qae_part with qae_axi, the AXI memory model and a spill
-// encoder (the RTL with TB_PART_SPILL_RTL, the testbench model otherwise)
+// Unit testbench of qae_part with qae_axi, the shared AXI memory model and a
+// spill encoder (the RTL with TB_PART_SPILL_RTL, the testbench model otherwise)
 
 // Testbench state is updated in a fixed order within one edge, and its
 // variables start from their declared values
@@ -8,6 +8,7 @@
 module tb_part;
   import qae_pkg::*;
   import qae_axi_tb_pkg::*;
+  import qae_env_pkg::qae_mem_store;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the design
@@ -247,42 +248,42 @@ module tb_part;
       .m_axi_rready_o (rready)
   );
 
-  qae_axi_mem_model mem (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .awid_i   (awid),
-      .awaddr_i (awaddr),
-      .awlen_i  (awlen),
-      .awsize_i (awsize),
-      .awburst_i(awburst),
-      .awcache_i(awcache),
-      .awprot_i (awprot),
-      .awvalid_i(awvalid),
-      .awready_o(awready),
-      .wdata_i  (wdata),
-      .wstrb_i  (wstrb),
-      .wlast_i  (wlast),
-      .wvalid_i (wvalid),
-      .wready_o (wready),
-      .bid_o    (bid),
-      .bresp_o  (bresp),
-      .bvalid_o (bvalid),
-      .bready_i (bready),
-      .arid_i   (arid),
-      .araddr_i (araddr),
-      .arlen_i  (arlen),
-      .arsize_i (arsize),
-      .arburst_i(arburst),
-      .arcache_i(arcache),
-      .arprot_i (arprot),
-      .arvalid_i(arvalid),
-      .arready_o(arready),
-      .rid_o    (rid),
-      .rdata_o  (rdata),
-      .rresp_o  (rresp),
-      .rlast_o  (rlast),
-      .rvalid_o (rvalid),
-      .rready_i (rready)
+  qae_axi_mem mem (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .axi_awid_i   (awid),
+      .axi_awaddr_i (awaddr),
+      .axi_awlen_i  (awlen),
+      .axi_awsize_i (awsize),
+      .axi_awburst_i(awburst),
+      .axi_awcache_i(awcache),
+      .axi_awprot_i (awprot),
+      .axi_awvalid_i(awvalid),
+      .axi_awready_o(awready),
+      .axi_wdata_i  (wdata),
+      .axi_wstrb_i  (wstrb),
+      .axi_wlast_i  (wlast),
+      .axi_wvalid_i (wvalid),
+      .axi_wready_o (wready),
+      .axi_bid_o    (bid),
+      .axi_bresp_o  (bresp),
+      .axi_bvalid_o (bvalid),
+      .axi_bready_i (bready),
+      .axi_arid_i   (arid),
+      .axi_araddr_i (araddr),
+      .axi_arlen_i  (arlen),
+      .axi_arsize_i (arsize),
+      .axi_arburst_i(arburst),
+      .axi_arcache_i(arcache),
+      .axi_arprot_i (arprot),
+      .axi_arvalid_i(arvalid),
+      .axi_arready_o(arready),
+      .axi_rid_o    (rid),
+      .axi_rdata_o  (rdata),
+      .axi_rresp_o  (rresp),
+      .axi_rlast_o  (rlast),
+      .axi_rvalid_o (rvalid),
+      .axi_rready_i (rready)
   );
 
   // ---------------------------------------------------------------------------
@@ -298,6 +299,7 @@ module tb_part;
     logic         bloom_miss;
   } tb_rec_t;
 
+  qae_mem_store store;
   string test_name;
   longint unsigned cycle = 0;
   longint unsigned max_cycles = 2000000;
@@ -404,8 +406,8 @@ module tb_part;
   task automatic feed(int side, int unsigned first, int unsigned last, bit measure);
     int unsigned index = first;
     bit eos_sent = 1'b0;
-    longint unsigned beats0 = mem.w_beats;
-    longint unsigned ready0 = mem.wready_cycles;
+    longint unsigned beats0 = store.w_beats;
+    longint unsigned ready0 = store.wready_cycles;
     while (1) begin
       if (in_valid && in_ready) begin
         if (in_beat.eos) break;
@@ -453,8 +455,8 @@ module tb_part;
     end
     in_valid <= 1'b0;
     if (measure) begin
-      perf_beats += mem.w_beats - beats0;
-      perf_ready += mem.wready_cycles - ready0;
+      perf_beats += store.w_beats - beats0;
+      perf_ready += store.wready_cycles - ready0;
     end
   endtask
 
@@ -516,7 +518,7 @@ module tb_part;
   // ---------------------------------------------------------------------------
 
   function automatic logic [63:0] mem_word(longint unsigned addr);
-    line_t line = mem.line_data(addr >> 6);
+    line_t line = store.read_line(addr);
     return line[64*((addr>>3)%8)+:64];
   endfunction
 
@@ -666,8 +668,8 @@ module tb_part;
         // Bytes past the coded end of the last line keep their old contents
         if (bytes % 64 != 0) begin
           automatic longint unsigned line = (src.addr + bytes) / 64;
-          automatic line_t now = mem.line_data(line);
-          automatic line_t old = pattern(line);
+          automatic line_t now = store.read_line(line << 6);
+          automatic line_t old = store.background_line(line << 6);
           for (int b = bytes % 64; b < 64; b++) begin
             check(now[8*b+:8] == old[8*b+:8], $sformatf(
                   "partition %0d: byte %0d past the coded end was written", p, b));
@@ -689,21 +691,21 @@ module tb_part;
     end
 
     // Every burst lies in its partition's region, and every line is written once
-    foreach (mem.aw_log[i]) begin
-      automatic longint unsigned lo = mem.aw_log[i].addr;
-      automatic longint unsigned hi = lo + 64 * mem.aw_log[i].beats;
+    foreach (store.aw_log[i]) begin
+      automatic longint unsigned lo = store.aw_log[i].addr;
+      automatic longint unsigned hi = lo + 64 * store.aw_log[i].beats;
       if (lo >= region_lo[0] && lo < region_hi[63]) begin
         automatic bit in_region = 1'b0;
         for (int p = 0; p < 64; p++) in_region |= lo >= region_lo[p] && hi <= region_hi[p];
         check(in_region, $sformatf(
-              "burst at %h of %0d beats outside its region", lo, mem.aw_log[i].beats));
+              "burst at %h of %0d beats outside its region", lo, store.aw_log[i].beats));
         for (longint unsigned a = lo; a < hi; a += 64) begin
-          check(mem.write_count.exists(a / 64) && mem.write_count[a/64] == 1, $sformatf(
+          check(store.line_stored.exists(a / 64) && store.line_stored[a/64] == 1, $sformatf(
                 "line %h written %0d times",
                 a,
-                mem.write_count.exists(
+                store.line_stored.exists(
                     a / 64
-                ) ? mem.write_count[a/64] : 0
+                ) ? store.line_stored[a/64] : 0
                 ));
         end
       end
@@ -846,8 +848,7 @@ module tb_part;
     err_code_e result;
     add_random(0, 4000, 1'b0, 1'b1);
     pass_end[0].push_back(4000);
-    mem.err_ranges.push_back('{lo: region_base[0] + 4096, hi: region_base[0] + 8192,
-                             resp: AxiRespSlvErr, write: 1'b1});
+    store.add_error(region_base[0] + 4096, region_base[0] + 8192, 1'b1, AxiRespSlvErr);
     run_side(0, 1'b0, 1'b0, result);
     check(result == ErrNone, "allocation status");
     check(wr_err_seen != 0, "no write error reported");
@@ -900,7 +901,7 @@ module tb_part;
     spilled_expected = 0;
     side_recs[0].delete();
     pass_end[0].delete();
-    mem.aw_log.delete();
+    store.aw_log.delete();
     region_base[0] += 64'h100_0000;
     region_limit[0] += 64'h100_0000;
     add_random(0, 3000, 1'b0, 1'b1);
@@ -912,7 +913,7 @@ module tb_part;
   task automatic test_perf();
     real rate;
     real rate_key;
-    mem.wr_latency = 200;
+    store.wr_latency = 200;
     full_beats = 1'b1;
     gap_pct = 0;
     skip_pct = 0;
@@ -963,7 +964,14 @@ module tb_part;
       u_enc.random_counts = 1'b1;
 `endif
     end
-    mem.wr_latency = 100;
+    // Model settings: 200-cycle read latency, 100-cycle write latency,
+    // AWREADY, WREADY, ARREADY, RVALID and BVALID each dropped 10% of cycles,
+    // one outstanding write burst per ID
+    store = new();
+    store.set_timing(200, 90, 90);
+    store.wr_latency = 100;
+    store.unique_write_ids = 1'b1;
+    mem.store = store;
     @(posedge clk);
     @(posedge clk);
     rst_n <= 1'b1;
