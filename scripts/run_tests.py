@@ -263,9 +263,13 @@ def main():
         print("known issues:")
         for test in known:
             print(f"    {test.status} {test.name}: {test.known}")
+    # A listed known failure does not fail the run, so it is counted apart
     passed = sum(test.status in ("PASS", "UNEXPECTED-PASS") for test in tests)
-    failed = len(tests) - passed
+    known_failed = sum(test.status == "KNOWN-FAIL" for test in tests)
+    failed = len(tests) - passed - known_failed
     unexpected = [test for test in tests if test.status in ("FAIL", "BUILD-ERROR")]
+    if known_failed:
+        print(f"{known_failed} known failures, listed above")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if unexpected else 0)
 

@@ -14,37 +14,53 @@ clock near 360 MHz on ASAP7.
   (rings, WRR, checks, sequencer)                     (read ROB, writer)
                  | phase control                        |         ^
                  v                                      v         |
-  qae_pagedec -> [qae_filter] -> qae_keynorm -> [qae_bloom] -> qae_hash -> qae_out
+  qae_pagedec -> qae_filter -> qae_keynorm -> qae_bloom -> qae_hash -> qae_out
                                                   |
-                                                  +-> [qae_part] <-> [qae_spill]
-                                                  +-> [qae_rungen] -> [qae_merge] -> qae_out
+                                                  +-> (qae_part <-> qae_spill)
+                                                  +-> [qae_rungen] -> (qae_merge) -> qae_out
 ```
 
-Units in brackets are not built yet.
+Units in brackets are not built yet. Units in parentheses are built and
+tested on their own but are not wired into `qae_top` yet.
 
 ## What works
 
 - Register slave, eight descriptor rings with weighted round robin,
   descriptor prefetch owned by its queue, descriptor checks, completion ring,
   interrupt, abort, per-queue error isolation and the device fault of a failed
-  completion write (qae_cmd).
+  completion write (qae_cmd). A read of the low word of a 64-bit status value
+  holds its high word for the next read, so a value is never torn.
 - AXI4 read engine with up to 64 outstanding 256-byte bursts, out-of-order
   and interleaved responses, a reorder buffer, 4 KB splits, SLVERR and DECERR
-  reports, and the write engine (qae_axi).
+  reports, the write engine and byte counters that are exact in every cycle
+  (qae_axi).
 - Column page decoding of bit-packed, constant and DPCM plus Rice blocks with
-  null bitmaps, two decode lanes and up to nine columns per table
-  (qae_pagedec).
+  null bitmaps, two decode lanes of four values per cycle from a single block
+  of either coding, and up to nine columns per table (qae_pagedec). The null
+  bitmap buffer is 40.5 Kbit.
+- Up to four column predicates per table with SQL null rules, compacted into
+  full beats at four rows per cycle (qae_filter).
 - Order-preserving key normalization of one to four columns (integers,
   doubles with -0.0 and NaN rules, fixed-width bytes) and CRC-32C hashing
   (qae_keynorm).
+- A 256 Kbit blocked Bloom filter with three bit positions per key, set at
+  build and tested before probe. A rejected probe row is emitted at once as
+  unmatched or dropped, as its join type says (qae_bloom).
 - The hash table with duplicate stripes, two inserts or four probes per
-  cycle, an exact capacity boundary, a probe reorder buffer, match bits and
-  the scan for outer joins (qae_hash).
-- Join result records in all three formats (qae_out).
+  cycle, an exact capacity boundary, a probe reorder buffer, match bits, the
+  scan for outer joins, and stripes that link to the four before them so a
+  long chain streams four results per cycle (qae_hash).
+- Join result records in all three formats, and sorted records in all three
+  sort formats (qae_out).
+- The spill encoder with exact option choice over each group of 16, the
+  valid-bit packer and the reload decoder (qae_spill), the histogram, region
+  allocation, 64-way scatter and write-combining buffers of grace
+  partitioning (qae_part), and the 64-way merge tree with run prefetch and
+  top-K (qae_merge). These three are tested in their unit testbenches only.
 
-The in-memory joins run end to end: inner, left, right and full outer, semi,
-anti and NOT IN. The specification is `doc/interface.rst`, and
-`doc/architecture.rst` explains the design.
+The in-memory joins run end to end, with predicates and the Bloom filter:
+inner, left, right and full outer, semi, anti and NOT IN. The specification
+is `doc/interface.rst`, and `doc/architecture.rst` explains the design.
 
 ## Running the tests
 
