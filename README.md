@@ -81,8 +81,9 @@ and g++ takes about two minutes per megabyte of it. The large testbenches
 of tests. A group is one bit of the `QAE_TEST_GROUPS` define, set in its own
 file list (for example `dv/top/tb_qae_top_group3.f`), and `tests.txt` names
 the list of each test's group. A test whose group is not compiled in fails.
-New tests go into a group whose largest generated file stays below about
-1.5 MB.
+The ten groups of `tb_qae_top` still generate files of 4.6 to 12 MB, because
+the environment classes and the test tasks of the feature and sort tests are
+large, so a group takes 4 to 16 minutes to build.
 
 `make synth` (full size) and `make pnr` (reduced size) need the OpenROAD flow
 in `FLOW_HOME`.
@@ -96,51 +97,47 @@ The unit figures come from unit testbenches, the engine figures from
 
 | Figure | Measured | Target | Test (make target) |
 | --- | --- | --- | --- |
-| uniform probe rate, engine | 3.876 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
-| skewed probe rate, engine | 2.700 probes per cycle (uniform in the same run 3.861) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
-| single-key build, engine | 2.000 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
-| probe rate, qae_hash alone, 50% load | 3.948 probes per cycle | at least 3.6 | `hash_v_full_rate` (`make test`) |
-| skewed probe rate, qae_hash alone | 2.655 probes per cycle | above 1.974 | `hash_v_full_rate` (`make test`) |
-| unique-key inserts, qae_hash alone | 1.992 rows per cycle | 2 inserts per cycle (test checks 1.8) | `hash_v_full_rate` (`make test`) |
-| single-key inserts, qae_hash alone | 1.999 rows per cycle | 2 inserts per cycle (test checks 1.8) | `hash_v_full_one_key` (`make test`) |
+| uniform probe rate, engine | 3.882 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
+| uniform probe rate with the Bloom filter on, engine | 3.882 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
+| skewed probe rate, engine | 3.491 probes per cycle (uniform in the same run 3.902) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
+| probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
+| single-key build, engine | 1.994 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
-| AXI read, 64 streams | 0.915 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
+| AXI read, 64 streams | 0.918 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
 | page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
+| page decode, one u64 column of Rice blocks | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
 | page decode, two columns | 3.764 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
+| filter, 50% selectivity | 4.000 input rows per cycle, output beats full | at least 3.6 | `perf_filter_rate` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
+| partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.947 of cycles with WREADY (one-column side 0.554) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
+| 64-way merge of 8,192-record runs, qae_merge alone | 1.895 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
+| spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
 
-The AXI, page decode and result writer figures are unit measurements without
-memory backpressure beyond the stated ready deassertion. The merge rate and
-the partition write bandwidth targets belong to units that are not built yet.
-
-The build figures below come from a machine shared with other builds, at a
-load average of 40 to 60 on 8 cores. The builds before and after the test
-groups ran side by side there, so they compare with each other but not with
-an idle machine.
-
-| Figure | Measured | Target | Make target |
-| --- | --- | --- | --- |
-| CI run on 8 cores from a fresh clone | 17.6 minutes before the test groups. Not measured since on an idle machine. | ten minutes | `.ci/run` (`make lint`, `make elab`, `make test`) |
-| CI run on 2 cores | not measured | | `.ci/run` |
-| largest generated C++ file of a testbench | 7.5 MB (`tb_qae_top`) before, 1.9 MB after (`tb_qae_top` group 0) | | `make test` |
-| g++ CPU time of the file that holds the test program, same load | more than 15.6 minutes before (7.5 MB, stopped unfinished), 1.5 minutes after (1.84 MB, `tb_qae_top` group 1) | | `make test` |
-| `tb_qae_top` build under the same load | not finished after 122 minutes before (15.6 CPU-minutes in its 7.5 MB file at that point), 49 to 52 minutes after for each of groups 1 to 4, built side by side and with merged C++ files, which the runner no longer uses | | `make test` |
+The AXI, page decode, filter, result writer, partition, merge and spill
+figures are unit measurements. The partition figure uses qae_axi and the
+shared memory model. The merge figure uses a memory model at the read client
+port with 5% gaps in read data, not qae_axi, whose 64-stream read figure
+(0.918) would cap the merge near 1.84 records per cycle. The one-column
+partition figure is bounded by the four-row path, as the architecture notes.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| qae_filter is not built. A descriptor with predicates ends with `ERR_UNSUPPORTED`. | later work of the build order |
-| qae_bloom is not built. The `bloom` flag is accepted and has no effect on results. | later work of the build order |
-| qae_part and qae_spill are not built, so there is no grace partitioning. A build side that does not fit ends the job with `ERR_TABLE_FULL`, and the partition bandwidth target (90%) is not measured. | next in the build order |
-| qae_rungen and qae_merge are not built. Sort and top-K descriptors end with `ERR_UNSUPPORTED`, and the merge target (1.8 records per cycle) is not measured. | next in the build order |
-| A probe whose matches exceed its reorder-buffer share streams about 1 result per cycle, not 4, because duplicate stripes are linked one at a time. | stripes would need links that skip ahead |
-| The commit step of an insert pair in qae_hash (forwarding over the 64-entry window and two chained allocations) is one cycle and is probably longer than 2,780 ps. | not timed yet |
-| qae_hash keeps its 64-entry insert window (keys 64 x 128 bits, entry bodies 64 x 111 bits) in flops because every entry is compared or written by up to eight lanes each cycle. | a register file by design, not a RAM |
-| qae_pagedec buffers null bitmaps in a 648 Kbit RAM sized for 65,535-row pages. A page-row limit in the format would shrink it in proportion. | page format allows 65,535 rows |
-| A single DPCM plus Rice block decodes at 4 values every 2 cycles in qae_pagedec. Full rate needs two Rice blocks in a lane. | the decoder alternates between two blocks |
-| `make synth` of the full size did not finish ABC technology mapping of the flattened design in 27 minutes, so it now maps module by module (`SYNTH_HIERARCHICAL=1`). A full-size run of `make synth` had not reached the timing report when this was written, and no timing figures are claimed for `qae_top`. | qae_hash_ins, qae_hash_commit and qae_hash_rob keep multi-ported state in flop arrays read and written at several variable indices per cycle, about 850,000 2:1 muxes before optimization (`make synth-stat`, a W-bit N-way mux counted as W(N-1)), which ABC's speed script does not finish |
-| `.ci/run` has not been timed on an idle machine since the test groups, so the ten-minute aim on 8 cores is not shown to be met, and the time on 2 cores is not known. Under load, the join-test build of `tb_qae_top`, the four `tb_cmd` and four `tb_qae_axi` builds and their 59 tests took 21 CPU-minutes (`make test`). Every group compiles the RTL model again. | only a shared machine at a load average of 40 to 60 was available |
+| Grace partitioning is not wired into `qae_top`. qae_part and qae_spill pass their unit tests, but a build side that does not fit still ends with `ERR_TABLE_FULL`. The top-level grace tests (`join_grace_2x`, `join_grace_10x`, `join_grace_bloom`, `join_grace_edges`, `join_gracecase`) and `perf_part_write` are listed as known failures. | the sequencer states, the table scan of key records with their hashes, and the probe-side match bitmap are not built |
+| qae_rungen is not built and qae_merge is not wired, so sort and top-K descriptors end with `ERR_UNSUPPORTED`. The top-level sort tests and `perf_merge_rate` are listed as known failures. | next in the build order |
+| `partitions spilled` is always zero, and the counters of sort and spilled jobs are not counted, because those jobs do not run. | follows from the two rows above |
+| The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), and reload decodes 3.132 records per cycle (`perf_spill_reload`), both below 3.6. | a group ends in a partial beat, and the borrowed decode lane holds only 16 quads |
+| The insert commit of qae_hash is now three stages, but a synthesis of qae_hash alone (Yosys and ABC at the slow corner, no wires) still shows a 3,331 ps path from the write-set bank arbitration through its ready into the commit. | a fix that accepts a write set only when its banks are free was tried and not finished |
+| `make synth` of the full size has not reached a timing report, so no worst slack is claimed. `make synth-stat` counts about 850,000 2:1 multiplexers before optimization in qae_hash_rob, qae_hash_ins and qae_hash_commit, which keep multi-ported state in flop arrays read and written at several indices per cycle. | these arrays must move to banked RAMs or narrower structures |
+| None of the units added in this release has been synthesized: the Rice issue loop of qae_pagedec (about 24 logic levels by count), the spill packer gather, the qae_part slot assignment, the Bloom bank grant and the merge node windows are the suspects. | synthesis of the existing units comes first |
+| Several units keep large state in flops: the 63 merge nodes' candidate windows, the 64-entry insert window of qae_hash (with the stripe links), the bit windows of the page decode lanes, the spill queues and the Bloom beat window (about 9 Kbit). | not yet moved behind the RAM wrapper |
+| The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at 3.6 results per cycle, and it measures 3.580. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
+| The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
+| `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
+| The reference model does not count the second read of bitmap lines past word 64 of a nullable page in `bytes_read`. No top-level test uses such a page. | rule added to the specification in this release |
+| `.ci/run` has not been timed on an idle machine. The top-level testbench is built in ten groups, and each group takes 4 to 16 minutes to build on 8 cores, so the ten-minute aim is not met. | every group compiles the RTL model again, and the test tasks are inlined into one coroutine per build |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
-| Coverage, formal proofs and the mutant runs are not in CI yet. The 30-row mutant table is drawn (`dv/mutants/mutants.tsv`) and has not been run. | time |
+| Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
+| Mutant rows of qae_cmd, qae_axi, qae_pagedec and qae_hash have not been run. | their testbenches are the slowest to build |
