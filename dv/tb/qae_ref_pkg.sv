@@ -343,7 +343,7 @@ package qae_ref_pkg;
         return;
       end
 
-      if ((!is_join && !sort_built) || (d.pred_count != 0 && !pred_built) ||
+      if ((!is_join && !sort_built) || (d.pred_count > 3'd4) || (d.pred_count != 0 && !pred_built) ||
           (d.topk != 0 && (!topk_built || is_join))) begin
         status = ErrUnsupported;
         detail = (!is_join && !sort_built) ? 64'd0 : 64'd7;
@@ -351,12 +351,14 @@ package qae_ref_pkg;
       end
 
       if (d.build_table[5:0] != 0 || (is_join && d.probe_table[5:0] != 0) ||
-          d.out_base[5:0] != 0 || (d.scratch_lines != 0 && d.scratch_base[5:0] != 0)) begin
+          d.out_base[5:0] != 0 || (d.scratch_lines != 0 && d.scratch_base[5:0] != 0) ||
+          (d.pred_count != 0 && d.pred_addr[5:0] != 0)) begin
         status = ErrAlign;
         if (d.build_table[5:0] != 0) detail = 64'd1;
         else if (is_join && d.probe_table[5:0] != 0) detail = 64'd2;
         else if (d.out_base[5:0] != 0) detail = 64'd3;
-        else detail = 64'd5;
+        else if (d.scratch_lines != 0 && d.scratch_base[5:0] != 0) detail = 64'd5;
+        else detail = 64'd6;
         return;
       end
 

@@ -111,8 +111,9 @@ The unit figures come from unit testbenches, the engine figures from
 | filter, 50% selectivity | 4.000 input rows per cycle, output beats full | at least 3.6 | `perf_filter_rate` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
 | partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.947 of cycles with WREADY (one-column side 0.554) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
-| 64-way merge of 8,192-record runs, qae_merge alone | 1.895 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
+| 64-way merge of 8,192-record runs, qae_merge alone | 1.893 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
 | spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
+| spill reload, random 8-byte keys | 3.893 records per cycle | at least 3.6 | `perf_spill_reload` (`make perf`) |
 
 The AXI, page decode, filter, result writer, partition, merge and spill
 figures are unit measurements. The partition figure uses qae_axi and the
@@ -127,8 +128,10 @@ partition figure is bounded by the four-row path, as the architecture notes.
 | --- | --- |
 | Grace partitioning is not wired into `qae_top`. qae_part and qae_spill pass their unit tests, but a build side that does not fit still ends with `ERR_TABLE_FULL`. The top-level grace tests (`join_grace_2x`, `join_grace_10x`, `join_grace_bloom`, `join_grace_edges`, `join_gracecase`) and `perf_part_write` are listed as known failures. | the sequencer states, the table scan of key records with their hashes, and the probe-side match bitmap are not built |
 | qae_rungen is not built and qae_merge is not wired, so sort and top-K descriptors end with `ERR_UNSUPPORTED`. The top-level sort tests and `perf_merge_rate` are listed as known failures. | next in the build order |
+| Left outer and anti joins with four predicates write no rows where the reference model expects every surviving probe row as unmatched (`join_pred`), and the generated case `predcase_op_i8_le` ends with `ERR_OUT_OVERFLOW` where the model expects success (`join_predcase`). | design and model disagree, not yet traced |
+| A prefetch rejected by its checks completes before the running job of its own queue, against the ring-order rule of the specification (`sys_cpl_order`). | qae_cmd writes the rejected completion at once |
 | `partitions spilled` is always zero, and the counters of sort and spilled jobs are not counted, because those jobs do not run. | follows from the two rows above |
-| The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), and reload decodes 3.132 records per cycle (`perf_spill_reload`), both below 3.6. | a group ends in a partial beat, and the borrowed decode lane holds only 16 quads |
+| The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
 | The insert commit of qae_hash is now three stages, but a synthesis of qae_hash alone (Yosys and ABC at the slow corner, no wires) still shows a 3,331 ps path from the write-set bank arbitration through its ready into the commit. | a fix that accepts a write set only when its banks are free was tried and not finished |
 | `make synth` of the full size has not reached a timing report, so no worst slack is claimed. `make synth-stat` counts about 850,000 2:1 multiplexers before optimization in qae_hash_rob, qae_hash_ins and qae_hash_commit, which keep multi-ported state in flop arrays read and written at several indices per cycle. | these arrays must move to banked RAMs or narrower structures |
 | None of the units added in this release has been synthesized: the Rice issue loop of qae_pagedec (about 24 logic levels by count), the spill packer gather, the qae_part slot assignment, the Bloom bank grant and the merge node windows are the suspects. | synthesis of the existing units comes first |
