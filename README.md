@@ -129,7 +129,7 @@ partition figure is bounded by the four-row path, as the architecture notes.
 | Grace partitioning is not wired into `qae_top`. qae_part and qae_spill pass their unit tests, but a build side that does not fit still ends with `ERR_TABLE_FULL`. The top-level grace tests (`join_grace_2x`, `join_grace_10x`, `join_grace_bloom`, `join_grace_edges`, `join_gracecase`) and `perf_part_write` are listed as known failures. | the sequencer states, the table scan of key records with their hashes, and the probe-side match bitmap are not built |
 | qae_rungen is not built and qae_merge is not wired, so sort and top-K descriptors end with `ERR_UNSUPPORTED`. The top-level sort tests and `perf_merge_rate` are listed as known failures. | next in the build order |
 | Left outer and anti joins with four predicates write no rows where the reference model expects every surviving probe row as unmatched (`join_pred`), and the generated case `predcase_op_i8_le` ends with `ERR_OUT_OVERFLOW` where the model expects success (`join_predcase`). | design and model disagree, not yet traced |
-| A prefetch rejected by its checks completes before the running job of its own queue, against the ring-order rule of the specification (`sys_cpl_order`). | qae_cmd writes the rejected completion at once |
+| A prefetch rejected by its checks completes before the running job of its own queue, against the ring-order rule of the specification (`sys_cpl_order`). | not yet traced in qae_cmd |
 | `partitions spilled` is always zero, and the counters of sort and spilled jobs are not counted, because those jobs do not run. | follows from the two rows above |
 | The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
 | The insert commit of qae_hash is now three stages, but a synthesis of qae_hash alone (Yosys and ABC at the slow corner, no wires) still shows a 3,331 ps path from the write-set bank arbitration through its ready into the commit. | a fix that accepts a write set only when its banks are free was tried and not finished |
