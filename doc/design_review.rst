@@ -37,7 +37,11 @@ First review
      - high
      - Histogram passes only count, and rows emitted at once are emitted in
        exactly one pass.
-     - not built yet (grace partitioning and Bloom filter). In the test plan.
+     - Bloom-rejected probe rows in one pass: the qae_hash unit tests
+       ``hash_bloom_left``, ``hash_bloom_full``, ``hash_bloom_anti`` and
+       ``hash_bloom_notin``. Grace passes are not wired yet, and
+       ``join_grace_bloom`` and ``join_grace_edges`` are listed as known
+       failures until they are.
    * - 3
      - The partition writer cannot reach 90% of the write port: one 64-bit
        word per cycle from the packer, one buffer per partition, one decode
@@ -45,15 +49,17 @@ First review
      - high
      - The packer emits a whole beat per cycle, a pool of 16 spare buffers
        is swapped in on fill, and qae_pagedec has two four-value lanes.
-     - two decode lanes: ``perf_pagedec_2col``. Packer and buffers not built
-       yet.
+     - two decode lanes: ``perf_pagedec_2col``. Packer at a beat per cycle:
+       ``perf_spill_pack``. Spare buffers and the write bandwidth:
+       ``perf_part_scatter_spill`` (qae_part with qae_spill, unit level).
    * - 4
      - Reload of a spilled partition parses one dense stream and decodes one
        record per cycle.
      - high
      - Every field of a group is its own block with its length in the group
        header, so four decoders run side by side.
-     - not built yet (qae_spill). In the test plan.
+     - ``perf_spill_reload`` and the round trips ``spill_roundtrip`` and
+       ``spill_dec_options`` (qae_spill unit tests).
    * - 5
      - NaN keys: sqlite3 stores NaN as NULL and NumPy has NaN unequal to
        itself, so plain oracles disagree with the specification.
@@ -142,8 +148,8 @@ Second review
        the plan allowed eight.
      - medium
      - Nine columns per table.
-     - ``pagedec_cols_9`` (qae_pagedec unit test). Predicates are not built
-       yet.
+     - ``pagedec_cols_9`` (qae_pagedec unit test) and
+       ``filter_top_pred`` with four predicates at the top level.
    * - 5
      - Three candidates per input with three comparator stages give about
        1.5 merged records per cycle against the target of 1.8.
