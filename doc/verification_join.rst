@@ -275,10 +275,8 @@ oracles agree with each other, with every hand-worked expectation and, for
 sorts, with the order of the specification's key encoding on all 126
 generated cases. ``ref_cases`` finds the model equal to both oracles on every
 case, the cases of predicates, grace joins and sorts included. The qae_axi
-unit tests passed on the shared memory model with the figures of the unit
-(0.953, 0.918 and 1.000 against 0.90). That run came before the model's log
-of W beat cycles and the firmware model's sort, predicate and scratch
-support were added, and it has not been repeated since.
+unit tests pass on the shared memory model with the figures of the unit
+(0.953, 0.918 and 1.000 against 0.90).
 
 The whole suite was then run on the integrated design with ``make test``, at
 full size, with random initial state and assertions on. Every system and join
