@@ -88,7 +88,14 @@ Rules
   second draw of ten rows covers qae_filter, qae_bloom, qae_spill, qae_part
   and qae_merge, which were built after the first. Row M004 has left the
   table because the line of qae_out it named was rewritten when qae_out
-  gained its sort port.
+  gained its sort port, and row M019 left it because its copy of qae_out
+  does not build.
+
+The first run of the enabled units, outside CI, killed M007, M009 and M031 to
+M034. M018 (qae_keynorm) and M035 (qae_filter) survived and need new tests.
+M036 to M040 had not run when it was stopped, and the rows of qae_cmd,
+qae_axi, qae_pagedec and qae_hash have not been run. ``make mutants`` is not
+part of CI yet.
 * The table is committed before any run. Later draws only add rows.
 * A row leaves the table only when its copy does not build or its line is
   gone from the RTL.

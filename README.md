@@ -143,4 +143,4 @@ partition figure is bounded by the four-row path, as the architecture notes.
 | `.ci/run` has not been timed on an idle machine. The top-level testbench is built in ten groups, and each group takes 4 to 16 minutes to build on 8 cores, so the ten-minute aim is not met. | every group compiles the RTL model again, and the test tasks are inlined into one coroutine per build |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
-| Mutant rows of qae_cmd, qae_axi, qae_pagedec and qae_hash have not been run. | their testbenches are the slowest to build |
+| `make mutants` is not in CI. Its first run, outside CI, killed six rows. M018 (qae_keynorm) and M035 (qae_filter) survived and need new tests, five rows of the second draw had not run when it was stopped, and the rows of qae_cmd, qae_axi, qae_pagedec and qae_hash have not been run. | the run takes too long for the CI budget as the test builds stand |
