@@ -266,16 +266,18 @@ module tb_qae_top;
   // The tests that are compiled in all land in one C++ coroutine, which g++
   // needs minutes per megabyte to compile, so CI builds the groups apart and
   // in parallel. Groups 5 to 8 hold the join, performance, feature and sort
-  // tests, group 9 the system tests of the settled interface rules.
+  // tests, group 9 the system tests of the settled interface rules, and
+  // group 10 the predicate and Bloom filter smoke tests.
 `ifdef QAE_TEST_GROUPS
-  localparam bit [9:0] TestGroups = `QAE_TEST_GROUPS;
+  localparam bit [10:0] TestGroups = `QAE_TEST_GROUPS;
 `else
-  localparam bit [9:0] TestGroups = '1;
+  localparam bit [10:0] TestGroups = '1;
 `endif
 
   `include "qae_sys_tests.svh"
 `ifdef QAE_JOIN_TESTS
   `include "qae_join_tests.svh"
+  `include "qae_filter_tests.svh"
 `endif
 
   initial begin
@@ -307,6 +309,16 @@ module tb_qae_top;
     known = 1'b0;
     if (test_name.substr(0, 3) == "sys_") begin
       run_sys_test(test_name, known);
+    end else if (test_name.substr(0, 10) == "filter_top_" ||
+                 test_name == "perf_probe_uniform_bloom") begin
+`ifdef QAE_JOIN_TESTS
+      if (TestGroups[10]) begin
+        run_filter_test(test_name);
+        known = 1'b1;
+      end
+`else
+      qae_fail("filter tests are not compiled in (QAE_JOIN_TESTS)");
+`endif
     end else if (test_name.substr(0, 4) == "join_" || test_name.substr(0, 4) == "perf_" ||
                  test_name.substr(0, 4) == "sort_") begin
 `ifdef QAE_JOIN_TESTS
