@@ -140,7 +140,7 @@ partition figure is bounded by the four-row path, as the architecture notes.
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The reference model does not count the second read of bitmap lines past word 64 of a nullable page in `bytes_read`. No top-level test uses such a page. | rule added to the specification in this release |
-| `.ci/run` has not been timed on an idle machine. The top-level testbench is built in eleven groups, and each group takes 4 to 16 minutes to build on 8 cores, so the ten-minute aim is not met. | every group compiles the RTL model again, and the test tasks are inlined into one coroutine per build |
+| `.ci/run` has not been timed on an idle machine. The top-level testbench is built in eleven groups, and each group took 4 to 16 minutes to build on 8 cores with other builds beside it, so the ten-minute aim is not met. | every group compiles the RTL model again, and the test tasks are inlined into one coroutine per build |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
 | `make mutants` is not in CI. Its first run, outside CI, killed six rows. M018 (qae_keynorm) and M035 (qae_filter) survived and need new tests, five rows of the second draw had not run when it was stopped, and the rows of qae_cmd, qae_axi, qae_pagedec and qae_hash have not been run. | the run takes too long for the CI budget as the test builds stand |
