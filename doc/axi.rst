@@ -241,7 +241,8 @@ Verification
 ------------
 
 The unit testbench ``tb_qae_axi`` (dv/unit/axi) drives all seven client
-ports with random valid and ready, and uses its own AXI4 memory model. The
+ports with random valid and ready, and uses the AXI4 memory model of the
+top-level testbench (``dv/tb/qae_axi_mem.sv``), which every testbench shares. The
 model keeps sparse line storage, returns ready bursts in random order with
 beats of different IDs interleaved, deasserts ARREADY, AWREADY and WREADY at
 random, leaves random gaps on RVALID and BVALID, and injects SLVERR or DECERR
