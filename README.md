@@ -58,8 +58,10 @@ tested on their own but are not wired into `qae_top` yet.
   partitioning (qae_part), and the 64-way merge tree with run prefetch and
   top-K (qae_merge). These three are tested in their unit testbenches only.
 
-The in-memory joins run end to end, with predicates and the Bloom filter:
-inner, left, right and full outer, semi, anti and NOT IN. The specification
+The in-memory joins run end to end, with the Bloom filter and with
+predicates: inner, left, right and full outer, semi, anti and NOT IN. Two
+predicate cases still disagree with the reference model (see the known
+issues). The specification
 is `doc/interface.rst`, and `doc/architecture.rst` explains the design.
 
 ## Running the tests
