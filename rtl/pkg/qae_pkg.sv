@@ -152,7 +152,8 @@ package qae_pkg;
     PhaseIdle  = 3'd0,
     PhaseBuild = 3'd1,
     PhaseProbe = 3'd2,
-    PhaseScan  = 3'd3
+    PhaseScan  = 3'd3,
+    PhaseDump  = 3'd4
   } phase_e;
 
   // AXI clients
@@ -522,6 +523,16 @@ package qae_pkg;
     logic [AxiAddrW-1:0] base;
     logic [AxiAddrW-1:0] limit_bytes;
   } out_cfg_t;
+
+  // Run generation: run r is written at base + r * run_records * 32 and holds
+  // run_records records, the last run what is left. With topk_en set a run
+  // keeps only its first topk records and the stride stays the same.
+  typedef struct packed {
+    logic [AxiAddrW-1:0] base;
+    logic [31:0]         run_records;
+    logic                topk_en;
+    logic [31:0]         topk;
+  } rungen_cfg_t;
 
   // Sort merge. Run r is taken from the run table, or with use_table clear it
   // starts at base + r * run_records * 32 and the last run holds what is left
