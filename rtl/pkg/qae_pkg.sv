@@ -211,7 +211,7 @@ package qae_pkg;
     // word 0
     logic [31:0]     tag;
     logic [15:0]     capacity;
-    logic [7:0]      rsvd0;
+    logic [7:0]      fan_in;
     logic            rsvd0b;
     logic            bloom;
     logic [1:0]      fmt;
