@@ -48,6 +48,28 @@ def parse(path, files=None, incdirs=None, defines=None, missing=None):
     return files, incdirs, defines, missing
 
 
+def expand(path):
+    """Tokens of a file list with its nested lists read in place, to compare two lists."""
+    tokens = []
+    with open(path) as handle:
+        for line in handle:
+            tokens += shlex.split(line.split("//")[0])
+    expanded = []
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token in ("-f", "-F") and index + 1 < len(tokens):
+            index += 1
+            nested = tokens[index]
+            if token == "-F":
+                nested = os.path.join(os.path.dirname(path), nested)
+            expanded += expand(nested) if os.path.isfile(nested) else [token, nested]
+        else:
+            expanded.append(token)
+        index += 1
+    return expanded
+
+
 def builds(path="rtl/builds.txt"):
     """Returns the shipped builds as (name, top, filelist, defines) tuples."""
     table = []

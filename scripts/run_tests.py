@@ -4,10 +4,13 @@
 import argparse
 import concurrent.futures
 import glob
+import heapq
 import os
 import re
+import shutil
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -16,8 +19,11 @@ import flist
 TEST_DIR = "build/test"
 LOG_DIR = os.path.join(TEST_DIR, "logs")
 DEFAULT_TIMEOUT = 300
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
+VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--x-assign", "unique",
              "--x-initial", "unique", "--timescale", "1ns/1ps"]
+# A generated file whose coroutines are larger than this is compiled without optimization
+COROUTINE_LIMIT = 256 * 1024
+COROUTINE_START = re.compile(r"^VlCoroutine \S+\(.*\{$")
 WAIVERS = ["rtl/lint_waivers.vlt", "dv/tb_waivers.vlt"]
 PERF_LINE = re.compile(r"^PERF\s+(\S+)\s+(\S+)\s+target\s+(>=|<=|>|<|==)\s+(\S+)\s*$")
 SIMULATOR_LINE = re.compile(r"^- (\S+:\d+: Verilog \$finish|S i m u l a t i o n|Verilator:)")
@@ -75,19 +81,38 @@ def discover():
     return tests
 
 
+def natural_key(key):
+    """Sorts group2 before group10."""
+    return [[int(part) if part.isdigit() else part for part in re.split(r"(\d+)", field)]
+            for field in key]
+
+
 def build_dirs(tests):
-    """One build per (file list, top), named by the top unless a top has several lists."""
-    lists_of_top = {}
-    for test in tests:
-        lists_of_top.setdefault(test.top, set()).add(test.filelist)
-    dirs = {}
+    """One build per top and file list contents, so lists that say the same share a build.
+
+    Returns the build directory of every (file list, top) pair of the tests. A build is
+    named by its top, and also by its first file list where a top has several builds.
+    """
+    contents = {}
     for test in tests:
         key = (test.filelist, test.top)
-        if len(lists_of_top[test.top]) == 1:
-            dirs[key] = os.path.join(TEST_DIR, test.top)
+        if key not in contents:
+            tokens = flist.expand(test.filelist) if os.path.isfile(test.filelist) else [key[0]]
+            contents[key] = (test.top, tuple(tokens))
+    first = {}
+    for key in sorted(contents, key=natural_key):
+        first.setdefault(contents[key], key)
+    builds_of_top = {}
+    for filelist, top in first.values():
+        builds_of_top[top] = builds_of_top.get(top, 0) + 1
+    dirs = {}
+    for key, content in contents.items():
+        filelist, top = first[content]
+        if builds_of_top[top] == 1:
+            dirs[key] = os.path.join(TEST_DIR, top)
         else:
-            stem = os.path.splitext(os.path.basename(test.filelist))[0]
-            dirs[key] = os.path.join(TEST_DIR, f"{test.top}__{stem}")
+            stem = os.path.splitext(os.path.basename(filelist))[0]
+            dirs[key] = os.path.join(TEST_DIR, f"{top}__{stem}")
     return dirs
 
 
@@ -115,33 +140,163 @@ def last_durations():
     return durations
 
 
-def build(key, directory, jobs):
+class Jobserver:
+    """Slots shared by the compile jobs of every build and by the test runs, through a
+    GNU make jobserver fifo, so that all of them together keep to the CPU count."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.path = os.path.abspath(os.path.join(TEST_DIR, "jobserver.fifo"))
+        if os.path.exists(self.path):
+            os.unlink(self.path)
+        os.mkfifo(self.path)
+        self.handle = os.open(self.path, os.O_RDWR)
+        os.write(self.handle, b"+" * slots)
+
+    def acquire(self):
+        return os.read(self.handle, 1)
+
+    def release(self, token):
+        os.write(self.handle, token)
+
+    def makeflags(self):
+        return f"-j{self.slots} --jobserver-auth=fifo:{self.path}"
+
+
+def coroutine_bytes(path):
+    """Bytes of the coroutine bodies that a generated C++ file defines."""
+    total = 0
+    inside = False
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if inside:
+                total += len(line)
+                inside = line != "}\n"
+            elif COROUTINE_START.match(line):
+                inside = True
+    return total
+
+
+def demote_coroutines(directory, prefix):
+    """Moves the files that hold large coroutines to the slow class of the generated makefile.
+
+    The tests that a testbench calls are inlined into its initial block, which becomes
+    one coroutine of several megabytes. g++ takes minutes per megabyte on it at -Os and
+    seconds at -O0, and the testbench code it holds is a small part of the run time.
+    Returns the names of the moved files, largest first.
+    """
+    heavy = []
+    for path in glob.glob(os.path.join(directory, prefix + "*.cpp")):
+        name = os.path.splitext(os.path.basename(path))[0]
+        if name.endswith("__Slow"):
+            continue
+        size = coroutine_bytes(path)
+        if size > COROUTINE_LIMIT:
+            heavy.append((size, name))
+    heavy = [name for _, name in sorted(heavy, reverse=True)]
+    lines = []
+    if heavy:
+        names = " ".join(heavy)
+        lines += [f"VM_CLASSES_FAST := $(filter-out {names},$(VM_CLASSES_FAST))",
+                  f"VM_CLASSES_SLOW := {names} $(VM_CLASSES_SLOW)"]
+    if shutil.which("ccache"):
+        # The run-time library is the same in every build, so only it goes through ccache
+        lines.append("$(addsuffix .o,$(VM_GLOBAL_FAST) $(VM_GLOBAL_SLOW)): OBJCACHE = ccache")
+    if lines:
+        with open(os.path.join(directory, prefix + "_classes.mk"), "a") as handle:
+            handle.write("\n# Added by scripts/run_tests.py\n" + "\n".join(lines) + "\n")
+    return heavy
+
+
+def cpp_bytes(directory):
+    return sum(os.path.getsize(path) for path in glob.glob(os.path.join(directory, "*.cpp")))
+
+
+def build(key, directory, jobserver):
+    """Verilates one build and compiles it in the shared slots.
+
+    Returns (key, error, figures) with the verilate and compile wall times and the size of
+    the generated C++.
+    """
     filelist, top = key
+    prefix = "V" + top
     log_path = os.path.join(LOG_DIR, "build_" + os.path.basename(directory) + ".log")
+    figures = {"verilate": 0.0, "compile": 0.0, "cpp": 0, "slow": 0}
     _, _, _, missing = flist.parse(filelist)
     if missing:
         with open(log_path, "w") as log:
             log.write("missing " + " ".join(missing) + "\n")
-        return key, "missing " + " ".join(missing), 0.0
+        return key, "missing " + " ".join(missing), figures
     # With a job count, Verilator would also merge the C++ files into that many
     # groups, which serializes the compile, so grouping is turned off.
-    command = VERILATOR + ["-j", str(jobs), "--output-groups", "0", "--top-module", top,
-                           "-Mdir", directory] + WAIVERS
-    command += ["-f", filelist]
-    start = time.monotonic()
+    command = VERILATOR + ["-j", "1", "--output-groups", "0", "--top-module", top,
+                           "-Mdir", directory] + WAIVERS + ["-f", filelist]
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
-        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL)
-    seconds = time.monotonic() - start
+        token = jobserver.acquire()
+        start = time.monotonic()
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL)
+        finally:
+            jobserver.release(token)
+        figures["verilate"] = time.monotonic() - start
+        if result.returncode != 0:
+            return key, f"verilator exit {result.returncode}, see {log_path}", figures
+        figures["cpp"] = cpp_bytes(directory)
+
+        heavy = demote_coroutines(directory, prefix)
+        figures["slow"] = sum(os.path.getsize(os.path.join(directory, name + ".cpp"))
+                              for name in heavy)
+        # The large coroutine files are named first so that they start first
+        command = ["make", "-C", directory, "-f", prefix + ".mk"]
+        command += [name + ".o" for name in heavy] + [prefix]
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        env = dict(os.environ, MAKEFLAGS=jobserver.makeflags(),
+                   CCACHE_DIR=os.path.abspath(os.path.join("build", "ccache")))
+        token = jobserver.acquire()
+        start = time.monotonic()
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, env=env)
+        finally:
+            jobserver.release(token)
+        figures["compile"] = time.monotonic() - start
     if result.returncode != 0:
-        return key, f"verilator exit {result.returncode}, see {log_path}", seconds
-    return key, None, seconds
+        return key, f"make exit {result.returncode}, see {log_path}", figures
+    return key, None, figures
 
 
 def seed_of(name):
     return zlib.crc32(name.encode()) % 0x7FFFFFFF + 1
+
+
+class ReadyTests:
+    """Tests whose build is done, handed out longest first."""
+
+    def __init__(self):
+        self.heap = []
+        self.lock = threading.Lock()
+
+    def add(self, test, executable, expected):
+        with self.lock:
+            heapq.heappush(self.heap, (-expected, test.origin, test, executable))
+
+    def take(self):
+        with self.lock:
+            _, _, test, executable = heapq.heappop(self.heap)
+        return test, executable
+
+
+def run_next(ready, jobserver):
+    test, executable = ready.take()
+    token = jobserver.acquire()
+    try:
+        return run(test, executable)
+    finally:
+        jobserver.release(token)
 
 
 def run(test, executable):
@@ -211,23 +366,30 @@ def main():
         print("0 passed, 0 failed")
         sys.exit(1)
 
-    # Builds, largest first, and each build's tests as soon as it is done. Most
-    # builds end in one large C++ file that compiles alone, so we run several
-    # builds side by side with a few compile jobs each.
+    # Builds, largest first, and each build's tests as soon as it is done, longest
+    # first. Verilator runs, compile jobs and test runs all take their slot from one
+    # jobserver, so the CPU count holds across builds.
     dirs = build_dirs(tests)
-    count = {key: sum((test.filelist, test.top) == key for test in tests) for key in dirs}
-    order = sorted(dirs.items(), key=lambda item: (-source_bytes(item[0][0]), -count[item[0]]))
+    keys_of = {}
+    for key in sorted(dirs, key=natural_key):
+        keys_of.setdefault(dirs[key], []).append(key)
+    tests_of = {directory: [test for test in tests if dirs[(test.filelist, test.top)] == directory]
+                for directory in keys_of}
+    order = sorted(((keys_of[directory][0], directory) for directory in keys_of),
+                   key=lambda item: (-source_bytes(item[0][0]), -len(tests_of[item[1]])))
     durations = last_durations()
     cpus = os.cpu_count() or 1
-    build_jobs = max(1, min(len(dirs), cpus // 2))
-    compile_jobs = max(2, 2 * cpus // build_jobs)
-    with concurrent.futures.ThreadPoolExecutor(build_jobs) as builders, \
+    jobserver = Jobserver(max(1, args.jobs))
+    ready = ReadyTests()
+    build_table = []
+    with concurrent.futures.ThreadPoolExecutor(max(1, min(len(keys_of), cpus // 2))) as builders, \
             concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as runners:
-        builds = [builders.submit(build, *item, compile_jobs) for item in order]
+        builds = [builders.submit(build, *item, jobserver) for item in order]
         runs = []
         for done in concurrent.futures.as_completed(builds):
-            key, error, seconds = done.result()
-            mine = [test for test in tests if (test.filelist, test.top) == key]
+            key, error, figures = done.result()
+            build_table.append((key, error, figures))
+            mine = tests_of[dirs[key]]
             if error:
                 print(f"BUILD-ERROR {key[1]} ({key[0]}): {error}", flush=True)
                 for test in mine:
@@ -235,14 +397,23 @@ def main():
                     test.detail = error
                     print(f"{test.status:15} {test.name}: {test.detail}", flush=True)
                 continue
-            print(f"BUILT {key[1]} ({key[0]}) in {seconds:.0f} s", flush=True)
-            mine.sort(key=lambda test: -durations.get(test.name, test.timeout))
+            print(f"BUILT {key[1]} ({key[0]}): verilated in {figures['verilate']:.0f} s, "
+                  f"{figures['cpp'] / 1e6:.1f} MB of C++ ({figures['slow'] / 1e6:.1f} MB at -O0) "
+                  f"compiled in {figures['compile']:.0f} s", flush=True)
             executable = os.path.join(dirs[key], "V" + key[1])
-            runs += [runners.submit(run, test, executable) for test in mine]
+            for test in mine:
+                ready.add(test, executable, durations.get(test.name, test.timeout))
+                runs.append(runners.submit(run_next, ready, jobserver))
         for future in concurrent.futures.as_completed(runs):
             test = future.result()
             detail = f": {test.detail}" if test.detail else ""
             print(f"{test.status:15} {test.name} ({test.seconds:.1f} s){detail}", flush=True)
+
+    with open(os.path.join(TEST_DIR, "builds.tsv"), "w") as handle:
+        handle.write("top\tfile list\tverilate s\tC++ bytes\tC++ bytes at -O0\tcompile s\terror\n")
+        for (filelist, top), error, figures in build_table:
+            handle.write(f"{top}\t{filelist}\t{figures['verilate']:.1f}\t{figures['cpp']}\t"
+                         f"{figures['slow']}\t{figures['compile']:.1f}\t{error or ''}\n")
 
     # Figures
     figures = [(test.name, perf) for test in tests for perf in test.perf]
