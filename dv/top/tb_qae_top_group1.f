@@ -1,2 +1,2 @@
--f dv/top/tb_qae_top.f
-+define+QAE_TEST_GROUPS=2
+// Built with group 0
+-f dv/top/tb_qae_top_group0.f

@@ -1,2 +1,2 @@
--f dv/top/tb_qae_top.f
-+define+QAE_TEST_GROUPS=1024
+// Built with group 7
+-f dv/top/tb_qae_top_group7.f

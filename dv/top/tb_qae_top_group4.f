@@ -1,2 +1,2 @@
--f dv/top/tb_qae_top.f
-+define+QAE_TEST_GROUPS=16
+// Built with group 3
+-f dv/top/tb_qae_top_group3.f

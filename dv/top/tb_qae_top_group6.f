@@ -1,2 +1,2 @@
--f dv/top/tb_qae_top.f
-+define+QAE_TEST_GROUPS=64
+// Built with group 5
+-f dv/top/tb_qae_top_group5.f
