@@ -180,10 +180,11 @@ def coroutine_bytes(path):
 def demote_coroutines(directory, prefix):
     """Moves the files that hold large coroutines to the slow class of the generated makefile.
 
-    The tests that a testbench calls are inlined into its initial block, which becomes
-    one coroutine of several megabytes. g++ takes minutes per megabyte on it at -Os and
-    seconds at -O0, and the testbench code it holds is a small part of the run time.
-    Returns the names of the moved files, largest first.
+    Verilator inlines every test task into the initial block that calls it, so a testbench
+    ends in one coroutine of several megabytes. g++ at -Os needs many minutes for one of
+    9 MB, and under a minute at -O0, which is what Verilator gives its slow files. Note that
+    the same file holds the scheduler and the sampling for assertions, which then run at
+    -O0 as well, while the RTL logic stays at -Os. Returns the moved files, largest first.
     """
     heavy = []
     for path in glob.glob(os.path.join(directory, prefix + "*.cpp")):
