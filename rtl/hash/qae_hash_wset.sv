@@ -168,8 +168,41 @@ module qae_hash_wset
     end
   end
 
-  // A new set fits when at most one set is left after this cycle
-  assign ready_o = leaving[0] || leaving[1];
+  // The older set goes ahead of every other write and read, so it surely
+  // leaves in this cycle when its writes use different banks. We take a new
+  // set on that or on a free place, not on the grants themselves, because
+  // the grants are too late for the commit that waits on ready_o.
+  logic older_clear;
+
+  always_comb begin
+    older_clear = 1'b1;
+    for (int unsigned i = 0; i < EntSlots; i++) begin
+      for (int unsigned j = i + 1; j < EntSlots; j++) begin
+        if (ent_valid_q[0][i] && ent_valid_q[0][j]
+            && ent_idx_q[0][i][BankSelW-1:0] == ent_idx_q[0][j][BankSelW-1:0]) begin
+          older_clear = 1'b0;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < SideSlots; i++) begin
+      for (int unsigned j = i + 1; j < SideSlots; j++) begin
+        if (side_valid_q[0][i] && side_valid_q[0][j]
+            && side_idx_q[0][i][BankSelW-1:0] == side_idx_q[0][j][BankSelW-1:0]) begin
+          older_clear = 1'b0;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < DirSlots; i++) begin
+      for (int unsigned j = i + 1; j < DirSlots; j++) begin
+        if (dir_valid_q[0][i] && dir_valid_q[0][j]
+            && dir_bucket_q[0][i][BankSelW-1:0] == dir_bucket_q[0][j][BankSelW-1:0]) begin
+          older_clear = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ready_o = !busy[0] || !busy[1] || older_clear;
   assign empty_o = !busy[0] && !busy[1];
   assign performed_o = performed_q;
 
@@ -238,6 +271,7 @@ module qae_hash_wset
   end
 
   `QAE_ASSERT(LoadOnlyWithRoom, load_i |-> ready_o)
+  `QAE_ASSERT(ReadyMeansRoom, ready_o |-> (leaving[0] || leaving[1]))
   `QAE_ASSERT(OlderSetFirst, busy[1] |-> (busy[0] || leaving[0]))
   `QAE_ASSERT(OlderDirAfterEntries, (dir_go[0] != '0) |-> ((ent_valid_q[0] & ~ent_go[0]) == '0))
   `QAE_ASSERT(
