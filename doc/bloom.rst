@@ -58,8 +58,17 @@ Every bank then serves the oldest waiting access for it in each cycle, where
 the slots from the head of the window come first and lane 0 comes before
 lane 3 within a slot. The grant is registered and drives the bank in the next
 cycle, and the read data is checked against the mask in the cycle after.
-The oldest slot leaves for the output register as soon as all its lanes are
-done, so beats leave in order, one per cycle.
+The oldest slot leaves as soon as all its lanes are done, so beats leave in
+order, one per cycle.
+
+The beats of the window (about 9.3 Kbit) are kept in a RAM of eight words
+behind the ``qae_ram_1r1w`` wrapper, and only the bank, row, mask and lane
+flags stay in flops. A slot is written when its beat enters and read when it
+leaves, so the two ports never meet on one address. The read data arrives a
+cycle later and goes into a two-beat output queue together with the miss
+flags. A beat is read out only when the queue will have room for it, counting
+a read still on its way, so the output keeps one beat per cycle under
+backpressure.
 
 A set writes its word back (read data OR mask) in the cycle after the read,
 so that bank gets no grant in that cycle. Two sets of the same word are

@@ -2,11 +2,11 @@
 
 // Blocked Bloom filter between qae_keynorm and its consumers. A key maps to
 // one 64-bit word of one bank and sets or tests three bits of that word, so
-// every row costs one access in one bank. Beats wait
-// in a window of slots while each bank serves its oldest request, and leave
-// in order once all their lanes are done. A set is a read and a write of its
-// word, so a bank that has just read for a set is not granted in the next
-// cycle, which is when it writes back.
+// every row costs one access in one bank. Beats wait in a window of slots,
+// kept in a RAM, while each bank serves its oldest request, and leave in
+// order through a two-beat output queue once all their lanes are done. A set
+// is a read and a write of its word, so a bank that has just read for a set
+// is not granted in the next cycle, which is when it writes back.
 module qae_bloom
   import qae_pkg::*;
 #(
@@ -100,7 +100,6 @@ module qae_bloom
   // ---------------------------------------------------------------------------
 
   logic      [ Slots-1:0]            slot_valid_q;
-  key_beat_t [ Slots-1:0]            slot_beat_q;
   logic      [ Slots-1:0][Lanes-1:0] pending_q;
   logic      [ Slots-1:0][Lanes-1:0] done_q;
   logic      [ Slots-1:0][Lanes-1:0] miss_q;
@@ -113,9 +112,16 @@ module qae_bloom
   logic                              enter;
   logic                              retire;
   logic                              out_free;
-  logic                              out_valid_q;
-  key_beat_t                         out_q;
   logic      [ Lanes-1:0]            asks;
+
+  // Beat RAM read and the output queue
+  logic                              read_q;
+  logic      [ Lanes-1:0]            read_miss_q;
+  key_beat_t                         read_beat;
+  key_beat_t                         read_out;
+  logic      [       1:0]            queue_count;
+  logic                              queue_pop;
+  logic                              queue_valid;
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -125,7 +131,10 @@ module qae_bloom
 
   assign key_ready_o = alive_q && !clearing_q && !clear_i && (count_q != CountW'(Slots) || flush_i);
   assign enter = key_valid_i && key_ready_o && !flush_i;
-  assign out_free = !out_valid_q || key_ready_i;
+  // A beat read from the RAM lands in the queue a cycle later, so the read
+  // counts against the queue's two places until then.
+  assign queue_pop = key_valid_o && key_ready_i;
+  assign out_free = (2'(queue_count) + 2'(read_q) - 2'(queue_pop)) < 2'd2;
   assign retire = slot_valid_q[head_q] && (done_q[head_q] == '1) && out_free;
 
   // ---------------------------------------------------------------------------
@@ -251,7 +260,8 @@ module qae_bloom
       head_q       <= '0;
       tail_q       <= '0;
       count_q      <= '0;
-      out_valid_q  <= 1'b0;
+      read_q       <= 1'b0;
+      read_miss_q  <= '0;
     end else if (flush_i) begin
       slot_valid_q <= '0;
       pending_q    <= '0;
@@ -260,7 +270,8 @@ module qae_bloom
       head_q       <= '0;
       tail_q       <= '0;
       count_q      <= '0;
-      out_valid_q  <= 1'b0;
+      read_q       <= 1'b0;
+      read_miss_q  <= '0;
     end else begin
       for (int unsigned b = 0; b < Banks; b++) begin
         if (grant[b].valid) pending_q[grant[b].slot][grant[b].lane] <= 1'b0;
@@ -282,24 +293,61 @@ module qae_bloom
         tail_q <= tail_q + 1'b1;
       end
       count_q <= count_q + CountW'(enter) - CountW'(retire);
-      if (out_free) out_valid_q <= retire;
+      read_q  <= retire;
+      if (retire) read_miss_q <= miss_q[head_q];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (enter) begin
-      slot_beat_q[tail_q] <= key_i;
       set_q[tail_q] <= cfg_i.set;
       for (int unsigned l = 0; l < Lanes; l++) probe_q[tail_q][l] <= probe_of(key_i.rec[l].hash);
     end
-    if (retire) begin
-      out_q <= slot_beat_q[head_q];
-      for (int unsigned l = 0; l < Lanes; l++) out_q.rec[l].bloom_miss <= miss_q[head_q][l];
-    end
   end
 
-  assign key_valid_o = out_valid_q && !flush_i;
-  assign key_o = out_q;
+  // ---------------------------------------------------------------------------
+  // Beat RAM and output queue
+  // ---------------------------------------------------------------------------
+
+  // A slot is read only while valid and written only while free, so the two
+  // ports never meet on one address.
+  qae_ram_1r1w #(
+      .Width($bits(key_beat_t)),
+      .Depth(Slots)
+  ) u_beats (
+      .clk_i  (clk_i),
+      .re_i   (retire),
+      .raddr_i(head_q),
+      .rdata_o(read_beat),
+      .we_i   (enter),
+      .waddr_i(tail_q),
+      .wdata_i(key_i)
+  );
+
+  always_comb begin
+    read_out = read_beat;
+    for (int unsigned l = 0; l < Lanes; l++) read_out.rec[l].bloom_miss = read_miss_q[l];
+  end
+
+  qae_fifo #(
+      .T    (key_beat_t),
+      .Depth(2)
+  ) u_out_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (read_q),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data_i  (read_out),
+      .out_valid_o(queue_valid),
+      .out_ready_i(key_ready_i),
+      .out_data_o (key_o),
+      .count_o    (queue_count)
+  );
+
+  assign key_valid_o = queue_valid && !flush_i;
   assign ready_o = !clearing_q;
 
   // ---------------------------------------------------------------------------
@@ -312,6 +360,8 @@ module qae_bloom
   `QAE_ASSERT_KNOWN(BloomReadyKnown, {key_ready_o, key_valid_o, ready_o})
   `QAE_ASSERT(BloomOutHeld, key_stall |=> (flush_i || (key_valid_o && $stable(key_o))))
   `QAE_ASSERT(BloomCountBound, count_q <= CountW'(Slots))
+  `QAE_ASSERT(BloomQueueRoom, read_q |-> (queue_count < 2'd2 || queue_pop))
+  `QAE_ASSERT(BloomPortsApart, (retire && enter) |-> (head_q != tail_q))
   `QAE_ASSERT(BloomNoEntryInClear, clearing_q |-> !enter && (count_q == '0))
   `QAE_ASSERT(BloomModesApart, !(cfg_i.set && cfg_i.test))
   `QAE_COVER(BloomConflict, grant[0].valid && pending_q != '0 && count_q > 1)
