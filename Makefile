@@ -43,14 +43,19 @@ mutants:
 	$(PYTHON) scripts/run_mutants.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # Layout flow, outside CI. SYNTH_TOP may name one unit (qae_cmd, qae_hash and
-# so on), which is synthesized and timed alone in build/synth/<unit>.
+# so on), which is synthesized and timed alone in build/synth/<unit>. A unit
+# that is not yet in rtl/qae.f (qae_part, qae_spill, qae_merge) is read from
+# its own file list in rtl/builds.txt unless SYNTH_FLIST is given.
 SYNTH_WORK = $(CURDIR)/build/synth/$(SYNTH_TOP)
+SYNTH_UNIT_FLIST = $(word 3,$(shell awk '$$2 == "$(SYNTH_TOP)" {print; exit}' rtl/builds.txt))
+SYNTH_LIST = $(if $(filter command line,$(origin SYNTH_FLIST)),$(SYNTH_FLIST),$(or \
+             $(SYNTH_UNIT_FLIST),$(SYNTH_FLIST)))
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(SYNTH_WORK)
-	$(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk WORK_HOME=$(SYNTH_WORK) \
-	  QAE_TIMING_DIR=$(SYNTH_WORK) synth
+	$(FLOW) SYNTH_FLIST=$(SYNTH_LIST) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk \
+	  WORK_HOME=$(SYNTH_WORK) QAE_TIMING_DIR=$(SYNTH_WORK) synth
 	@cat $(SYNTH_WORK)/summary.txt
 
 # Cells of every module before mapping, reduced size, in build/synth/stat.txt
