@@ -91,13 +91,23 @@ register takes the tag. A rejected descriptor, or one whose fetch failed,
 waits for a free slot that is not reserved and goes to the completion writer.
 HEAD advances when that completion write has ended.
 
+The slot remembers the queue of the last job it started. A rejection of that
+queue is not offered to the completion writer until the sequencer is idle
+again, which is after the job's completion has been written, so the
+completions of one queue stay in ring order. We take the start condition of
+the slot (sequencer idle, engine enabled, no fault, a slot to reserve) as the
+sign that the job has ended, because its other terms would hold the rejection
+back anyway. If the job failed, its completion halts the queue in the same
+edge and the slot drops the rejection, so the descriptor is fetched and
+checked again after the clear. A rejection of another queue does not wait.
+
 The slot drops its descriptor, without touching HEAD, in any cycle in which
 its queue is halted or disabled before the job starts or the rejection write
 is issued. A ring change needs the queue disabled, so it is covered by the
 same test. A fetch that is still outstanding when this happens is marked and
-thrown away when its data returns. Nothing else reaches the slot: an abort or
-an error of the running job only acts on the sequencer, and RdCmd reads are
-never dropped by qae_axi.
+thrown away when its data returns. An abort or an error of the running job
+only acts on the sequencer and reaches the slot only through the halt of its
+own queue, and RdCmd reads are never dropped by qae_axi.
 
 Checks
 ------
@@ -288,4 +298,6 @@ pulses after random delays). Its tests are listed in
 ``dv/unit/cmd/tests.txt``: register access rules, WRR order against a
 round-by-round model, every join type's configuration, checks 1 to 6 with
 their details, data path errors, abort in four phases, the device fault, a
-full completion ring, prefetch discard and reset in the middle of a job.
+full completion ring, prefetch discard, the ring order of a rejected prefetch
+behind a passing and a failing job of its queue (``cmd_cpl_order``), and reset
+in the middle of a job.

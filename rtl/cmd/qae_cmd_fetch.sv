@@ -4,8 +4,8 @@
 // descriptor through RdCmd, runs checks 1 to 5 on it, and then either waits
 // for the sequencer to start it or hands a rejection to the completion
 // writer. The slot belongs to the descriptor's queue: a halt or disable of
-// that queue drops it without touching HEAD, and nothing the running job
-// does reaches it.
+// that queue drops it without touching HEAD. A rejection of the running job's
+// queue waits until that job has completed.
 module qae_cmd_fetch
   import qae_pkg::*;
   import qae_cmd_pkg::*;
@@ -65,6 +65,9 @@ module qae_cmd_fetch
   logic                     check_ok;
   err_code_e                check_code;
   logic        [      63:0] check_detail;
+  logic                     job_open_q;
+  logic        [QueueW-1:0] job_queue_q;
+  logic                     behind_job;
 
   // The slot's queue went away: halted, disabled, or its ring was changed
   // (which needs it disabled first). A TAIL moved back onto HEAD also drops
@@ -73,6 +76,27 @@ module qae_cmd_fetch
       || (queue_i[queue_q].head == queue_i[queue_q].tail);
 
   assign grant_en_o = (state_q == SlotEmpty) && ctrl_en_i && !fault_i;
+
+  // Queue of the running job
+  //
+  // A rejection of that queue waits for the job's completion so that one
+  // queue completes in ring order. We read start_ok_i as the end of the job,
+  // because the sequencer only goes idle once its completion is written, and
+  // the other terms of start_ok_i hold back a rejection as well. A failed job
+  // halts the queue in the same edge, which drops the rejection.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_open_q  <= 1'b0;
+      job_queue_q <= '0;
+    end else if (start_o) begin
+      job_open_q  <= 1'b1;
+      job_queue_q <= queue_q;
+    end else if (start_ok_i) begin
+      job_open_q <= 1'b0;
+    end
+  end
+
+  assign behind_job = job_open_q && (job_queue_q == queue_q);
 
   qae_cmd_check u_check (
       .clk_i   (clk_i),
@@ -178,7 +202,7 @@ module qae_cmd_fetch
   // rejected descriptors wait for CTRL enable like job starts, so firmware
   // sees no completion traffic once it has disabled the engine and the
   // running job has ended.
-  assign rej_valid_o = (state_q == SlotReject) && !drop_now && ctrl_en_i;
+  assign rej_valid_o = (state_q == SlotReject) && !drop_now && ctrl_en_i && !behind_job;
   assign rej_req_o = '{rec: rec_q, rejected: 1'b1};
 
   // Assertions
@@ -193,5 +217,6 @@ module qae_cmd_fetch
   `QAE_COVER(fetch_drop_ready, (state_q == SlotReady) && drop_now)
   `QAE_COVER(fetch_drop_in_flight, (state_q == SlotData) && drop_now)
   `QAE_COVER(fetch_reject, (state_q == SlotReject) && rej_take_i)
+  `QAE_COVER(fetch_reject_behind_job, (state_q == SlotReject) && behind_job && !drop_now)
 
 endmodule

@@ -1573,6 +1573,71 @@ module tb_cmd;
     ring_log2 = 4;
   endtask
 
+  // A prefetch of the running job's queue that fails its checks completes
+  // after that job, and a failing job drops it until the halt is cleared
+  task automatic test_cpl_order();
+    int idx_a;
+    int idx_b;
+    int idx_c;
+    int idx_other;
+    int position_a;
+    int position_b;
+    job_desc_t bad;
+    fw_init();
+    axil_write(qreg(3, QRegWeight), 4);
+    for (int variant = 0; variant < 2; variant++) begin
+      string what;
+      int start_count;
+      what = variant ? "failing job" : "passing job";
+      start_count = got_cpl.size();
+      axil_write(RegCtrl, 0);
+      fw_submit(3, make_desc(OpJoinInner, 32'hC0, make_table(20, variant ? (ScFull | ScSlow) : ScSlow),
+                             make_table(3, 0)), idx_a);
+      bad = make_desc(OpJoinInner, 32'hC1, make_table(3, 0), make_table(3, 0));
+      bad.opcode = 4'hF;
+      fw_submit(3, bad, idx_b);
+      fw_submit(3, make_desc(OpJoinInner, 32'hC2, make_table(3, 0), make_table(3, 0)), idx_c);
+      // A rejection of another queue is free to pass the running job
+      bad.tag = 32'hC6;
+      fw_submit(6, bad, idx_other);
+      enable_engine();
+
+      fw_collect(variant ? 2 : 3);
+      position_a = -1;
+      position_b = -1;
+      for (int i = start_count; i < got_cpl.size(); i++) begin
+        if (got_cpl[i].tag == 32'hC0) position_a = i;
+        if (got_cpl[i].tag == 32'hC1) position_b = i;
+      end
+      if (position_a < 0) fail({what, ": no completion of job A"});
+      if (variant == 0) begin
+        check_cpl(got_cpl[position_a], ok_job(3, idx_a, 32'hC0, 20, 3), {what, ": job A"});
+        if (position_b < 0) fail({what, ": no completion of descriptor B"});
+        check_cpl(got_cpl[position_b], err_job(3, idx_b, 32'hC1, ErrOpcode, 64'hF),
+                  {what, ": descriptor B"});
+        if (position_b < position_a) fail({what, ": B completed before A"});
+      end else begin
+        check_cpl(got_cpl[position_a], err_job(3, idx_a, 32'hC0, ErrTableFull, 64'(FullRow)),
+                  {what, ": job A"});
+        if (position_b >= 0) fail({what, ": B completed while A failed"});
+        repeat (2000) @(posedge clk);
+        expect_reg(qreg(3, QRegHead), idx_b, {what, ": B dropped by the halt"});
+        axil_write(qreg(3, QRegCtrl), 32'h5);
+        fw_collect(1);
+        check_cpl(got_cpl[$], err_job(3, idx_b, 32'hC1, ErrOpcode, 64'hF),
+                  {what, ": B after the clear"});
+      end
+
+      // The queue halts on B, so C waits for the clear
+      repeat (2000) @(posedge clk);
+      expect_reg(qreg(3, QRegHead), idx_c, {what, ": HEAD at C"});
+      axil_write(qreg(3, QRegCtrl), 32'h5);
+      fw_collect(1);
+      check_cpl(got_cpl[$], ok_job(3, idx_c, 32'hC2, 3, 3), {what, ": job C"});
+      axil_write(qreg(6, QRegCtrl), 32'h5);
+    end
+  endtask
+
   // Reset in the middle of a job, then a register access right after it
   task automatic test_reset();
     int idx;
@@ -1695,6 +1760,7 @@ module tb_cmd;
       "cmd_fault": `TB_CMD_TEST(1, test_fault())
       "cmd_cpl_full": `TB_CMD_TEST(1, test_cpl_full())
       "cmd_prefetch": `TB_CMD_TEST(2, test_prefetch())
+      "cmd_cpl_order": `TB_CMD_TEST(2, test_cpl_order())
       "cmd_reset": `TB_CMD_TEST(3, test_reset())
       "cmd_split_read": `TB_CMD_TEST(3, test_split_read())
       default: fail({"unknown test ", test_name});
