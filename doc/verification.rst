@@ -106,7 +106,11 @@ ready and both valids at once. The qae_axi unit testbench turns on
 failed burst, every B response, the response sent for each line and the cycle
 each read burst completed, and it counts the cycles in which WREADY was
 offered. A write watch keeps the cycle of every W beat into its range, which
-is how the performance tests time output and partition writes.
+is how the performance tests time output and partition writes, and it adds
+up the bytes strobed into the range. The firmware model watches the scratch
+region of every job that has one, so a test can hold ``bytes_written`` of a
+spilling join or a sort against the bytes that really reached scratch
+memory.
 
 Read bursts are returned in a random order among those that are due, and every
 R beat is drawn afresh, so beats of different IDs interleave. Bursts of one ID
@@ -209,7 +213,11 @@ Running the tests
 -----------------
 
 Each line of ``dv/top/tests.txt`` names a test, its file list, its top module
-and its plusargs. Every test runs under Verilator with ``--binary --timing
+and its plusargs. ``dv/top/long/tests.txt`` has the same format and holds the
+tests that simulate for longer than CI allows (the grace join of 100,000 build
+rows and the sort of 500,000 rows). They are run by hand before a release with
+``make test TESTS='^(join_grace_large|sort_large)$'``, and the discovery of
+the test runner must leave that list out of the CI run. Every test runs under Verilator with ``--binary --timing
 --assert``, random initial state (``--x-assign unique --x-initial unique``,
 ``+verilator+rand+reset+2``) and a fixed seed. A test prints ``TEST PASSED`` as
 its last line, or ``TEST FAILED:`` with the reason and stops with ``$fatal``.
@@ -332,9 +340,11 @@ specification.
 ``sys_abort_s21`` runs ``sys_abort`` with a second seed, on which an abort
 lands while qae_pagedec has a read request waiting.
 
-Three system tests check rules that the specification settled later. Each
+Seven system tests check rules that the specification settled later. Each
 takes its expectation from the reference model (``qae_wrr_model`` for the
-scheduler, ``reg_named_mask`` for the named bits of a register).
+scheduler, ``reg_named_mask`` for the named bits of a register, and
+``qae_ref_model`` for grace joins and sorts). The four of spills and merges
+wait for grace partitioning and sort and are known issues until then.
 
 .. list-table::
    :header-rows: 1
@@ -358,6 +368,30 @@ scheduler, ``reg_named_mask`` for the named bits of a register).
        check 1, or its descriptor fetch fails, while A runs. A's completion
        comes first, B's follows, C waits for the clear. When A itself fails,
        B's prefetch is dropped and B completes once, after the clear.
+   * - ``sys_spill_err``
+     - One job on every queue, queue 3 with a full outer grace join of 1,500
+       build rows at capacity 256. SLVERR on the first burst written to its
+       scratch region (a partition write), and in a second round on the
+       first burst read from it (a reload). Queue 3 ends with
+       ``ERR_WRITE_RESP`` or ``ERR_READ_RESP`` whose detail names the failed
+       burst and halts. The seven plain joins are correct and their queues
+       stay unhalted. After the clear the same join is correct on queue 3.
+   * - ``sys_run_err``
+     - As ``sys_spill_err`` with a sort of 3,000 rows in runs of 256 on queue
+       3: SLVERR on a run write, then on a merge read.
+   * - ``sys_spill_reset``
+     - A reset while a left outer grace join of 4,000 build rows (capacity
+       512) writes its partitions, at its first partition burst and then 20
+       to 400 cycles later. A register read and write land in the first cycle
+       after the reset, every queue reads as reset, and the same join then
+       runs correctly.
+   * - ``sys_merge_abort``
+     - A sort of 20,000 rows in runs of 1,024 is aborted at its first merge
+       read while a join waits on another queue. The sort ends with
+       ``ERR_ABORTED`` and a halt, the join is correct, and after the clear
+       the sort is correct. The same sort is then reset in its merge, with a
+       register access in the first cycle after the reset, and runs correctly
+       afterwards.
 
 Environment self-tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -415,6 +449,15 @@ point is marked as required.
    * - every error code 1 to 12 and 14 reached through the ports
      - ``sys_desc_checks``, ``sys_page_err``, ``sys_abort``
      - yes
+   * - ``ERR_SCRATCH_OVERFLOW`` (13) through the ports, for a join and a
+       sort
+     - ``join_grace_scratch``, ``sort_region``
+     - yes, once grace joins and sorts are built
+   * - a write error and a read error on scratch memory, an abort and a reset
+       in a merge, a reset in a spill
+     - ``sys_spill_err``, ``sys_run_err``, ``sys_merge_abort``,
+       ``sys_spill_reset``
+     - yes, once grace joins and sorts are built
 
 Design review
 -------------

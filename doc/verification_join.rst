@@ -29,25 +29,86 @@ counters. It works in the order the engine does.
 4. Probe rows are matched by their 16-byte normalized key. The seven join
    types follow the result table of the specification, including null-key
    rows on either side and the three NOT IN cases.
-5. A sort orders the surviving rows by the 16-byte sort key and then the row
-   ID, cuts the list at top-K and writes the fields of the chosen format.
+5. A sort first checks its scratch region against the row count of the
+   table descriptor, then orders the surviving rows by the 16-byte sort key
+   and then the row ID, cuts the list at top-K and writes the fields of the
+   chosen format.
 6. ``rows_in``, ``rows_out``, ``parts_spilled``, ``bytes_read`` (the 64-byte
    lines covering each column stream read, once per column use) and
    ``bytes_written`` are derived. A NOT IN job whose build side holds a null
    key reads no probe column. The column uses are the key columns in key
-   order, the payload column, and one per predicate.
+   order, the payload column, and one per predicate. The lines that hold
+   bitmap words 64 and up of a nullable page are added once more for every
+   use of the column. The page encoder records where those lines are.
 
 The features that the specification still lists as not built (sort, top-K,
 predicates, grace partitioning) each have a flag in the model. With the flag
 clear the model follows the specification as it stands (``ERR_UNSUPPORTED``,
 ``ERR_TABLE_FULL``). A test of a feature sets the flag, so it expects the
-finished feature and stays a known issue until the design has it. With grace
-partitioning, a full table no longer ends the job and the result is that of an
-unlimited table. The specification does not yet say what the extra passes
-of a grace join add to ``rows_in`` and ``bytes_read`` or how partitions are
-counted, so for a grace join those two counters are checked as lower bounds
-and ``parts_spilled`` as at least one. Every other counter is exact, and the
-queue's status registers (including ``PARTS``) must equal the completion.
+finished feature and stays a known issue until the design has it. The rules
+below for grace joins and sorts are the ones the designers build to in this
+release. Where the specification does not carry them yet, the model follows
+them as written here.
+
+Grace joins
+~~~~~~~~~~~
+
+With grace partitioning, a full table no longer ends the job and the result
+is that of an unlimited table. ``rows_in`` is exact, each input row counted
+once however often the table is read. Every non-null build row that passes
+the predicates lands in the level-0 partition of hash bits [31:26], and
+``parts_spilled`` counts the partitions that receive a record. A level-0
+partition that does not fit the capacity when it is reloaded is split at
+level 1 by bits [25:20], and its non-empty level-1 partitions count too. The
+probe side counts nothing.
+
+Whether a reloaded partition overflows depends on its record order when the
+rows fit the capacity but their whole stripes do not, because the last stripe
+is cut at the top of the table. The flush order is the design's own, so in
+that case ``parts_spilled`` is checked as a range, from the count without the
+partition's level-1 split to the count with it. For example, three rows of
+one key fit capacity 3 only when the third row's stripe of two is cut to one.
+Under NOT IN with a null build key the count may be anything up to the full
+figure.
+
+The scratch region must hold the level-0 regions, each 28 bytes per record
+plus 12 per group of 16 rounded up to 256 bytes, first for the build side and
+then for the probe side. When no partition can overflow and the Bloom filter
+is off, the model knows the whole need, and a smaller region ends the job with
+``ERR_SCRATCH_OVERFLOW`` (detail free). A region smaller than the build side's
+regions always does. This region rule comes from the qae_part design note and
+is not yet in the specification.
+
+``bytes_read`` is at least the figure of one pass over the inputs plus every
+scratch line the memory model saw read. The scratch share of
+``bytes_written`` (the figure less the result records) must be positive, a
+multiple of 64, at most the scratch region, and equal to the bytes the memory
+model saw strobed into the scratch region.
+
+Sorts
+~~~~~
+
+``capacity`` is the run size, a power of two from 16 to 8,192 (zero for
+8,192, and 1,024 at the reduced size), and any other value ends the job with
+``ERR_REGION`` (0). ``fan_in`` is the merge fan-in, zero for 64. With R runs
+of the table's row count before predicates, the scratch region must hold the
+rows as 32-byte records rounded up to lines, twice that when R is above the
+fan-in, or the job ends with ``ERR_SCRATCH_OVERFLOW`` before it reads a page
+or writes a line.
+
+The surviving rows form runs of the run size in input order, each cut at
+top-K. While more runs remain than the fan-in, a pass merges each group of
+fan-in consecutive runs into one run, again cut at top-K, and the final pass
+writes the output. ``bytes_written`` is the output plus 32 bytes for every
+record written to any run, and, without top-K, ``bytes_read`` is the table
+lines plus every line of every run read by every pass. For example, 40 rows
+in runs of 16 at fan-in 2 give runs of 16, 16 and 8, one pass to runs of 32
+and 8, and the final merge, so 40 run lines are read and 80 records are
+written to runs. With top-K the merge may stop inside a run, so
+``bytes_read`` is then a lower bound. ``parts_spilled`` is zero.
+
+Every other counter is exact, and the queue's status registers (including
+``PARTS``) must equal the completion.
 
 The package also holds ``qae_wrr_model``, the scheduling order from a given
 pointer and grant count, and ``reg_named_mask``, the named bits of every
@@ -206,6 +267,23 @@ built yet" and must pass once the feature is right.
      - overflow on the last insert for every join type, three null-key build
        rows right after the overflow row under right and full outer, NOT IN
        with a null build key in the spilled part and without one
+   * - ``join_grace_hot``
+     - 32,768 build rows of one key at capacity 8,192 (one partition at each
+       level, then chunks) under inner, full outer, semi and anti joins, and
+       under right outer without a match, and 32,769 rows of one key on the
+       full table
+   * - ``join_grace_boundary``
+     - the boundary pair of the design review for every join type: at
+       capacity 8, rows A A A B C D E fill the table with room left in the
+       stripe of A, then a new key F and a younger A arrive together, and G
+       follows
+   * - ``join_grace_scratch``
+     - inner, full outer and anti grace joins with a scratch region of
+       exactly the level-0 need, and one line less (``ERR_SCRATCH_OVERFLOW``)
+   * - ``join_long_bitmap``
+     - inner, left and right outer joins over nullable pages of 5,000 to
+       12,000 rows, whose bitmap lines past word 64 count twice in
+       ``bytes_read``, with the key column also the payload column
    * - ``sort_random``, ``sort_formats``, ``sort_topk``, ``sort_pred``
      - one to four key columns of any type within 16 bytes with per-column
        direction and null placement, all three formats, top-K of 1 to beyond
@@ -219,6 +297,34 @@ built yet" and must pass once the feature is right.
    * - ``sort_oracle``
      - the generated sort cases, including one worked by hand, against
        sqlite3 and NumPy
+   * - ``sort_fan_in``
+     - runs of 16 and 32 set by ``capacity``: 64 runs in one pass, 65 runs at
+       fan-in 64 (two passes), 65 runs at fan-in 8, 5 runs at fan-in 2 and
+       132 runs at fan-in 64
+   * - ``sort_topk_runs``
+     - 300 rows in runs of 16 at fan-in 4: top-K of 1, 5 (below one run), 40
+       (across runs), 299, 300 and zero
+   * - ``sort_edges``
+     - 3,000 rows of three keys in runs of 64 in all three formats
+       (stability), one row, exactly one run of 256 and one row more, and
+       doubles with -0.0, +0.0, NaN and nulls in runs of 16 under every
+       direction and null placement
+   * - ``sort_region``
+     - run sizes 24, 8, 16,384 and 1,000 (``ERR_REGION``, nothing read or
+       written), a run size of 8,192, and scratch regions of exactly the need
+       and one line less for one pass and for several
+       (``ERR_SCRATCH_OVERFLOW`` before any read or write)
+
+Long tests
+----------
+
+Two tests simulate too long for CI and are listed in
+``dv/top/long/tests.txt``. ``join_grace_large`` is a full outer grace join of
+100,000 build rows (a tenth on one key, 2% nulls) against 40,000 probe rows on
+the full table. ``sort_large`` is the sort of the firmware example, 500,000
+rows keyed on the i32 column 4 descending with nulls last and then the u64
+column 8 of a nine-column table, with (row ID, payload) output. Both wait for
+their features, so their run time has not been measured.
 
 Performance tests
 -----------------

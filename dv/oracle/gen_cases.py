@@ -257,7 +257,7 @@ def make_sort_case(name, spec):
         return next(i for i, c in enumerate(columns) if c["role"] == role)
 
     return {
-        "name": name, "op": "sort", "fmt": spec.get("fmt", 0), "capacity": 0,
+        "name": name, "op": "sort", "fmt": spec.get("fmt", 0), "capacity": spec.get("capacity", 0),
         "grace": False, "out_lines": spec.get("out_lines", 0),
         "page_rows": spec.get("page_rows", 1024), "enc_mode": spec.get("enc_mode", -1),
         "tag": spec.get("tag", rng.getrandbits(32)), "topk": spec.get("topk", 0),

@@ -262,7 +262,7 @@ module qae_axi_mem
         end
         line = (b.addr >> 6) + longint'(i);
         if (beat.strb != 0) store.check_write_beat(line << 6);
-        store.note_w_beat(line << 6, beat.cycle, beat.offered);
+        store.note_w_beat(line << 6, beat.cycle, beat.offered, $countones(beat.strb));
         if (store.line_writes.exists(line)) store.line_writes[line]++;
         else store.line_writes[line] = 1;
         store.line_aw_cycle[line] = b.aw_cycle;

@@ -51,6 +51,7 @@ package qae_env_pkg;
     // count of cycles with WREADY offered up to that beat
     longint unsigned w_cycle[$];
     longint unsigned w_offered[$];
+    longint unsigned w_bytes;
   } mem_watch_t;
 
   typedef struct {
@@ -283,6 +284,7 @@ package qae_env_pkg;
       watch.bursts = 0;
       watch.data_seen = 1'b0;
       watch.data_cycle = 0;
+      watch.w_bytes = 0;
       watches.push_back(watch);
       return watches.size() - 1;
     endfunction
@@ -301,12 +303,13 @@ package qae_env_pkg;
 
     // W beat of a line, known once its burst is paired with its address
     function void note_w_beat(longint unsigned line_addr, longint unsigned beat_cycle,
-                              longint unsigned offered);
+                              longint unsigned offered, int unsigned strobed = 0);
       foreach (watches[i]) begin
         if (watches[i].is_write && line_addr < watches[i].hi && line_addr + 64 > watches[i].lo)
         begin
           watches[i].w_cycle.push_back(beat_cycle);
           watches[i].w_offered.push_back(offered);
+          watches[i].w_bytes += longint'(strobed);
         end
       end
     endfunction
@@ -516,6 +519,8 @@ package qae_env_pkg;
       w = width_bits(col.col_type, col.width);
       is_signed = is_signed_type(col.col_type);
       stream_words = 0;
+      col.reread_first.delete();
+      col.reread_last.delete();
       if (page_rows == 0 || page_rows > 65535) qae_fail($sformatf("page_rows %0d", page_rows));
 
       for (int unsigned first = 0; first < rows; first += page_rows) begin
@@ -566,6 +571,13 @@ package qae_env_pkg;
         words[0] = header[63:0];
         words[1] = header[127:64];
         foreach (words[i]) mem.write64(addr + 8 * longint'(stream_words + i), words[i]);
+        if (has_nulls && page_n > 64 * 64) begin
+          longint unsigned late;
+          late = addr + 8 * longint'(stream_words + 2 + 64);
+          col.reread_first.push_back(late >> 6);
+          col.reread_last.push_back((addr + 8 * longint'(stream_words + 2 + (page_n + 63) / 64) - 1)
+                                    >> 6);
+        end
         stream_words += words.size();
       end
       col.stream_addr  = addr;
@@ -842,13 +854,14 @@ package qae_env_pkg;
         mem.allow_write(sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines));
       end
 
-      if (watch_writes) begin
+      // Scratch writes are always watched, because bytes_written of a job
+      // that spills must equal its records plus the bytes strobed into scratch
+      if (watch_writes)
         sub.out_watch = mem.add_watch(sub.out_base, sub.out_base + 64 * longint'(sub.out_lines),
                                       1'b1);
-        if (sub.scratch_lines != 0)
-          sub.scratch_watch = mem.add_watch(
-              sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines), 1'b1);
-      end
+      if (sub.scratch_lines != 0)
+        sub.scratch_watch = mem.add_watch(
+            sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines), 1'b1);
 
       // Predicate block, four 16-byte entries
       if (job.pred.size() != 0) begin
@@ -872,6 +885,7 @@ package qae_env_pkg;
       d.fmt = 2'(job.fmt);
       d.bloom = job.bloom;
       d.capacity = 16'(job.capacity);
+      d.fan_in = 8'(job.fan_in);
       d.tag = job.tag;
       d.build_table = sub.build_td;
       d.probe_table = sub.probe_td;

@@ -161,7 +161,12 @@ package qae_ref_case_pkg;
         return 1'b0;
       end
       $fclose(fd);
-      if (job.op == OpSort) job.probe = null;
+      // A sort gets the firmware's default scratch region, two lines per
+      // 64 records and a margin, which covers a second merge pass
+      if (job.op == OpSort) begin
+        job.probe = null;
+        job.scratch_lines = job.build.rows() + 256;
+      end
       return 1'b1;
     endfunction
 

@@ -277,6 +277,7 @@ package qae_ref_pkg;
       d.fmt         = 2'(job.fmt);
       d.bloom       = job.bloom;
       d.capacity    = 16'(job.capacity);
+      d.fan_in      = 8'(job.fan_in);
       d.tag         = job.tag;
       d.build_table = 48'h1000;
       d.probe_table = 48'h2000;
@@ -317,6 +318,13 @@ package qae_ref_pkg;
         t.col[c].rows = table_h.cols[c].value.size();
       end
       return t;
+    endfunction
+
+    // Run size of a sort: a power of two from 16 to the run buffer, zero for
+    // the whole buffer
+    function bit run_size_ok(bit [15:0] capacity);
+      if (capacity == 0) return 1'b1;
+      return capacity >= 16 && 32'(capacity) <= RunRecords && $countones(capacity) == 1;
     endfunction
 
     function bit fmt_allowed(bit [3:0] opcode, bit [1:0] fmt);
@@ -367,7 +375,7 @@ package qae_ref_pkg;
         detail = 64'd3;
         return;
       end
-      if (32'(d.capacity) > table_entries) begin
+      if (is_join ? 32'(d.capacity) > table_entries : !run_size_ok(d.capacity)) begin
         status = ErrRegion;
         detail = 64'd0;
         return;
@@ -459,6 +467,8 @@ package qae_ref_pkg;
         first = col.stream_addr / 64;
         last  = (col.stream_addr + 64'(col.stream_bytes) - 1) / 64;
         total += 64 * (last - first + 1);
+        // Bitmap words 64 and up of a long nullable page are read again
+        foreach (col.reread_first[j]) total += 64 * (col.reread_last[j] - col.reread_first[j] + 1);
       end
       return total;
     endfunction
@@ -620,7 +630,112 @@ package qae_ref_pkg;
         end
       end
       res.bytes_written = res.rows_out * record_bytes(job);
+      if (res.grace) grace_counters(job, res, capacity, build_null, probe_read);
       return res;
+    endfunction
+
+    // Entries that n rows of one key take with whole stripes of 1, 2 and 4
+    function int unsigned key_entries(int unsigned rows);
+      int unsigned taken = 1;
+      int unsigned stripe = 1;
+      while (taken < rows) begin
+        taken += stripe;
+        stripe = (stripe == 1 && taken == 2) ? 2 : 4;
+      end
+      return taken;
+    endfunction
+
+    // Worst-case coded size of a partition of n records, in 256-byte blocks
+    function longint unsigned region_bytes(longint unsigned records);
+      longint unsigned coded = 28 * records + 12 * ((records + 15) / 16);
+      return (coded + 255) / 256 * 256;
+    endfunction
+
+    // Partitions of a grace join. Every non-null build row that passes the
+    // predicates lands in the level-0 partition of hash bits [31:26]. A
+    // partition whose rows need more entries than the capacity overflows on
+    // reload and is split at level 1 by bits [25:20]. Whether it overflows is
+    // certain when it has more rows than entries and impossible when its
+    // whole stripes fit. In between it depends on the reload order, which
+    // the specification leaves free, so parts_spilled becomes a range.
+    function void grace_counters(qae_job job, qae_result res, int unsigned capacity,
+                                 bit build_null, bit probe_read);
+      longint unsigned rows_of     [int unsigned];
+      longint unsigned entries_of  [int unsigned];
+      int unsigned     digits_of   [int unsigned];
+      int unsigned     rows_of_key [bit [KeyW-1:0]];
+      bit              seen_digit  [bit [11:0]];
+      longint unsigned probe_of    [int unsigned];
+      bit [KeyW-1:0]   key;
+      bit              key_null;
+      bit [31:0]       hash;
+      bit              may_overflow = 1'b0;
+      longint unsigned need = 0;
+
+      for (int unsigned r = 0; r < job.build.rows(); r++) begin
+        if (!row_passes(job, 1'b0, r)) continue;
+        join_key(job, 1'b0, r, key, key_null);
+        if (key_null) continue;
+        hash = key_hash(key);
+        if (rows_of.exists(int'(hash[31:26]))) rows_of[hash[31:26]]++;
+        else rows_of[hash[31:26]] = 1;
+        if (rows_of_key.exists(key)) rows_of_key[key]++;
+        else rows_of_key[key] = 1;
+        if (!seen_digit.exists(hash[31:20])) begin
+          seen_digit[hash[31:20]] = 1'b1;
+          if (digits_of.exists(int'(hash[31:26]))) digits_of[hash[31:26]]++;
+          else digits_of[hash[31:26]] = 1;
+        end
+      end
+      foreach (rows_of_key[k]) begin
+        int unsigned p = int'(key_hash(k) >> 26);
+        if (entries_of.exists(p)) entries_of[p] += key_entries(rows_of_key[k]);
+        else entries_of[p] = key_entries(rows_of_key[k]);
+      end
+
+      res.parts_least   = rows_of.size();
+      res.parts_spilled = rows_of.size();
+      foreach (rows_of[p]) begin
+        if (rows_of[p] > capacity) begin
+          res.parts_least   += digits_of[p];
+          res.parts_spilled += digits_of[p];
+          may_overflow = 1'b1;
+        end else if (entries_of[p] > capacity) begin
+          res.parts_spilled += digits_of[p];
+          may_overflow = 1'b1;
+        end
+      end
+      // NOT IN stops at a null build key wherever the build side holds it
+      if (job.op == OpJoinNotIn && build_null) res.parts_least = 0;
+
+      // Level-0 regions of both sides. The build side's must always fit, and
+      // both sides make the whole need when nothing goes to level 1 and no
+      // probe row is left out by the Bloom filter.
+      res.read_at_least   = 1'b1;
+      res.scratch_written = 1'b1;
+      if (job.op == OpJoinNotIn && build_null) return;
+      foreach (rows_of[p]) need += region_bytes(rows_of[p]);
+      if (64 * 64'(job.scratch_lines) < need) begin
+        res.status = ErrScratchOverflow;
+        res.detail_free = 1'b1;
+        return;
+      end
+      if (!may_overflow && !job.bloom) begin
+        for (int unsigned r = 0; probe_read && r < job.probe.rows(); r++) begin
+          if (!row_passes(job, 1'b1, r)) continue;
+          join_key(job, 1'b1, r, key, key_null);
+          if (key_null) continue;
+          hash = key_hash(key);
+          if (probe_of.exists(int'(hash[31:26]))) probe_of[hash[31:26]]++;
+          else probe_of[hash[31:26]] = 1;
+        end
+        foreach (probe_of[p]) need += region_bytes(probe_of[p]);
+        res.scratch_need = need;
+        if (64 * 64'(job.scratch_lines) < need) begin
+          res.status = ErrScratchOverflow;
+          res.detail_free = 1'b1;
+        end
+      end
     endfunction
 
     // Row ID of the first build row that finds the table full, -1 when the
@@ -666,6 +781,12 @@ package qae_ref_pkg;
       int unsigned rows = job.build.rows();
       int unsigned count;
       int unsigned fit;
+      int unsigned run_size;
+      int unsigned fan_in;
+      longint unsigned need;
+      longint unsigned runs[$];
+      longint unsigned run_bytes = 0;
+      longint unsigned run_reads = 0;
 
       // Null bytes count toward the 16 bytes, and only the table descriptor
       // says which key columns are nullable
@@ -675,6 +796,19 @@ package qae_ref_pkg;
       if (key_bytes > KeyBytes) begin
         res.status = ErrKey;
         res.err_detail = 64'd4;
+        return res;
+      end
+
+      // Scratch need from the row count of the table descriptor, before any
+      // page is read: the runs, and a second copy when merging takes more
+      // than one pass
+      run_size = (job.capacity == 0) ? RunRecords : job.capacity;
+      fan_in = (job.fan_in == 0) ? 64 : job.fan_in;
+      need = (64'(rows) * 32 + 63) / 64 * 64;
+      if ((rows + run_size - 1) / run_size > fan_in) need *= 2;
+      if (64 * 64'(job.scratch_lines) < need) begin
+        res.status = ErrScratchOverflow;
+        res.detail_free = 1'b1;
         return res;
       end
 
@@ -702,9 +836,38 @@ package qae_ref_pkg;
         res.srt.push_back(rec);
       end
 
+      // Runs of the surviving rows in input order, each cut at top-K, then
+      // merge passes over groups of fan_in consecutive runs until at most
+      // fan_in remain. Every pass reads every line of its runs once.
+      for (longint unsigned first = 0; first < all.size(); first += run_size) begin
+        longint unsigned length = (64'(all.size()) - first < run_size) ? 64'(all.size()) - first :
+            64'(run_size);
+        if (job.topk != 0 && length > job.topk) length = job.topk;
+        runs.push_back(length);
+        run_bytes += 32 * length;
+      end
+      while (runs.size() > fan_in) begin
+        longint unsigned merged[$];
+        for (int unsigned i = 0; i < runs.size(); i += fan_in) begin
+          longint unsigned length = 0;
+          for (int unsigned j = i; j < i + fan_in && j < runs.size(); j++) begin
+            length += runs[j];
+            run_reads += 64 * ((runs[j] + 1) / 2);
+          end
+          if (job.topk != 0 && length > job.topk) length = job.topk;
+          merged.push_back(length);
+          run_bytes += 32 * length;
+        end
+        runs = merged;
+      end
+      foreach (runs[i]) run_reads += 64 * ((runs[i] + 1) / 2);
+
       column_uses(job, 1'b0, cols);
       res.rows_in = 64'(rows);
       res.bytes_read = column_lines_bytes(job.build, cols);
+      // A top-K merge may stop inside a run
+      if (job.topk == 0) res.bytes_read += run_reads;
+      else res.read_at_least = 1'b1;
       res.rows_out = 64'(res.srt.size());
       if (job.out_lines != 0) begin
         fit = job.out_lines * 64 / sort_record_bytes(job.fmt);
@@ -713,7 +876,8 @@ package qae_ref_pkg;
           res.rows_out = 64'(fit);
         end
       end
-      res.bytes_written = res.rows_out * sort_record_bytes(job.fmt);
+      res.bytes_written = res.rows_out * sort_record_bytes(job.fmt) + run_bytes;
+      res.scratch_written = run_bytes != 0;
       return res;
     endfunction
 
@@ -728,6 +892,11 @@ package qae_ref_pkg;
       out.bytes_written = res.bytes_written;
       out.parts_spilled = res.parts_spilled;
       out.grace         = res.grace;
+      out.read_at_least = res.read_at_least;
+      out.parts_least   = res.parts_least;
+      out.scratch_written = res.scratch_written;
+      out.detail_free   = res.detail_free;
+      out.scratch_need  = res.scratch_need;
       out.srt           = res.srt;
       foreach (res.rec[i]) out.rec.push_back(canon_record(job, res.rec[i]));
       return out;

@@ -15,6 +15,10 @@ package qae_tb_pkg;
     // Set by the page encoder: stream address and length in memory
     longint unsigned stream_addr = 0;
     int unsigned stream_bytes = 0;
+    // Lines holding bitmap words 64 and up of a page, which the engine reads
+    // a second time: first and last line address of each such range
+    longint unsigned reread_first[$];
+    longint unsigned reread_last[$];
 
     function new(col_type_e col_type = TypeU64, int unsigned width = 8, bit nullable = 1'b0);
       this.col_type = col_type;
@@ -56,6 +60,8 @@ package qae_tb_pkg;
     int unsigned fmt = 0;
     bit          bloom = 1'b0;
     int unsigned capacity = 0;
+    // Merge fan-in of a sort, zero for 64
+    int unsigned fan_in = 0;
     bit [31:0]   tag = '0;
     qae_table    build;
     qae_table    probe;
@@ -109,10 +115,22 @@ package qae_tb_pkg;
     longint unsigned bytes_read = 0;
     longint unsigned bytes_written = 0;
     longint unsigned parts_spilled = 0;
-    // Set by the reference model for a join that goes to grace
-    // partitioning. The specification gives no exact rule yet for the rows
-    // and bytes that its extra passes read or for the partitions it counts.
+    // Set by the reference model for a join that goes to grace partitioning
     bit          grace = 1'b0;
+    // Expectations that are bounds rather than values. The flush order of
+    // the table and the end of a top-K merge are the design's own, so
+    // bytes_read is then only bounded below, and parts_spilled lies in
+    // [parts_least, parts_spilled] when a reloaded partition may or may not
+    // overflow depending on its record order.
+    bit          read_at_least = 1'b0;
+    longint unsigned parts_least = 0;
+    // bytes_written holds a scratch share beside the result records
+    bit          scratch_written = 1'b0;
+    // The error detail is not specified (ERR_SCRATCH_OVERFLOW)
+    bit          detail_free = 1'b0;
+    // Scratch bytes a grace join needs for its level-0 partitions, zero when
+    // the model cannot tell
+    longint unsigned scratch_need = 0;
   endclass
 
 endpackage

@@ -61,22 +61,21 @@ function automatic void join_test_error(string what);
   $display("JOIN CHECK FAILED: %s", what);
 endfunction
 
-// Counters of a finished job. A grace join has exact records, rows_out and
-// bytes_written. Its rows_in and bytes_read are at least those of one pass
-// over the inputs and at least one partition is spilled, because the
-// specification does not count its extra passes yet.
+// Counters of a finished job. rows_in and rows_out are exact. bytes_read is
+// a lower bound where the model says so (grace joins, top-K sorts), and
+// parts_spilled lies in the model's range. The scratch share of a grace
+// join's bytes_written is checked against the memory model afterwards.
 function automatic void join_test_counters(string what, qae_result got, qae_result want,
                                            string source);
   bit bad;
-  if (want.grace)
-    bad = got.rows_in < want.rows_in || got.bytes_read < want.bytes_read ||
-        got.parts_spilled == 0;
-  else
-    bad = got.rows_in != want.rows_in || got.bytes_read != want.bytes_read ||
-        got.parts_spilled != want.parts_spilled;
-  if (bad || got.rows_out != want.rows_out || got.bytes_written != want.bytes_written)
+  bad = got.rows_in != want.rows_in || got.rows_out != want.rows_out ||
+      got.parts_spilled < want.parts_least || got.parts_spilled > want.parts_spilled;
+  if (want.read_at_least) bad |= got.bytes_read < want.bytes_read;
+  else bad |= got.bytes_read != want.bytes_read;
+  if (!want.grace) bad |= got.bytes_written != want.bytes_written;
+  if (bad)
     join_test_error($sformatf(
-                    "%s: rows in/out %0d/%0d, bytes read/written %0d/%0d, parts %0d, %s says %0d/%0d, %0d/%0d, %0d%s",
+                    "%s: rows in/out %0d/%0d, bytes read/written %0d/%0d, parts %0d, %s says %0d/%0d, %s%0d/%s, %0d to %0d",
                     what,
                     got.rows_in,
                     got.rows_out,
@@ -86,11 +85,37 @@ function automatic void join_test_counters(string what, qae_result got, qae_resu
                     source,
                     want.rows_in,
                     want.rows_out,
+                    want.read_at_least ? "at least " : "",
                     want.bytes_read,
-                    want.bytes_written,
-                    want.parts_spilled,
-                    want.grace ? " (grace join, lower bounds on rows in, bytes read)" : ""
+                    want.grace ? "free" : $sformatf("%0d", want.bytes_written),
+                    want.parts_least,
+                    want.parts_spilled
                     ));
+endfunction
+
+// The scratch share of bytes_written is every byte the job strobed into its
+// scratch region, as the memory model saw it, in whole lines, and a job that
+// spills reads its scratch lines back on top of its table lines
+function automatic void join_test_scratch(string what, qae_sub sub, qae_result got,
+                                          qae_result want);
+  longint unsigned share;
+  longint unsigned strobed;
+  longint unsigned lines_back;
+  if (got.status != ErrNone || !want.scratch_written) return;
+  share = got.bytes_written - got.rows_out * sub.rec_bytes;
+  strobed = (sub.scratch_watch < 0) ? 0 : mem.watches[sub.scratch_watch].w_bytes;
+  lines_back = mem.lines_read(sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines));
+  if (got.bytes_written < got.rows_out * sub.rec_bytes || share == 0 ||
+      (want.grace && share % 64 != 0) || share > 64 * longint'(sub.scratch_lines))
+    join_test_error($sformatf(
+                    "%s: bytes_written %0d leaves %0d bytes of scratch beside %0d records, region %0d lines",
+                    what, got.bytes_written, share, got.rows_out, sub.scratch_lines));
+  if (share != strobed)
+    join_test_error($sformatf("%s: bytes_written counts %0d scratch bytes, %0d were strobed", what,
+                              share, strobed));
+  if (want.read_at_least && got.bytes_read < want.bytes_read + 64 * longint'(lines_back))
+    join_test_error($sformatf("%s: bytes_read %0d below the %0d table bytes and %0d scratch lines read",
+                              what, got.bytes_read, want.bytes_read, lines_back));
 endfunction
 
 function automatic string sort_text(tb_sort_t rec);
@@ -199,7 +224,7 @@ function automatic void join_test_compare(string what, qae_job job, qae_result g
   string                     why;
 
   if (got.status != want.status ||
-      (want.status != ErrOutOverflow && got.err_detail != want.err_detail)) begin
+      (want.status != ErrOutOverflow && !want.detail_free && got.err_detail != want.err_detail)) begin
     join_test_error($sformatf(
                     "%s: status %0d detail 0x%0h, expected %0d detail 0x%0h",
                     what,
@@ -245,8 +270,7 @@ function automatic void join_test_compare(string what, qae_job job, qae_result g
           $sformatf(
           "%s: detail 0x%0h, oracle %0d says 0x%0h", what, got.err_detail, i, oracle.err_detail));
     if (got.status == ErrNone) begin
-      if (oracle.rows_out != got.rows_out ||
-          (want.grace ? got.rows_in < oracle.rows_in : oracle.rows_in != got.rows_in))
+      if (oracle.rows_out != got.rows_out || oracle.rows_in != got.rows_in)
         join_test_error($sformatf(
                         "%s: rows in/out %0d/%0d, oracle %0d says %0d/%0d",
                         what,
@@ -283,6 +307,8 @@ task automatic join_test_run_got(string what, qae_job job, output qae_result got
   int unsigned               q = join_test_queue;
   longint unsigned           started;
 
+  // The firmware's default scratch region of a sort, known to the model
+  if (job.op == OpSort && job.scratch_lines == 0) job.scratch_lines = job.build.rows() + 256;
   expected = model.run(job);
   if (job.out_lines == 0 && expected.status == ErrNone)
     job.out_lines = int'((longint'(expected.rec.size() + expected.srt.size()) *
@@ -295,6 +321,7 @@ task automatic join_test_run_got(string what, qae_job job, output qae_result got
   // Streams are placed by the firmware model, so byte counts are known now
   expected = model.run(job);
   join_test_compare(what, job, got, expected, oracles);
+  join_test_scratch(what, fw.find_job(job), got, expected);
 
   fw.status(int'(q), regs);
   if (regs.status != got.status || regs.err_detail != got.err_detail ||
@@ -308,6 +335,42 @@ task automatic join_test_run_got(string what, qae_job job, output qae_result got
            got.rows_in, got.rows_out, join_perf_clock - started);
   join_test_queue = (join_test_queue + 1) % NumQueues;
 endtask
+
+// For the system tests: the features a test expects, the failures so far,
+// regions sized before a job is placed by hand, and the check of a job that
+// completed
+function automatic void join_test_features(bit grace, bit sort);
+  join_test_model.grace_built = grace;
+  join_test_model.sort_built  = sort;
+  join_test_model.topk_built  = sort;
+endfunction
+
+function automatic int unsigned join_test_failures();
+  return join_test_errors;
+endfunction
+
+function automatic void join_test_size(qae_job job);
+  qae_result expected;
+  if (job.op == OpSort && job.scratch_lines == 0) job.scratch_lines = job.build.rows() + 256;
+  if (job.op != OpSort && job.capacity != 0 && job.scratch_lines == 0) join_test_give_scratch(job);
+  expected = join_test_model.run(job);
+  if (job.out_lines == 0 && expected.status == ErrNone)
+    job.out_lines = int'((longint'(expected.rec.size() + expected.srt.size()) *
+                          qae_ref_pkg::record_bytes(job) + 63) / 64) + 1;
+endfunction
+
+function automatic void join_test_check_sub(string what, qae_sub sub);
+  qae_result got = new();
+  qae_result want;
+  qae_result no_oracles[$];
+  fw.fill_result(sub, got);
+  fw.read_records(sub, sub.cpl.rows_out, got);
+  fw.check_writes(sub, sub.cpl.rows_out);
+  want = join_test_model.run(sub.job);
+  join_test_compare(what, sub.job, got, want, no_oracles);
+  join_test_scratch(what, sub, got, want);
+  join_test_jobs++;
+endfunction
 
 // ---------------------------------------------------------------------------
 // Cases generated by the oracles
@@ -854,6 +917,139 @@ task automatic join_test_grace_edges();
   end
 endtask
 
+// One key on 32,768 build rows. Level 0 and level 1 each give the key a
+// single partition, so it is joined in chunks. The first build overflows a
+// capacity of 8,192, the second a full table on its last insert.
+task automatic join_test_grace_hot();
+  bit     [63:0] build_keys [$];
+  bit     [63:0] probe_keys [$];
+  bit            probe_nulls[$];
+  bit            no_nulls   [$];
+  bit     [63:0] hot = {$urandom(), $urandom()};
+  qae_job        job;
+  opcode_e       ops[4] = '{OpJoinInner, OpJoinFullOuter, OpJoinSemi, OpJoinAnti};
+
+  join_test_model.grace_built = 1'b1;
+  repeat (TableEntries) build_keys.push_back(hot);
+  probe_keys  = '{hot, hot ^ 64'd1, hot, 64'd0};
+  probe_nulls = '{1'b0, 1'b0, 1'b0, 1'b1};
+  foreach (ops[o]) begin
+    job = join_test_u64_job(ops[o], build_keys, no_nulls, probe_keys, probe_nulls);
+    job.capacity = TableEntries / 4;
+    job.page_rows = 4096;
+    join_test_give_scratch(job);
+    join_test_run($sformatf("one key on %0d rows, capacity %0d, op %0d", build_keys.size(),
+                            job.capacity, job.op), job);
+  end
+
+  // Nothing matches, so every chunk's scan emits its rows
+  job = join_test_u64_job(OpJoinRightOuter, build_keys, no_nulls, '{hot ^ 64'd2}, no_nulls);
+  job.capacity = TableEntries / 4;
+  job.page_rows = 4096;
+  join_test_give_scratch(job);
+  join_test_run("one key, capacity a quarter, right outer without a match", job);
+
+  build_keys.push_back(hot);
+  job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, '{hot ^ 64'd1, hot}, no_nulls);
+  job.page_rows = 4096;
+  join_test_give_scratch(job);
+  join_test_run("one key on a full table plus one row", job);
+endtask
+
+// The boundary pair of the design review: at capacity 8, rows A A A B C D E
+// fill the table and leave room in the stripe of A. The next two rows, a new
+// key F and a younger A, arrive together. F finds the table full, and the
+// younger A must go to the partitions with it, as must G after them.
+task automatic join_test_grace_boundary();
+  bit [63:0] keys[8];
+  bit        used[bit [63:0]];
+  join_test_model.grace_built = 1'b1;
+  foreach (keys[i]) keys[i] = join_test_unique(used);
+  foreach (JoinOps[o]) begin
+    bit [63:0] build_keys[$] = '{keys[0], keys[0], keys[0], keys[1], keys[2], keys[3], keys[4],
+                                 keys[5], keys[0], keys[6]};
+    bit [63:0] probe_keys[$] = '{keys[0], keys[6], keys[5], keys[7], 64'd0, keys[0]};
+    bit        probe_nulls[$] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
+    bit        no_nulls[$];
+    qae_job    job = join_test_u64_job(JoinOps[o], build_keys, no_nulls, probe_keys, probe_nulls);
+    qae_column payload = new(TypeU64, 8, 1'b0);
+    foreach (build_keys[i]) payload.push(128'(64'h100 + i));
+    job.build.cols.push_back(payload);
+    job.payload_en = 1'b1;
+    job.payload_col = 1;
+    job.fmt = qae_ref_pkg::is_probe_only_op(job.op) ? 0 : 1;
+    job.capacity = 8;
+    job.page_rows = 3;
+    join_test_give_scratch(job);
+    if (join_test_model.first_full_row(job, 8) != 7)
+      join_test_error($sformatf("boundary pair: the table fills at row %0d, not row 7",
+                                join_test_model.first_full_row(job, 8)));
+    join_test_run($sformatf("boundary pair at capacity 8, op %0d", job.op), job);
+  end
+endtask
+
+// The scratch region a grace join needs is the sum of its level-0 regions
+// on both sides, each 28 bytes a record plus 12 a group rounded up to 256
+// bytes. The exact size must do, and one line less must end the job with
+// ERR_SCRATCH_OVERFLOW.
+task automatic join_test_grace_scratch();
+  opcode_e ops[3] = '{OpJoinInner, OpJoinFullOuter, OpJoinAnti};
+  join_test_model.grace_built = 1'b1;
+  foreach (ops[o]) begin
+    for (int short_by = 0; short_by < 2; short_by++) begin
+      qae_job    job = join_test_grace_job(ops[o], 600, 400, 3);
+      qae_result want;
+      job.capacity = 256;
+      want = join_test_model.run(job);
+      if (!want.grace || want.scratch_need == 0) begin
+        join_test_error($sformatf("scratch need, op %0d: the model cannot size this job", job.op));
+        continue;
+      end
+      job.scratch_lines = int'(want.scratch_need / 64) - short_by;
+      join_test_run($sformatf("grace join, scratch of %0d lines for a need of %0d bytes, op %0d",
+                              job.scratch_lines, want.scratch_need, job.op), job);
+    end
+  end
+endtask
+
+// Nullable pages of more than 4,096 rows: the lines with bitmap words 64 and
+// up are read twice and counted twice in bytes_read. The build key is also
+// the payload column, so its stream is read twice over.
+task automatic join_test_long_bitmap();
+  opcode_e ops[3] = '{OpJoinInner, OpJoinLeftOuter, OpJoinRightOuter};
+  foreach (ops[o]) begin
+    bit     [63:0] build_keys [$];
+    bit     [63:0] probe_keys [$];
+    bit            build_nulls[$];
+    bit            probe_nulls[$];
+    qae_job        job;
+    for (int i = 0; i < 9000; i++) begin
+      build_keys.push_back(64'($urandom_range(20000, 0)));
+      build_nulls.push_back($urandom_range(9, 0) == 0);
+    end
+    for (int i = 0; i < 12000; i++) begin
+      probe_keys.push_back(64'($urandom_range(20000, 0)));
+      probe_nulls.push_back($urandom_range(9, 0) == 0);
+    end
+    job = join_test_u64_job(ops[o], build_keys, build_nulls, probe_keys, probe_nulls);
+    job.payload_en = 1'b1;
+    job.payload_col = 0;
+    job.fmt = 1;
+    job.page_rows = (o == 0) ? 12000 : 5000 + 1000 * o;
+    join_test_run($sformatf("nullable pages of %0d rows, op %0d", job.page_rows, job.op), job);
+  end
+endtask
+
+// A build side of 100,000 rows on the full table, with duplicates, a hot key
+// and nulls
+task automatic join_test_grace_large();
+  qae_job job = join_test_grace_job(OpJoinFullOuter, 100_000, 40_000, 2);
+  join_test_model.grace_built = 1'b1;
+  job.page_rows = 4096;
+  join_test_give_scratch(job);
+  join_test_run("grace join of 100,000 build rows on the full table, full outer", job);
+endtask
+
 // A random sort job: one to four key columns of any type within 16 bytes
 // counting null bytes, per-column direction and null placement, payload,
 // format and top-K drawn at random
@@ -989,6 +1185,188 @@ task automatic join_test_sort_nulls();
     job.page_rows = 70;
     join_test_run($sformatf("sort with null keys, variant %0d", variant), job);
   end
+endtask
+
+// A job that failed its checks or its scratch sizing read no page and wrote
+// nothing
+function automatic void join_test_untouched(string what, qae_job job);
+  qae_sub sub = fw.find_job(job);
+  foreach (job.build.cols[c]) begin
+    qae_column col = job.build.cols[c];
+    if (col.stream_bytes != 0 &&
+        mem.lines_read(col.stream_addr, col.stream_addr + longint'(col.stream_bytes)) != 0)
+      join_test_error($sformatf("%s: column %0d was read", what, c));
+  end
+  if (mem.lines_written(sub.out_base, sub.out_base + 64 * longint'(sub.out_lines)) != 0 ||
+      (sub.scratch_lines != 0 &&
+       mem.lines_written(sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines)) != 0))
+    join_test_error($sformatf("%s: the job wrote to its regions", what));
+endfunction
+
+// Sorts over many runs with the run size and fan-in of the descriptor: 64
+// runs in one pass, 65 runs in two, and fan-ins of 8 and 2 over three passes
+task automatic join_test_sort_fan_in();
+  int unsigned rows[5] = '{1024, 1040, 1040, 150, 2100};
+  int unsigned run_size[5] = '{16, 16, 16, 32, 16};
+  int unsigned fan_in[5] = '{0, 0, 8, 2, 0};
+  join_test_model.sort_built = 1'b1;
+  foreach (rows[i]) begin
+    qae_job job = join_test_sort_job(rows[i], 300, -1, 0);
+    job.capacity = run_size[i];
+    job.fan_in = fan_in[i];
+    join_test_run($sformatf("sort of %0d rows in runs of %0d, fan-in %0d, %0d key columns, fmt %0d",
+                            rows[i], run_size[i], fan_in[i], job.key_cols, job.fmt), job);
+  end
+endtask
+
+// Top-K across runs and passes: 300 rows in runs of 16 at fan-in 4 (19 runs,
+// then 5, then the final merge). Top-K of 1, below one run, across runs,
+// one short of the rows, the rows, and zero for no limit.
+task automatic join_test_sort_topk_runs();
+  int unsigned limits[6] = '{1, 5, 40, 299, 300, 0};
+  join_test_model.sort_built = 1'b1;
+  join_test_model.topk_built = 1'b1;
+  foreach (limits[i]) begin
+    qae_job job = join_test_sort_job(300, 60, -1, int'(limits[i]));
+    job.capacity = 16;
+    job.fan_in = 4;
+    join_test_run($sformatf("top-%0d of 300 rows in runs of 16, fan-in 4", limits[i]), job);
+  end
+endtask
+
+function automatic qae_job join_test_sort_column(qae_column col, int unsigned fmt, bit desc,
+                                                 bit nulls_last);
+  qae_job    job = new();
+  qae_column payload = new(TypeU32, 4, 1'b0);
+  job.op = OpSort;
+  job.fmt = fmt;
+  job.key_cols = 1;
+  job.key_type[0] = col.col_type;
+  job.key_width[0] = col.width;
+  job.build_key_col[0] = 1;
+  job.desc[0] = desc;
+  job.nulls_last[0] = nulls_last;
+  job.payload_en = 1'b1;
+  job.payload_col = 0;
+  for (int r = 0; r < col.value.size(); r++) payload.push(128'($urandom()));
+  job.build = new("input");
+  job.build.cols.push_back(payload);
+  job.build.cols.push_back(col);
+  job.probe = null;
+  job.page_rows = 200;
+  return job;
+endfunction
+
+// Many equal keys across runs keep input order, one row, exactly one run
+// and one row more, and doubles with -0.0, +0.0, NaN and nulls in every
+// direction and placement across runs
+task automatic join_test_sort_edges();
+  qae_job job;
+  join_test_model.sort_built = 1'b1;
+  for (int fmt = 0; fmt < 3; fmt++) begin
+    qae_column col = new(TypeU8, 1, 1'b1);
+    for (int r = 0; r < 3000; r++) col.push(128'($urandom_range(2, 0)), $urandom_range(9, 0) == 0);
+    job = join_test_sort_column(col, fmt, fmt == 1, fmt != 0);
+    job.capacity = 64;
+    join_test_run($sformatf("3,000 rows of three keys in runs of 64, fmt %0d", fmt), job);
+  end
+
+  begin
+    qae_column col = new(TypeI64, 8, 1'b0);
+    col.push(128'(64'hFFFF_FFFF_FFFF_FFF0));
+    job = join_test_sort_column(col, 0, 1'b0, 1'b0);
+    join_test_run("sort of one row", job);
+  end
+
+  for (int extra = 0; extra < 2; extra++) begin
+    qae_column col = new(TypeI32, 4, 1'b0);
+    for (int r = 0; r < 256 + extra; r++) col.push(128'($urandom()));
+    job = join_test_sort_column(col, 2, 1'b1, 1'b0);
+    job.capacity = 256;
+    join_test_run($sformatf("sort of %0d rows in runs of 256", 256 + extra), job);
+  end
+
+  for (int variant = 0; variant < 4; variant++) begin
+    qae_column col = new(TypeF64, 8, 1'b1);
+    for (int r = 0; r < 600; r++)
+      col.push(join_test_value(TypeF64, 8, 0, '0), $urandom_range(9, 0) == 0);
+    job = join_test_sort_column(col, 0, variant[0], variant[1]);
+    job.capacity = 16;
+    job.fan_in = 8;
+    join_test_run($sformatf("doubles in runs of 16, desc %0d, nulls last %0d", variant[0],
+                            variant[1]), job);
+  end
+endtask
+
+// Run sizes outside the powers of two from 16 to the run buffer end the job
+// with ERR_REGION before anything is read. A scratch region one line short of
+// the rows (one merge pass) or of twice the rows (more passes) ends it with
+// ERR_SCRATCH_OVERFLOW before any page is read or any line written.
+task automatic join_test_sort_region();
+  int unsigned bad[4] = '{24, 8, 2 * RunRecords, 1000};
+  qae_job      job;
+  join_test_model.sort_built = 1'b1;
+  foreach (bad[i]) begin
+    job = join_test_sort_job(100, 50, -1, 0);
+    job.capacity = bad[i];
+    join_test_run($sformatf("sort with run size %0d", bad[i]), job);
+    join_test_untouched($sformatf("run size %0d", bad[i]), job);
+  end
+  job = join_test_sort_job(500, 50, -1, 0);
+  job.capacity = RunRecords;
+  join_test_run($sformatf("sort with run size %0d", RunRecords), job);
+
+  for (int variant = 0; variant < 4; variant++) begin
+    int unsigned rows = (variant < 2) ? 999 : 1000;
+    int unsigned fan_in = variant[0] ? 8 : 16;
+    int unsigned lines = (rows + 1) / 2 * (variant[0] ? 2 : 1);
+    for (int short_by = 0; short_by < 2; short_by++) begin
+      string what;
+      job = join_test_sort_job(rows, 200, -1, 0);
+      job.capacity = 64;
+      job.fan_in = fan_in;
+      job.scratch_lines = lines - short_by;
+      what = $sformatf("sort of %0d rows in 16 runs, fan-in %0d, scratch of %0d lines", rows,
+                       fan_in, job.scratch_lines);
+      join_test_run(what, job);
+      if (short_by != 0) join_test_untouched(what, job);
+    end
+  end
+endtask
+
+// The firmware example: 500,000 rows, key i32 in column 4 descending with
+// nulls last, then u64 in column 8, with (row ID, payload) output
+task automatic join_test_sort_large();
+  qae_job job = new();
+  join_test_model.sort_built = 1'b1;
+  job.op = OpSort;
+  job.fmt = 1;
+  job.key_cols = 2;
+  job.key_type = '{TypeI32, TypeU64, TypeU64, TypeU64};
+  job.key_width = '{4, 8, 8, 8};
+  job.build_key_col = '{4, 8, 0, 0};
+  job.desc = '{1'b1, 1'b0, 1'b0, 1'b0};
+  job.nulls_last = '{1'b1, 1'b0, 1'b0, 1'b0};
+  job.payload_en = 1'b1;
+  job.payload_col = 0;
+  job.build = new("input");
+  for (int c = 0; c < 9; c++) begin
+    qae_column col;
+    if (c == 0) col = new(TypeU64, 8, 1'b0);
+    else if (c == 4) col = new(TypeI32, 4, 1'b1);
+    else if (c == 8) col = new(TypeU64, 8, 1'b0);
+    else col = new(TypeU8, 1, 1'b0);
+    for (int r = 0; r < 500_000; r++) begin
+      if (c == 0) col.push(128'({$urandom(), $urandom()}));
+      else if (c == 4) col.push(128'($urandom_range(50_000, 0) - 25_000), $urandom_range(19, 0) == 0);
+      else if (c == 8) col.push(128'({$urandom(), $urandom()}));
+      else col.push(128'(c));
+    end
+    job.build.cols.push_back(col);
+  end
+  job.probe = null;
+  job.page_rows = 8192;
+  join_test_run("sort of 500,000 rows, i32 column 4 descending nulls last, u64 column 8", job);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1268,6 +1646,16 @@ task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, outp
       "join_grace_10x": if (TestGroups[7]) join_test_grace(10, 64, 1'b0); else known = 1'b0;
       "join_grace_bloom": if (TestGroups[7]) join_test_grace(4, 128, 1'b1); else known = 1'b0;
       "join_grace_edges": if (TestGroups[7]) join_test_grace_edges(); else known = 1'b0;
+      "join_grace_hot": if (TestGroups[7]) join_test_grace_hot(); else known = 1'b0;
+      "join_grace_boundary": if (TestGroups[7]) join_test_grace_boundary(); else known = 1'b0;
+      "join_grace_scratch": if (TestGroups[7]) join_test_grace_scratch(); else known = 1'b0;
+      "join_grace_large": if (TestGroups[7]) join_test_grace_large(); else known = 1'b0;
+      "join_long_bitmap": if (TestGroups[7]) join_test_long_bitmap(); else known = 1'b0;
+      "sort_fan_in": if (TestGroups[8]) join_test_sort_fan_in(); else known = 1'b0;
+      "sort_topk_runs": if (TestGroups[8]) join_test_sort_topk_runs(); else known = 1'b0;
+      "sort_edges": if (TestGroups[8]) join_test_sort_edges(); else known = 1'b0;
+      "sort_region": if (TestGroups[8]) join_test_sort_region(); else known = 1'b0;
+      "sort_large": if (TestGroups[8]) join_test_sort_large(); else known = 1'b0;
       "sort_random": if (TestGroups[8]) join_test_sorts(10, 500, 40); else known = 1'b0;
       "sort_formats": if (TestGroups[8]) for (int fmt = 0; fmt < 3; fmt++) join_test_sorts(3, 300, 50, fmt, 0); else known = 1'b0;
       "sort_topk": if (TestGroups[8]) begin

@@ -2077,6 +2077,218 @@ task automatic sys_cpl_order();
 endtask
 
 // ---------------------------------------------------------------------------
+// Errors, aborts and resets in the middle of a spill or a merge
+// ---------------------------------------------------------------------------
+
+// A grace join that spills both sides at level 0, and a sort of several
+// runs, with regions sized from the reference model
+function automatic qae_job spill_job(opcode_e op, int unsigned build_rows, int unsigned capacity);
+  qae_job job = join_test_grace_job(op, build_rows, build_rows * 2 / 3, 4);
+  job.capacity = capacity;
+  join_test_size(job);
+  return job;
+endfunction
+
+function automatic qae_job sort_runs_job(int unsigned rows, int unsigned run_size);
+  qae_job job = join_test_sort_job(rows, 400, -1, 0);
+  job.capacity = run_size;
+  join_test_size(job);
+  return job;
+endfunction
+
+// The error detail names one of the failed bursts in [lo, hi)
+function automatic void check_resp_error(qae_sub sub, bit is_write, longint unsigned lo,
+                                         longint unsigned hi, string what);
+  bit ok = 1'b0;
+  if (sub.cpl.status != (is_write ? ErrWriteResp : ErrReadResp))
+    qae_fail($sformatf("%s: status %0d detail 0x%0x, expected %s", what, sub.cpl.status,
+                       sub.cpl.err_detail, is_write ? "ERR_WRITE_RESP" : "ERR_READ_RESP"));
+  foreach (mem.err_hits[i])
+    if (mem.err_hits[i].is_write == is_write && mem.err_hits[i].addr < hi &&
+        mem.err_hits[i].addr + 256 > lo &&
+        sub.cpl.err_detail == {14'd0, mem.err_hits[i].resp, mem.err_hits[i].addr[47:0]})
+      ok = 1'b1;
+  if (!ok) qae_fail($sformatf("%s: detail 0x%0x names no failed burst", what, sub.cpl.err_detail));
+endfunction
+
+function automatic void check_models(string what);
+  if (join_test_failures() != 0)
+    qae_fail($sformatf("%s: %0d check(s) against the reference model failed", what,
+                       join_test_failures()));
+endfunction
+
+// SLVERR on a write into scratch memory (round 0) and on a read from it
+// (round 1) while one job waits on every queue. The job that spills or
+// merges on queue 3 ends with the error, naming a failed burst, and halts.
+// The seven plain joins beside it are correct and their queues stay
+// unhalted. After the clear the same job runs correctly on queue 3.
+task automatic scratch_error(bit sort);
+  string what;
+  for (int round = 0; round < 2; round++) begin
+    qae_sub          subs[NumQueues];
+    qae_result       want[NumQueues];
+    qae_sub          retry;
+    int              ring_index;
+    longint unsigned lo;
+    longint unsigned hi;
+    what = $sformatf("SLVERR on a %s %s", sort ? "run" : "partition",
+                     (round == 0) ? "write" : "read");
+    fw.init();
+    engine_enable(1'b0);
+    for (int q = 0; q < NumQueues; q++) begin
+      if (q == 3) subs[q] = fw.prepare(sort ? sort_runs_job(3000, 256) :
+                                       spill_job(OpJoinFullOuter, 1500, 256));
+      else subs[q] = fw.prepare(small_job(200, 300, 64));
+      if (q != 3) want[q] = expect_join(subs[q].job);
+      fw.place(q, subs[q], ring_index);
+    end
+    lo = subs[3].scratch_base;
+    hi = lo + 64 * longint'(subs[3].scratch_lines);
+    mem.add_error(lo, hi, round == 0, AxiRespSlvErr, 1);
+    engine_enable(1'b1);
+    for (int q = 0; q < NumQueues; q++) fw.wait_sub(subs[q], 4_000_000);
+    for (int q = 0; q < NumQueues; q++) begin
+      if (q == 3) continue;
+      check_ok(subs[q], want[q], 1'b0);
+      expect_halted(q, 1'b0, {what, ": a queue beside the failing one"});
+    end
+    check_resp_error(subs[3], round == 0, lo, hi, what);
+    expect_halted(3, 1'b1, what);
+
+    mem.clear_errors();
+    fw.clear_halt(3);
+    subs[3].job.tag = '0;
+    retry = fw.prepare(subs[3].job);
+    fw.place(3, retry, ring_index);
+    fw.wait_sub(retry, 4_000_000);
+    join_test_check_sub({what, ", the same job after the clear"}, retry);
+    check_queue_regs(retry);
+  end
+  check_models(what);
+endtask
+
+task automatic sys_spill_err();
+  join_test_features(1'b1, 1'b0);
+  scratch_error(1'b0);
+endtask
+
+task automatic sys_run_err();
+  join_test_features(1'b0, 1'b1);
+  scratch_error(1'b1);
+endtask
+
+// Register accesses in the first cycle after a reset, and the registers
+// that reset clears
+task automatic first_cycle_access(string what);
+  bit [31:0] id_value;
+  bit        read_ok;
+  bit        write_ok;
+  fork
+    u_axil.read(RegId, id_value, read_ok);
+    u_axil.write(fw.queue_reg(5, QRegWeight), 32'd3, 4'hF, write_ok);
+  join
+  if (!read_ok || !write_ok) qae_fail({what, ": register access right after reset failed"});
+  if (id_value != EngineId) qae_fail($sformatf("%s: ID reads 0x%0x right after reset", what, id_value));
+  expect_reg(fw.queue_reg(5, QRegWeight), 3, {what, ": WEIGHT written right after reset"}, 32'hFF);
+  expect_reg(RegCtrl, 0, {what, ": CTRL after reset"});
+  expect_reg(RegCplTail, 0, {what, ": CPL_TAIL after reset"});
+  for (int q = 0; q < NumQueues; q++) begin
+    expect_reg(fw.queue_reg(q, QRegStatus), 0, {what, ": QSTATUS after reset"});
+    expect_reg(fw.queue_reg(q, QRegHead), 0, {what, ": HEAD after reset"});
+  end
+  if (irq !== 1'b0) qae_fail({what, ": irq_o high after reset"});
+endtask
+
+// Reset while a grace join writes its partitions, at the first partition
+// burst and a random time after it. A register access lands in the first
+// cycle after the reset, and the same join then runs correctly.
+task automatic sys_spill_reset();
+  join_test_features(1'b1, 1'b0);
+  for (int round = 0; round < 2; round++) begin
+    qae_sub sub;
+    qae_sub beside;
+    int     ring_index;
+    string  what = $sformatf("reset in a spill, round %0d", round);
+
+    fw.reset_state();
+    fw.init();
+    sub = fw.prepare(spill_job(OpJoinLeftOuter, 4000, 512));
+    beside = fw.prepare(small_job(300, 300, 100));
+    fw.place(2, sub, ring_index);
+    fw.place(6, beside, ring_index);
+    wait_watch(sub.scratch_watch, 2_000_000, what);
+    if (round == 1) fw.wait_cycles($urandom_range(400, 20));
+    apply_reset($urandom_range(20, 3));
+    first_cycle_access(what);
+
+    fw.reset_state();
+    fw.init();
+    sub.job.tag = '0;
+    sub = fw.prepare(sub.job);
+    fw.place(2, sub, ring_index);
+    fw.wait_sub(sub, 4_000_000);
+    join_test_check_sub({what, ", the join again"}, sub);
+    check_queue_regs(sub);
+  end
+  check_models("sys_spill_reset");
+endtask
+
+// Abort of a sort in its merge, with a join waiting on another queue, then a
+// reset in the merge of the same sort with an access in the first cycle
+// after it. The sort runs correctly after each.
+task automatic sys_merge_abort();
+  qae_job job;
+  qae_sub sub;
+  qae_sub beside;
+  int     ring_index;
+  int     merge_reads;
+
+  join_test_features(1'b0, 1'b1);
+  job = sort_runs_job(20_000, 1024);
+  fw.init();
+  sub = fw.prepare(job);
+  merge_reads = mem.add_watch(sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines),
+                              1'b0);
+  beside = fw.prepare(small_job(300, 300, 100));
+  fw.place(4, sub, ring_index);
+  fw.place(1, beside, ring_index);
+  wait_watch(merge_reads, 3_000_000, "abort in a merge");
+  fw.abort(4);
+  fw.wait_sub(sub, 2_000_000);
+  if (sub.cpl.status != ErrAborted)
+    qae_fail($sformatf("abort in a merge: status %0d detail 0x%0x, expected ERR_ABORTED",
+                       sub.cpl.status, sub.cpl.err_detail));
+  expect_halted(4, 1'b1, "abort in a merge");
+  fw.wait_sub(beside);
+  check_ok(beside, expect_join(beside.job));
+  fw.clear_halt(4);
+  job.tag = '0;
+  sub = fw.prepare(job);
+  fw.place(4, sub, ring_index);
+  fw.wait_sub(sub, 4_000_000);
+  join_test_check_sub("the sort after the abort", sub);
+
+  job.tag = '0;
+  sub = fw.prepare(job);
+  merge_reads = mem.add_watch(sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines),
+                              1'b0);
+  fw.place(0, sub, ring_index);
+  wait_watch(merge_reads, 3_000_000, "reset in a merge");
+  fw.wait_cycles($urandom_range(300, 1));
+  apply_reset($urandom_range(20, 3));
+  first_cycle_access("reset in a merge");
+  fw.reset_state();
+  fw.init();
+  job.tag = '0;
+  sub = fw.prepare(job);
+  fw.place(0, sub, ring_index);
+  fw.wait_sub(sub, 4_000_000);
+  join_test_check_sub("the sort after the reset", sub);
+  check_queue_regs(sub);
+  check_models("sys_merge_abort");
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatch
 // ---------------------------------------------------------------------------
 
@@ -2099,6 +2311,10 @@ task automatic run_sys_test(string name, output bit known);
     "sys_wrr_reset":     if (TestGroups[9]) sys_wrr_reset(); else known = 1'b0;
     "sys_reserved_bits": if (TestGroups[9]) sys_reserved_bits(); else known = 1'b0;
     "sys_cpl_order":     if (TestGroups[9]) sys_cpl_order(); else known = 1'b0;
+    "sys_spill_err":     if (TestGroups[9]) sys_spill_err(); else known = 1'b0;
+    "sys_run_err":       if (TestGroups[9]) sys_run_err(); else known = 1'b0;
+    "sys_spill_reset":   if (TestGroups[9]) sys_spill_reset(); else known = 1'b0;
+    "sys_merge_abort":   if (TestGroups[9]) sys_merge_abort(); else known = 1'b0;
     default:             known = 1'b0;
   endcase
 endtask

@@ -692,6 +692,7 @@ module tb_qae_ref;
     job.desc[0] = desc;
     job.nulls_last[0] = nulls_last;
     job.topk = topk;
+    job.scratch_lines = 64;
     job.build = new("input");
     job.build.cols.push_back(col);
     return job;
@@ -706,7 +707,8 @@ module tb_qae_ref;
       if (i < order.size() && got.srt[i].row_id != order[i]) same = 1'b0;
     end
     check(same, $sformatf("%s: status %0d, order%s", what, got.status, seen));
-    check(got.rows_out == order.size() && got.bytes_written == 4 * order.size(),
+    // Output records and one 32-byte record per row of the single run
+    check(got.rows_out == order.size() && got.bytes_written == 36 * order.size(),
           $sformatf("%s: rows_out %0d bytes_written %0d", what, got.rows_out, got.bytes_written));
   endfunction
 
@@ -775,8 +777,96 @@ module tb_qae_ref;
     job.capacity = 2;
     check_job("capacity 2, no grace", job, ErrTableFull, 2);
     model.grace_built = 1'b1;
+    job.scratch_lines = 64;
     check_job("capacity 2, grace", job, ErrNone, 0, '{0, 4, 0, 1, 0, 0});
     check(model.run(job).grace, "grace join not flagged");
+
+    // Grace partitions, hashes worked in Python. Keys 52, 77 and 157 share
+    // level-0 partition 0 (level-1 digits 58, 19, 57), 22 and 111 share
+    // partition 1, and 1 and 9 sit in partitions 45 and 3.
+    job = one_key_job(OpJoinInner, 0, TypeU64, '{52, 77, 157, 22, 111}, '{}, '{52, 22, 9}, '{});
+    job.capacity = 2;
+    job.scratch_lines = 64;
+    check_job("grace, partition 0 split again", job, ErrNone, 0, '{0, 0, 0, 1, 3, 0});
+    begin
+      qae_result res = model.run(job);
+      check(res.parts_spilled == 5 && res.parts_least == 5 && res.rows_in == 8 &&
+                res.read_at_least && res.scratch_need == 0,
+            $sformatf("grace parts %0d to %0d, rows in %0d, need %0d", res.parts_least,
+                      res.parts_spilled, res.rows_in, res.scratch_need));
+    end
+    // Three rows of one key fit capacity 3 only when the third stripe is cut
+    job = one_key_job(OpJoinInner, 0, TypeU64, '{52, 52, 52, 22}, '{}, '{52}, '{});
+    job.capacity = 3;
+    job.scratch_lines = 64;
+    begin
+      qae_result res = model.run(job);
+      check(res.grace && res.parts_least == 2 && res.parts_spilled == 3,
+            $sformatf("grace parts %0d to %0d where the reload order decides", res.parts_least,
+                      res.parts_spilled));
+    end
+    // No second level: three build and three probe regions of 256 bytes
+    job = one_key_job(OpJoinInner, 0, TypeU64, '{22, 111, 52, 1}, '{}, '{52, 22, 9}, '{});
+    job.capacity = 2;
+    job.scratch_lines = 24;
+    begin
+      qae_result res = model.run(job);
+      check(res.grace && res.status == ErrNone && res.parts_spilled == 3 &&
+                res.scratch_need == 1536,
+            $sformatf("grace parts %0d, scratch need %0d", res.parts_spilled, res.scratch_need));
+    end
+    job.scratch_lines = 23;
+    check(model.run(job).status == ErrScratchOverflow, "grace scratch one line short");
+    job.scratch_lines = 11;
+    check(model.run(job).status == ErrScratchOverflow, "grace scratch short of the build side");
+
+    // Sort runs: 40 rows, runs of 16, fan-in 2, so runs of 16, 16 and 8, one
+    // pass to runs of 32 and 8, and the final merge. Scratch holds the rows
+    // twice (40 lines).
+    begin
+      longint    keys[$];
+      bit        none[$];
+      qae_result res;
+      job = new();
+      for (int i = 0; i < 40; i++) keys.push_back(longint'((i * 7) % 40));
+      job.op = OpSort;
+      job.fmt = 2;
+      job.key_cols = 1;
+      job.key_type[0] = TypeU64;
+      job.key_width[0] = 8;
+      job.capacity = 16;
+      job.fan_in = 2;
+      job.scratch_lines = 40;
+      job.build = new("input");
+      job.build.cols.push_back(int_column(TypeU64, keys, none));
+      res = model.run(job);
+      check(res.status == ErrNone && res.srt.size() == 40 &&
+                res.bytes_written == 4 * 40 + 32 * 40 + 32 * 40 && res.bytes_read == 64 * 40,
+            $sformatf("sort in two passes: status %0d, %0d records, written %0d, run lines read %0d",
+                      res.status, res.srt.size(), res.bytes_written, res.bytes_read / 64));
+      job.scratch_lines = 39;
+      check(model.run(job).status == ErrScratchOverflow, "sort scratch one line short");
+      job.fan_in = 3;
+      job.scratch_lines = 20;
+      res = model.run(job);
+      check(res.status == ErrNone && res.bytes_written == 36 * 40 && res.bytes_read == 64 * 20,
+            $sformatf("sort in one pass: status %0d, written %0d, run lines read %0d", res.status,
+                      res.bytes_written, res.bytes_read / 64));
+      job.fan_in = 2;
+      job.scratch_lines = 40;
+      job.topk = 5;
+      res = model.run(job);
+      check(res.status == ErrNone && res.srt.size() == 5 &&
+                res.bytes_written == 4 * 5 + 32 * 15 + 32 * 10 && res.read_at_least,
+            $sformatf("top-5 sort: %0d records, written %0d", res.srt.size(), res.bytes_written));
+      job.topk = 0;
+      job.capacity = 24;
+      check_job("run size 24", job, ErrRegion, 0);
+      job.capacity = 8;
+      check_job("run size 8", job, ErrRegion, 0);
+      job.capacity = RunRecords * 2;
+      check_job("run size above the buffer", job, ErrRegion, 0);
+    end
     model.grace_built = 1'b0;
     model.sort_built = 1'b0;
     model.topk_built = 1'b0;
@@ -811,6 +901,9 @@ module tb_qae_ref;
       model.topk_built = 1'b1;
       model.pred_built = 1'b1;
       model.grace_built = (name.len() > 10 && name.substr(0, 9) == "gracecase_");
+      // Scratch as the top-level tests give a grace join
+      if (model.grace_built)
+        job.scratch_lines = 2 * (job.build.rows() + job.probe.rows()) + 2 * PartFanout * PartFanout * 4;
       got = model.run(job);
       for (int i = 0; i < 2; i++) begin
         string file = (i == 0) ? "expected_sqlite.txt" : "expected_numpy.txt";
