@@ -2111,6 +2111,21 @@ function automatic void check_resp_error(qae_sub sub, bit is_write, longint unsi
   if (!ok) qae_fail($sformatf("%s: detail 0x%0x names no failed burst", what, sub.cpl.err_detail));
 endfunction
 
+// Waits for traffic into a watched range, and fails at once when the job
+// completes first
+task automatic wait_traffic(int watch, qae_sub sub, int unsigned limit, string what);
+  int unsigned polls = 0;
+  while (!mem.watches[watch].hit) begin
+    if (polls > limit) qae_fail($sformatf("%s: traffic never seen", what));
+    if (polls % 200 == 0) fw.drain();
+    if (sub.done)
+      qae_fail($sformatf("%s: the job completed with status %0d detail 0x%0x before the traffic",
+                         what, sub.cpl.status, sub.cpl.err_detail));
+    polls++;
+    @(posedge clk);
+  end
+endtask
+
 function automatic void check_models(string what);
   if (join_test_failures() != 0)
     qae_fail($sformatf("%s: %0d check(s) against the reference model failed", what,
@@ -2216,7 +2231,7 @@ task automatic sys_spill_reset();
     beside = fw.prepare(small_job(300, 300, 100));
     fw.place(2, sub, ring_index);
     fw.place(6, beside, ring_index);
-    wait_watch(sub.scratch_watch, 2_000_000, what);
+    wait_traffic(sub.scratch_watch, sub, 2_000_000, what);
     if (round == 1) fw.wait_cycles($urandom_range(400, 20));
     apply_reset($urandom_range(20, 3));
     first_cycle_access(what);
@@ -2252,7 +2267,7 @@ task automatic sys_merge_abort();
   beside = fw.prepare(small_job(300, 300, 100));
   fw.place(4, sub, ring_index);
   fw.place(1, beside, ring_index);
-  wait_watch(merge_reads, 3_000_000, "abort in a merge");
+  wait_traffic(merge_reads, sub, 3_000_000, "abort in a merge");
   fw.abort(4);
   fw.wait_sub(sub, 2_000_000);
   if (sub.cpl.status != ErrAborted)
@@ -2273,7 +2288,7 @@ task automatic sys_merge_abort();
   merge_reads = mem.add_watch(sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines),
                               1'b0);
   fw.place(0, sub, ring_index);
-  wait_watch(merge_reads, 3_000_000, "reset in a merge");
+  wait_traffic(merge_reads, sub, 3_000_000, "reset in a merge");
   fw.wait_cycles($urandom_range(300, 1));
   apply_reset($urandom_range(20, 3));
   first_cycle_access("reset in a merge");
