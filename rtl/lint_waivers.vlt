@@ -12,3 +12,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*async: '*rst*"
 // qae_spill borrows the decode lanes, so its build leaves the page decoder's
 // other package constants unused.
 lint_off -rule UNUSEDPARAM -file "*qae_pagedec_pkg.sv"
+
+// qae_rungen uses the merge node alone, so its build leaves the prefetch
+// constants of the merge package unused.
+lint_off -rule UNUSEDPARAM -file "*qae_merge_pkg.sv"

@@ -1,0 +1,2 @@
+-f rtl/lib.f
+-f rtl/rungen/rungen.f
