@@ -4,8 +4,9 @@
 // turn to buffer A and buffer B, and a sequence that ends a run goes to A
 // without a partner. Once A holds a whole sequence, a two-record merge node
 // merges it with the sequence streaming into B (or with an empty one), and a
-// small packer turns the node's output back into words for the next level.
-// The node starts afresh for every pair, which costs a few cycles per pair.
+// packer turns the node's output back into words for the next level. Two
+// nodes take pairs in turn, so one fills its windows and starts its
+// comparisons while the other finishes.
 module qae_rungen_level
   import qae_pkg::*;
   import qae_merge_pkg::merge_link_t;
@@ -30,6 +31,7 @@ module qae_rungen_level
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned SideA = 0;
   localparam int unsigned SideB = 1;
+  localparam int unsigned Nodes = 2;
 
   // ---------------------------------------------------------------------------
   // Buffer writes
@@ -43,6 +45,7 @@ module qae_rungen_level
   logic [1:0] write;
   logic [1:0] read;
   logic [1:0][2*$bits(sort_rec_t)-1:0] rdata;
+  logic take;
 
   logic [1:0] desc_push;
   logic [1:0] desc_ready;
@@ -50,8 +53,6 @@ module qae_rungen_level
   logic [1:0] desc_pop;
   seq_desc_t desc_in;
   seq_desc_t desc[2];
-
-  logic take;
 
   // A level above the run size passes words straight through
   assign in_ready_o = bypass_i ? out_ready_i :
@@ -141,126 +142,204 @@ module qae_rungen_level
   end
 
   // ---------------------------------------------------------------------------
-  // Pair control
+  // Pairs: started on the nodes in turn once A holds a whole sequence
   // ---------------------------------------------------------------------------
 
-  logic pair_q;
-  logic pair_start;
-  logic pair_end;
-  logic lone_q;
-  logic run_end_q;
-  logic job_end_q;
-  logic [1:0] reading_q;
+  logic start_turn_q;
+  logic out_turn_q;
+  logic [Nodes-1:0] active_q;
+  logic [Nodes-1:0] start;
+  logic [Nodes-1:0] finish;
+  logic [Nodes-1:0] lone_end_q;
+  logic [Nodes-1:0] run_end_q;
+  logic [Nodes-1:0] job_end_q;
+  logic [Nodes-1:0][RunWordW-1:0] a_words_q;
+  logic [Nodes-1:0] a_odd_q;
+  logic lone;
+
+  merge_link_t node_in[Nodes][2];
+  logic [SpaceW-1:0] node_space[Nodes][2];
+  merge_link_t node_out[Nodes];
+  logic [SpaceW-1:0] out_space[Nodes];
+  merge_link_t picked;
+
+  assign picked = node_out[out_turn_q];
+
+  assign lone = desc[SideA].run_end;
+  assign desc_pop[SideA] = start != '0;
+
+  always_comb begin
+    start = '0;
+    start[start_turn_q] = !active_q[start_turn_q] && desc_valid[SideA];
+    finish = '0;
+    finish[out_turn_q] = active_q[out_turn_q] && picked.last;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Readers: each side reads its sequences in order for the pair that owns
+  // them, one word per cycle, only into room the node has left after the word
+  // that arrives in this cycle
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] owner_push;
+  logic [1:0] owner_valid;
+  logic [1:0] owner;
   logic [1:0][RunWordW-1:0] words_read_q;
   logic [1:0] is_last;
-
-  merge_link_t node_in[2];
-  logic [SpaceW-1:0] node_space[2];
-  merge_link_t node_out;
-  logic [SpaceW-1:0] out_space;
-
-  // Readers: one word per cycle per side, only into room the node has left
-  // after the word that arrives in this cycle
   logic [1:0] arrive_q;
+  logic [1:0] arrive_node_q;
   logic [1:0] arrive_last_q;
   logic [1:0] arrive_second_q;
-  logic lone_end_q;
 
-  assign pair_start = !pair_q && desc_valid[SideA];
-  assign pair_end   = pair_q && node_out.last;
+  assign owner_push[SideA] = start != '0;
+  assign owner_push[SideB] = start != '0 && !lone;
 
   for (genvar s = 0; s < 2; s++) begin : g_reader
-    logic [SpaceW-1:0] arriving;
-    assign arriving = arrive_q[s] ? (arrive_second_q[s] ? SpaceW'(2) : SpaceW'(1)) : '0;
-    assign is_last[s] = desc_valid[s] && words_read_q[s] + RunWordW'(1) == desc[s].words;
-    assign read[s] = reading_q[s] && count_q[s] != '0 && node_space[s] >= arriving + SpaceW'(2);
-    assign desc_pop[s] = read[s] && is_last[s];
+    logic [  SpaceW-1:0] arriving;
+    logic [RunWordW-1:0] words;
+
+    qae_fifo #(
+        .T    (logic),
+        .Depth(Nodes)
+    ) u_owner (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (clear_i),
+        .in_valid_i (owner_push[s]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .in_ready_o (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .in_data_i  (start_turn_q),
+        .out_valid_o(owner_valid[s]),
+        .out_ready_i(read[s] && is_last[s]),
+        .out_data_o (owner[s]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign arriving = (arrive_q[s] && arrive_node_q[s] == owner[s]) ?
+        (arrive_second_q[s] ? SpaceW'(2) : SpaceW'(1)) : '0;
+
+    if (s == SideA) begin : g_side_a
+      assign words = a_words_q[owner[s]];
+      assign is_last[s] = words_read_q[s] + RunWordW'(1) == words;
+    end else begin : g_side_b
+      assign words = desc[s].words;
+      assign is_last[s] = desc_valid[s] && words_read_q[s] + RunWordW'(1) == words;
+      assign desc_pop[s] = read[s] && is_last[s];
+    end
+
+    assign read[s] = owner_valid[s] && count_q[s] != '0 &&
+        node_space[owner[s]][s] >= arriving + SpaceW'(2);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        reading_q[s]    <= 1'b0;
         words_read_q[s] <= '0;
         arrive_q[s]     <= 1'b0;
       end else if (clear_i) begin
-        reading_q[s]    <= 1'b0;
         words_read_q[s] <= '0;
         arrive_q[s]     <= 1'b0;
       end else begin
         arrive_q[s] <= read[s];
-        if (pair_start) begin
-          reading_q[s]    <= (s == SideA) || !desc[SideA].run_end;
-          words_read_q[s] <= '0;
-        end else if (read[s]) begin
-          words_read_q[s] <= words_read_q[s] + RunWordW'(1);
-          if (is_last[s]) begin
-            reading_q[s] <= 1'b0;
-          end
+        if (read[s]) begin
+          words_read_q[s] <= is_last[s] ? '0 : words_read_q[s] + RunWordW'(1);
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (read[s]) begin
+        arrive_node_q[s]   <= owner[s];
         arrive_last_q[s]   <= is_last[s];
-        arrive_second_q[s] <= !(is_last[s] && desc[s].odd);
+        arrive_second_q[s] <= !(is_last[s] && (s == SideA ? a_odd_q[owner[s]] : desc[s].odd));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merge nodes, each cleared when it starts a pair
+  // ---------------------------------------------------------------------------
+
+  for (genvar u = 0; u < Nodes; u++) begin : g_node
+    for (genvar s = 0; s < 2; s++) begin : g_in
+      always_comb begin
+        node_in[u][s].rec   = rdata[s];
+        node_in[u][s].count = '0;
+        node_in[u][s].last  = 1'b0;
+        if (arrive_q[s] && arrive_node_q[s] == 1'(u)) begin
+          node_in[u][s].count = arrive_second_q[s] ? 2'd2 : 2'd1;
+          node_in[u][s].last  = arrive_last_q[s];
+        end
+        if (s == SideB && lone_end_q[u]) begin
+          node_in[u][s].last = 1'b1;
+        end
       end
     end
 
-    always_comb begin
-      node_in[s].rec   = rdata[s];
-      node_in[s].count = arrive_q[s] ? (arrive_second_q[s] ? 2'd2 : 2'd1) : 2'd0;
-      node_in[s].last  = arrive_q[s] && arrive_last_q[s];
-      if (s == SideB && lone_end_q) begin
-        node_in[s].last = 1'b1;
+    qae_merge_node #(
+        .Picks(2)
+    ) u_node (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i || start[u]),
+        .in_i       (node_in[u]),
+        .space_o    (node_space[u]),
+        .out_o      (node_out[u]),
+        .out_space_i(out_space[u])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q[u]   <= 1'b0;
+        lone_end_q[u] <= 1'b0;
+        run_end_q[u]  <= 1'b0;
+        job_end_q[u]  <= 1'b0;
+      end else if (clear_i) begin
+        active_q[u]   <= 1'b0;
+        lone_end_q[u] <= 1'b0;
+        run_end_q[u]  <= 1'b0;
+        job_end_q[u]  <= 1'b0;
+      end else begin
+        lone_end_q[u] <= start[u] && lone;
+        if (start[u]) begin
+          active_q[u]  <= 1'b1;
+          run_end_q[u] <= desc[SideA].run_end;
+          job_end_q[u] <= desc[SideA].job_end;
+        end else if (finish[u]) begin
+          active_q[u] <= 1'b0;
+        end
+        if (desc_pop[SideB] && owner[SideB] == 1'(u)) begin
+          run_end_q[u] <= desc[SideB].run_end;
+          job_end_q[u] <= desc[SideB].job_end;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (start[u]) begin
+        a_words_q[u] <= desc[SideA].words;
+        a_odd_q[u]   <= desc[SideA].odd;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_q     <= 1'b0;
-      lone_q     <= 1'b0;
-      lone_end_q <= 1'b0;
-      run_end_q  <= 1'b0;
-      job_end_q  <= 1'b0;
+      start_turn_q <= 1'b0;
+      out_turn_q   <= 1'b0;
     end else if (clear_i) begin
-      pair_q     <= 1'b0;
-      lone_q     <= 1'b0;
-      lone_end_q <= 1'b0;
-      run_end_q  <= 1'b0;
-      job_end_q  <= 1'b0;
+      start_turn_q <= 1'b0;
+      out_turn_q   <= 1'b0;
     end else begin
-      lone_end_q <= pair_start && desc[SideA].run_end;
-      if (pair_start) begin
-        pair_q    <= 1'b1;
-        lone_q    <= desc[SideA].run_end;
-        run_end_q <= desc[SideA].run_end;
-        job_end_q <= desc[SideA].job_end;
-      end else if (pair_end) begin
-        pair_q <= 1'b0;
+      if (start != '0) begin
+        start_turn_q <= !start_turn_q;
       end
-      if (desc_pop[SideB]) begin
-        run_end_q <= desc[SideB].run_end;
-        job_end_q <= desc[SideB].job_end;
+      if (finish != '0) begin
+        out_turn_q <= !out_turn_q;
       end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Merge node, cleared at the start of every pair
-  // ---------------------------------------------------------------------------
-
-  qae_merge_node #(
-      .Picks(2)
-  ) u_node (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i || pair_start),
-      .in_i       (node_in),
-      .space_o    (node_space),
-      .out_o      (node_out),
-      .out_space_i(out_space)
-  );
 
   // ---------------------------------------------------------------------------
   // Packer: keeps one record back until the sequence end is known, so the
@@ -275,20 +354,23 @@ module qae_rungen_level
   logic pop;
   logic [1:0] popped;
   logic [1:0] left;
-  sort_rec_t hold_d[3];
-
   logic packed_valid;
   run_word_t packed_word;
-
+  sort_rec_t hold_d[3];
   assign packed_valid = held_q == 2'd3 || (ending_q && held_q != '0);
   assign pop = packed_valid && out_ready_i && !bypass_i;
-  assign out_valid_o = bypass_i ? in_valid_i : packed_valid;
-  assign out_o = bypass_i ? in_i : packed_word;
   assign popped = !pop ? 2'd0 : (held_q == 2'd1) ? 2'd1 : 2'd2;
   assign left = held_q - popped;
+  assign out_valid_o = bypass_i ? in_valid_i : packed_valid;
+  assign out_o = bypass_i ? in_i : packed_word;
 
-  // While a finished sequence drains, the next pair gets no room
-  assign out_space = ending_q ? '0 : SpaceW'(2'd3 - left);
+  // Only the node whose turn it is may send, and not while the previous
+  // sequence drains
+  always_comb begin
+    for (int unsigned u = 0; u < Nodes; u++) begin
+      out_space[u] = (u == 32'(out_turn_q) && !ending_q) ? SpaceW'(2'd3 - left) : '0;
+    end
+  end
 
   always_comb begin
     packed_word.rec[0]  = hold_q[0];
@@ -304,8 +386,8 @@ module qae_rungen_level
       hold_d[i] = (popped == 2'd2 && i == 0) ? hold_q[2] : hold_q[i];
     end
     for (int unsigned j = 0; j < 2; j++) begin
-      if (2'(j) < node_out.count) begin
-        hold_d[32'(left)+j] = node_out.rec[j];
+      if (2'(j) < picked.count) begin
+        hold_d[32'(left)+j] = picked.rec[j];
       end
     end
   end
@@ -328,11 +410,11 @@ module qae_rungen_level
       out_run_end_q <= 1'b0;
       out_job_end_q <= 1'b0;
     end else begin
-      held_q <= left + node_out.count;
-      if (pair_end) begin
+      held_q <= left + picked.count;
+      if (finish != '0) begin
         ending_q      <= 1'b1;
-        out_run_end_q <= desc_pop[SideB] ? desc[SideB].run_end : run_end_q;
-        out_job_end_q <= desc_pop[SideB] ? desc[SideB].job_end : job_end_q;
+        out_run_end_q <= run_end_q[out_turn_q];
+        out_job_end_q <= job_end_q[out_turn_q];
       end else if (pop && packed_word.last) begin
         ending_q <= 1'b0;
       end
@@ -345,12 +427,14 @@ module qae_rungen_level
 
   `QAE_ASSERT(OutHeld, (out_valid_o && !out_ready_i && !clear_i) |=> (out_valid_o && $stable(out_o)
                        ))
-  `QAE_ASSERT(HoldBound, 32'(left) + 32'(node_out.count) <= 3)
-  `QAE_ASSERT(LoneHasNoPartner, (pair_q && lone_q) |-> !read[SideB])
-  `QAE_ASSERT(EndAfterDrain, pair_end |-> !ending_q)
+  `QAE_ASSERT(HoldBound, 32'(left) + 32'(picked.count) <= 3)
+  `QAE_ASSERT(OtherNodeSilent, node_out[!out_turn_q].count == '0 && !node_out[!out_turn_q].last)
+  `QAE_ASSERT(FinishAfterDrain, finish != '0 |-> !ending_q)
+  `QAE_ASSERT(ReadHasOwner, read[SideB] |-> active_q[owner[SideB]])
   `QAE_ASSERT(OnlyLastWordSingle, (in_valid_i && !in_i.second) |-> in_i.last)
   `QAE_ASSERT(SequenceFits, take |-> 32'(seq_words_q) < Depth)
-  `QAE_ASSERT(BypassIdle, bypass_i |-> (!pair_q && held_q == '0))
-  `QAE_COVER(LonePair, pair_start && desc[SideA].run_end)
+  `QAE_ASSERT(BypassIdle, bypass_i |-> (active_q == '0 && held_q == '0))
+  `QAE_COVER(LonePair, start != '0 && lone)
+  `QAE_COVER(BothNodesBusy, active_q == '1)
 
 endmodule

@@ -339,8 +339,8 @@ module tb_rungen;
 
   for (genvar l = 0; l < Levels; l++) begin : g_level_stats
     always @(posedge clk) begin
-      if (u_dut.g_level[l].u_level.pair_start) level_pairs[l]++;
-      if (u_dut.g_level[l].u_level.pair_q) level_busy[l]++;
+      if (u_dut.g_level[l].u_level.start != 0) level_pairs[l]++;
+      if (u_dut.g_level[l].u_level.active_q != 0) level_busy[l]++;
     end
   end
 
