@@ -382,9 +382,14 @@ not checked.
      - ``bloom``
      - test probe rows against a Bloom filter of the build keys
    * - 0
+     - 15:8
+     - ``fan_in``
+     - sort: runs merged per pass, 2 to 64, zero for 64. Ignored by joins.
+   * - 0
      - 31:16
      - ``capacity``
-     - table entries the job may use, zero for all
+     - join: table entries the job may use, zero for all. Sort: records per
+       run, a power of two from 16 to 8,192, zero for 8,192
    * - 0
      - 63:32
      - ``tag``
@@ -460,7 +465,8 @@ not checked.
    * - 7
      - 63:32
      - ``topk``
-     - sort output limit, zero for none
+     - sort: write only the first ``topk`` records, zero for all. Must be
+       zero for a join.
 
 The join keys compare key column k of the build table (``build_key_col``) with
 key column k of the probe table (``probe_key_col``). Both must have type
@@ -477,22 +483,24 @@ parentheses. Checks 1 to 5 run before the job starts.
 
 1. ``opcode`` is not one of the codes above: ``ERR_OPCODE`` (the opcode).
    ``fmt`` is not allowed for the opcode: ``ERR_OPCODE`` (0x100 + ``fmt``).
-2. The opcode is sort, ``pred_count`` is above 4, or ``topk`` is not zero:
-   ``ERR_UNSUPPORTED`` (the word index, 0 or 7). Sort and top-K are not built
-   yet.
+2. ``pred_count`` is above 4, or ``topk`` is not zero for a join:
+   ``ERR_UNSUPPORTED`` (7).
 3. ``build_table``, ``probe_table`` (joins), ``out_base``, ``scratch_base``
    when ``scratch_lines`` is not zero, or ``pred_addr`` when ``pred_count`` is
    not zero is not 64-byte aligned: ``ERR_ALIGN`` (the word index).
-4. ``out_lines`` is zero, or ``capacity`` exceeds the table size:
-   ``ERR_REGION`` (3 or 0).
+4. ``out_lines`` is zero: ``ERR_REGION`` (3). For a join, ``capacity``
+   exceeds the table size, and for a sort, ``capacity`` is neither zero nor
+   a power of two from 16 to 8,192 (1,024 at the reduced size), or
+   ``fan_in`` is 1 or above 64: ``ERR_REGION`` (0).
 5. A key column has an invalid type: ``ERR_KEY`` (the key column). The key
-   columns of a join need more than 16 bytes: ``ERR_KEY`` (4). A NOT IN join
+   columns need more than 16 bytes, null bytes not counted: ``ERR_KEY`` (4). A NOT IN join
    has more than one key column: ``ERR_NOTIN`` (0).
 6. The predicate block is read when ``pred_count`` is not zero, and a read
    error ends the job with ``ERR_READ_RESP`` (detail as for code 7). The
    build table descriptor is read next, and then the probe table descriptor
    when the build table passed. For each table the first failing condition of
-   this list ends the job, and every detail of the probe table has 256 added:
+   this list ends the job, and every detail of the probe table has 256 added.
+   A sort reads no probe table.
 
    * a read error: ``ERR_READ_RESP`` (detail as for code 7)
    * a column count of zero: ``ERR_TABLE_DESC`` (15)
@@ -509,6 +517,11 @@ parentheses. Checks 1 to 5 run before the job starts.
      ``ERR_TABLE_DESC`` (the column of the first such predicate)
    * a key column whose type, or width for a ``bytes`` column, differs from
      the descriptor's: ``ERR_KEY`` (the lowest such key column)
+   * for a sort, a key that needs more than 16 bytes once the null bytes of
+     its nullable columns are counted: ``ERR_KEY`` (4)
+   * for a sort, a scratch region smaller than the sort needs (see Sort):
+     ``ERR_SCRATCH_OVERFLOW`` (0). No page has been read and nothing has been
+     written at this point.
 
 Predicate block
 ~~~~~~~~~~~~~~~
@@ -1009,7 +1022,7 @@ Records are written from ``out_base`` upward without gaps, record i at
    * - sort
      - 0, 1, 2
      - 32-byte records, 16-byte (row ID, reserved, payload) pairs, or 4-byte
-       row IDs. Sort is not built yet.
+       row IDs, in sort order (see Sort)
 
 The payload is the raw value of the payload column, zero-extended to 64 bits,
 and zero when the column is null or ``payload_en`` is clear. When the results
@@ -1045,9 +1058,71 @@ reported instead.
 Sort
 ----
 
-A sort orders the input table by its normalized key and then by row ID, so it
-is stable and has no ties. Sort, top-K and the sort result formats are not
-built yet, and a sort descriptor is rejected with ``ERR_UNSUPPORTED``.
+A sort reads one input table through the build table fields of the
+descriptor (``build_table``, ``build_key_col`` and the payload column), keeps
+the rows that pass the predicates, and writes them to the output region
+ordered by their normalized key, byte 0 first, and then by row ID. Equal keys
+therefore keep their input order, and no two records tie. Direction, null
+placement, -0.0 and NaN follow the key rules of Keys and hashing.
+
+The engine sorts in runs. Rows are gathered into runs of ``capacity``
+records (the run size), each run is sorted and written to the scratch region
+as 32-byte sort records, and the runs are then merged, up to ``fan_in`` at a
+time. Run r is written at ``scratch_base`` + 32 * r * run size, and the last
+run holds what is left.
+
+.. list-table:: Sort record in scratch memory and in output format 0
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bytes
+     - Field
+   * - 0-15
+     - normalized key, byte 0 first
+   * - 16-19
+     - row ID
+   * - 20-23
+     - reserved, zero
+   * - 24-31
+     - payload
+
+When there are more runs than ``fan_in``, extra merge passes run first. A
+pass merges each group of ``fan_in`` consecutive runs (the last group may be
+shorter) into one run and writes it to the other half of the scratch region,
+and the next pass reads that half. The first half starts at
+``scratch_base`` and the second at ``scratch_base`` + 64 * floor(
+``scratch_lines`` / 2). Run generation writes the first half, the first extra
+pass the second half, the next pass the first half again, and so on. Group g
+of a pass whose input runs start every S records is written at the start of
+its half + 32 * g * ``fan_in`` * S, so the output runs of a pass start every
+``fan_in`` * S records. The passes end when at most ``fan_in`` runs remain,
+and the final merge writes the output region in the format of ``fmt``.
+
+For example, 100,000 rows with a run size of 8,192 and a fan-in of 4 make 13
+runs. The first pass writes four runs (of 32,768, 32,768, 32,768 and 1,696
+records) to the second half, starting every 32,768 records, and the final
+merge reads those four runs.
+
+The scratch region must hold the runs. Let rows be the row count of the input
+table descriptor (before predicates) and R = ceil(rows / run size). The job
+needs rows * 32 bytes, rounded up to whole 64-byte lines, when R is at most
+``fan_in``, and twice that otherwise. A smaller region ends the job with
+``ERR_SCRATCH_OVERFLOW`` before any page is read (check 6). A merge pass
+starts only after every write of the run generation or of the pass before
+has its response.
+
+With ``topk`` not zero the output holds the first min(``topk``, n) of the n
+sorted records. Every run written, by run generation or by an extra pass,
+keeps at most ``topk`` records, and the final merge stops after ``topk``
+records.
+
+The reduced size merges at most 8 runs per pass, so a ``fan_in`` of zero or
+above 8 is taken as 8 there, in the merge and in the scratch need alike, and
+the run size must be at most 1,024.
+
+An SLVERR or DECERR on a run write or on a read of a run ends the job with
+``ERR_WRITE_RESP`` or ``ERR_READ_RESP`` by the error sequence, and an abort
+stops the job in any phase, a merge pass included.
 
 Completions
 -----------
@@ -1119,7 +1194,8 @@ written only after every output write of the job has been acknowledged.
 predicate, summed over both tables of a join. The probe table is not counted
 when it is not read (NOT IN with a null build key). ``rows_out`` counts the
 records written, so it already reflects predicates and the Bloom filter.
-``parts_spilled`` is zero until grace partitioning is built. The data path
+``parts_spilled`` is zero until grace partitioning is built, and always zero
+for a sort. The data path
 reads one page stream per column use: the key columns in key order, then the
 payload column of the build table, then one stream per predicate on the
 table in predicate order. A column that serves twice, such as a key column
@@ -1129,9 +1205,20 @@ and ``bytes_read`` is the sum of those lines over the column uses. There is
 one exception. The engine keeps only the first 64 bitmap words (4,096 rows)
 of a page's null bitmap on chip, so the lines that hold bitmap words 64 and
 up of a longer nullable page are read a second time and counted again.
-Descriptor, table descriptor and completion traffic is not counted. ``bytes_written`` is ``rows_out`` times the record size. After an
-error or an abort, the counters hold what was done up to that point and their
-values are free.
+Descriptor, table descriptor and completion traffic is not counted.
+``bytes_written`` is ``rows_out`` times the record size.
+
+A sort counts its scratch traffic as well. ``rows_in`` is the row count of
+the input table, before predicates. ``bytes_written`` is the output bytes plus
+32 bytes for every record written to a run, by run generation and by every
+extra pass. ``bytes_read`` is the input table lines by the rule above plus,
+when ``topk`` is zero, every 64-byte line of every run that a merge pass
+reads, once per pass (a run of n records has ceil(n / 2) lines). With
+``topk`` set the final merge can stop in the middle of a run, so
+``bytes_read`` is then only bounded below by the input table lines.
+
+After an error or an abort, the counters hold what was done up to that point
+and their values are free.
 
 Errors
 ~~~~~~
@@ -1160,7 +1247,7 @@ Errors
      - misaligned address, detail is the descriptor word
    * - 5
      - ``ERR_REGION``
-     - empty output region or capacity above the table size
+     - empty output region, or a capacity, run size or fan-in out of range
    * - 6
      - ``ERR_UNSUPPORTED``
      - a feature that is not built yet
@@ -1187,7 +1274,8 @@ Errors
      - results do not fit in the output region
    * - 13
      - ``ERR_SCRATCH_OVERFLOW``
-     - spilled partitions do not fit in the scratch region
+     - spilled partitions or the runs of a sort do not fit in the scratch
+       region
    * - 14
      - ``ERR_ABORTED``
      - aborted by firmware

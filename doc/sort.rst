@@ -42,6 +42,16 @@ Structure
        pick logic of one node.
    * - ``qae_merge_pkg``
      - Sizes, the link type between levels and the record order function.
+   * - ``qae_sort``
+     - The sort unit in ``qae_top``: run generation, the pass sequencer and
+       the sharing of ``WrRun`` between them.
+   * - ``qae_sort_pass``
+     - Merge pass sequencer with its run table, ``qae_merge`` and the run
+       writer.
+   * - ``qae_sort_write``
+     - Run writer of the extra merge passes.
+   * - ``qae_sort_pkg``
+     - The sort job configuration and the run size and fan-in rules.
 
 Ports
 -----
@@ -237,6 +247,55 @@ Assertions
    * - ``BeatTagIsRun``, ``BeatExpected``
      - Read data names a run and was requested.
 
+Sort jobs
+---------
+
+``qae_sort`` sits behind qae_keynorm in sort jobs, so key records skip the
+Bloom filter and the hash table. The job sequencer gives it a start pulse
+together with the page decoder's, and the sort unit reads the run size,
+``fan_in``, ``topk`` and the scratch region from the job's descriptor. It
+answers with ``done_o`` once the final merge has handed its eos beat to
+qae_out. Run generation owns ``WrRun`` from the start until its own done
+pulse, and the pass writer owns it from then on. In ``qae_top`` the client is
+driven by the sort unit in sort jobs and by the partition writer otherwise.
+
+.. code-block:: text
+
+   qae_keynorm --> qae_rungen --WrRun--> scratch half A
+                                             |
+                      qae_sort_pass: run table per group of fan_in runs
+                                             v
+   RdMerge --> qae_merge --+--> qae_sort_write --WrRun--> other half
+                           +--> qae_out (final pass)
+
+The pass sequencer waits for run generation and then until ``WrRun`` has
+been idle for four cycles, so every run write has its response. It then plans
+a pass. With R runs of stride S records in the current half, a pass is the
+final one when R is at most the fan-in F, or when K is zero. Otherwise it
+merges runs gF to gF + F - 1 into run g of the other half at stride F * S,
+waits for the writes again and starts the next pass with ceil(R / F) runs.
+Before each merge we fill the run table, walking the records left in the
+pass: run i holds min(S, left) records, cut at K, and starts at the half's
+base plus i * S * 32. Because the cut at K of a merge of cut runs equals the
+cut of the whole group, the lengths never depend on data, only on the record
+count from run generation.
+
+For example, 300 records in runs of 16 with F = 2 give 19 runs. The passes
+write 10, 5, 3 and 2 runs, and the fifth merge is the final one, so every
+record is written to scratch five times and read five times.
+
+The run writer packs the merge output into lines of two records. A beat of
+one record waits for the next one, and a run with an odd count ends in a line
+with only its low 32 bytes strobed. Lines wait in an eight-line FIFO and leave
+in bursts of four, the last burst of a run shorter. Its line address is split
+into a 20-bit lower and a 22-bit upper part, and the upper part takes its
+next value from a register that already holds it plus one.
+
+A flush from the job sequencer empties run generation, the merge, the writer
+and the sequencer at once. A read error stops the merge without an eos, and
+the pass sequencer then waits for the flush that the job sequencer starts on
+the error report. A write error reaches the job sequencer the same way.
+
 Verification
 ------------
 
@@ -296,6 +355,42 @@ full job must also have read every line of every run.
        checked against the model. It prints ``PERF perf_merge_64``, records
        per cycle from the start to the eos beat.
 
+``tb_sort_pass`` (dv/unit/sort) tests the pass sequencer with qae_merge and
+the run writer at the reduced size (eight ways). It lays out the runs as run
+generation leaves them, cut at K, plays the done pulse of run generation, and
+serves reads and writes from one memory model with 40 cycles of latency, 10%
+ready deassertion and 20% read data gaps. A write response comes 20 to 40
+cycles after the last beat of its burst, and a read of a line whose write has
+no response yet fails the test. The model computes the run lengths of every
+pass itself, and each job must write exactly the run bytes and, without
+top-K, read exactly the lines of every pass, while its output is checked
+record by record against the testbench's own sort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Cases
+   * - ``sort_pass_final``
+     - One final pass: eight runs, exactly the fan-in, one record, no
+       records, and a fan-in field of zero.
+   * - ``sort_pass_multi``
+     - Fan-in 2 to 8 with up to five extra passes, four key values, one key
+       for all, a last run of one record, odd counts, and scratch bases just
+       below a carry of the lower address half.
+   * - ``sort_pass_topk``
+     - K of 1, 7, 33, the input size, above it and 0 over extra passes.
+   * - ``sort_pass_flush``
+     - A flush at a random time, then a clean job, six times.
+   * - ``sort_pass_read_err``
+     - A read error on a line of a pass: no eos, then the flush and a clean
+       job, four times.
+
+All five passed at the reduced size. One earlier full-size build ran
+``sort_pass_final`` through all its checks, and the full size is otherwise
+covered by the top-level sort tests.
+
 All ten tests passed at full size (64 ways), built with the test runner's
 Verilator command and run with its random initial state, before the sort flag
 of ``out_cfg_t`` was renamed to ``sort_job``. A run of the test runner after
@@ -325,6 +420,10 @@ Known limits
        RAM. The area has not been estimated.
    * - The run setup always takes one cycle per way
      - Empty runs must be closed in the tree too.
-   * - More than 64 runs need extra passes through scratch memory
-     - The passes are run by the job sequencer, which does not drive
-       qae_merge yet.
+   * - The run table is filled at one run every two cycles before each
+       merge, so a pass with many small groups spends 2 * ``fan_in`` + 64
+       cycles per group on setup.
+     - The run bases are 42-bit line addresses, added in two halves.
+   * - The run writer requests a burst only once four lines are waiting or
+       the run has ended, and at most one request waits at a time.
+     - Extra passes are not rate critical. Their rate has not been measured.

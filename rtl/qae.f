@@ -6,3 +6,4 @@
 -f rtl/hash/hash.f
 -f rtl/out/out.f
 -f rtl/top/top.f
+-f rtl/sort/sort.f

@@ -7,6 +7,7 @@
 -f rtl/hash/hash.f
 -f rtl/out/out.f
 -f rtl/top/top.f
+-f rtl/sort/sort.f
 +incdir+dv/top
 +incdir+dv/top/filter
 dv/tb/qae_tb_pkg.sv

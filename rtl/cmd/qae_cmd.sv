@@ -79,7 +79,10 @@ module qae_cmd
     output out_cfg_t                        out_cfg_o,
     input  logic                            out_done_i,
     input  logic                            out_err_i,
-    input  logic         [            63:0] out_rows_i
+    input  logic         [            63:0] out_rows_i,
+    output logic                            sort_start_o,
+    output job_desc_t                       sort_desc_o,
+    input  logic                            sort_done_i
 );
 
   `include "qae_assert.svh"
@@ -390,8 +393,13 @@ module qae_cmd
       .cpl_valid_o      (job_cpl_valid),
       .cpl_req_o        (job_cpl_req),
       .cpl_take_i       (job_cpl_take),
-      .cpl_done_i       (cpl_done && !cpl_res.req.rejected)
+      .cpl_done_i       (cpl_done && !cpl_res.req.rejected),
+      .sort_start_o     (sort_start_o),
+      .sort_done_i      (sort_done_i)
   );
+
+  // The sort unit reads its fields from the running job's descriptor
+  assign sort_desc_o = tbl_desc;
 
   qae_cmd_cpl u_cpl (
       .clk_i          (clk_i),

@@ -23,13 +23,14 @@ module qae_cmd_check
   `include "qae_assert.svh"
 
   localparam int unsigned MaxKeyBytes = KeyBytes;
+  localparam int unsigned MinRunRecords = 16;
+  localparam int unsigned MaxFanIn = 64;
 
   typedef struct packed {
     logic                  opcode_bad;
     logic [3:0]            opcode;
     logic                  fmt_bad;
     logic [1:0]            fmt;
-    logic                  sort;
     logic                  unsupported;
     logic                  build_misaligned;
     logic                  probe_misaligned;
@@ -38,6 +39,8 @@ module qae_cmd_check
     logic                  pred_misaligned;
     logic                  out_empty;
     logic                  capacity_big;
+    logic                  run_size_bad;
+    logic                  fan_in_bad;
     logic [MaxKeyCols-1:0] key_type_bad;
     logic                  key_wide;
     logic                  notin_multi;
@@ -48,6 +51,7 @@ module qae_cmd_check
   logic                    flags_valid_q;
   logic   [MaxKeyCols-1:0] key_used;
   logic   [           6:0] key_bytes;
+  logic                    sort;
 
   // Stage 1: one flag per condition
   always_comb begin
@@ -75,15 +79,21 @@ module qae_cmd_check
       end
       default: flags_d.opcode_bad = 1'b1;
     endcase
-    flags_d.sort = (desc_i.opcode == OpSort);
-    flags_d.unsupported = (desc_i.pred_count > 3'(MaxPreds)) || (desc_i.topk != '0);
+    sort = (desc_i.opcode == OpSort);
+    flags_d.unsupported = (desc_i.pred_count > 3'(MaxPreds)) || (!sort && desc_i.topk != '0);
     flags_d.build_misaligned = (desc_i.build_table[5:0] != '0);
-    flags_d.probe_misaligned = (desc_i.probe_table[5:0] != '0);
+    flags_d.probe_misaligned = !sort && (desc_i.probe_table[5:0] != '0);
     flags_d.out_misaligned = (desc_i.out_base[5:0] != '0);
     flags_d.scratch_misaligned = (desc_i.scratch_lines != '0) && (desc_i.scratch_base[5:0] != '0);
     flags_d.pred_misaligned = (desc_i.pred_count != '0) && (desc_i.pred_addr[5:0] != '0);
     flags_d.out_empty = (desc_i.out_lines == '0);
-    flags_d.capacity_big = (32'(desc_i.capacity) > 32'(TableEntries));
+    flags_d.capacity_big = !sort && (32'(desc_i.capacity) > 32'(TableEntries));
+
+    // A sort run holds a power of two of records, 16 up to the run buffer
+    flags_d.run_size_bad = sort && (desc_i.capacity != '0) &&
+        (!$onehot(desc_i.capacity) || (desc_i.capacity < 16'(MinRunRecords)) ||
+         (32'(desc_i.capacity) > 32'(RunRecords)));
+    flags_d.fan_in_bad = sort && ((desc_i.fan_in == 8'd1) || (desc_i.fan_in > 8'(MaxFanIn)));
     for (int k = 0; k < MaxKeyCols; k++) begin
       flags_d.key_type_bad[k] = key_used[k] && !is_valid_type(desc_i.key_type[k]);
     end
@@ -104,9 +114,6 @@ module qae_cmd_check
     end else if (flags_q.fmt_bad) begin
       code_d   = ErrOpcode;
       detail_d = 64'h100 + 64'(flags_q.fmt);
-    end else if (flags_q.sort) begin
-      code_d   = ErrUnsupported;
-      detail_d = 64'd0;
     end else if (flags_q.unsupported) begin
       code_d   = ErrUnsupported;
       detail_d = 64'd7;
@@ -128,7 +135,7 @@ module qae_cmd_check
     end else if (flags_q.out_empty) begin
       code_d   = ErrRegion;
       detail_d = 64'd3;
-    end else if (flags_q.capacity_big) begin
+    end else if (flags_q.capacity_big || flags_q.run_size_bad || flags_q.fan_in_bad) begin
       code_d   = ErrRegion;
       detail_d = 64'd0;
     end else if (flags_q.key_type_bad != '0) begin

@@ -86,7 +86,9 @@ module qae_cmd_seq
     output logic                            cpl_valid_o,
     output cpl_req_t                        cpl_req_o,
     input  logic                            cpl_take_i,
-    input  logic                            cpl_done_i
+    input  logic                            cpl_done_i,
+    output logic                            sort_start_o,
+    input  logic                            sort_done_i
 );
 
   `include "qae_assert.svh"
@@ -138,10 +140,12 @@ module qae_cmd_seq
   opcode_e                    opcode;
   logic                       outer_scan;
   logic                       notin;
+  logic                       sort;
 
   assign opcode = opcode_e'(desc_q.opcode);
   assign outer_scan = (opcode == OpJoinRightOuter) || (opcode == OpJoinFullOuter);
   assign notin = (opcode == OpJoinNotIn);
+  assign sort = (opcode == OpSort);
 
   // Hash table behaviour per join type
   hash_cfg_t hash_cfg;
@@ -198,7 +202,7 @@ module qae_cmd_seq
     kn_cfg.key_cols_m1 = desc_q.key_cols_m1;
     kn_cfg.desc = desc_q.desc;
     kn_cfg.nulls_last = desc_q.nulls_last;
-    kn_cfg.sort_mode = 1'b0;
+    kn_cfg.sort_mode = sort;
     for (int k = 0; k < MaxKeyCols; k++) begin
       kn_cfg.key_type[k] = side_scan.col[k].col_type;
       kn_cfg.key_width_m1[k] = side_scan.col[k].width_m1;
@@ -318,6 +322,7 @@ module qae_cmd_seq
       hash_cfg_o      <= '0;
       out_start_o     <= 1'b0;
       out_cfg_o       <= '0;
+      sort_start_o    <= 1'b0;
     end else begin
       tbl_start_o <= 1'b0;
       axi_abort_o <= 1'b0;
@@ -327,6 +332,7 @@ module qae_cmd_seq
       bloom_clear_o <= 1'b0;
       hash_start_o <= 1'b0;
       out_start_o <= 1'b0;
+      sort_start_o <= 1'b0;
 
       // Job counters
       // The carry into the upper word lands a cycle late, long before the
@@ -338,7 +344,7 @@ module qae_cmd_seq
       if (rows_in_carry_q) rows_in_high_q <= rows_in_high_q + 1'b1;
       if (out_done_i && active) out_dones_q <= out_dones_q + 1'b1;
       if (pd_done_i) pd_done_q <= 1'b1;
-      if (hash_done_i) hash_done_q <= 1'b1;
+      if (hash_done_i || sort_done_i) hash_done_q <= 1'b1;
 
       // First error wins
       if (err_now.code != ErrNone && !err_q) begin
@@ -412,10 +418,11 @@ module qae_cmd_seq
         end
         SeqTblBuild: begin
           if (tbl_done_i && !hard_now) begin
-            tbl_start_o <= 1'b1;
+            // A sort has no probe table
+            tbl_start_o <= !sort;
             tbl_side_o  <= 1'b1;
             tbl_pred_o  <= 1'b0;
-            state_q     <= SeqTblProbe;
+            state_q     <= sort ? SeqClearWait : SeqTblProbe;
           end
         end
         SeqTblProbe: begin
@@ -438,7 +445,8 @@ module qae_cmd_seq
             hash_cfg_o   <= hash_cfg;
             hash_phase_o <= PhaseBuild;
             pd_start_o   <= 1'b1;
-            hash_start_o <= 1'b1;
+            hash_start_o <= !sort;
+            sort_start_o <= sort;
             phases_q     <= phases_q + 1'b1;
             pd_done_q    <= 1'b0;
             hash_done_q  <= 1'b0;
@@ -451,7 +459,7 @@ module qae_cmd_seq
         SeqBuildEnd: begin
           if (!hard_now) begin
             notin_empty_q <= (hash_build_rows_i == '0);
-            if (notin && hash_build_null_i) begin
+            if (sort || (notin && hash_build_null_i)) begin
               state_q <= SeqDrain;
             end else begin
               probe_side_q <= 1'b1;

@@ -158,6 +158,53 @@ module qae_cmd_tbl
     end
   end
 
+  // Sort need of scratch: the runs, and a second copy when more runs than the
+  // fan-in take extra merge passes. Two register stages, long settled by the
+  // time the last beat has been checked.
+  localparam int unsigned MergeCountW = $clog2(MergeWays) + 1;
+  localparam int unsigned RunSizeW = $clog2(RunRecords) + 1;
+  localparam int unsigned ProductW = MergeCountW + RunSizeW;
+
+  logic                   sort;
+  logic [MergeCountW-1:0] fan_in;
+  logic [   RunSizeW-1:0] run_size;
+  logic [           31:0] group_records;
+  logic                   many_runs_q;
+  logic [           32:0] need_lines_q;
+  logic                   scratch_short_q;
+
+  assign sort = (desc_i.opcode == 4'(OpSort));
+  assign fan_in = (desc_i.fan_in == '0 || 32'(desc_i.fan_in) > 32'(MergeWays))
+      ? MergeCountW'(MergeWays) : MergeCountW'(desc_i.fan_in);
+  assign run_size = (desc_i.capacity == '0) ? RunSizeW'(RunRecords) : RunSizeW'(desc_i.capacity);
+  assign group_records = 32'(ProductW'(fan_in) * ProductW'(run_size));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      many_runs_q     <= 1'b0;
+      need_lines_q    <= '0;
+      scratch_short_q <= 1'b0;
+    end else begin
+      many_runs_q <= hdr_q.rows > group_records;
+      need_lines_q <= (33'(hdr_q.rows) + 33'd1) >> 1;
+      scratch_short_q <= 34'(desc_i.scratch_lines) < (many_runs_q ? {need_lines_q, 1'b0}
+                                                                  : {1'b0, need_lines_q});
+    end
+  end
+
+  // Null bytes of a sort key count toward its 16 bytes
+  logic [6:0] sort_key_bytes;
+
+  always_comb begin
+    sort_key_bytes = '0;
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      if (ref_used[k]) begin
+        sort_key_bytes = sort_key_bytes + 7'(cap_q[k].nullable) +
+            7'(key_col_bytes(col_type_e'(desc_i.key_type[k]), desc_i.key_width_m1[k]));
+      end
+    end
+  end
+
   // Final check, first failure wins
   logic                    count_bad;
   logic     [    Refs-1:0] ref_bad;
@@ -216,6 +263,11 @@ module qae_cmd_tbl
       for (int k = MaxKeyCols - 1; k >= 0; k--) begin
         if (key_bad[k]) result.detail = 64'(k) + side_offset;
       end
+    end else if (sort && sort_key_bytes > 7'(KeyBytes)) begin
+      result.code   = ErrKey;
+      result.detail = 64'd4;
+    end else if (sort && scratch_short_q) begin
+      result.code = ErrScratchOverflow;
     end else begin
       fail = 1'b0;
       result.code = ErrNone;

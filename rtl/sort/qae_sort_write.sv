@@ -12,7 +12,10 @@ module qae_sort_write
     input  logic                      rst_ni,
     input  logic                      flush_i,
     input  logic                      start_i,
+    // Line aligned
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [AxiAddrW-1:0] base_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Merge output
     input  logic                      in_valid_i,
     output logic                      in_ready_o,

@@ -1,4 +1,4 @@
-// Marias-QAE engine: command unit, AXI engines and the join data path
+// Marias-QAE engine: command unit, AXI engines and the join and sort data paths
 `include "qae_assert.svh"
 
 module qae_top
@@ -120,6 +120,10 @@ module qae_top
   logic         out_done;
   logic         out_err;
   logic [63:0]  out_rows;
+  logic         sort_start;
+  job_desc_t    sort_desc;
+  logic         sort_done;
+  logic         sort_job;
 
   // Streams
   logic      row_valid;
@@ -137,6 +141,11 @@ module qae_top
   logic      res_valid;
   logic      res_ready;
   res_beat_t res;
+  logic      bloom_in_ready;
+  logic      sort_key_ready;
+  logic       sorted_valid;
+  logic       sorted_ready;
+  sort_beat_t sorted;
 
   qae_rst_sync u_rst_sync (
     .clk_i (clk_i),
@@ -215,8 +224,14 @@ module qae_top
     .out_cfg_o        (out_cfg),
     .out_done_i       (out_done),
     .out_err_i        (out_err),
-    .out_rows_i       (out_rows)
+    .out_rows_i       (out_rows),
+    .sort_start_o     (sort_start),
+    .sort_desc_o      (sort_desc),
+    .sort_done_i      (sort_done)
   );
+
+  // Sort jobs take the key records past the Bloom filter and the hash table
+  assign sort_job = out_cfg.sort_job;
 
   qae_axi u_axi (
     .clk_i          (clk_i),
@@ -334,8 +349,8 @@ module qae_top
     .clear_i    (bloom_clear),
     .ready_o    (bloom_ready),
     .cfg_i      (bloom_cfg),
-    .key_valid_i(norm_valid),
-    .key_ready_o(norm_ready),
+    .key_valid_i(norm_valid && !sort_job),
+    .key_ready_o(bloom_in_ready),
     .key_i      (norm),
     .key_valid_o(key_valid),
     .key_ready_i(key_ready),
@@ -373,11 +388,9 @@ module qae_top
     .res_valid_i    (res_valid),
     .res_ready_o    (res_ready),
     .res_i          (res),
-    .sort_valid_i   (1'b0),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .sort_ready_o   (),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .sort_i         ('0),
+    .sort_valid_i   (sorted_valid),
+    .sort_ready_o   (sorted_ready),
+    .sort_i         (sorted),
     .wr_req_valid_o (wr_req_valid[WrOut]),
     .wr_req_ready_i (wr_req_ready[WrOut]),
     .wr_req_o       (wr_req[WrOut]),
@@ -389,17 +402,76 @@ module qae_top
     .rows_o         (out_rows)
   );
 
-  // Clients not built yet: partition writer, spill reload and merge prefetch
+  assign norm_ready = sort_job ? sort_key_ready : bloom_in_ready;
+
+  // Write client WrRun of the sort unit
+  logic     sort_wr_req_valid;
+  logic     sort_wr_req_ready;
+  wr_req_t  sort_wr_req;
+  logic     sort_wr_data_valid;
+  logic     sort_wr_data_ready;
+  wr_data_t sort_wr_data;
+
+  qae_sort u_sort (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .flush_i        (flush),
+    .start_i        (sort_start),
+    .desc_i         (sort_desc),
+    .key_valid_i    (norm_valid && sort_job),
+    .key_ready_o    (sort_key_ready),
+    .key_i          (norm),
+    .rd_req_valid_o (rd_req_valid[RdMerge]),
+    .rd_req_ready_i (rd_req_ready[RdMerge]),
+    .rd_req_o       (rd_req[RdMerge]),
+    .rd_data_valid_i(rd_data_valid[RdMerge]),
+    .rd_data_ready_o(rd_data_ready[RdMerge]),
+    .rd_data_i      (rd_data[RdMerge]),
+    .wr_req_valid_o (sort_wr_req_valid),
+    .wr_req_ready_i (sort_wr_req_ready),
+    .wr_req_o       (sort_wr_req),
+    .wr_data_valid_o(sort_wr_data_valid),
+    .wr_data_ready_i(sort_wr_data_ready),
+    .wr_data_o      (sort_wr_data),
+    .wr_idle_i      (wr_idle[WrRun]),
+    .out_valid_o    (sorted_valid),
+    .out_ready_i    (sorted_ready),
+    .out_o          (sorted),
+    .done_o         (sort_done),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .busy_o         ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Partition writer, not built yet
+  logic     part_wr_req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     part_wr_req_ready;
+  logic     part_wr_data_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wr_req_t  part_wr_req;
+  logic     part_wr_data_valid;
+  wr_data_t part_wr_data;
+
+  assign part_wr_req_valid  = 1'b0;
+  assign part_wr_req        = '0;
+  assign part_wr_data_valid = 1'b0;
+  assign part_wr_data       = '0;
+
+  // WrPart and WrRun are one client, driven by the sort unit in sort jobs
+  assign wr_req_valid[WrRun]  = sort_job ? sort_wr_req_valid : part_wr_req_valid;
+  assign wr_req[WrRun]        = sort_job ? sort_wr_req : part_wr_req;
+  assign wr_data_valid[WrRun] = sort_job ? sort_wr_data_valid : part_wr_data_valid;
+  assign wr_data[WrRun]       = sort_job ? sort_wr_data : part_wr_data;
+  assign sort_wr_req_ready    = sort_job && wr_req_ready[WrRun];
+  assign sort_wr_data_ready   = sort_job && wr_data_ready[WrRun];
+  assign part_wr_req_ready    = !sort_job && wr_req_ready[WrPart];
+  assign part_wr_data_ready   = !sort_job && wr_data_ready[WrPart];
+
+  // Spill reload, not built yet
   assign rd_req_valid[RdSpill]  = 1'b0;
   assign rd_req[RdSpill]        = '0;
   assign rd_data_ready[RdSpill] = 1'b1;
-  assign rd_req_valid[RdMerge]  = 1'b0;
-  assign rd_req[RdMerge]        = '0;
-  assign rd_data_ready[RdMerge] = 1'b1;
-  assign wr_req_valid[WrPart]   = 1'b0;
-  assign wr_req[WrPart]         = '0;
-  assign wr_data_valid[WrPart]  = 1'b0;
-  assign wr_data[WrPart]        = '0;
 
   `QAE_ASSERT_KNOWN(irq_known_a, irq_o, clk_i, rst_n)
   `QAE_ASSERT(burst_len_a, !m_axi_awvalid_o || m_axi_awlen_o < 8'(AxiMaxBeats), clk_i, rst_n)
