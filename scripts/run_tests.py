@@ -230,7 +230,9 @@ def build(key, directory, jobserver):
         return key, "missing " + " ".join(missing), figures
     # With a job count, Verilator would also merge the C++ files into that many
     # groups, which serializes the compile, so grouping is turned off.
-    command = VERILATOR + ["-j", "1", "--output-groups", "0", "--top-module", top,
+    # Verilator runs a few of its passes in threads, and takes one slot for them all
+    verilate_jobs = max(1, (os.cpu_count() or 1) // 2)
+    command = VERILATOR + ["-j", str(verilate_jobs), "--output-groups", "0", "--top-module", top,
                            "-Mdir", directory] + WAIVERS + ["-f", filelist]
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
