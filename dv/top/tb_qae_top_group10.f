@@ -1,2 +1,2 @@
-// Built with group 7
--f dv/top/tb_qae_top_group7.f
+// Built with group 0
+-f dv/top/tb_qae_top_group0.f

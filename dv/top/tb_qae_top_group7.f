@@ -1,2 +1,2 @@
 -f dv/top/tb_qae_top.f
-+define+QAE_TEST_GROUPS=1152
++define+QAE_TEST_GROUPS=128
