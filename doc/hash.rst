@@ -273,14 +273,14 @@ enters only when the row a window ahead of it has committed.
   R   resolve two rows in order: forward, allocate, form the writes
   S   write sets go out, entries first, bucket heads last
 
-A row whose key appears earlier in the window takes that row's outcome and never
-reads the table. This is what lets 32,768 inserts of one key run at two per
-cycle: every one of them forwards from the row before it. Any other row walks
-its bucket. It may start only when every row more than a window ahead of it has
-been written (the write gate), so the walk sees every older row that the window
-compare cannot. Rows inside the window that the walk may have missed never
-carry its key, and the one that decides its bucket head is named by the bucket
-compare.
+A row whose key appears earlier in the window takes that row's outcome and
+never reads the table. This is what lets 32,768 inserts of one key run at two
+per cycle: every one of them forwards from the row before it. Any other row
+walks its bucket. It may start only when every row more than a window ahead of
+it has been written (the write gate), so the walk sees every older row that the
+window compare cannot. Rows inside the window that the walk may have missed
+never carry its key, and the one that decides its bucket head is named by the
+bucket compare.
 
 At commit each row gets its key state from the youngest older row of its key
 (or from its walk) and its bucket head from the youngest older row of its
@@ -491,13 +491,18 @@ of the commit pipeline into the commit and its counters.
 
 The ready signal must come from registers. Taking a new set only when one of
 the two places is free at the start of the cycle cut the path but cost about
-a tenth of the insert rate. Also taking one when the older set's remaining
-writes all use different banks (it then surely leaves in this cycle, since it
-goes ahead of every other write and read) kept the insert rate at 1.99 rows
-per cycle in our own testbench and brought the worst path to 2,004 ps, ending
-at the directory write ports of the write sets. That version has not been
-through the independent testbench yet and is not in the RTL. The walk lane
-and the reorder buffer have not been synthesized on their own.
+a tenth of the insert rate. The write sets therefore also take a new set when
+the older set's remaining writes all use different banks. Such a set surely
+leaves in this cycle, since it goes ahead of every other write and read. This
+is what the RTL does now, and it keeps the insert rate at 1.99 rows per cycle
+in both unit testbenches. In the earlier trial the same rule brought the worst
+path of qae_hash_commit to 2,004 ps, ending at the directory write ports of
+the write sets.
+
+The other half of the timing problem is size. Before mapping, the window, the
+commit records and the slot state of the reorder buffer are flop arrays read
+and written at several indices per cycle, and a full-size synthesis of
+qae_hash has not finished. These arrays are unchanged.
 
 Phases, flush and clear
 -----------------------
