@@ -276,11 +276,12 @@ enters only when the row a window ahead of it has committed.
 A row whose key appears earlier in the window takes that row's outcome and
 never reads the table. This is what lets 32,768 inserts of one key run at two
 per cycle: every one of them forwards from the row before it. Any other row
-walks its bucket. It may start only when every row more than a window ahead of
-it has been written (the write gate), so the walk sees every older row that the
-window compare cannot. Rows inside the window that the walk may have missed
-never carry its key, and the one that decides its bucket head is named by the
-bucket compare.
+walks its bucket, in the lane given by the low three bits of its window slot,
+and waits in order while that lane has no free context. It may start only when
+every row more than a window ahead of it has been written (the write gate), so
+the walk sees every older row that the window compare cannot. Rows inside the
+window that the walk may have missed never carry its key, and the one that
+decides its bucket head is named by the bucket compare.
 
 At commit each row gets its key state from the youngest older row of its key
 (or from its walk) and its bucket head from the youngest older row of its
@@ -502,7 +503,11 @@ the write sets.
 The other half of the timing problem is size. Before mapping, the window, the
 commit records and the slot state of the reorder buffer are flop arrays read
 and written at several indices per cycle, and a full-size synthesis of
-qae_hash has not finished. These arrays are unchanged.
+qae_hash has not finished. We took one step. An insert walk now runs in the
+lane given by the low bits of its window slot, so each window slot hears from
+exactly one lane and the walk results need no write multiplexer across the
+eight lanes. The commit records, the fetch reads of the window and the slot
+state of the reorder buffer are unchanged.
 
 Phases, flush and clear
 -----------------------

@@ -245,21 +245,34 @@ module qae_hash
   logic [LaneW-1:0] lane_start_q;
   logic [LaneW-1:0] lane_start_d;
 
-  // Lanes are searched from just after the last one used, to spread walks
+  // Lanes are searched from just after the last one used, to spread walks.
+  // An insert walk goes to the lane named by its window slot instead, so
+  // that every window slot has a single lane writing its walk result.
   always_comb begin
     logic [2:0] n;
+    logic [LaneW-1:0] l;
     n = '0;
+    l = '0;
     lane_new_valid = '0;
     lane_new = '0;
     lane_start_d = lane_start_q;
-    for (int unsigned s = 0; s < WalkLanes; s++) begin
-      logic [LaneW-1:0] l;
-      l = lane_start_q + LaneW'(s);
-      lane_new[l] = walk[n[1:0]];
-      if (lane_new_ready[l] && n < 3'd4 && walk_valid[n[1:0]]) begin
-        lane_new_valid[l] = 1'b1;
-        lane_start_d = l + 1'b1;
-        n = n + 3'd1;
+    if (build_phase) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        l = ins_walk[k].slot[LaneW-1:0];
+        if (ins_walk_valid[k]) begin
+          lane_new_valid[l] = 1'b1;
+          lane_new[l] = ins_walk[k];
+        end
+      end
+    end else begin
+      for (int unsigned s = 0; s < WalkLanes; s++) begin
+        l = lane_start_q + LaneW'(s);
+        lane_new[l] = walk[n[1:0]];
+        if (lane_new_ready[l] && n < 3'd4 && walk_valid[n[1:0]]) begin
+          lane_new_valid[l] = 1'b1;
+          lane_start_d = l + 1'b1;
+          n = n + 3'd1;
+        end
       end
     end
   end
@@ -376,44 +389,44 @@ module qae_hash
   // ---------------------------------------------------------------------------
 
   qae_hash_ins u_ins (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .clear_i      (clear_i),
-      .start_i      (start_i && phase_i == PhaseBuild && state_q == StIdle),
-      .active_i     (build_phase),
-      .cfg_i        (cfg_i),
-      .key_valid_i  (key_valid_i),
-      .key_ready_o  (ins_key_ready),
-      .key_i        (key_i),
-      .lanes_ready_i(lanes_ready),
-      .walk_valid_o (ins_walk_valid),
-      .walk_o       (ins_walk),
-      .wres_valid_i (wres_valid),
-      .wres_slot_i  (wres_slot),
-      .wres_walk_i  (wres_walk),
-      .wres_body_i  (wres_body),
-      .wres_older_i (wres_older),
-      .wres_key_i   (wres_key),
-      .wres_final_i (wres_final),
-      .res_space_i  (out_in_ready),
-      .res_valid_o  (ins_res_valid),
-      .res_o        (ins_res),
-      .ent_we_o     (ins_ent_we),
-      .ent_row_o    (ins_ent_row),
-      .ent_data_o   (ins_ent_data),
-      .side_we_o    (ins_side_we),
-      .side_row_o   (ins_side_row),
-      .side_data_o  (ins_side_data),
-      .dir_we_o     (ins_dir_we),
-      .dir_row_o    (ins_dir_row),
-      .dir_data_o   (ins_dir_data),
-      .input_done_o (ins_input_done),
-      .idle_o       (ins_idle),
-      .full_o       (full_o),
-      .full_row_o   (full_row_o),
-      .build_rows_o (build_rows_o),
-      .build_null_o (build_null_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .clear_i     (clear_i),
+      .start_i     (start_i && phase_i == PhaseBuild && state_q == StIdle),
+      .active_i    (build_phase),
+      .cfg_i       (cfg_i),
+      .key_valid_i (key_valid_i),
+      .key_ready_o (ins_key_ready),
+      .key_i       (key_i),
+      .lane_ready_i(lane_new_ready),
+      .walk_valid_o(ins_walk_valid),
+      .walk_o      (ins_walk),
+      .wres_valid_i(wres_valid),
+      .wres_slot_i (wres_slot),
+      .wres_walk_i (wres_walk),
+      .wres_body_i (wres_body),
+      .wres_older_i(wres_older),
+      .wres_key_i  (wres_key),
+      .wres_final_i(wres_final),
+      .res_space_i (out_in_ready),
+      .res_valid_o (ins_res_valid),
+      .res_o       (ins_res),
+      .ent_we_o    (ins_ent_we),
+      .ent_row_o   (ins_ent_row),
+      .ent_data_o  (ins_ent_data),
+      .side_we_o   (ins_side_we),
+      .side_row_o  (ins_side_row),
+      .side_data_o (ins_side_data),
+      .dir_we_o    (ins_dir_we),
+      .dir_row_o   (ins_dir_row),
+      .dir_data_o  (ins_dir_data),
+      .input_done_o(ins_input_done),
+      .idle_o      (ins_idle),
+      .full_o      (full_o),
+      .full_row_o  (full_row_o),
+      .build_rows_o(build_rows_o),
+      .build_null_o(build_null_o)
   );
 
   qae_hash_scan u_scan (
@@ -598,6 +611,7 @@ module qae_hash
   `QAE_ASSERT(OutPushFits, out_in_valid |-> out_in_ready)
   `QAE_ASSERT(OneOutSource, !(rob_beat_valid && ins_res_valid))
   `QAE_ASSERT(WalksAllPlaced, $countones(lane_new_valid) == $countones(walk_valid))
+  `QAE_ASSERT(InsertLaneReady, (lane_new_valid & ~lane_new_ready) == '0)
   `QAE_ASSERT(StartWhenReady, (start_i && !flush_i) |-> ready_o)
   `QAE_ASSERT(ClearWhenIdle, (clear_i && !flush_i) |-> (state_q == StIdle))
   `QAE_ASSERT_KNOWN(ResValidKnown, res_valid_o)

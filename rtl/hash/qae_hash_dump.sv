@@ -57,40 +57,56 @@ module qae_hash_dump
   // Group pick and packing
   // ---------------------------------------------------------------------------
 
-  logic  [LaneW-1:0] start_q;
-  logic  [LaneW-1:0] start_d;
-  pack_t             pack;
-  logic              take;
+  logic  [    LaneW-1:0]      start_q;
+  logic  [    LaneW-1:0]      start_d;
+  pack_t                      pack;
+  logic                       take;
 
   // Groups are taken in lane order from start_q, and the first one that does
   // not fit ends the pick, so a full stripe is never passed over for ever.
+  // Each output lane then picks its record with an AND-OR select over every
+  // lane and result, which keeps the packing free of indexed writes.
+  logic  [WalkLanes-1:0]      taken;
+  logic  [WalkLanes-1:0][2:0] offset;
+
   always_comb begin
     logic [2:0] used;
     logic       blocked;
     used = '0;
     blocked = 1'b0;
-    group_ready_o = '0;
+    taken = '0;
+    offset = '0;
     start_d = start_q;
-    pack = '0;
     take = active_i && pack_ready;
     for (int unsigned s = 0; s < WalkLanes; s++) begin
       logic [LaneW-1:0] l;
       l = start_q + LaneW'(s);
+      offset[l] = used;
       if (take && !blocked && group_valid_i[l]) begin
         if (32'(used) + 32'(group_i[l].count) <= Lanes) begin
-          group_ready_o[l] = 1'b1;
+          taken[l] = 1'b1;
           start_d = l + 1'b1;
-          for (int unsigned r = 0; r < GroupRes; r++) begin
-            if (3'(r) < group_i[l].count) begin
-              pack.key[used[1:0]+2'(r)]   = group_key_i[l];
-              pack.res[used[1:0]+2'(r)]   = group_i[l].res[r];
-              pack.valid[used[1:0]+2'(r)] = 1'b1;
-            end
-          end
           used = used + group_i[l].count;
         end else begin
           blocked = 1'b1;
           start_d = l;
+        end
+      end
+    end
+  end
+
+  assign group_ready_o = taken;
+
+  always_comb begin
+    pack = '0;
+    for (int unsigned o = 0; o < Lanes; o++) begin
+      for (int unsigned l = 0; l < WalkLanes; l++) begin
+        for (int unsigned r = 0; r < GroupRes; r++) begin
+          if (taken[l] && 3'(r) < group_i[l].count && offset[l] + 3'(r) == 3'(o)) begin
+            pack.key[o] |= group_key_i[l];
+            pack.res[o] |= group_i[l].res[r];
+            pack.valid[o] = 1'b1;
+          end
         end
       end
     end

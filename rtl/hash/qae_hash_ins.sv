@@ -29,7 +29,7 @@ module qae_hash_ins
     input  logic                                      key_valid_i,
     output logic                                      key_ready_o,
     input  key_beat_t                                 key_i,
-    input  logic       [      LaneW:0]                lanes_ready_i,
+    input  logic       [WalkLanes-1:0]                lane_ready_i,
     output logic       [          1:0]                walk_valid_o,
     output walk_new_t  [          1:0]                walk_o,
     input  logic       [WalkLanes-1:0]                wres_valid_i,
@@ -249,11 +249,10 @@ module qae_hash_ins
   logic [1:0] walk_step;
   logic [1:0] walk_send;
 
+  // A walk needs a free context in the lane of its slot
   always_comb begin
     logic go_on;
-    logic [LaneW:0] sent;
     go_on = !dropping;
-    sent = '0;
     walk_step = '0;
     walk_send = '0;
     for (int unsigned k = 0; k < 2; k++) begin
@@ -266,10 +265,9 @@ module qae_hash_ins
       if (go_on && present) begin
         if (!need_walk_q[slot_of(seq)]) begin
           walk_step[k] = 1'b1;
-        end else if (gate && (sent < lanes_ready_i)) begin
+        end else if (gate && lane_ready_i[seq[LaneW-1:0]]) begin
           walk_step[k] = 1'b1;
           walk_send[k] = 1'b1;
-          sent = sent + 1'b1;
         end else begin
           go_on = 1'b0;
         end
@@ -406,8 +404,12 @@ module qae_hash_ins
       walk_seq_q <= walk_seq_q + ins_seq_t'(walk_step[0]) + ins_seq_t'(walk_step[1]);
       if (dropping) walk_seq_q <= ent_seq_q;
 
-      for (int unsigned l = 0; l < WalkLanes; l++) begin
-        if (wres_valid_i[l] && wres_final_i[l]) walk_done_q[wres_slot_i[l]] <= 1'b1;
+      for (int unsigned j = 0; j < InsWindow; j++) begin
+        logic [LaneW-1:0] l;
+        l = LaneW'(j);
+        if (wres_valid_i[l] && wres_final_i[l] && wres_slot_i[l] == slot_t'(j)) begin
+          walk_done_q[j] <= 1'b1;
+        end
       end
 
       res_seq_q <= res_seq_q + ins_seq_t'(resolve[0]) + ins_seq_t'(resolve[1]);
@@ -429,15 +431,17 @@ module qae_hash_ins
       end
     end
 
-    for (int unsigned l = 0; l < WalkLanes; l++) begin
-      // A key with stripes reports the key entry first and the links of
-      // its newest stripe one step later
-      if (wres_valid_i[l] && wres_key_i[l]) begin
-        walk_q[wres_slot_i[l]]      <= wres_walk_i[l];
-        walk_body_q[wres_slot_i[l]] <= wres_body_i[l];
-      end
-      if (wres_valid_i[l] && wres_final_i[l]) begin
-        walk_older_q[wres_slot_i[l]] <= wres_older_i[l];
+    // A key with stripes reports the key entry first and the links of its
+    // newest stripe one step later. Slot j only ever hears from lane j mod 8.
+    for (int unsigned j = 0; j < InsWindow; j++) begin
+      logic [LaneW-1:0] l;
+      l = LaneW'(j);
+      if (wres_valid_i[l] && wres_slot_i[l] == slot_t'(j)) begin
+        if (wres_key_i[l]) begin
+          walk_q[j]      <= wres_walk_i[l];
+          walk_body_q[j] <= wres_body_i[l];
+        end
+        if (wres_final_i[l]) walk_older_q[j] <= wres_older_i[l];
       end
     end
 
@@ -459,6 +463,9 @@ module qae_hash_ins
   `QAE_ASSERT(NoWalkResultForIdleSlot, (wres_valid_i[0]) |-> need_walk_q[wres_slot_i[0]])
   `QAE_ASSERT(ResultSpace, res_valid_o |-> res_space_i)
   `QAE_ASSERT(TakeInOrder, resolve[1] |-> resolve[0])
+  for (genvar l = 0; l < WalkLanes; l++) begin : g_lane_checks
+    `QAE_ASSERT(ResultFromOwnLane, wres_valid_i[l] |-> (wres_slot_i[l][LaneW-1:0] == LaneW'(l)))
+  end
   `QAE_COVER(KeyForward, resolve[0] && kp_valid_q[res_slot[0]])
   `QAE_COVER(PartnerForward,
              resolve[1] && kp_valid_q[res_slot[1]] && kp_slot_q[res_slot[1]] == res_slot[0])
