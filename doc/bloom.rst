@@ -115,7 +115,7 @@ flag.
        more than four standard deviations (0.0021) above the latter. The
        measured rate was 0.03732, against 0.03058 and 0.03700.
    * - ``perf_bloom_rate``
-     - Full beats of uniform keys without backpressure. It measured 3.58
+     - Full beats of uniform keys without backpressure. It measured 3.59
        sets per cycle (target at least 2) and 4.00 tests per cycle (target
        at least 3.6).
 
