@@ -47,6 +47,11 @@ out the paths that end at an output port.
      - 979.1
      - 1,083.5
      - ``key_ready_i`` to ``row_ready_o``, three cells
+   * - ``qae_part``
+     - 994.7
+     - 1,073.2
+     - ``flush_i`` to ``cmd_ready_o``, three cells. The worst path to a
+       flop runs from ``pack_i`` into the write-combining words, 18 cells.
 
 The qae_bloom row was measured before its beat window moved into a RAM.
 
@@ -54,13 +59,15 @@ Not measured
 ------------
 
 The runs of ``qae_pagedec``, ``qae_axi``, ``qae_filter``, ``qae_cmd``,
-``qae_part``, ``qae_spill`` and ``qae_merge`` had not finished when this
+``qae_spill`` and ``qae_merge`` had not finished when this
 note was written, so no figure is given for them. ABC spent more than an
 hour on ``qae_pagedec_lane`` alone, whose two 1,160-bit windows are shifted
 by several variable amounts per cycle. The Rice issue loop of that lane is
 therefore still timed only by our count of logic levels (see the qae_pagedec
-design note). qae_hash is left to its own timing work, and the full-size run
-of ``qae_top`` has not reached a report.
+design note). The timing script took about 40 minutes on the qae_part
+netlist before it wrote its first report. qae_hash is left to its own timing
+work, and the full-size run of ``qae_top`` stopped during synthesis, before
+mapping, without a report.
 
 Large state
 -----------
