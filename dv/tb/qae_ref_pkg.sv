@@ -218,17 +218,37 @@ package qae_ref_pkg;
     endcase
   endfunction
 
-  // A predicate compares in the order of the normalized key, so signed
-  // values compare signed, -0.0 equals +0.0 and NaN equals itself above
-  // +infinity. A null passes only IS NULL.
+  // A predicate reads the constant by the column type: signed integers
+  // sign-extended against a signed 64-bit constant, unsigned integers and
+  // bytes against an unsigned one, so a value is never compared with a
+  // constant cut to the column width. Doubles compare in the key order, with
+  // -0.0 equal to +0.0 and NaN equal to itself above +infinity. A null passes
+  // only IS NULL.
   function automatic bit pred_holds(qae_column col, int unsigned row, tb_pred_t pred);
-    bit [127:0] value;
-    bit [127:0] constant;
+    int unsigned           bits;
+    bit signed     [128:0] value;
+    bit signed     [128:0] constant;
+    bit            [127:0] raw;
     if (pred.op == PredIsNull) return col.is_null[row];
     if (pred.op == PredNotNull) return !col.is_null[row];
     if (col.is_null[row]) return 1'b0;
-    value    = norm_column(col.col_type, col.width, col.value[row]);
-    constant = norm_column(col.col_type, col.width, 128'(pred.constant));
+    bits = (col.col_type == TypeBytes) ? 8 * col.width : type_value_bits(col.col_type, col.width);
+    raw  = col.value[row] & width_mask(bits);
+    unique case (col.col_type)
+      TypeI8, TypeI16, TypeI32, TypeI64: begin
+        value    = '0;
+        for (int b = 0; b < 129; b++) value[b] = (b < int'(bits)) ? raw[b] : raw[bits-1];
+        constant = {{65{pred.constant[63]}}, pred.constant};
+      end
+      TypeF64: begin
+        value    = {1'b0, norm_column(TypeF64, 8, raw)};
+        constant = {1'b0, norm_column(TypeF64, 8, 128'(pred.constant))};
+      end
+      default: begin
+        value    = {1'b0, raw};
+        constant = {65'd0, pred.constant};
+      end
+    endcase
     unique case (pred.op)
       PredEq: return value == constant;
       PredNe: return value != constant;
