@@ -70,3 +70,9 @@ pnr:
 
 clean:
 	rm -rf build
+
+# Mutant rows of qae_filter, qae_bloom and qae_keynorm, each against a unit
+# test only, so that the run stays within a few minutes in CI
+.PHONY: mutants-ci
+mutants-ci:
+	$(PYTHON) scripts/run_mutants.py --units filter,bloom,keynorm --unit-only --jobs 4

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import glob
 import os
 import re
 import shutil
@@ -21,22 +22,27 @@ def copy_tree(target):
     shutil.copytree(".", target, ignore=SKIPPED, symlinks=True)
 
 
-def run_test(tree, test):
-    """Runs one test in a tree and returns the runner's status and detail."""
+def run_tests(tree, tests):
+    """Runs tests in a tree and returns each test's runner status and detail."""
     log = os.path.join(tree, "mutant_run.log")
+    pattern = "^(" + "|".join(re.escape(test) for test in tests) + ")$"
     with open(log, "w") as handle:
-        subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", f"^{re.escape(test)}$",
+        subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", pattern,
                         "--jobs", "1"], cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
                        stdin=subprocess.DEVNULL)
+    found = {test: ("NO-RESULT", f"test {test} not found, see {log}") for test in tests}
     results = os.path.join(tree, "build/test/results.tsv")
-    if not os.path.isfile(results):
-        return "NO-RESULT", f"see {log}"
-    with open(results) as handle:
-        for line in handle:
-            fields = line.rstrip("\n").split("\t")
-            if fields[0] == test:
-                return fields[1], fields[3] if len(fields) > 3 else ""
-    return "NO-RESULT", f"test {test} not found"
+    if os.path.isfile(results):
+        with open(results) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if fields[0] in found:
+                    found[fields[0]] = (fields[1], fields[3] if len(fields) > 3 else "")
+    return found
+
+
+def run_test(tree, test):
+    return run_tests(tree, [test])[test]
 
 
 def apply(tree, row):
@@ -67,12 +73,44 @@ def verdict(status, detail):
     return "no-result"
 
 
-def run_row(row, baseline):
+def test_lists():
+    """File list of every test in a tests.txt list."""
+    lists = {}
+    for path in glob.glob("dv/**/tests.txt", recursive=True):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) >= 2 and not fields[0].startswith("#"):
+                    lists[fields[0]] = fields[1]
+    return lists
+
+
+def unit_tests():
+    """Names of the tests listed under dv/unit."""
+    names = set()
+    for path in glob.glob("dv/unit/**/tests.txt", recursive=True):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields and not fields[0].startswith("#"):
+                    names.add(fields[0])
+    return names
+
+
+def settled(row):
+    """Waived rows and rows proved equivalent are reported, not run."""
+    for mark in ("waived", "equivalent"):
+        if row["status"].startswith(mark) or f"; {mark}" in row["status"]:
+            return mark
+    return None
+
+
+def run_row(row):
     test = row["catching test"]
+    if settled(row):
+        return row, settled(row), row["status"]
     if test in ("", "-"):
         return row, "no-test", "no catching test in the table"
-    if baseline.get(test) != "PASS":
-        return row, "invalid", f"{test} does not pass on the unchanged tree"
     tree = os.path.join(WORK, row["id"])
     copy_tree(tree)
     problem = apply(tree, row)
@@ -87,6 +125,8 @@ def main():
     parser.add_argument("--units", help=f"comma-separated units to run (default: {UNITS_FILE})")
     parser.add_argument("--ids", help="comma-separated mutant ids to run")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 1) // 4))
+    parser.add_argument("--unit-only", action="store_true",
+                        help="fail a row whose catching test is not a unit test")
     args = parser.parse_args()
 
     if not os.path.isfile(TABLE):
@@ -113,31 +153,57 @@ def main():
         print("0 killed, 0 not killed")
         sys.exit(1)
 
-    # Every catching test must pass before its mutants count
-    os.makedirs(WORK, exist_ok=True)
-    baseline = {}
-    tests = sorted({row["catching test"] for row in rows} - {"", "-"})
-    base_tree = os.path.join(WORK, "baseline")
-    copy_tree(base_tree)
-    for test in tests:
-        baseline[test], _ = run_test(base_tree, test)
-        print(f"baseline {test}: {baseline[test]}", flush=True)
-
     results = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, outcome, detail in pool.map(lambda row: run_row(row, baseline), rows):
-            waived = row["status"].startswith("waived")
-            note = " (waived)" if waived and outcome != "killed" else ""
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{note}"
+    if args.unit_only:
+        units = unit_tests()
+        for row in [row for row in rows if not settled(row) and row["catching test"] not in units]:
+            print(f"{row['id']} {row['unit']} not-unit: {row['catching test']} is not a unit test",
+                  flush=True)
+            results.append((row, "not-unit"))
+            rows.remove(row)
+
+    # Every catching test must pass on an unchanged tree before its mutants
+    # count. Baselines and mutants each run in a tree of their own, so they
+    # all build side by side and a row is judged once its baseline is known.
+    os.makedirs(WORK, exist_ok=True)
+    tests = sorted({row["catching test"] for row in rows if not settled(row)} - {"", "-"})
+
+    def run_baseline(filelist):
+        tree = os.path.join(WORK, "baseline_" + os.path.splitext(os.path.basename(filelist))[0])
+        copy_tree(tree)
+        mine = [test for test in tests if lists[test] == filelist]
+        return {test: status for test, (status, _) in run_tests(tree, mine).items()}
+
+    lists = test_lists()
+    for test in [test for test in tests if test not in lists]:
+        lists[test] = "-"
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        baselines = [pool.submit(run_baseline, filelist)
+                     for filelist in sorted(set(lists[test] for test in tests))]
+        runs = [pool.submit(run_row, row) for row in rows]
+        baseline = {}
+        for done in baselines:
+            baseline.update(done.result())
+        for test in tests:
+            print(f"baseline {test}: {baseline.get(test, 'NO-RESULT')}", flush=True)
+        for run in runs:
+            row, outcome, detail = run.result()
+            test = row["catching test"]
+            ran = outcome in ("killed", "survived", "build-error", "timeout", "no-result")
+            if ran and baseline.get(test) != "PASS":
+                outcome, detail = "invalid", f"{test} does not pass on the unchanged tree"
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}"
                   + (f": {detail}" if detail and outcome != "killed" else ""), flush=True)
-            results.append((row, outcome, waived))
+            results.append((row, outcome))
 
     with open(os.path.join(WORK, "results.tsv"), "w") as handle:
-        for row, outcome, waived in results:
-            handle.write(f"{row['id']}\t{outcome}\t{'waived' if waived else ''}\n")
-    killed = sum(outcome == "killed" for _, outcome, _ in results)
-    failing = [row for row, outcome, waived in results if outcome != "killed" and not waived]
-    print(f"{killed} killed, {len(results) - killed} not killed")
+        for row, outcome in results:
+            handle.write(f"{row['id']}\t{outcome}\n")
+    killed = sum(outcome == "killed" for _, outcome in results)
+    settled_rows = sum(outcome in ("waived", "equivalent") for _, outcome in results)
+    failing = [row for row, outcome in results if outcome not in ("killed", "waived", "equivalent")]
+    print(f"{killed} killed, {settled_rows} waived or proved equivalent, "
+          f"{len(failing)} not killed")
     sys.exit(1 if failing else 0)
 
 
