@@ -376,10 +376,11 @@ The uniform and skewed build rates are printed with ``target none``.
 Current results
 ---------------
 
-All reference model self-tests pass (``ref_features`` included), and the two
-oracles agree with each other, with every hand-worked expectation and, for
-sorts, with the order of the specification's key encoding on all 126
-generated cases. ``ref_cases`` finds the model equal to both oracles on every
+All reference model self-tests pass (``ref_features`` included, with the
+hand-worked grace partitions, scratch needs, run passes and run sizes of this
+release), and the two oracles agree with each other, with every hand-worked
+expectation and, for sorts, with the order of the specification's key
+encoding on all 128 generated cases. ``ref_cases`` finds the model equal to both oracles on every
 case, the cases of predicates, grace joins and sorts included. The qae_axi
 unit tests pass on the shared memory model with the figures of the unit
 (0.953, 0.918 and 1.000 against 0.90).
@@ -415,7 +416,16 @@ figures of that run:
 
 The tests of grace joins and sorts, and the figures ``perf_part_write`` and
 ``perf_merge_rate``, are known issues until those features are wired into the
-engine. Three tests disagree with the design and are listed as known issues
+engine.
+
+The model and tests of this release's grace and sort rules were checked with
+``tb_qae_ref`` (all ten self-tests pass) and elaborated by Verilator for test
+groups 7, 8 and 9 without error. The builds of those groups did not finish on
+the shared machine before the release, so the new top-level tests
+(``join_grace_hot``, ``join_grace_boundary``, ``join_grace_scratch``,
+``join_long_bitmap``, ``sort_fan_in``, ``sort_topk_runs``, ``sort_edges``,
+``sort_region`` and the four system tests of spills and merges) have not been
+run against the design yet. Three tests disagree with the design and are listed as known issues
 with their cases: ``join_pred`` (left outer and anti joins with four
 predicates write no rows), ``join_predcase`` (case ``predcase_op_i8_le`` ends
 with ``ERR_OUT_OVERFLOW``) and ``sys_cpl_order`` (a rejected prefetch
