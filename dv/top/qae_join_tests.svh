@@ -1000,6 +1000,7 @@ task automatic join_test_grace_scratch();
       qae_job    job = join_test_grace_job(ops[o], 600, 400, 3);
       qae_result want;
       job.capacity = 256;
+      join_test_give_scratch(job);
       want = join_test_model.run(job);
       if (!want.grace || want.scratch_need == 0) begin
         join_test_error($sformatf("scratch need, op %0d: the model cannot size this job", job.op));
