@@ -419,13 +419,15 @@ The tests of grace joins and sorts, and the figures ``perf_part_write`` and
 engine.
 
 The model and tests of this release's grace and sort rules were checked with
-``tb_qae_ref`` (all ten self-tests pass) and elaborated by Verilator for test
-groups 7, 8 and 9 without error. The builds of those groups did not finish on
-the shared machine before the release, so the new top-level tests
-(``join_grace_hot``, ``join_grace_boundary``, ``join_grace_scratch``,
-``join_long_bitmap``, ``sort_fan_in``, ``sort_topk_runs``, ``sort_edges``,
-``sort_region`` and the four system tests of spills and merges) have not been
-run against the design yet. Three tests disagree with the design and are listed as known issues
+``tb_qae_ref`` (all ten self-tests pass). Groups 7 and 9 were then built (with
+``-O0`` for the C++ compile, because of the load on the shared machine) and
+run on the design. ``join_width_m1``, ``join_bloom``, ``join_long_bitmap``,
+``sys_wrr_reset`` and ``sys_reserved_bits`` pass, so the design already reads
+and counts the bitmap lines past word 64 twice. Every grace and sort test of
+the two groups fails for its listed reason (``ERR_TABLE_FULL`` or
+``ERR_UNSUPPORTED``). ``join_grace_scratch`` ran with a test fault that the
+last change fixes and has not been run since. Group 8 was not built before
+the release, so its sort tests have only been elaborated by Verilator. Three tests disagree with the design and are listed as known issues
 with their cases: ``join_pred`` (left outer and anti joins with four
 predicates write no rows), ``join_predcase`` (case ``predcase_op_i8_le`` ends
 with ``ERR_OUT_OVERFLOW``) and ``sys_cpl_order`` (a rejected prefetch
