@@ -1,12 +1,11 @@
 `include "qae_assert.svh"
 
-// One merge level of the run generator. Sequences arrive as words and go in
-// turn to buffer A and buffer B, and a sequence that ends a run goes to A
-// without a partner. Once A holds a whole sequence, a two-record merge node
-// merges it with the sequence streaming into B (or with an empty one), and a
-// packer turns the node's output back into words for the next level. Two
-// nodes take pairs in turn, so one fills its windows and starts its
-// comparisons while the other finishes.
+// One merge level of the run generator. Sequences arrive as words and go to
+// buffers A and B in turn, except that a sequence ending a run goes to A
+// alone. Once A holds a whole sequence, a two-record merge node merges it with
+// the sequence streaming into B (or with an empty one), and a packer turns the
+// picks back into words. Two nodes take pairs in turn, so one fills its windows
+// and starts its comparisons while the other finishes.
 module qae_rungen_level
   import qae_pkg::*;
   import qae_merge_pkg::merge_link_t;

@@ -48,7 +48,7 @@ package qae_rungen_pkg;
     logic                job_end;
   } seq_desc_t;
 
-  // Bitonic partner and direction of record i in stage s
+  // Partner distance and direction group of bitonic stage s
   function automatic int unsigned stage_span(int unsigned s);
     int unsigned k;
     int unsigned n;
