@@ -200,14 +200,14 @@ The target of two records per cycle is not met. The limit is the merge at the
 lowest levels, where a pair of 16-record blocks takes 16 cycles at two picks
 per cycle, a pair boundary costs a cycle or two in the packer even with two
 nodes, and buffers of exactly one sequence stall a level whenever the merge
-draws unevenly on its inputs. With one node per level the same test measured 1.156 records per
-cycle. Note
-that write ready low 10% of the time caps any writer at 1.8 records per
-cycle, so the test cannot show 2 even for a perfect unit.
+draws unevenly on its inputs. With one node per level the same test measured
+1.156 records per cycle. Note that write ready low 10% of the time caps any
+writer at 1.8 records per cycle, so the test cannot show 2 even for a perfect
+unit.
 
 The figure includes the pipeline fill. The last run cannot leave before its
 whole input has arrived, and the top level then still merges 4,096 plus
-4,096 records, so a single run of 8,192 records takes about 1.3 times its
+4,096 records, so a single run of 8,192 records takes about 1.13 times its
 length in cycles from start to done.
 
 RAMs
