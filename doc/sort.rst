@@ -421,7 +421,7 @@ Known limits
    * - The run setup always takes one cycle per way
      - Empty runs must be closed in the tree too.
    * - The run table is filled at one run every two cycles before each
-       merge, so a pass with many small groups spends 2 * ``fan_in`` + 64
+       merge, so a pass with many small groups spends about 2 * ``fan_in`` + 64
        cycles per group on setup.
      - The run bases are 42-bit line addresses, added in two halves.
    * - The run writer requests a burst only once four lines are waiting or
