@@ -146,9 +146,14 @@ Job sequencer
        ``pd_start_o`` and ``hash_start_o`` (``PhaseBuild``), and waits for
        both done pulses.
    * - ``SeqBuildEnd``
-     - A full table ends the job with ``ERR_TABLE_FULL``. A NOT IN join with
-       a null build key skips the probe. Otherwise the NOT IN probe keeps
-       null probe keys only when the build inserted no row.
+     - A NOT IN join with a null build key skips the probe. A full table
+       starts the grace sequencer, or ends the job with ``ERR_TABLE_FULL``
+       when the descriptor gives no scratch region. Otherwise the NOT IN
+       probe keeps null probe keys only when the build inserted no row.
+   * - ``SeqGrace``
+     - The grace sequencer runs the rest of the join. We load the scan,
+       filter, keynorm and Bloom configuration of the table it asks for with
+       each of its table reads, and go to ``SeqDrain`` when it is done.
    * - ``SeqProbeCfg``, ``SeqProbe``
      - The same for the probe table, with ``payload_en`` clear.
    * - ``SeqScan``
@@ -193,13 +198,51 @@ scan configuration puts the key columns in key order into slots 0 to
 ``key_cols_m1`` and the payload column after them, and a page error detail
 maps the slot back to the table column.
 
+Grace sequencer
+---------------
+
+``qae_cmd_grace`` drives qae_part, the spill decoder, qae_hash and the stream
+routing of qae_top while the job sequencer sits in ``SeqGrace``. It follows
+the sequence of the qae_part design note (Driving a grace join). Every side
+goes through ``GrPartClear``, a histogram pass, ``GrAlloc``, a scatter pass
+and ``GrFlush``, where a pass is one ``GrPassStart`` and ``GrPassWait`` for
+each source (the table dump and the build table for the level-0 build side,
+the probe table for the level-0 probe side, and the reload of the level-0
+partition at level 1). ``GrWrites`` waits for the scratch write responses,
+and the pairs then run through ``GrDirBuild``, ``GrDirProbe``,
+``GrPairCheck``, ``GrBuild``, ``GrProbe``, ``GrScan`` and ``GrPhaseWait``,
+with ``GrTableClear`` between pairs.
+
+The phases whose results go to qae_out (a reloaded build, probe or scan, and
+the scatter passes of the two tables, whose null-key and Bloom-rejected rows
+leave through ``qae_grace_emit``) are added to the job's phase count, and the
+sequencer waits until qae_out has answered each of them before it turns the
+result stream back to qae_hash or clears the table. The count is 16 bits
+wide, which covers the 12,480 phases of a join whose every level-0 pair goes
+to level 1.
+
+``rows_in`` counts only the first read of each table (the build phase and the
+probe histogram pass). ``parts_spilled`` counts every non-empty build
+partition when its directory entry is read, at both levels. The scratch limit
+``scratch_base`` + 64 ``scratch_lines`` is added in two 24-bit halves at the
+start.
+
+Errors of the grace states go through the job's error latch like the others:
+``ERR_SCRATCH_OVERFLOW`` from Allocate, ``ERR_TABLE_FULL`` from a level-1
+build, read and write errors of RdSpill and WrPart from qae_axi, and
+``ERR_PAGE_FORMAT`` with 1 in bit 8 for the probe side when a reloaded group
+breaks the format without a read error. A decoder error waits eight cycles
+before it is reported, so that a read error of the same burst, which also
+ends the reload early, is latched first. A flush returns the grace sequencer
+to idle.
+
 Errors, abort and drain
 -----------------------
 
 Every error of a running job goes into one latch, and the first one wins.
 Errors that arrive in the same cycle are taken in this order: table
-descriptor, read response, write response, page format, table full, abort,
-output overflow. Read errors count from every client except RdCmd, whose
+descriptor, read response, write response, page format, table full, grace
+sequencer, abort, output overflow. Read errors count from every client except RdCmd, whose
 errors reach the job only through the table reader. Write errors count from
 WrOut and WrPart.
 

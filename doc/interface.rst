@@ -1032,15 +1032,37 @@ entries left, so one key can fill every entry. The table is full when a build
 row needs a new key entry or a new stripe and no entry is free. Build rows are
 inserted in input order, and the first row that finds the table full marks an
 exact boundary: every row before it is in the table and no row after it is.
-Null-key build rows keep their
-place in that order. Under a right or full outer join, a null-key build row is
-emitted when its insert position commits, and a null-key row after the
-boundary is not emitted by the build. The rows from the boundary onward are
-left to grace partitioning, which is not built yet, so today a full table ends
-the job with ``ERR_TABLE_FULL`` and the row ID of the first row that did not
-fit as its detail. The full table is reported when the build phase has
-finished, so a page format error in the build table after the boundary row is
-reported instead.
+Null-key build rows keep their place in that order. Under a right or full
+outer join, a null-key build row before the boundary is emitted by the build.
+
+When the table fills and ``scratch_lines`` is not zero, the join continues as
+a grace join, and its result is that of a table without a capacity limit. The
+build side and then the probe table are split into 64 partitions by hash bits
+[31:26] and written to the scratch region in the format of Spilled partitions
+above. Every pair of partitions with the same number is then joined in the
+table, so the results of a grace join come in partition order and not in
+probe order. A build partition that fills the table again is split once more
+into 64 partitions by hash bits [25:20]. A build partition that still does not
+fit at that second level ends the job with ``ERR_TABLE_FULL`` and the row ID
+of the row that did not fit as its detail.
+
+Null-key rows and probe rows rejected by the Bloom filter are never written to
+scratch memory. A null-key build row from the boundary onward is emitted under
+a right or full outer join when the build table is partitioned, and null-key
+and rejected probe rows are emitted as unmatched rows, as their join type
+says, when the probe table is partitioned. A NOT IN join with a null build key
+anywhere in the build table writes no result and does not read the probe
+table.
+
+The regions of one side take at most 28 bytes per record plus 12 bytes for
+every started group of 16 records of a partition, each partition rounded up to
+256 bytes, and the probe regions follow the build regions. When they do not
+fit in ``scratch_lines`` * 64 bytes, the job ends with
+``ERR_SCRATCH_OVERFLOW`` before the side is written. When ``scratch_lines``
+is zero, a full table ends the job with ``ERR_TABLE_FULL`` and the row ID of
+the first row that did not fit as its detail. The full table is reported when
+the build phase has finished, so a page format error in the build table after
+the boundary row is reported instead.
 
 Sort
 ----
@@ -1119,7 +1141,9 @@ written only after every output write of the job has been acknowledged.
 predicate, summed over both tables of a join. The probe table is not counted
 when it is not read (NOT IN with a null build key). ``rows_out`` counts the
 records written, so it already reflects predicates and the Bloom filter.
-``parts_spilled`` is zero until grace partitioning is built. The data path
+``parts_spilled`` counts the build partitions of a grace join, over both
+levels, that received at least one record, and it is zero for any other job.
+The data path
 reads one page stream per column use: the key columns in key order, then the
 payload column of the build table, then one stream per predicate on the
 table in predicate order. A column that serves twice, such as a key column
@@ -1129,7 +1153,17 @@ and ``bytes_read`` is the sum of those lines over the column uses. There is
 one exception. The engine keeps only the first 64 bitmap words (4,096 rows)
 of a page's null bitmap on chip, so the lines that hold bitmap words 64 and
 up of a longer nullable page are read a second time and counted again.
-Descriptor, table descriptor and completion traffic is not counted. ``bytes_written`` is ``rows_out`` times the record size. After an
+Descriptor, table descriptor and completion traffic is not counted. ``bytes_written`` is ``rows_out`` times the record size.
+
+A grace join reads its tables more than once. ``rows_in`` still counts each
+row of each table once, while ``bytes_read`` counts every line read, including
+every second read of a table and every reload of a partition, and
+``bytes_written`` adds every strobed byte written to scratch memory. The order
+in which partitions are written and reloaded is the engine's own, so the
+scratch share is not given exactly: ``bytes_written`` minus ``rows_out`` times
+the record size is a positive multiple of 64 and at most 64 *
+``scratch_lines``, and ``bytes_read`` is at least the figure of the same join
+without a capacity limit. After an
 error or an abort, the counters hold what was done up to that point and their
 values are free.
 
@@ -1187,14 +1221,16 @@ Errors
      - results do not fit in the output region
    * - 13
      - ``ERR_SCRATCH_OVERFLOW``
-     - spilled partitions do not fit in the scratch region
+     - the partition regions of a grace join do not fit in the scratch
+       region, detail zero
    * - 14
      - ``ERR_ABORTED``
      - aborted by firmware
    * - 15
      - ``ERR_TABLE_FULL``
-     - the build side does not fit in the table, detail is the row ID of the
-       first row that did not fit
+     - the build side does not fit in the table and there is no scratch
+       region, or a second-level build partition does not fit. Detail is the
+       row ID of the row that did not fit.
 
 Any error ends its job. The engine stops issuing requests for the job, waits
 for every outstanding AXI4 transaction of the job and discards its read data,

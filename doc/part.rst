@@ -211,9 +211,10 @@ per cycle, and returns the buffer to the pool after its last read. Regions and
 buffers are 256-byte aligned, so a burst never crosses 4 KB.
 
 Flush writes each partial buffer as one burst of the lines that hold data.
-The last line carries strobes only for the words written, so ``dir_bytes_o``
-is exactly the coded size and the bytes after it in memory are left alone.
-Reload reads ``lines`` whole lines and stops after ``records`` records. A
+The last line is written whole, with zero words after the coded end, so the
+scratch bytes a job writes are always a multiple of 64 (the completion counts
+strobed bytes). ``dir_bytes_o`` is still exactly the coded size. Reload reads
+``lines`` whole lines and stops after ``records`` records. A
 partial buffer is swapped for a spare like a full one, so the pool holds 16
 buffers again once everything has drained.
 
@@ -278,8 +279,8 @@ region back from memory and decodes it by the block coding rules of the
 interface specification (bit-packed, constant and DPCM plus Rice). Each
 partition must decode to exactly its input records as a multiset, the coded
 size must match the directory, every burst must lie in its partition's region
-with each line written once, and the bytes after the coded end of a region
-must be unchanged. Functional tests add 5% null-key and Bloom-miss records,
+with each line written once, and the bytes after the coded end in the last
+line of a region must read as zero. Functional tests add 5% null-key and Bloom-miss records,
 random beat fill, 10% input gaps, 10% encoder stalls and random packer word
 counts.
 
@@ -339,8 +340,12 @@ change of partition, so a group of 16 records with 8-byte keys and payloads
 Driving a grace join
 --------------------
 
-This section describes how the job sequencer is expected to use the unit for
-a join whose build side does not fit in the table. It is not wired yet.
+The job sequencer's grace states (``qae_cmd_grace``) drive the unit for a
+join whose build side does not fit in the table. The key streams are routed
+in qae_top by ``qae_grace_route``, which feeds qae_part from the table dump of
+qae_hash, from the table read path after the Bloom filter or from the spill
+decoder, and qae_hash from the table read path or the spill decoder. Every
+one of those inputs passes a two-entry FIFO, so the muxes end in registers.
 
 Build side
 ~~~~~~~~~~
@@ -351,22 +356,24 @@ from F on is, so the build side now consists of the table contents and the
 build table from row F. We partition both into side 0 at level 0:
 
 1. Clear with level 0 and side 0.
-2. A histogram pass over the table scan (the outer-join scan without the
-   match test, which emits every row of every key), then a histogram pass
-   over the build table read again from row F.
+2. A histogram pass over the table dump (qae_hash ``PhaseDump``, which emits
+   every row of every key with its hashes computed again), then a histogram
+   pass over the build table read again, where the skip stage
+   (``qae_grace_skip``) drops every row before F.
 3. Allocate with ``region_base`` at ``scratch_base`` and ``region_limit`` at
    ``scratch_base`` + 64 ``scratch_lines``. ``ErrScratchOverflow`` ends the
    job.
-4. A scatter pass over the table scan and a scatter pass over the build table
-   from row F, then Flush. The table is cleared afterwards.
+4. A scatter pass over the dump and a scatter pass over the build table from
+   row F, then Flush. The table is cleared afterwards.
 
-The table does not store the hash, so the scan records must get their
-CRC-32C recomputed from the key before they reach the unit, as qae_keynorm
-computes it. Null-key build rows from row F on are emitted under right and
-full outer joins in the scatter pass only, because histogram passes emit
-nothing. With the Bloom filter on, the read passes from row F must also set
-the filter (in one of the two passes), or probe rows that match those build
-rows would be rejected.
+Null-key build rows from row F on are emitted under right and full outer
+joins in the scatter pass only, by ``qae_grace_emit``, which sits beside the
+unit on a copy of the stream and replaces the result stream of qae_hash
+while the pass runs. Null-key rows before F were emitted by the build itself.
+The first build read has already set the Bloom filter for every row, because
+the filter sits in front of the table, so the second reads set the same bits
+again and change nothing. A NOT IN join that finds a null build key after F
+in the histogram pass stops there, so nothing is written.
 
 Probe side
 ~~~~~~~~~~
@@ -374,10 +381,10 @@ Probe side
 The probe table is partitioned into side 1 at level 0 in the same way: Clear,
 one histogram pass, Allocate from ``alloc_end_o`` of the build side, one
 scatter pass and Flush. Null-key probe rows and, with the Bloom filter on,
-Bloom misses are dropped by the unit. They are emitted as unmatched (left
-outer, full outer, anti) in the scatter pass and not in the histogram pass.
-Before any region is read back, the sequencer waits for
-``wr_idle_o[WrPart]`` of qae_axi, so that every write response has returned.
+Bloom misses are dropped by the unit. The emitter writes them as unmatched
+(left outer, full outer, anti, and Bloom misses under NOT IN) in the scatter
+pass. Before any region is read back, the sequencer waits until
+``wr_idle_o[WrPart]`` of qae_axi has stayed high for eight cycles.
 
 Partition pairs
 ~~~~~~~~~~~~~~~
@@ -390,45 +397,29 @@ right and full outer joins then run the unmatched scan. The table is cleared
 before the next pair. Reloaded records carry recomputed hashes and their
 original row IDs and payloads, so results need no translation.
 
-A pair is skipped only when both partitions are empty. An empty build
-partition still streams its probe partition, whose rows are all unmatched,
-and an empty probe partition still needs the unmatched scan under right and
-full outer joins. NOT IN needs no special case here, because a build side
-with a null key never reaches the probe side, and per partition an empty
-build partition simply returns its probe rows with non-null keys.
+A pair is skipped when it cannot give a result: both partitions empty, an
+empty probe partition unless the join scans for unmatched build rows, or an
+empty build partition under inner, semi and right outer joins. An empty build
+partition under the other joins still streams its probe partition, whose rows
+are then all unmatched. NOT IN needs no special case here, because a build
+side with a null key never reaches the probe side.
 
 Second level
 ~~~~~~~~~~~~
 
-When the reload of build partition p fills the table, p is partitioned again
-at level 1 (hash bits [25:20]) into the level-1 directories, which leaves the
-level-0 directories intact for the partitions after p. The sequencer runs
-Clear with level 1 and side 0, a histogram pass over the reload of build
-partition p, Allocate from the current ``alloc_end_o``, a scatter pass over
-the same reload and Flush. The probe partition p follows as side 1 at level
-1. The 64 level-1 pairs are then joined as above, and the walk continues with
-partition p + 1 at level 0.
+When the reload of build partition p fills the table, the table is cleared
+and p is partitioned again at level 1 (hash bits [25:20]) into the level-1
+directories, which leaves the level-0 directories intact for the partitions
+after p. The sequencer runs Clear with level 1 and side 0, a histogram pass
+over the reload of build partition p, Allocate from the current
+``alloc_end_o``, a scatter pass over the same reload and Flush. The probe
+partition p follows as side 1 at level 1. The 64 level-1 pairs are then
+joined as above, and the walk continues with partition p + 1 at level 0.
+Scratch space is never reused within a job, so level-1 regions lie after
+everything placed before them.
 
-Chunks
-~~~~~~
-
-A level-1 build partition that still does not fit is joined in chunks of
-table size. So is a level-1 partitioning whose directory shows a single
-non-empty build partition, because another level would not split it either
-(a hot key has one hash). The build partition is reloaded until the table
-reports full at record index F', the probe partition is streamed against this
-chunk, the table is cleared, and the next chunk reloads the partition from
-its base and drops the first F' records before the table. Every build row is
-in exactly one chunk, so inner results, matched right and full outer rows and
-the unmatched build rows of each chunk's scan are emitted per chunk without
-duplicates.
-
-Probe rows need a match bitmap because a probe row may match in any chunk. It
-holds one bit per record of the probe partition, in reload order, in scratch
-memory after ``alloc_end_o`` (512 records per line), and it is zeroed before
-the first chunk. While a chunk is probed, the bitmap is streamed in alongside
-the probe partition and written back with the bits of the rows that matched.
-A semi join emits a probe row only when it matches and its bit was still
-clear. After the last chunk, a final pass over the probe partition with the
-bitmap emits every probe row whose bit is clear, as (probe, null) under left
-and full outer joins and as a row ID under anti and NOT IN.
+A level-1 build partition that still does not fit ends the job with
+``ERR_TABLE_FULL`` and the row ID of the row that did not fit. This happens
+when one key has more rows than the table has entries, because a hot key keeps
+its hash at every level. The chunked join with a probe-side match bitmap that
+would cover this case is not built.

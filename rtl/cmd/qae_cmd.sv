@@ -79,7 +79,32 @@ module qae_cmd
     output out_cfg_t                        out_cfg_o,
     input  logic                            out_done_i,
     input  logic                            out_err_i,
-    input  logic         [            63:0] out_rows_i
+    input  logic         [            63:0] out_rows_i,
+    // Grace join
+    output logic                            part_cmd_valid_o,
+    input  logic                            part_cmd_ready_i,
+    output part_cmd_t                       part_cmd_o,
+    input  logic                            part_done_i,
+    input  err_code_e                       part_status_i,
+    input  logic         [    AxiAddrW-1:0] part_alloc_end_i,
+    output logic                            dir_req_o,
+    output logic                            dir_level_o,
+    output logic                            dir_side_o,
+    output logic         [  PartDigitW-1:0] dir_part_o,
+    input  logic                            dir_valid_i,
+    input  spill_src_t                      dir_src_i,
+    output logic                            reload_start_o,
+    output spill_src_t                      reload_src_o,
+    input  logic                            reload_done_i,
+    input  logic                            reload_busy_i,
+    input  logic                            reload_err_i,
+    output logic         [             1:0] route_part_source_o,
+    output logic                            route_hash_reload_o,
+    output logic                            route_emit_o,
+    output logic                            route_side_o,
+    output logic                            route_skip_o,
+    output row_id_t                         route_skip_row_o,
+    input  logic                            null_seen_i
 );
 
   `include "qae_assert.svh"
@@ -160,6 +185,27 @@ module qae_cmd
   logic         [   QueueW-1:0]      cpl_queue;
   logic                              cpl_done;
   cpl_res_t                          cpl_res;
+
+  // Grace sequencer
+  logic                              grace;
+  logic                              grace_start;
+  logic                              grace_done;
+  logic                              grace_err_valid;
+  job_err_t                          grace_err;
+  logic                              grace_count_rows;
+  logic                              grace_phase;
+  logic         [         31:0]      grace_parts;
+  logic                              grace_pd_start;
+  logic                              grace_pd_side;
+  logic                              grace_hash_clear;
+  logic                              grace_hash_start;
+  phase_e                            grace_hash_phase;
+  logic                              seq_hash_clear;
+  logic                              seq_hash_start;
+  phase_e                            seq_hash_phase;
+  logic                              seq_flush;
+  logic                              seq_cnt_clear;
+  logic                              out_idle;
 
   qae_cmd_axil u_axil (
       .clk_i           (clk_i),
@@ -357,10 +403,10 @@ module qae_cmd
       .wr_err_client_i  (wr_err_client_i),
       .wr_err_i         (wr_err_i),
       .axi_abort_o      (axi_abort_o),
-      .cnt_clear_o      (cnt_clear_o),
+      .cnt_clear_o      (seq_cnt_clear),
       .bytes_rd_i       (bytes_rd_i),
       .bytes_wr_i       (bytes_wr_i),
-      .flush_o          (flush_o),
+      .flush_o          (seq_flush),
       .pd_start_o       (pd_start_o),
       .pd_cfg_o         (pd_cfg_o),
       .pd_done_i        (pd_done_i),
@@ -372,10 +418,10 @@ module qae_cmd
       .bloom_clear_o    (bloom_clear_o),
       .bloom_ready_i    (bloom_ready_i),
       .bloom_cfg_o      (bloom_cfg_o),
-      .hash_clear_o     (hash_clear_o),
+      .hash_clear_o     (seq_hash_clear),
       .hash_ready_i     (hash_ready_i),
-      .hash_start_o     (hash_start_o),
-      .hash_phase_o     (hash_phase_o),
+      .hash_start_o     (seq_hash_start),
+      .hash_phase_o     (seq_hash_phase),
       .hash_cfg_o       (hash_cfg_o),
       .hash_done_i      (hash_done_i),
       .hash_full_i      (hash_full_i),
@@ -390,8 +436,80 @@ module qae_cmd
       .cpl_valid_o      (job_cpl_valid),
       .cpl_req_o        (job_cpl_req),
       .cpl_take_i       (job_cpl_take),
-      .cpl_done_i       (cpl_done && !cpl_res.req.rejected)
+      .cpl_done_i       (cpl_done && !cpl_res.req.rejected),
+      .grace_start_o    (grace_start),
+      .grace_o          (grace),
+      .out_idle_o       (out_idle),
+      .grace_done_i     (grace_done),
+      .grace_err_valid_i(grace_err_valid),
+      .grace_err_i      (grace_err),
+      .grace_count_i    (grace_count_rows),
+      .grace_phase_i    (grace_phase),
+      .grace_parts_i    (grace_parts),
+      .grace_pd_start_i (grace_pd_start),
+      .grace_pd_side_i  (grace_pd_side)
   );
+
+  qae_cmd_grace u_grace (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (seq_flush),
+      .clear_i            (seq_cnt_clear),
+      .start_i            (grace_start),
+      .opcode_i           (opcode_e'(tbl_desc.opcode)),
+      .scratch_base_i     (tbl_desc.scratch_base),
+      .scratch_lines_i    (tbl_desc.scratch_lines),
+      .out_idle_i         (out_idle),
+      .done_o             (grace_done),
+      .err_valid_o        (grace_err_valid),
+      .err_o              (grace_err),
+      .count_rows_o       (grace_count_rows),
+      .phase_o            (grace_phase),
+      .parts_spilled_o    (grace_parts),
+      .pd_start_o         (grace_pd_start),
+      .pd_side_o          (grace_pd_side),
+      .pd_done_i          (pd_done_i),
+      .hash_clear_o       (grace_hash_clear),
+      .hash_ready_i       (hash_ready_i),
+      .hash_start_o       (grace_hash_start),
+      .hash_phase_o       (grace_hash_phase),
+      .hash_done_i        (hash_done_i),
+      .hash_full_i        (hash_full_i),
+      .hash_full_row_i    (hash_full_row_i),
+      .part_cmd_valid_o   (part_cmd_valid_o),
+      .part_cmd_ready_i   (part_cmd_ready_i),
+      .part_cmd_o         (part_cmd_o),
+      .part_done_i        (part_done_i),
+      .part_status_i      (part_status_i),
+      .part_alloc_end_i   (part_alloc_end_i),
+      .dir_req_o          (dir_req_o),
+      .dir_level_o        (dir_level_o),
+      .dir_side_o         (dir_side_o),
+      .dir_part_o         (dir_part_o),
+      .dir_valid_i        (dir_valid_i),
+      .dir_src_i          (dir_src_i),
+      .part_wr_idle_i     (wr_idle_i[WrPart]),
+      .reload_start_o     (reload_start_o),
+      .reload_src_o       (reload_src_o),
+      .reload_done_i      (reload_done_i),
+      .reload_busy_i      (reload_busy_i),
+      .reload_err_i       (reload_err_i),
+      .route_part_source_o(route_part_source_o),
+      .route_hash_reload_o(route_hash_reload_o),
+      .route_emit_o       (route_emit_o),
+      .route_skip_o       (route_skip_o),
+      .route_skip_row_o   (route_skip_row_o),
+      .null_seen_i        (null_seen_i)
+  );
+
+  // Both sequencers' registers meet here. The grace sequencer drives qae_hash
+  // only while the job sequencer waits in its grace state.
+  assign flush_o = seq_flush;
+  assign route_side_o = grace_pd_side;
+  assign cnt_clear_o = seq_cnt_clear;
+  assign hash_clear_o = seq_hash_clear || grace_hash_clear;
+  assign hash_start_o = seq_hash_start || grace_hash_start;
+  assign hash_phase_o = grace ? grace_hash_phase : seq_hash_phase;
 
   qae_cmd_cpl u_cpl (
       .clk_i          (clk_i),

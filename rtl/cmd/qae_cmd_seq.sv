@@ -86,7 +86,19 @@ module qae_cmd_seq
     output logic                            cpl_valid_o,
     output cpl_req_t                        cpl_req_o,
     input  logic                            cpl_take_i,
-    input  logic                            cpl_done_i
+    input  logic                            cpl_done_i,
+    // Grace join
+    output logic                            grace_start_o,
+    output logic                            grace_o,
+    output logic                            out_idle_o,
+    input  logic                            grace_done_i,
+    input  logic                            grace_err_valid_i,
+    input  job_err_t                        grace_err_i,
+    input  logic                            grace_count_i,
+    input  logic                            grace_phase_i,
+    input  logic         [            31:0] grace_parts_i,
+    input  logic                            grace_pd_start_i,
+    input  logic                            grace_pd_side_i
 );
 
   `include "qae_assert.svh"
@@ -104,13 +116,15 @@ module qae_cmd_seq
     SeqProbeCfg,
     SeqProbe,
     SeqScan,
+    SeqGrace,
     SeqDrain,
     SeqFlush,
     SeqCplReq,
     SeqCplWait
   } seq_state_e;
 
-  localparam int unsigned PhaseCntW = 2;
+  // A grace join runs up to three phases per partition pair
+  localparam int unsigned PhaseCntW = 16;
 
   seq_state_e                 state_q;
   job_desc_t                  desc_q;
@@ -221,13 +235,14 @@ module qae_cmd_seq
   logic           out_err_now;
   logic           full_now;
   logic           tbl_err_now;
+  logic           grace_err_now;
   logic           hard_now;
   job_err_t       err_now;
   logic     [3:0] pd_slot;
   logic     [3:0] pd_col;
 
   assign active = !(state_q inside {SeqIdle, SeqFlush, SeqCplWait});
-  assign data_phase = state_q inside {SeqBuild, SeqProbe};
+  assign data_phase = state_q inside {SeqBuild, SeqProbe, SeqGrace};
 
   assign abort_now = active && abort_i[queue_q];
   assign rd_err_now = active && rd_err_valid_i && (rd_err_client_i != RdClientW'(RdCmd));
@@ -236,7 +251,8 @@ module qae_cmd_seq
   assign pd_err_now = data_phase && pd_err_i;
   assign out_err_now = active && !(state_q inside {SeqInit, SeqPred, SeqTblBuild, SeqTblProbe})
       && out_err_i;
-  assign full_now = (state_q == SeqBuildEnd) && hash_full_i;
+  assign full_now = (state_q == SeqBuildEnd) && hash_full_i && (desc_q.scratch_lines == '0);
+  assign grace_err_now = (state_q == SeqGrace) && grace_err_valid_i;
   assign tbl_err_now = (state_q inside {SeqPred, SeqTblBuild, SeqTblProbe}) && tbl_done_i
       && tbl_fail_i;
 
@@ -260,6 +276,8 @@ module qae_cmd_seq
       err_now.detail = {16'd0, pd_err_detail_i[47:16], 7'd0, probe_side_q, 4'd0, pd_col};
     end else if (full_now) begin
       err_now = '{code: ErrTableFull, detail: 64'(hash_full_row_i)};
+    end else if (grace_err_now) begin
+      err_now = grace_err_i;
     end else if (abort_now) begin
       err_now = '{code: ErrAborted, detail: '0};
     end else if (out_err_now) begin
@@ -318,6 +336,7 @@ module qae_cmd_seq
       hash_cfg_o      <= '0;
       out_start_o     <= 1'b0;
       out_cfg_o       <= '0;
+      grace_start_o   <= 1'b0;
     end else begin
       tbl_start_o <= 1'b0;
       axi_abort_o <= 1'b0;
@@ -327,16 +346,18 @@ module qae_cmd_seq
       bloom_clear_o <= 1'b0;
       hash_start_o <= 1'b0;
       out_start_o <= 1'b0;
+      grace_start_o <= 1'b0;
 
       // Job counters
       // The carry into the upper word lands a cycle late, long before the
       // completion reads the count
       rows_in_carry_q <= 1'b0;
-      if (state_q != SeqIdle && state_q != SeqFlush) begin
+      if (state_q != SeqIdle && state_q != SeqFlush && (state_q != SeqGrace || grace_count_i)) begin
         {rows_in_carry_q, rows_in_low_q} <= {1'b0, rows_in_low_q} + 33'(pd_rows_i);
       end
       if (rows_in_carry_q) rows_in_high_q <= rows_in_high_q + 1'b1;
       if (out_done_i && active) out_dones_q <= out_dones_q + 1'b1;
+      if (grace_phase_i) phases_q <= phases_q + 1'b1;
       if (pd_done_i) pd_done_q <= 1'b1;
       if (hash_done_i) hash_done_q <= 1'b1;
 
@@ -453,6 +474,9 @@ module qae_cmd_seq
             notin_empty_q <= (hash_build_rows_i == '0);
             if (notin && hash_build_null_i) begin
               state_q <= SeqDrain;
+            end else if (hash_full_i) begin
+              grace_start_o <= 1'b1;
+              state_q       <= SeqGrace;
             end else begin
               probe_side_q <= 1'b1;
               state_q      <= SeqProbeCfg;
@@ -494,6 +518,23 @@ module qae_cmd_seq
         // Right and full outer scan of unmatched build rows
         SeqScan: begin
           if (hash_done_q && !hard_now) state_q <= SeqDrain;
+        end
+
+        // Grace partitioning loads the configuration of the table it reads
+        SeqGrace: begin
+          probe_side_q <= grace_pd_side_i;
+          if (grace_pd_start_i && !hard_now) begin
+            pd_cfg_o <= probe_side_q ? probe_scan_i : build_scan_i;
+            filter_cfg_o <= probe_side_q ? probe_filter_i : build_filter_i;
+            kn_cfg_o <= kn_cfg;
+            bloom_cfg_o <= '{
+                set: desc_q.bloom && !probe_side_q,
+                test: desc_q.bloom && probe_side_q
+            };
+            pd_start_o <= 1'b1;
+            pd_done_q <= 1'b0;
+          end
+          if (grace_done_i && !hard_now) state_q <= SeqDrain;
         end
 
         // Every phase's output handed over and acknowledged
@@ -551,6 +592,7 @@ module qae_cmd_seq
     cpl_req.rec.rows_out = rows_out_held_q ? rows_out_q : out_rows_i;
     cpl_req.rec.bytes_read = bytes_rd_i;
     cpl_req.rec.bytes_written = bytes_wr_i;
+    cpl_req.rec.parts_spilled = grace_parts_i;
     cpl_req.rejected = 1'b0;
   end
 
@@ -564,6 +606,8 @@ module qae_cmd_seq
   assign queue_o = queue_q;
   assign failing_o = running_o && err_q;
   assign tbl_desc_o = desc_q;
+  assign grace_o = (state_q == SeqGrace);
+  assign out_idle_o = all_out_done;
 
   // Assertions
   `QAE_ASSERT(seq_one_job, start_i |-> (state_q == SeqIdle))

@@ -334,11 +334,14 @@ module qae_part_wcb
       .count_o    (req_count)
   );
 
+  // The last line of a flush is written whole, with zero words after the
+  // coded end, so scratch writes always count as whole lines
   always_comb begin
     data_in.data = bank_rdata;
     data_in.last = read_last_q;
+    data_in.strb = '1;
     for (int unsigned w = 0; w < SpillWords; w++) begin
-      data_in.strb[8*w+:8] = {8{(LineWordW + 1)'(w) < read_words_q}};
+      if ((LineWordW + 1)'(w) >= read_words_q) data_in.data[64*w+:64] = '0;
     end
   end
 

@@ -121,6 +121,32 @@ module qae_top
   logic         out_err;
   logic [63:0]  out_rows;
 
+  // Grace join control
+  logic                  part_cmd_valid;
+  logic                  part_cmd_ready;
+  part_cmd_t             part_cmd;
+  logic                  part_done;
+  err_code_e             part_status;
+  logic [AxiAddrW-1:0]   part_alloc_end;
+  logic                  dir_req;
+  logic                  dir_level;
+  logic                  dir_side;
+  logic [PartDigitW-1:0] dir_part;
+  logic                  dir_valid;
+  spill_src_t            dir_src;
+  logic                  reload_start;
+  spill_src_t            reload_src;
+  logic                  reload_done;
+  logic                  reload_busy;
+  logic                  reload_err;
+  logic [1:0]            route_part_source;
+  logic                  route_hash_reload;
+  logic                  route_emit;
+  logic                  route_side;
+  logic                  route_skip;
+  row_id_t               route_skip_row;
+  logic                  null_seen;
+
   // Streams
   logic      row_valid;
   logic      row_ready;
@@ -134,9 +160,36 @@ module qae_top
   logic      key_valid;
   logic      key_ready;
   key_beat_t key;
+  logic      hash_key_valid;
+  logic      hash_key_ready;
+  key_beat_t hash_key;
+  logic      dump_valid;
+  logic      dump_ready;
+  key_beat_t dump;
+  logic      reload_valid;
+  logic      reload_ready;
+  key_beat_t reload;
+  logic      part_in_valid;
+  logic      part_in_ready;
+  key_beat_t part_in;
+  logic      emit_valid;
+  logic      emit_ready;
+  key_beat_t emit;
+  logic      hash_res_valid;
+  logic      hash_res_ready;
+  res_beat_t hash_res;
   logic      res_valid;
   logic      res_ready;
   res_beat_t res;
+
+  // Spill coding between qae_part and qae_spill
+  logic            enc_valid;
+  logic            enc_ready;
+  spill_in_beat_t  enc;
+  logic            enc_idle;
+  logic            code_valid;
+  logic            code_ready;
+  spill_out_beat_t code;
 
   qae_rst_sync u_rst_sync (
     .clk_i (clk_i),
@@ -215,7 +268,31 @@ module qae_top
     .out_cfg_o        (out_cfg),
     .out_done_i       (out_done),
     .out_err_i        (out_err),
-    .out_rows_i       (out_rows)
+    .out_rows_i       (out_rows),
+    .part_cmd_valid_o (part_cmd_valid),
+    .part_cmd_ready_i (part_cmd_ready),
+    .part_cmd_o       (part_cmd),
+    .part_done_i      (part_done),
+    .part_status_i    (part_status),
+    .part_alloc_end_i (part_alloc_end),
+    .dir_req_o        (dir_req),
+    .dir_level_o      (dir_level),
+    .dir_side_o       (dir_side),
+    .dir_part_o       (dir_part),
+    .dir_valid_i      (dir_valid),
+    .dir_src_i        (dir_src),
+    .reload_start_o   (reload_start),
+    .reload_src_o     (reload_src),
+    .reload_done_i    (reload_done),
+    .reload_busy_i    (reload_busy),
+    .reload_err_i     (reload_err),
+    .route_part_source_o(route_part_source),
+    .route_hash_reload_o(route_hash_reload),
+    .route_emit_o     (route_emit),
+    .route_side_o     (route_side),
+    .route_skip_o     (route_skip),
+    .route_skip_row_o (route_skip_row),
+    .null_seen_i      (null_seen)
   );
 
   qae_axi u_axi (
@@ -342,6 +419,36 @@ module qae_top
     .key_o      (key)
   );
 
+  qae_grace_route u_route (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .flush_i       (flush),
+    .part_source_i (route_part_source),
+    .hash_reload_i (route_hash_reload),
+    .emit_en_i     (route_emit),
+    .skip_en_i     (route_skip),
+    .skip_row_i    (route_skip_row),
+    .key_valid_i   (key_valid),
+    .key_ready_o   (key_ready),
+    .key_i         (key),
+    .dump_valid_i  (dump_valid),
+    .dump_ready_o  (dump_ready),
+    .dump_i        (dump),
+    .reload_valid_i(reload_valid),
+    .reload_ready_o(reload_ready),
+    .reload_i      (reload),
+    .hash_valid_o  (hash_key_valid),
+    .hash_ready_i  (hash_key_ready),
+    .hash_o        (hash_key),
+    .part_valid_o  (part_in_valid),
+    .part_ready_i  (part_in_ready),
+    .part_o        (part_in),
+    .emit_valid_o  (emit_valid),
+    .emit_ready_i  (emit_ready),
+    .emit_o        (emit),
+    .null_seen_o   (null_seen)
+  );
+
   qae_hash u_hash (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
@@ -351,17 +458,109 @@ module qae_top
     .start_i     (hash_start),
     .phase_i     (hash_phase),
     .cfg_i       (hash_cfg),
-    .key_valid_i (key_valid),
-    .key_ready_o (key_ready),
-    .key_i       (key),
-    .res_valid_o (res_valid),
-    .res_ready_i (res_ready),
-    .res_o       (res),
+    .key_valid_i (hash_key_valid),
+    .key_ready_o (hash_key_ready),
+    .key_i       (hash_key),
+    .res_valid_o (hash_res_valid),
+    .res_ready_i (hash_res_ready),
+    .res_o       (hash_res),
+    .dump_valid_o(dump_valid),
+    .dump_ready_i(dump_ready),
+    .dump_o      (dump),
     .done_o      (hash_done),
     .full_o      (hash_full),
     .full_row_o  (hash_full_row),
     .build_rows_o(hash_build_rows),
     .build_null_o(hash_build_null)
+  );
+
+  qae_grace_emit u_emit (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .flush_i       (flush),
+    .select_i      (route_emit),
+    .probe_side_i  (route_side),
+    .emit_null_build_i     (hash_cfg.emit_null_build),
+    .keep_null_probe_i     (hash_cfg.keep_null_probe),
+    .emit_unmatched_probe_i(hash_cfg.emit_unmatched_probe),
+    .key_valid_i   (emit_valid),
+    .key_ready_o   (emit_ready),
+    .key_i         (emit),
+    .hash_valid_i  (hash_res_valid),
+    .hash_ready_o  (hash_res_ready),
+    .hash_i        (hash_res),
+    .res_valid_o   (res_valid),
+    .res_ready_i   (res_ready),
+    .res_o         (res),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .idle_o        ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  qae_part u_part (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .flush_i        (flush),
+    .start_i        (cnt_clear),
+    .cmd_valid_i    (part_cmd_valid),
+    .cmd_ready_o    (part_cmd_ready),
+    .cmd_i          (part_cmd),
+    .done_o         (part_done),
+    .status_o       (part_status),
+    .alloc_end_o    (part_alloc_end),
+    .in_valid_i     (part_in_valid),
+    .in_ready_o     (part_in_ready),
+    .in_i           (part_in),
+    .enc_valid_o    (enc_valid),
+    .enc_ready_i    (enc_ready),
+    .enc_o          (enc),
+    .enc_idle_i     (enc_idle),
+    .pack_valid_i   (code_valid),
+    .pack_ready_o   (code_ready),
+    .pack_i         (code),
+    .wr_req_valid_o (wr_req_valid[WrPart]),
+    .wr_req_ready_i (wr_req_ready[WrPart]),
+    .wr_req_o       (wr_req[WrPart]),
+    .wr_data_valid_o(wr_data_valid[WrPart]),
+    .wr_data_ready_i(wr_data_ready[WrPart]),
+    .wr_data_o      (wr_data[WrPart]),
+    .dir_req_i      (dir_req),
+    .dir_level_i    (dir_level),
+    .dir_side_i     (dir_side),
+    .dir_part_i     (dir_part),
+    .dir_valid_o    (dir_valid),
+    .dir_src_o      (dir_src),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .dir_bytes_o    (),
+    .parts_spilled_o()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  qae_spill u_spill (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .flush_i        (flush),
+    .enc_valid_i    (enc_valid),
+    .enc_ready_o    (enc_ready),
+    .enc_i          (enc),
+    .code_valid_o   (code_valid),
+    .code_ready_i   (code_ready),
+    .code_o         (code),
+    .enc_idle_o     (enc_idle),
+    .start_i        (reload_start),
+    .src_i          (reload_src),
+    .rd_req_valid_o (rd_req_valid[RdSpill]),
+    .rd_req_ready_i (rd_req_ready[RdSpill]),
+    .rd_req_o       (rd_req[RdSpill]),
+    .rd_data_valid_i(rd_data_valid[RdSpill]),
+    .rd_data_ready_o(rd_data_ready[RdSpill]),
+    .rd_data_i      (rd_data[RdSpill]),
+    .key_valid_o    (reload_valid),
+    .key_ready_i    (reload_ready),
+    .key_o          (reload),
+    .done_o         (reload_done),
+    .busy_o         (reload_busy),
+    .err_o          (reload_err)
   );
 
   qae_out u_out (
@@ -389,17 +588,10 @@ module qae_top
     .rows_o         (out_rows)
   );
 
-  // Clients not built yet: partition writer, spill reload and merge prefetch
-  assign rd_req_valid[RdSpill]  = 1'b0;
-  assign rd_req[RdSpill]        = '0;
-  assign rd_data_ready[RdSpill] = 1'b1;
+  // Merge prefetch client not built yet
   assign rd_req_valid[RdMerge]  = 1'b0;
   assign rd_req[RdMerge]        = '0;
   assign rd_data_ready[RdMerge] = 1'b1;
-  assign wr_req_valid[WrPart]   = 1'b0;
-  assign wr_req[WrPart]         = '0;
-  assign wr_data_valid[WrPart]  = 1'b0;
-  assign wr_data[WrPart]        = '0;
 
   `QAE_ASSERT_KNOWN(irq_known_a, irq_o, clk_i, rst_n)
   `QAE_ASSERT(burst_len_a, !m_axi_awvalid_o || m_axi_awlen_o < 8'(AxiMaxBeats), clk_i, rst_n)

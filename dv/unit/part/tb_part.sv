@@ -665,14 +665,14 @@ module tb_part;
       if (count[p] != 0) begin
         nonempty++;
         decode_region(p, src.addr, bytes / 8, count[p], got);
-        // Bytes past the coded end of the last line keep their old contents
+        // The last line is written whole, with zero bytes past the coded end
         if (bytes % 64 != 0) begin
           automatic longint unsigned line = (src.addr + bytes) / 64;
           automatic line_t now = store.read_line(line << 6);
-          automatic line_t old = store.background_line(line << 6);
           for (int b = bytes % 64; b < 64; b++) begin
-            check(now[8*b+:8] == old[8*b+:8], $sformatf(
-                  "partition %0d: byte %0d past the coded end was written", p, b));
+            check(now[8*b+:8] == 8'd0, $sformatf(
+                  "partition %0d: byte %0d past the coded end is %0h, not zero", p, b,
+                  now[8*b+:8]));
           end
         end
       end

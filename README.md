@@ -15,8 +15,9 @@ clock near 360 MHz on ASAP7.
                  | phase control                        |         ^
                  v                                      v         |
   qae_pagedec -> qae_filter -> qae_keynorm -> qae_bloom -> qae_hash -> qae_out
-                                                  |
-                                                  +-> (qae_part <-> qae_spill)
+                                                  |          ^     | table dump
+                                                  |   reload |     v
+                                                  +-----> qae_part <-> qae_spill
                                                   +-> [qae_rungen] -> (qae_merge) -> qae_out
 ```
 
@@ -53,10 +54,15 @@ tested on their own but are not wired into `qae_top` yet.
 - Join result records in all three formats, and sorted records in all three
   sort formats (qae_out).
 - The spill encoder with exact option choice over each group of 16, the
-  valid-bit packer and the reload decoder (qae_spill), the histogram, region
-  allocation, 64-way scatter and write-combining buffers of grace
-  partitioning (qae_part), and the 64-way merge tree with run prefetch and
-  top-K (qae_merge). These three are tested in their unit testbenches only.
+  valid-bit packer and the reload decoder (qae_spill), and the histogram,
+  region allocation, 64-way scatter and write-combining buffers of grace
+  partitioning (qae_part). The grace sequencer in qae_cmd and the stream
+  routing in qae_top join a build side that does not fit in the table by
+  partitioning the table dump, the rest of the build table and the probe
+  table into 64 pairs, with a second level for a build partition that
+  overflows again.
+- The 64-way merge tree with run prefetch and top-K (qae_merge), tested in
+  its unit testbench only.
 
 The in-memory joins run end to end, with the Bloom filter and with
 predicates: inner, left, right and full outer, semi, anti and NOT IN. Two
@@ -128,11 +134,12 @@ partition figure is bounded by the four-row path, as the architecture notes.
 
 | Issue | Reason |
 | --- | --- |
-| Grace partitioning is not wired into `qae_top`. qae_part and qae_spill pass their unit tests, but a build side that does not fit still ends with `ERR_TABLE_FULL`. The top-level grace tests (`join_grace_2x`, `join_grace_10x`, `join_grace_bloom`, `join_grace_edges`, `join_gracecase`) and `perf_part_write` are listed as known failures. | the sequencer states, the table scan of key records with their hashes, and the probe-side match bitmap are not built |
+| Grace joins are wired but had not passed a top-level test when this release was cut, because the top-level testbench builds did not finish in time. The grace tests (`join_grace_2x`, `join_grace_10x`, `join_grace_bloom`, `join_grace_edges`, `join_gracecase`) and `perf_part_write` stay listed as known failures. | not yet run |
+| A second-level build partition that still does not fit in the table ends the job with `ERR_TABLE_FULL`, which happens when one key has more rows than the table has entries. `join_grace_10x` (a hot key on 10% of 640 rows at capacity 64) is expected to hit this. | the chunked join with a probe-side match bitmap is not built |
 | qae_rungen is not built and qae_merge is not wired, so sort and top-K descriptors end with `ERR_UNSUPPORTED`. The top-level sort tests and `perf_merge_rate` are listed as known failures. | next in the build order |
 | Left outer and anti joins with four predicates write no rows where the reference model expects every surviving probe row as unmatched (`join_pred`), and the generated case `predcase_op_i8_le` ends with `ERR_OUT_OVERFLOW` where the model expects success (`join_predcase`). | design and model disagree, not yet traced |
 | A prefetch rejected by its checks completes before the running job of its own queue, against the ring-order rule of the specification (`sys_cpl_order`). | not yet traced in qae_cmd |
-| `partitions spilled` is always zero, and the counters of sort and spilled jobs are not counted, because those jobs do not run. | follows from the two rows above |
+| The counters of sort jobs are not counted, because those jobs do not run. | follows from the sort row above |
 | The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
 | The insert commit of qae_hash is now three stages, but a synthesis of qae_hash alone (Yosys and ABC at the slow corner, no wires) still shows a 3,331 ps path from the write-set bank arbitration through its ready into the commit. | a fix that accepts a write set only when its banks are free was tried and not finished |
 | `make synth` of the full size has not reached a timing report, so no worst slack is claimed. `make synth-stat` counts about 850,000 2:1 multiplexers before optimization in qae_hash_rob, qae_hash_ins and qae_hash_commit, which keep multi-ported state in flop arrays read and written at several indices per cycle. | these arrays must move to banked RAMs or narrower structures |
