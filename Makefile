@@ -14,7 +14,7 @@ FLOW_HOME ?=
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
        QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 
-.PHONY: lint elab cases test perf formal formal-faults synth synth-stat pnr mutants clean
+.PHONY: lint elab cases test test-long perf formal formal-faults synth synth-stat pnr mutants clean
 
 lint:
 	$(PYTHON) scripts/lint.py
@@ -28,6 +28,10 @@ cases:
 
 test: cases
 	$(PYTHON) scripts/run_tests.py $(if $(TESTS),--filter '$(TESTS)')
+
+# Tests too long for CI: the 100,000-row grace join and the 500,000-row sort
+test-long: cases
+	$(PYTHON) scripts/run_tests.py --long $(if $(TESTS),--filter '$(TESTS)')
 
 perf: cases
 	$(PYTHON) scripts/run_tests.py --filter '^perf_'

@@ -44,9 +44,9 @@ class Test:
         self.perf = []
 
 
-def discover():
+def discover(list_name):
     tests = []
-    for path in sorted(glob.glob("dv/**/tests.txt", recursive=True)):
+    for path in sorted(glob.glob("dv/**/" + list_name, recursive=True)):
         known = None
         with open(path) as handle:
             for number, raw in enumerate(handle, 1):
@@ -352,10 +352,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--filter", help="run tests whose name matches this regex")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
+    parser.add_argument("--long", action="store_true",
+                        help="run the long tests of dv/**/long_tests.txt, which CI does not run")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
 
-    tests = discover()
+    tests = discover("long_tests.txt" if args.long else "tests.txt")
     if args.filter:
         tests = [test for test in tests if re.search(args.filter, test.name)]
     if args.list:

@@ -13,7 +13,7 @@ import sys
 import oracle_numpy
 import oracle_sqlite
 from qae_keys import (ERR, OPS, PRED_OPS, TYPE_CODES, CANON_NAN, crc32c, f64_raw, join_key,
-                      key_bytes, sort_key, value_bits)
+                      is_signed, key_bytes, signed_value, sort_key, value_bits)
 
 RECORD_BYTES = {"pair": 8, "pair_payload": 16, "row_id": 4}
 SORT_RECORD_BYTES = {0: 32, 1: 16, 2: 4}
@@ -219,6 +219,10 @@ def add_pred_columns(rng, spec, columns_of, key_cols_of):
         else:
             present = [v for v in target["values"] if v is not None]
             constant = rng.choice(present) if present else 0
+        # A signed constant is a signed 64-bit number, so a raw value is
+        # sign-extended to keep the comparison the case means
+        if is_signed(target["type"]):
+            constant = signed_value(target["type"], constant)
         preds.append((side, role, pred["op"], constant & ((1 << 64) - 1)))
     return preds
 

@@ -30,14 +30,12 @@ def _values(column):
 
 
 def _constant(column, constant):
+    """The 64-bit constant as the column's comparison reads it."""
     type_name = column["type"]
     if type_name == "f64":
         return f64_value(f64_canonical(constant))
-    if type_name == "bytes":
-        return constant & ((1 << (8 * column["width"])) - 1)
-    constant &= (1 << value_bits(type_name)) - 1
     if is_signed(type_name):
-        return signed_value(type_name, constant)
+        return constant - (1 << 64) if constant >> 63 else constant
     return constant
 
 
@@ -48,11 +46,11 @@ def _compare(data, column, constant):
         if np.isnan(constant):
             return ~nan, nan
         return ~nan & (data < constant), ~nan & (data == constant)
-    if column["type"] == "bytes":
-        return (np.array([v < constant for v in data], dtype=bool),
-                np.array([v == constant for v in data], dtype=bool))
-    constant = np.array(constant, dtype=data.dtype)
-    return data < constant, data == constant
+    # Integers and bytes compare as Python integers, so a constant outside
+    # the column's range needs no special case
+    values = [int(v) for v in data]
+    return (np.array([v < constant for v in values], dtype=bool),
+            np.array([v == constant for v in values], dtype=bool))
 
 
 def pred_mask(case, side, rows):

@@ -28,12 +28,22 @@ def order_value(type_name, width, raw):
 
 
 def pred_constant(column, constant):
-    type_name = column["type"]
+    """The 64-bit constant in the column's SQL order. A constant above every
+    value of a narrow column is replaced by one just above the column's range,
+    which keeps every comparison and fits sqlite3's integers."""
+    type_name, width = column["type"], column["width"]
+    if type_name == "f64":
+        return order_value(type_name, width, constant)
+    if is_signed(type_name):
+        return constant - (1 << 64) if constant >> 63 else constant
     if type_name == "bytes":
-        constant &= (1 << (8 * column["width"])) - 1
-    elif type_name != "f64":
-        constant &= (1 << value_bits(type_name)) - 1
-    return order_value(type_name, column["width"], constant)
+        if width >= 8 or constant < 1 << (8 * width):
+            return constant.to_bytes(width, "big")
+        return b"\xff" * width + b"\x00"
+    bits = value_bits(type_name)
+    if bits == 64:
+        return constant.to_bytes(8, "big")
+    return min(constant, 1 << bits)
 
 
 def _filter(db, name, source, columns, preds, side):

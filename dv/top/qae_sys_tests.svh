@@ -1345,9 +1345,10 @@ task automatic desc_case(int number, int q, output int unsigned code, output bit
     end
     // Check 2
     7: begin
-      name = "sort";
+      name = "sort run size not a power of two";
       sub.desc.opcode = OpSort;
-      code = ErrUnsupported;
+      sub.desc.capacity = 16'd24;
+      code = ErrRegion;
       detail = 0;
     end
     8: begin
@@ -1363,11 +1364,11 @@ task automatic desc_case(int number, int q, output int unsigned code, output bit
       detail = 7;
     end
     10: begin
-      name = "sort with predicates";
+      name = "sort fan-in of one";
       sub.desc.opcode = OpSort;
       sub.desc.fmt = 2;
-      sub.desc.pred_count = 2;
-      code = ErrUnsupported;
+      sub.desc.fan_in = 8'd1;
+      code = ErrRegion;
       detail = 0;
     end
     // Check 3
