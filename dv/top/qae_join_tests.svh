@@ -95,7 +95,9 @@ endfunction
 
 // The scratch share of bytes_written is every byte the job strobed into its
 // scratch region, as the memory model saw it, in whole lines, and a job that
-// spills reads its scratch lines back on top of its table lines
+// spills reads its scratch lines back on top of its table lines. The bound of
+// one region holds for a grace join only, because the extra passes of a sort
+// write the two halves of its region again.
 function automatic void join_test_scratch(string what, qae_sub sub, qae_result got,
                                           qae_result want);
   longint unsigned share;
@@ -106,7 +108,7 @@ function automatic void join_test_scratch(string what, qae_sub sub, qae_result g
   strobed = (sub.scratch_watch < 0) ? 0 : mem.watches[sub.scratch_watch].w_bytes;
   lines_back = mem.lines_read(sub.scratch_base, sub.scratch_base + 64 * longint'(sub.scratch_lines));
   if (got.bytes_written < got.rows_out * sub.rec_bytes || share == 0 ||
-      (want.grace && share % 64 != 0) || share > 64 * longint'(sub.scratch_lines))
+      (want.grace && (share % 64 != 0 || share > 64 * longint'(sub.scratch_lines))))
     join_test_error($sformatf(
                     "%s: bytes_written %0d leaves %0d bytes of scratch beside %0d records, region %0d lines",
                     what, got.bytes_written, share, got.rows_out, sub.scratch_lines));

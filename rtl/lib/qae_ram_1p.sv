@@ -123,7 +123,13 @@ module qae_ram_1p #(
 
   // Address range
   if (2 ** AddrW != Depth) begin : g_range_check
-    `QAE_ASSERT(AddrInRange, req_i |-> (addr_i < AddrW'(Depth)), clk_i, 1'b1)
+    // The wrapper has no reset, and the values sampled at the first clock
+    // edge can predate the reset of the logic driving it, so that edge is
+    // not checked
+    logic armed_q = 1'b0;
+    always_ff @(posedge clk_i) armed_q <= 1'b1;
+
+    `QAE_ASSERT(AddrInRange, req_i |-> (addr_i < AddrW'(Depth)), clk_i, armed_q)
   end
 
 endmodule

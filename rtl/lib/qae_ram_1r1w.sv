@@ -168,8 +168,14 @@ module qae_ram_1r1w #(
 
   // Address range
   if (2 ** AddrW != Depth) begin : g_range_check
-    `QAE_ASSERT(ReadAddrInRange, re_i |-> (raddr_i < AddrW'(Depth)), clk_i, 1'b1)
-    `QAE_ASSERT(WriteAddrInRange, we_i |-> (waddr_i < AddrW'(Depth)), clk_i, 1'b1)
+    // The wrapper has no reset, and the values sampled at the first clock
+    // edge can predate the reset of the logic driving it, so that edge is
+    // not checked
+    logic armed_q = 1'b0;
+    always_ff @(posedge clk_i) armed_q <= 1'b1;
+
+    `QAE_ASSERT(ReadAddrInRange, re_i |-> (raddr_i < AddrW'(Depth)), clk_i, armed_q)
+    `QAE_ASSERT(WriteAddrInRange, we_i |-> (waddr_i < AddrW'(Depth)), clk_i, armed_q)
   end
 
   `QAE_COVER(ReadOfWrittenWord, re_i && we_i && raddr_i == waddr_i, clk_i, 1'b1)

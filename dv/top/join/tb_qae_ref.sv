@@ -768,7 +768,7 @@ module tb_qae_ref;
     job = one_key_job(OpJoinSemi, 0, TypeI8, '{-3, 4}, '{}, '{-3, 4, -3}, '{});
     pred.side = 1'b1;
     pred.op = PredLt;
-    pred.constant = 64'hFF;
+    pred.constant = 64'hFFFF_FFFF_FFFF_FFFF;
     job.pred.push_back(pred);
     check_job("semi, probe i8 key < -1", job, ErrNone, 0, '{0, NullRowId, 0, 2, NullRowId, 0});
 
