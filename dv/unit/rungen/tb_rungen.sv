@@ -493,6 +493,7 @@ module tb_rungen;
           "level %0d: %0d pairs, %0d cycles with a pair open", l, level_pairs[l], level_busy[l]
       );
     $display("PERF perf_rungen %0.3f target >= 2", rate);
+    if (rate < 2.0) fail($sformatf("run generation at %0.3f records per cycle, below 2", rate));
   endtask
 
   initial begin
