@@ -17,12 +17,13 @@ built yet.
      (rings, WRR, checks, sequencer)                    (read ROB, writer)
                    | phase control                        |         ^
                    v                                      v         |
-     qae_pagedec -> [qae_filter] -> qae_keynorm -> [qae_bloom] -> qae_hash -> qae_out
-                                                    |
-                                                    +-> [qae_part] <-> [qae_spill]
-                                                    +-> [qae_rungen] -> [qae_merge] -> qae_out
+     qae_pagedec -> qae_filter -> qae_keynorm -> qae_bloom -> qae_hash -> qae_out
+                                      |              |
+                                      |              +-> qae_part <-> qae_spill
+                                      +-> qae_rungen -> qae_merge -> qae_out
 
-   Units in brackets are not built yet.
+   qae_rungen and qae_merge sit inside qae_sort, which also holds the pass
+   sequencer and the writer of extra merge passes.
 
 Units
 -----
@@ -98,8 +99,7 @@ Merge look-ahead
    A merge node that emits two records per cycle keeps at least twice as many
    candidates per input as its comparator has stages. With only as many
    candidates as stages, random runs reach about 1.5 records per cycle against
-   a target of 1.8. qae_merge is not built yet, and this rule is its
-   requirement.
+   a target of 1.8. qae_merge keeps this rule (doc/sort.rst).
 
 Bounded Rice quotient
    A Rice option is legal only when every quotient of its block is at most 16.

@@ -39,9 +39,10 @@ First review
        exactly one pass.
      - Bloom-rejected probe rows in one pass: the qae_hash unit tests
        ``hash_bloom_left``, ``hash_bloom_full``, ``hash_bloom_anti`` and
-       ``hash_bloom_notin``. Grace passes are not wired yet, and
-       ``join_grace_bloom`` and ``join_grace_edges`` are listed as known
-       failures until they are.
+       ``hash_bloom_notin``. At the top level
+       ``join_grace_bloom`` and ``join_grace_edges`` cover the grace
+       passes, and both are still listed as known failures because they have
+       not been seen to pass.
    * - 3
      - The partition writer cannot reach 90% of the write port: one 64-bit
        word per cycle from the packer, one buffer per partition, one decode
@@ -67,8 +68,8 @@ First review
      - NaN stays a value that equals itself and orders above +infinity. The
        oracles encode keys by the specification's rules, and sqlite3 gets
        NaN as the text 'NaN'.
-     - ``join_f64`` against the reference model and both oracles. Sort is
-       not built yet.
+     - ``join_f64`` against the reference model and both oracles. The sort tests
+       ``sort_edges`` and ``sort_f64`` order the same keys.
    * - 6
      - A prefetch of queue 5 gets DECERR while queue 2 runs. The error aborts
        queue 2's job and halts queue 2.
@@ -126,7 +127,8 @@ Second review
        emitted when they commit. Those after the failed row are squashed
        with it.
      - qae_hash unit test ``hash_v_null_after_boundary``. The restart
-       itself belongs to grace partitioning, which is not built yet.
+       from the failed row is covered by ``join_grace_boundary`` and
+       ``join_grace_edges``.
    * - 2
      - Queue 2 (weight 2) holds jobs A and B and B is prefetched while A
        runs. A fails and queue 2 halts. Holding B stalls the engine although

@@ -11,18 +11,18 @@ clock near 360 MHz on ASAP7.
              AXI4-Lite                                    AXI4 512-bit
                  |                                             |
              qae_cmd  <---- descriptors, completions ---->  qae_axi
-  (rings, WRR, checks, sequencer)                     (read ROB, writer)
+  (rings, WRR, checks, sequencers)                    (read ROB, writer)
                  | phase control                        |         ^
                  v                                      v         |
   qae_pagedec -> qae_filter -> qae_keynorm -> qae_bloom -> qae_hash -> qae_out
-                                                  |          ^     | table dump
-                                                  |   reload |     v
-                                                  +-----> qae_part <-> qae_spill
-                                                  +-> [qae_rungen] -> (qae_merge) -> qae_out
+                                   |              |          ^     | table dump
+                                   |              |   reload |     v
+                                   |              +-----> qae_part <-> qae_spill
+                                   +-> qae_sort (qae_rungen -> runs -> qae_merge) -> qae_out
 ```
 
-Units in brackets are not built yet. Units in parentheses are built and
-tested on their own but are not wired into `qae_top` yet.
+Every unit of the plan is built and wired into `qae_top`. The known issues
+below say which features have not yet been seen to pass at the top level.
 
 ## What works
 
@@ -56,19 +56,24 @@ tested on their own but are not wired into `qae_top` yet.
 - The spill encoder with exact option choice over each group of 16, the
   valid-bit packer and the reload decoder (qae_spill), and the histogram,
   region allocation, 64-way scatter and write-combining buffers of grace
-  partitioning (qae_part). The grace sequencer in qae_cmd and the stream
-  routing in qae_top join a build side that does not fit in the table by
-  partitioning the table dump, the rest of the build table and the probe
-  table into 64 pairs, with a second level for a build partition that
-  overflows again.
-- The 64-way merge tree with run prefetch and top-K (qae_merge), tested in
-  its unit testbench only.
+  partitioning (qae_part). When the table fills, the grace sequencer in
+  qae_cmd partitions the table dump, the rest of the build table and the
+  probe table into 64 pairs and joins them pair by pair, with a second level
+  for a build partition that overflows again (doc/part.rst).
+- Sorts: qae_rungen sorts blocks of 16 with a bitonic network and merges
+  them into runs in scratch memory, and qae_sort merges up to 64 runs per
+  pass with qae_merge, runs extra passes through scratch memory when there
+  are more runs, and stops early for top-K (doc/rungen.rst, doc/sort.rst).
 
-The in-memory joins run end to end, with the Bloom filter and with
-predicates: inner, left, right and full outer, semi, anti and NOT IN. Two
-predicate cases still disagree with the reference model (see the known
-issues). The specification
-is `doc/interface.rst`, and `doc/architecture.rst` explains the design.
+The joins run end to end in memory, with the Bloom filter and with
+predicates: inner, left, right and full outer, semi, anti and NOT IN. Sorts
+run end to end with one to four key columns, descending columns, null
+placement, predicates, top-K and all three output formats, in one pass or in
+several. A grace join of a build side of twice the table size at a small
+capacity, with the boundary cases of the design review, passes
+(`join_grace_boundary`), and so do the spill error, reset and abort system
+tests. The specification is `doc/interface.rst`, and `doc/architecture.rst`
+explains the design.
 
 ## Running the tests
 
@@ -77,24 +82,38 @@ make test      # every self-checking test, with assertions on
 make lint      # Verilator -Wall and slang on each shipped build
 make elab      # Yosys elaboration: latches, loops, undriven and multiply driven nets
 make perf      # the performance tests alone
+make test-long # tests too long for CI (dv/top/long/long_tests.txt)
 ```
 
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
 Python 3 with NumPy. `.ci/run` runs lint, elab and test from a fresh clone,
-with lint and elab beside the test builds.
+with lint and elab beside the test builds. The 100,000-row grace join and
+the 500,000-row sort run only under `make test-long`, on a developer
+machine, because each takes longer than the whole CI budget.
 
-Verilator compiles every test that a testbench calls into one C++ coroutine,
-and g++ takes about two minutes per megabyte of it. The large testbenches
-(`tb_qae_top`, `tb_cmd` and `tb_qae_axi`) are therefore built once per group
-of tests. A group is one bit of the `QAE_TEST_GROUPS` define, set in its own
-file list (for example `dv/top/tb_qae_top_group3.f`), and `tests.txt` names
-the list of each test's group. A test whose group is not compiled in fails.
-The eleven groups of `tb_qae_top` still generate files of 4.6 to 12 MB, because
-the environment classes and the test tasks of the feature and sort tests are
-large, so a group takes 4 to 16 minutes to build.
+Verilator inlines every test task into the initial block that calls it, so
+each testbench ends in one C++ coroutine of several megabytes, and g++ time
+grows faster than its size. `scripts/run_tests.py` therefore compiles a
+generated file holding more than 256 KB of coroutine at -O0, as Verilator
+does its slow-path files, while the RTL logic stays at -Os. The Verilator
+runs, every compile job and the test runs share the cores through one make
+jobserver, long tests start first, and the Verilator run-time library is
+built once through ccache, which `.ci/run` installs.
 
-`make synth` (full size) and `make pnr` (reduced size) need the OpenROAD flow
-in `FLOW_HOME`.
+The large testbenches (`tb_qae_top`, `tb_cmd` and `tb_qae_axi`) are still
+built per group of tests, because a single build of all `tb_qae_top` tests
+has a 31 MB coroutine. A group is one bit of the `QAE_TEST_GROUPS` define,
+and `tests.txt` names the list of each test's group (for example
+`dv/top/tb_qae_top_group3.f`). A group list may include another list, and
+lists with the same contents share one build, so the eleven groups of
+`tb_qae_top` are built as five: groups 0, 1, 2 and 10, groups 3, 4 and 9,
+groups 5 and 6, group 7, and group 8. A test whose group is not compiled in
+fails. `build/test/builds.tsv` gives the verilate time, C++ size and compile
+time of every build.
+
+`make synth` (full size, or one unit with `SYNTH_TOP`) and `make pnr`
+(reduced size) need the OpenROAD flow in `FLOW_HOME` and run outside CI.
+`doc/timing.rst` gives the unit results.
 
 ## Measured results
 
@@ -105,11 +124,13 @@ The unit figures come from unit testbenches, the engine figures from
 
 | Figure | Measured | Target | Test (make target) |
 | --- | --- | --- | --- |
-| uniform probe rate, engine | 3.882 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
-| uniform probe rate with the Bloom filter on, engine | 3.882 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
-| skewed probe rate, engine | 3.491 probes per cycle (uniform in the same run 3.902) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
-| probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
-| single-key build, engine | 1.994 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
+| uniform probe rate, engine | 3.879 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
+| uniform probe rate with the Bloom filter on, engine | 3.851 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
+| skewed probe rate, engine | 3.502 probes per cycle (uniform in the same run 3.898) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
+| probe of one key with 32,768 build rows, engine | 4.000 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
+| single-key build, engine | 2.000 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
+| partition writes of a grace join, engine | 0.958 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
+| 64-way merge of random runs, row-ID output, engine | 1.707 records per cycle | at least 1.8 (missed) | `perf_merge_rate` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
 | AXI read, 64 streams | 0.918 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
@@ -120,36 +141,37 @@ The unit figures come from unit testbenches, the engine figures from
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
 | partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.947 of cycles with WREADY (one-column side 0.554) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
 | 64-way merge of 8,192-record runs, qae_merge alone | 1.893 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
+| run generation, qae_rungen alone | 1.409 records per cycle | 2 (missed) | `perf_rungen` (`make perf`) |
 | spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
 | spill reload, random 8-byte keys | 3.893 records per cycle | at least 3.6 | `perf_spill_reload` (`make perf`) |
+| table dump of 16,384 keys, qae_hash alone | 2.70 records per cycle | at least 2 | `hash_dump_uniform` (`make test`) |
 
-The AXI, page decode, filter, result writer, partition, merge and spill
-figures are unit measurements. The partition figure uses qae_axi and the
-shared memory model. The merge figure uses a memory model at the read client
-port with 5% gaps in read data, not qae_axi, whose 64-stream read figure
-(0.918) would cap the merge near 1.84 records per cycle. The one-column
-partition figure is bounded by the four-row path, as the architecture notes.
+The AXI, page decode, filter, result writer, unit partition, qae_merge,
+qae_rungen, spill and dump figures are unit measurements. The unit partition
+figure uses qae_axi and the shared memory model, and the qae_merge figure a
+memory model at the read client port with 5% gaps in read data. Through
+qae_axi, whose 64-stream read figure is 0.918, the engine merge measures
+1.707. The one-column partition figure is bounded by the four-row path, as
+the architecture notes.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| Grace joins are wired but had not passed a top-level test when this release was cut, because the top-level testbench builds did not finish in time. The grace tests (`join_grace_2x`, `join_grace_10x`, `join_grace_bloom`, `join_grace_edges`, `join_gracecase`) and `perf_part_write` stay listed as known failures. | not yet run |
-| A second-level build partition that still does not fit in the table ends the job with `ERR_TABLE_FULL`, which happens when one key has more rows than the table has entries. `join_grace_10x` (a hot key on 10% of 640 rows at capacity 64) is expected to hit this. | the chunked join with a probe-side match bitmap is not built |
-| qae_rungen is not built and qae_merge is not wired, so sort and top-K descriptors end with `ERR_UNSUPPORTED`. The top-level sort tests and `perf_merge_rate` are listed as known failures. | next in the build order |
-| Left outer and anti joins with four predicates write no rows where the reference model expects every surviving probe row as unmatched (`join_pred`), and the generated case `predcase_op_i8_le` ends with `ERR_OUT_OVERFLOW` where the model expects success (`join_predcase`). | design and model disagree, not yet traced |
-| A prefetch rejected by its checks completes before the running job of its own queue, against the ring-order rule of the specification (`sys_cpl_order`). | not yet traced in qae_cmd |
-| The counters of sort jobs are not counted, because those jobs do not run. | follows from the sort row above |
+| The grace tests `join_grace_2x`, `join_grace_10x`, `join_grace_bloom` and `join_grace_scratch` did not finish within their 300 s timeout in simulation, and `join_grace_edges` and `join_gracecase` stopped on a testbench start-up assertion that has since been fixed, so none of them has been seen to pass. Every grace job runs its 64 partition pairs one phase at a time, and each phase waits for qae_out to finish. They are listed as known failures. | the pair sequencing is not overlapped, and the tests have not been run long enough to show whether they pass |
+| A second-level build partition that still does not fit in the table ends the job with `ERR_TABLE_FULL`. This happens when one key has more rows than the table has entries (`join_grace_hot`). | the chunked join with a probe-side match bitmap is not built |
+| A table dump and the outer-join scan read every directory row, so an empty table still takes about 4,100 cycles at the full size, once per partition pair for right and full outer joins. | the directory reads of the scan are not overlapped |
+| The 64-way merge through qae_axi reaches 1.707 records per cycle (`perf_merge_rate`), below 1.8. | the qae_axi read of 64 streams delivers 0.918 of a line per cycle, and the merge setup is not overlapped with the previous pass |
+| qae_rungen reaches 1.409 records per cycle (`perf_rungen`), below 2. Its level buffers take 4.2 Mbit, against about 2 Mbit in the plan, and it keeps about 45 Kbit of bitonic stage registers and an 8 Kbit intake ring in flops. | each level keeps two sequence buffers, and its two merge nodes leave gaps between pairs |
 | The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
-| The insert commit of qae_hash is now three stages, but a synthesis of qae_hash alone (Yosys and ABC at the slow corner, no wires) still shows a 3,331 ps path from the write-set bank arbitration through its ready into the commit. | a fix that accepts a write set only when its banks are free was tried and not finished |
-| `make synth` of the full size has not reached a timing report, so no worst slack is claimed. `make synth-stat` counts about 850,000 2:1 multiplexers before optimization in qae_hash_rob, qae_hash_ins and qae_hash_commit, which keep multi-ported state in flop arrays read and written at several indices per cycle. | these arrays must move to banked RAMs or narrower structures |
-| None of the units added in this release has been synthesized: the Rice issue loop of qae_pagedec (about 24 logic levels by count), the spill packer gather, the qae_part slot assignment, the Bloom bank grant and the merge node windows are the suspects. | synthesis of the existing units comes first |
-| Several units keep large state in flops: the 63 merge nodes' candidate windows, the 64-entry insert window of qae_hash (with the stripe links), the bit windows of the page decode lanes, the spill queues and the Bloom beat window (about 9 Kbit). | not yet moved behind the RAM wrapper |
-| The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at 3.6 results per cycle, and it measures 3.580. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
+| `make synth` of the full size has not reached a timing report, so no worst slack of the engine is claimed. A run started on this release was stopped during elaboration after 66 minutes to free memory for the test builds. Of the units, qae_bloom, qae_out, qae_keynorm and qae_part meet 2,780 ps before placement with 880 ps or more to spare (`make synth SYNTH_TOP=<unit>`, `doc/timing.rst`). ABC mapped the page decode lane of qae_pagedec for over two hours without finishing, and qae_axi, qae_filter, qae_cmd, qae_spill, qae_merge, qae_rungen, qae_sort, qae_hash and the grace units have no timing figure. | the runs take hours on this machine beside the test builds |
+| The write sets of qae_hash take a new set only when a place is free or the older set's writes use different banks, so their ready comes from registers, and insert walks run in the lane of their window slot. The 2,004 ps figure in `doc/hash.rst` is from an earlier trial of the same rule. The commit records, the window fetch reads and the reorder-buffer slot state of qae_hash are still flop arrays read and written at several indices per cycle, and a full-size synthesis of qae_hash has not finished. | these arrays must move to banked RAMs or narrower structures |
+| Several units keep large state in flops: the 63 merge nodes' candidate windows, the 64-entry insert window of qae_hash (with the stripe links), its per-lane dump key FIFOs (about 8 Kbit), the bit windows of the page decode lanes and the spill queues. The Bloom beat window moved into a RAM, which the wrapper tiles into 26 small register-file macros of about the same area. | not yet moved behind the RAM wrapper |
+| The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at 3.6 results per cycle, and it measures 3.594. | the engine figure `perf_probe_chain` (4.000) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
-| The reference model does not count the second read of bitmap lines past word 64 of a nullable page in `bytes_read`. No top-level test uses such a page. | rule added to the specification in this release |
-| `.ci/run` has not been timed on an idle machine. The top-level testbench is built in eleven groups, and each group took 4 to 16 minutes to build on 8 cores with other builds beside it, so the ten-minute aim is not met. | every group compiles the RTL model again, and the test tasks are inlined into one coroutine per build |
+| The long tests (`join_grace_large`, `sort_large`) have not been run. | they take hours in simulation |
+| `.ci/run` has not been timed on an idle machine. The last clean-clone run is given in the release notes of the project's history, and the ten-minute aim is not met: the five top-level builds each take about 14 minutes of compile. | the RTL model is compiled again in every build, and hierarchical verilation fails on loops through the top-level glue |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
-| `make mutants` is not in CI. Its first run, outside CI, killed six rows. M018 (qae_keynorm) and M035 (qae_filter) survived and need new tests, five rows of the second draw had not run when it was stopped, and the rows of qae_cmd, qae_axi, qae_pagedec and qae_hash have not been run. | the run takes too long for the CI budget as the test builds stand |
+| `make mutants` and `make mutants-ci` are not in CI. M035 (qae_filter) is taken as equivalent on a proof of its changed line only, not of the whole module, and M018 (qae_keynorm) is waived because no legal descriptor reaches it (`doc/mutants.rst`). The qae_bloom row and the rows of qae_cmd, qae_axi, qae_pagedec, qae_hash, qae_rungen and qae_sort have not been run, so `make mutants-ci` has never run to its end. | the runs did not fit beside the test builds |
