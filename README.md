@@ -158,7 +158,7 @@ the architecture notes.
 
 | Issue | Reason |
 | --- | --- |
-| The grace tests `join_grace_2x`, `join_grace_10x`, `join_grace_bloom` and `join_grace_scratch` did not finish within their 300 s timeout in simulation, and `join_grace_edges` and `join_gracecase` stopped on a testbench start-up assertion that has since been fixed, so none of them has been seen to pass. Every grace job runs its 64 partition pairs one phase at a time, and each phase waits for qae_out to finish. They are listed as known failures. | the pair sequencing is not overlapped, and the tests have not been run long enough to show whether they pass |
+| The grace tests `join_grace_2x`, `join_grace_10x`, `join_grace_bloom` and `join_grace_scratch` do not finish within their 300 s timeout in simulation, and `join_grace_edges` and `join_gracecase` stopped on a start-up assertion of the RAM wrapper that has since been fixed. All six are listed as known failures. In runs outside CI, `join_grace_scratch` passed all six jobs in about 25 minutes, and `join_grace_2x` passed its inner and left outer jobs (113,000 cycles each) but its right outer job had not finished after 30 minutes when it was stopped, which may be a hang and has not been traced. A grace job of 1,000 rows takes 110,000 to 375,000 cycles, because every partition pair runs one phase at a time and waits for qae_out to finish. | the pair sequencing is not overlapped, and the right outer case has not been traced |
 | A second-level build partition that still does not fit in the table ends the job with `ERR_TABLE_FULL`. This happens when one key has more rows than the table has entries (`join_grace_hot`). | the chunked join with a probe-side match bitmap is not built |
 | A table dump and the outer-join scan read every directory row, so an empty table still takes about 4,100 cycles at the full size, once per partition pair for right and full outer joins. | the directory reads of the scan are not overlapped |
 | The 64-way merge through qae_axi reaches 1.707 records per cycle (`perf_merge_rate`), below 1.8. | the qae_axi read of 64 streams delivers 0.918 of a line per cycle, and the merge setup is not overlapped with the previous pass |
