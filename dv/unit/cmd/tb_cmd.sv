@@ -170,7 +170,38 @@ module tb_cmd;
       .out_cfg_o        (out_cfg),
       .out_done_i       (out_done),
       .out_err_i        (out_err),
-      .out_rows_i       (out_rows)
+      .out_rows_i       (out_rows),
+      // The data path model runs no sort and never fills the table, so the
+      // sort and grace ports stay idle
+      /* verilator lint_off PINCONNECTEMPTY */
+      .sort_start_o       (),
+      .sort_desc_o        (),
+      .sort_done_i        (1'b0),
+      .part_cmd_valid_o   (),
+      .part_cmd_ready_i   (1'b0),
+      .part_cmd_o         (),
+      .part_done_i        (1'b0),
+      .part_status_i      (ErrNone),
+      .part_alloc_end_i   ('0),
+      .dir_req_o          (),
+      .dir_level_o        (),
+      .dir_side_o         (),
+      .dir_part_o         (),
+      .dir_valid_i        (1'b0),
+      .dir_src_i          ('0),
+      .reload_start_o     (),
+      .reload_src_o       (),
+      .reload_done_i      (1'b0),
+      .reload_busy_i      (1'b0),
+      .reload_err_i       (1'b0),
+      .route_part_source_o(),
+      .route_hash_reload_o(),
+      .route_emit_o       (),
+      .route_side_o       (),
+      .route_skip_o       (),
+      .route_skip_row_o   (),
+      .null_seen_i        (1'b0)
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------
