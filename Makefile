@@ -14,13 +14,17 @@ FLOW_HOME ?=
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
        QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 
-.PHONY: lint elab cases test test-long perf formal formal-faults synth synth-stat pnr mutants clean
+.PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-stat pnr mutants clean
 
 lint:
 	$(PYTHON) scripts/lint.py
 
 elab:
 	$(PYTHON) scripts/elab.py
+
+# Elaboration of the builds too large for CI (rtl/elab_long.txt)
+elab-long:
+	$(PYTHON) scripts/elab.py --long
 
 # Join cases and their sqlite3 and NumPy oracle results, read by the tests
 cases:

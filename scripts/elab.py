@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Yosys elaboration of every build: latches, loops, undriven and multiply driven nets."""
 
+import argparse
 import concurrent.futures
 import json
 import os
@@ -115,11 +116,41 @@ def elab(build, waivers):
     return name, problems
 
 
+LONG = "rtl/elab_long.txt"
+
+
+def long_builds():
+    """Builds whose flattened check runs outside CI, one name per line."""
+    names = set()
+    if os.path.isfile(LONG):
+        with open(LONG) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    names.add(line.split()[0])
+    return names
+
+
 def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--long", action="store_true",
+                        help="elaborate only the builds of rtl/elab_long.txt")
+    args = parser.parse_args()
     os.makedirs(LOG_DIR, exist_ok=True)
-    table = flist.builds(sys.argv[1] if len(sys.argv) > 1 else "rtl/builds.txt")
+    table = flist.builds("rtl/builds.txt")
     if not table:
         sys.exit("elab: no builds in rtl/builds.txt")
+    long_names = long_builds()
+    unknown = long_names - {build[0] for build in table}
+    if unknown:
+        sys.exit("elab: rtl/elab_long.txt names unknown builds: " + " ".join(sorted(unknown)))
+    if args.long:
+        table = [build for build in table if build[0] in long_names]
+    else:
+        for build in table:
+            if build[0] in long_names:
+                print(f"elab {build[0]}: not run here, see rtl/elab_long.txt and make elab-long")
+        table = [build for build in table if build[0] not in long_names]
     waivers = load_waivers()
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(os.cpu_count()) as pool:

@@ -91,7 +91,8 @@ module qae_cmd_check
 
     // A sort run holds a power of two of records, 16 up to the run buffer
     flags_d.run_size_bad = sort && (desc_i.capacity != '0) &&
-        (!$onehot(desc_i.capacity) || (desc_i.capacity < 16'(MinRunRecords)) ||
+        (((desc_i.capacity & (desc_i.capacity - 16'd1)) != '0) ||
+         (desc_i.capacity < 16'(MinRunRecords)) ||
          (32'(desc_i.capacity) > 32'(RunRecords)));
     flags_d.fan_in_bad = sort && ((desc_i.fan_in == 8'd1) || (desc_i.fan_in > 8'(MaxFanIn)));
     for (int k = 0; k < MaxKeyCols; k++) begin

@@ -171,8 +171,13 @@ module qae_ram_1r1w #(
     // The wrapper has no reset, and the values sampled at the first clock
     // edge can predate the reset of the logic driving it, so that edge is
     // not checked
-    logic armed_q = 1'b0;
-    always_ff @(posedge clk_i) armed_q <= 1'b1;
+`ifndef SYNTHESIS
+`ifndef YOSYS
+    logic armed_q;
+    initial armed_q = 1'b0;
+    always @(posedge clk_i) armed_q <= 1'b1;
+`endif
+`endif
 
     `QAE_ASSERT(ReadAddrInRange, re_i |-> (raddr_i < AddrW'(Depth)), clk_i, armed_q)
     `QAE_ASSERT(WriteAddrInRange, we_i |-> (waddr_i < AddrW'(Depth)), clk_i, armed_q)
