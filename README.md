@@ -83,6 +83,7 @@ make lint      # Verilator -Wall and slang on each shipped build
 make elab      # Yosys elaboration: latches, loops, undriven and multiply driven nets
 make perf      # the performance tests alone
 make test-long # tests too long for CI (dv/top/long/long_tests.txt)
+make elab-long # elaboration of the builds too large for CI (rtl/elab_long.txt)
 ```
 
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
@@ -171,6 +172,7 @@ the architecture notes.
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The long tests (`join_grace_large`, `sort_large`) have not been run. | they take hours in simulation |
+| The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd` and `grace_route` and `grace_emit`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
 | `.ci/run` has not been timed on an idle machine. The last clean-clone run is given in the release notes of the project's history, and the ten-minute aim is not met: the five top-level builds each take about 14 minutes of compile. | the RTL model is compiled again in every build, and hierarchical verilation fails on loops through the top-level glue |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
