@@ -173,7 +173,7 @@ the architecture notes.
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The long tests (`join_grace_large`, `sort_large`) have not been run. | they take hours in simulation |
 | The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd` and `grace_route` and `grace_emit`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
-| `.ci/run` has not been timed on an idle machine. The last clean-clone run is given in the release notes of the project's history, and the ten-minute aim is not met: the five top-level builds each take about 14 minutes of compile. | the RTL model is compiled again in every build, and hierarchical verilation fails on loops through the top-level glue |
+| `.ci/run` from a clean clone took 43 minutes on 8 cores with no other builds running, far above the ten-minute aim. Each of the five top-level builds compiles about 170 MB of C++ (15 to 23 minutes), and `sys_spill_err` alone runs for about 14 minutes. In that run `sys_spill_err` timed out at 900 s, so its timeout is now 1,800 s, and the run with that change has not been repeated. | the RTL model is compiled again in every build, hierarchical verilation fails on loops through the top-level glue, and the simulation of the whole engine runs at about 1,000 cycles per second |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
 | `make mutants` and `make mutants-ci` are not in CI. M035 (qae_filter) is taken as equivalent on a proof of its changed line only, not of the whole module, and M018 (qae_keynorm) is waived because no legal descriptor reaches it (`doc/mutants.rst`). The qae_bloom row and the rows of qae_cmd, qae_axi, qae_pagedec, qae_hash, qae_rungen and qae_sort have not been run, so `make mutants-ci` has never run to its end. | the runs did not fit beside the test builds |
