@@ -10,11 +10,12 @@ MUTANT_UNITS ?=
 SYNTH_TOP ?= qae_top
 SYNTH_FLIST ?= rtl/qae.f
 FLOW_HOME ?=
+SYNTH_WRAP ?=
 
-FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
+FLOW = $(SYNTH_WRAP) $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
        QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 
-.PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-stat pnr mutants clean
+.PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-one synth-check synth-stat pnr mutants clean
 
 lint:
 	$(PYTHON) scripts/lint.py
@@ -52,19 +53,65 @@ mutants:
 
 # Layout flow, outside CI. SYNTH_TOP may name one unit (qae_cmd, qae_hash and
 # so on), which is synthesized and timed alone in build/synth/<unit>. A unit
-# that is not yet in rtl/qae.f (qae_part, qae_spill, qae_merge) is read from
-# its own file list in rtl/builds.txt unless SYNTH_FLIST is given.
+# with its own file list in rtl/builds.txt is read from it unless SYNTH_FLIST
+# is given.
+#
+# qae_top and qae_sort are built from parts. Every part is synthesized on its
+# own, the parent is synthesized with its parts as black boxes, and the
+# netlists are then linked and timed together, so the paths between parts are
+# timed as well. A part is synthesized again only when one of its sources is
+# newer than its netlist. Run it with -j2 to build two parts at a time.
 SYNTH_WORK = $(CURDIR)/build/synth/$(SYNTH_TOP)
-SYNTH_UNIT_FLIST = $(word 3,$(shell awk '$$2 == "$(SYNTH_TOP)" {print; exit}' rtl/builds.txt))
-SYNTH_LIST = $(if $(filter command line,$(origin SYNTH_FLIST)),$(SYNTH_FLIST),$(or \
-             $(SYNTH_UNIT_FLIST),$(SYNTH_FLIST)))
+SYNTH_UNIT_FLIST = $(call synth_flist,$(SYNTH_TOP))
+SYNTH_LIST = $(if $(filter command line,$(origin SYNTH_FLIST)),$(SYNTH_FLIST),$(SYNTH_UNIT_FLIST))
 
-synth:
+SYNTH_PARTS_qae_top = qae_cmd qae_axi qae_pagedec qae_filter qae_keynorm qae_bloom \
+                      qae_grace_route qae_hash qae_grace_emit qae_part qae_spill qae_out qae_sort
+SYNTH_PARTS_qae_sort = qae_rungen qae_merge
+
+synth_flist = $(or $(word 3,$(shell awk '$$2 == "$(1)" {print; exit}' rtl/builds.txt)),rtl/qae.f)
+synth_all_parts = $(foreach part,$(SYNTH_PARTS_$(1)),$(part) $(call synth_all_parts,$(part)))
+synth_netlist = build/synth/$(1)/results/asap7/qae_full/base/1_2_yosys.v
+synth_dir = $(patsubst grace_%,top,$(patsubst qae_%,%,$(1)))
+synth_sources = $(wildcard rtl/pkg/*.sv rtl/lib/*.sv rtl/*/*_pkg.sv rtl/include/* \
+                rtl/$(call synth_dir,$(1))/*.sv syn/config_common.mk syn/config_full.mk \
+                syn/constraint.sdc) $(if $(filter-out rtl/qae.f,$(call synth_flist,$(1))),$(shell \
+                $(PYTHON) scripts/flist.py $(call synth_flist,$(1))))
+
+# Parts named in SYNTH_SKIP stay black boxes in the linked netlist, so the
+# paths into and out of them are not timed
+SYNTH_SKIP ?=
+SYNTH_PARTS = $(SYNTH_PARTS_$(SYNTH_TOP))
+SYNTH_ALL = $(filter-out $(SYNTH_SKIP),$(SYNTH_TOP) $(call synth_all_parts,$(SYNTH_TOP)))
+
+ifneq ($(filter synth,$(MAKECMDGOALS)),)
+define synth_rule
+$(call synth_netlist,$(1)): $(call synth_sources,$(1)) \
+    $(foreach part,$(filter-out $(SYNTH_SKIP),$(SYNTH_PARTS_$(1))),$(call synth_netlist,$(part)))
+	$$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(1)
+endef
+$(foreach unit,$(SYNTH_ALL),$(eval $(call synth_rule,$(unit))))
+endif
+
+synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	rm -rf $(SYNTH_WORK)
-	$(FLOW) SYNTH_FLIST=$(SYNTH_LIST) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk \
-	  WORK_HOME=$(SYNTH_WORK) QAE_TIMING_DIR=$(SYNTH_WORK) synth
+
+synth: synth-check $(call synth_netlist,$(SYNTH_TOP))
+ifneq ($(SYNTH_PARTS),)
+	rm -rf $(SYNTH_WORK)/linked
+	$(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk WORK_HOME=$(SYNTH_WORK)/linked \
+	  QAE_TIMING_DIR=$(SYNTH_WORK) \
+	  SYNTH_NETLIST_FILES="$(foreach unit,$(SYNTH_ALL),$(CURDIR)/$(call synth_netlist,$(unit)))" synth
+endif
 	@cat $(SYNTH_WORK)/summary.txt
+
+# One synthesis run, with the parts of SYNTH_TOP as black boxes. A parent's
+# own reports go to glue/, because they leave out the paths into its parts.
+synth-one: synth-check
+	rm -rf $(SYNTH_WORK)/results $(SYNTH_WORK)/logs $(SYNTH_WORK)/objects $(SYNTH_WORK)/reports
+	$(FLOW) SYNTH_FLIST=$(SYNTH_LIST) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk \
+	  WORK_HOME=$(SYNTH_WORK) SYNTH_BLACKBOXES="$(SYNTH_PARTS)" \
+	  QAE_TIMING_DIR=$(SYNTH_WORK)$(if $(SYNTH_PARTS),/glue) synth
 
 # Cells of every module before mapping, reduced size, in build/synth/stat.txt
 STAT_FILES = $(shell $(PYTHON) scripts/flist.py rtl/qae.f) \

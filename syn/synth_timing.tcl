@@ -3,19 +3,48 @@
 set report_dir $::env(QAE_TIMING_DIR)
 file mkdir $report_dir
 
-# The reset net is not buffered before placement, so only data pins and
-# outputs are timed here.
-set endpoints [concat [all_registers -data_pins] [all_outputs]]
+# The reset net is not buffered before placement, so its recovery and
+# removal checks are left out and only data pins and outputs are timed.
+# Filtering with -to on every register pin instead made the reports run for
+# tens of minutes on the larger units.
+set ::sta_recovery_removal_checks_enabled 0
 
-report_checks -path_delay max -to $endpoints -group_path_count 20 -fields {slew cap fanout} \
-  -digits 1 > $report_dir/worst_paths.txt
-report_checks -path_delay min -to $endpoints -group_path_count 5 -digits 1 \
-  > $report_dir/hold_paths.txt
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -fields {slew cap fanout} -digits 1 > $report_dir/worst_paths.txt
+report_checks -path_delay min -group_path_count 5 -digits 1 > $report_dir/hold_paths.txt
 
-# One line per endpoint, enough to list the worst paths of every module
-report_checks -path_delay max -to $endpoints -group_path_count 2000 -endpoint_path_count 1 \
-  -format end -digits 1 > $report_dir/worst_endpoints.txt
-report_worst_slack -max -digits 1 > $report_dir/summary.txt
-report_tns -digits 1 >> $report_dir/summary.txt
+# One line per endpoint, with its start point and the logic depth
+proc qae_cell_count { path_end } {
+  set cells 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if { [get_property $pin direction] == "output" && ![get_property $pin is_port] } {
+      incr cells
+    }
+  }
+  return $cells
+}
+
+set limit [expr { [info exists ::env(QAE_TIMING_PATHS)] ? $::env(QAE_TIMING_PATHS) : 5000 }]
+set ends [open $report_dir/worst_endpoints.tsv w]
+puts $ends "slack\tstart\tend\tcells"
+set worst_flop ""
+foreach path_end [find_timing_paths -path_delay max -group_path_count $limit \
+                    -endpoint_path_count 1 -sort_by_slack] {
+  set slack [get_property $path_end slack]
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  puts $ends [format "%.1f\t%s\t%s\t%d" $slack $start $end [qae_cell_count $path_end]]
+  if { $worst_flop == "" && ![get_property [get_property $path_end endpoint] is_port] } {
+    set worst_flop $slack
+  }
+}
+close $ends
+
+set summary [open $report_dir/summary.txt w]
+puts $summary [format "worst slack %.1f" [sta::worst_slack -max]]
+puts $summary [format "worst slack at a flop %.1f" $worst_flop]
+puts $summary [format "tns %.1f" [sta::total_negative_slack -max]]
+close $summary
 report_design_area >> $report_dir/summary.txt
 puts "timing reports in $report_dir"
