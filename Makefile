@@ -12,8 +12,9 @@ SYNTH_FLIST ?= rtl/qae.f
 FLOW_HOME ?=
 SYNTH_WRAP ?=
 
-FLOW = $(SYNTH_WRAP) $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
-       QAE_ROOT=$(CURDIR) TMPDIR=/tmp
+FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
+            QAE_ROOT=$(CURDIR) TMPDIR=/tmp
+FLOW = $(SYNTH_WRAP) $(FLOW_MAKE)
 
 .PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-one synth-check synth-stat pnr mutants clean
 
@@ -96,22 +97,29 @@ endif
 synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 
+# The linked netlist is timed by OpenSTA alone at the slow corner, because
+# the layout database of the whole engine does not fit beside other builds.
 synth: synth-check $(call synth_netlist,$(SYNTH_TOP))
 ifneq ($(SYNTH_PARTS),)
-	rm -rf $(SYNTH_WORK)/linked
-	$(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk WORK_HOME=$(SYNTH_WORK)/linked \
-	  QAE_TIMING_DIR=$(SYNTH_WORK) \
-	  SYNTH_NETLIST_FILES="$(foreach unit,$(SYNTH_ALL),$(CURDIR)/$(call synth_netlist,$(unit)))" synth
+	QAE_ROOT=$(CURDIR) QAE_TOP=$(SYNTH_TOP) QAE_SDC=$(CURDIR)/syn/constraint.sdc \
+	  QAE_TIMING_DIR=$(SYNTH_WORK) QAE_NETLISTS="$(foreach unit,$(SYNTH_ALL),$(call synth_netlist,$(unit)))" \
+	  QAE_LIBS="$(filter-out WC_LIB_FILES:,$(shell $(FLOW_MAKE) -s --no-print-directory \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk WORK_HOME=$(SYNTH_WORK) print-WC_LIB_FILES))" \
+	  $(SYNTH_WRAP) sta -no_splash -exit syn/sta_linked.tcl > $(SYNTH_WORK)/linked.log 2>&1
 endif
 	@cat $(SYNTH_WORK)/summary.txt
 
-# One synthesis run, with the parts of SYNTH_TOP as black boxes. A parent's
-# own reports go to glue/, because they leave out the paths into its parts.
+# One synthesis run, with the parts of SYNTH_TOP as black boxes. A parent
+# stops at its netlist and is timed only when linked with its parts. It is
+# flattened, because the flow cannot weigh a black box when it decides which
+# modules to keep.
 synth-one: synth-check
 	rm -rf $(SYNTH_WORK)/results $(SYNTH_WORK)/logs $(SYNTH_WORK)/objects $(SYNTH_WORK)/reports
 	$(FLOW) SYNTH_FLIST=$(SYNTH_LIST) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk \
-	  WORK_HOME=$(SYNTH_WORK) SYNTH_BLACKBOXES="$(SYNTH_PARTS)" \
-	  QAE_TIMING_DIR=$(SYNTH_WORK)$(if $(SYNTH_PARTS),/glue) synth
+	  WORK_HOME=$(SYNTH_WORK) QAE_TIMING_DIR=$(SYNTH_WORK) \
+	  $(if $(SYNTH_PARTS),SYNTH_BLACKBOXES="$(SYNTH_PARTS)" SYNTH_HIERARCHICAL=0 \
+	  $(CURDIR)/$(call synth_netlist,$(SYNTH_TOP)),synth)
+	$(if $(SYNTH_PARTS),$(PYTHON) syn/strip_params.py $(call synth_netlist,$(SYNTH_TOP)))
 
 # Cells of every module before mapping, reduced size, in build/synth/stat.txt
 STAT_FILES = $(shell $(PYTHON) scripts/flist.py rtl/qae.f) \

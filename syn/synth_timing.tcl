@@ -45,7 +45,9 @@ set summary [open $report_dir/summary.txt w]
 puts $summary [format "worst slack %.1f" [sta::worst_slack -max]]
 puts $summary [format "worst slack at a flop %.1f" $worst_flop]
 puts $summary [format "tns %.1f" [sta::total_negative_slack -max]]
-puts $summary [format "area %.1f um2, %d instances" [expr { [rsz::design_area] * 1e12 }] \
-  [llength [get_cells -hierarchical *]]]
+if { [info commands rsz::design_area] != "" } {
+  puts $summary [format "area %.1f um2, %d instances" [expr { [rsz::design_area] * 1e12 }] \
+    [llength [get_cells -hierarchical *]]]
+}
 close $summary
 puts "timing reports in $report_dir"
