@@ -82,6 +82,9 @@ synth_sources = $(wildcard rtl/pkg/*.sv rtl/lib/*.sv rtl/*/*_pkg.sv rtl/include/
 # Parts named in SYNTH_SKIP stay black boxes in the linked netlist, so the
 # paths into and out of them are not timed
 SYNTH_SKIP ?=
+# ABC ran out of memory computing choices on the page decode lanes, so the
+# units that hold them are mapped without that step (syn/abc_fast.script)
+SYNTH_ABC_FAST ?= qae_pagedec qae_spill
 SYNTH_PARTS = $(SYNTH_PARTS_$(SYNTH_TOP))
 SYNTH_ALL = $(filter-out $(SYNTH_SKIP),$(SYNTH_TOP) $(call synth_all_parts,$(SYNTH_TOP)))
 
@@ -117,6 +120,8 @@ synth-one: synth-check
 	rm -rf $(SYNTH_WORK)/results $(SYNTH_WORK)/logs $(SYNTH_WORK)/objects $(SYNTH_WORK)/reports
 	$(FLOW) SYNTH_FLIST=$(SYNTH_LIST) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk \
 	  WORK_HOME=$(SYNTH_WORK) QAE_TIMING_DIR=$(SYNTH_WORK) \
+	  $(if $(filter $(SYNTH_TOP),$(SYNTH_ABC_FAST)),SYNTH_SCRIPT=$(CURDIR)/syn/synth_abc.tcl \
+	  QAE_ABC_SCRIPT=$(CURDIR)/syn/abc_fast.script) \
 	  $(if $(SYNTH_PARTS),SYNTH_BLACKBOXES="$(SYNTH_PARTS)" SYNTH_HIERARCHICAL=0 \
 	  $(CURDIR)/$(call synth_netlist,$(SYNTH_TOP)),synth)
 	$(if $(SYNTH_PARTS),$(PYTHON) syn/strip_params.py $(call synth_netlist,$(SYNTH_TOP)))

@@ -47,11 +47,43 @@ def owner(top, name):
     return unit, instance
 
 
+def module_cells(path):
+    """Mapped cells, flops and area of every module of a unit's synth_stat.txt."""
+    with open(path) as handle:
+        text = handle.read()
+    sections = re.split(r"\n=== (.+?) ===\n", text)
+    for index in range(1, len(sections), 2):
+        name, body = sections[index], sections[index + 1]
+        if name == "design hierarchy":
+            continue
+        cells = flops = 0
+        area = 0.0
+        for match in re.finditer(r"^\s+(\d+)\s+([\d.E+-]+)\s+(\S+_ASAP7\S*|fake\S+)$", body, re.M):
+            count = int(match.group(1))
+            cells += count
+            area += float(match.group(2))
+            if match.group(3).startswith(("DFF", "ASYNC_DFF", "DHL", "DLL")):
+                flops += count
+        yield name, cells, flops, area
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", default="build/synth")
     parser.add_argument("--failing", metavar="TOP", help="list the failing paths of one run")
+    parser.add_argument("--cells", action="store_true", help="largest modules after mapping")
     args = parser.parse_args()
+
+    if args.cells:
+        rows = []
+        for unit in sorted(os.listdir(args.dir)):
+            stat = os.path.join(args.dir, unit, "reports/asap7/qae_full/base/synth_stat.txt")
+            if os.path.isfile(stat):
+                rows += [(unit,) + row for row in module_cells(stat)]
+        print("unit\tmodule\tcells\tflops\tarea")
+        for unit, name, cells, flops, area in sorted(rows, key=lambda row: -row[2])[:40]:
+            print(f"{unit}\t{name}\t{cells}\t{flops}\t{area:.0f}")
+        return
 
     if args.failing:
         path = os.path.join(args.dir, args.failing, "worst_endpoints.tsv")
