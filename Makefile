@@ -82,9 +82,9 @@ synth_sources = $(wildcard rtl/pkg/*.sv rtl/lib/*.sv rtl/*/*_pkg.sv rtl/include/
 # Parts named in SYNTH_SKIP stay black boxes in the linked netlist, so the
 # paths into and out of them are not timed
 SYNTH_SKIP ?=
-# ABC ran out of memory computing choices on the page decode lanes, so the
-# units that hold them are mapped without that step (syn/abc_fast.script)
-SYNTH_ABC_FAST ?= qae_pagedec qae_spill
+# ABC's choice computation took 6 GB and more than 15 minutes on one page
+# decode lane, so the largest units are mapped without it (syn/abc_fast.script)
+SYNTH_ABC_FAST ?= qae_pagedec qae_spill qae_hash qae_merge qae_rungen
 SYNTH_PARTS = $(SYNTH_PARTS_$(SYNTH_TOP))
 SYNTH_ALL = $(filter-out $(SYNTH_SKIP),$(SYNTH_TOP) $(call synth_all_parts,$(SYNTH_TOP)))
 
