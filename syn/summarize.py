@@ -32,8 +32,9 @@ def read_endpoints(path):
     with open(path) as handle:
         next(handle)
         for line in handle:
-            slack, start, end, cells = line.rstrip("\n").split("\t")
-            yield float(slack), start, end, int(cells)
+            fields = line.rstrip("\n").split("\t") + ["0", ""]
+            slack, start, end, cells, slowest, at = fields[:6]
+            yield float(slack), start, end, int(cells), float(slowest), at
 
 
 def owner(top, name):
@@ -71,6 +72,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", default="build/synth")
     parser.add_argument("--failing", metavar="TOP", help="list the failing paths of one run")
+    parser.add_argument("--count", type=int, default=5, help="paths shown per group")
     parser.add_argument("--cells", action="store_true", help="largest modules after mapping")
     args = parser.parse_args()
 
@@ -88,15 +90,15 @@ def main():
     if args.failing:
         path = os.path.join(args.dir, args.failing, "worst_endpoints.tsv")
         groups = collections.OrderedDict()
-        for slack, start, end, cells in read_endpoints(path):
+        for slack, start, end, cells, slowest, _ in read_endpoints(path):
             if slack >= 0:
                 break
             key = owner(args.failing, end)[0], owner(args.failing, start)[0]
-            groups.setdefault(key, []).append((slack, start, end, cells))
+            groups.setdefault(key, []).append((slack, start, end, cells, slowest))
         for (end_unit, start_unit), paths in groups.items():
             print(f"{end_unit} (from {start_unit}): {len(paths)} endpoints, worst {paths[0][0]:.1f} ps")
-            for slack, start, end, cells in paths[:5]:
-                print(f"  {slack:9.1f}  {start}  ->  {end}  ({cells} cells)")
+            for slack, start, end, cells, slowest in paths[:args.count]:
+                print(f"  {slack:9.1f}  {start}  ->  {end}  ({cells} cells, slowest {slowest:.0f} ps)")
         return
 
     print("unit\tworst slack\tworst at a flop\ttns\tarea\tworst path")
@@ -106,7 +108,7 @@ def main():
             continue
         values = read_summary(summary)
         worst = next(read_endpoints(os.path.join(args.dir, unit, "worst_endpoints.tsv")), None)
-        path = f"{worst[1]} -> {worst[2]}, {worst[3]} cells" if worst else ""
+        path = f"{worst[1]} -> {worst[2]}, {worst[3]} cells, slowest {worst[4]:.0f} ps" if worst else ""
         print("\t".join([unit, values.get("worst slack", ""), values.get("worst slack at a flop", ""),
                          values.get("tns", ""), values.get("area", ""), path]))
 

@@ -13,28 +13,39 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $report_dir/worst_paths.txt
 report_checks -path_delay min -group_path_count 5 -digits 1 > $report_dir/hold_paths.txt
 
-# One line per endpoint, with its start point and the logic depth
-proc qae_cell_count { path_end } {
+# One line per endpoint, with its start point, logic depth and slowest
+# stage. A slow stage with a large load is a net that placement buffers.
+proc qae_path_info { path_end } {
   set cells 0
+  set slowest 0.0
+  set slowest_pin ""
+  set last ""
   foreach point [get_property $path_end points] {
     set pin [get_property $point pin]
+    set arrival [get_property $point arrival]
     if { [get_property $pin direction] == "output" && ![get_property $pin is_port] } {
       incr cells
+      if { $last != "" && $arrival - $last > $slowest } {
+        set slowest [expr { $arrival - $last }]
+        set slowest_pin [get_full_name $pin]
+      }
     }
+    set last $arrival
   }
-  return $cells
+  return [list $cells $slowest $slowest_pin]
 }
 
 set limit [expr { [info exists ::env(QAE_TIMING_PATHS)] ? $::env(QAE_TIMING_PATHS) : 5000 }]
 set ends [open $report_dir/worst_endpoints.tsv w]
-puts $ends "slack\tstart\tend\tcells"
+puts $ends "slack\tstart\tend\tcells\tslowest stage\tat"
 set worst_flop ""
 foreach path_end [find_timing_paths -path_delay max -group_path_count $limit \
                     -endpoint_path_count 1 -sort_by_slack] {
   set slack [get_property $path_end slack]
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
-  puts $ends [format "%.1f\t%s\t%s\t%d" $slack $start $end [qae_cell_count $path_end]]
+  lassign [qae_path_info $path_end] cells slowest slowest_pin
+  puts $ends [format "%.1f\t%s\t%s\t%d\t%.1f\t%s" $slack $start $end $cells $slowest $slowest_pin]
   if { $worst_flop == "" && ![get_property [get_property $path_end endpoint] is_port] } {
     set worst_flop $slack
   }
