@@ -9,6 +9,9 @@ package qae_axi_pkg;
   localparam int unsigned RdReqDepth = 2;
   localparam int unsigned RdOutDepth = 4;
 
+  // Clients that take whole bursts in any order. Their requests never cross 4 KB.
+  localparam logic [NumRdClients-1:0] RdUnordered = NumRdClients'(1) << RdMerge;
+
   // Write buffer and IDs
   localparam int unsigned WrIds = RdSlots;
   localparam int unsigned WrIdW = $clog2(WrIds);

@@ -3,7 +3,8 @@
 // Read engine. Client requests are taken in round robin into a short queue,
 // cut at 4 KB boundaries into one or two bursts, and issued on AR with the
 // reorder buffer slot as their ID. The reorder buffer returns the data in
-// request order. An abort drops every queued or outstanding read of the job
+// request order, or burst by burst in completion order to the clients of
+// RdUnordered. An abort drops every queued or outstanding read of the job
 // clients, and queued ones are never issued.
 module qae_axi_rd
   import qae_pkg::*;
@@ -176,7 +177,9 @@ module qae_axi_rd
   rd_data_t rob_data;
   logic [NumRdClients-1:0] rob_busy;
 
-  qae_axi_rob u_rob (
+  qae_axi_rob #(
+      .Unordered(RdUnordered)
+  ) u_rob (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .enable_i     (enable_i),
@@ -228,6 +231,7 @@ module qae_axi_rd
                                                                  m_axi_arlen_o})
   `QAE_ASSERT(RdArNoCross, !m_axi_arvalid_o || !crosses_page(m_axi_araddr_o[PageLsb-1:LineLsb],
                                                              m_axi_arlen_o[BeatW-1:0]))
+  `QAE_ASSERT(RdUnorderedNoSplit, !(head_valid && RdUnordered[head.client] && head_split))
   `QAE_ASSERT(RdArLen, !m_axi_arvalid_o || (m_axi_arlen_o < 8'(AxiMaxBeats)))
   `QAE_ASSERT(RdNoValidWhileDisabled, enable_i || !m_axi_arvalid_o)
   `QAE_ASSERT_KNOWN(RdArValidKnown, m_axi_arvalid_o)

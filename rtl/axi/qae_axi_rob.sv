@@ -2,13 +2,17 @@
 
 // Read reorder buffer. Every AXI read burst owns one slot from AR issue until
 // its last beat has left, and the slot number is its AXI ID. Beats are written
-// into the slot's four lines as they arrive, in any order, and slots are
-// released in allocation order, one beat per cycle, through a small output
-// queue that absorbs the RAM latency and client stalls.
+// into the slot's four lines as they arrive, in any order. Bursts of ordered
+// clients leave in allocation order as their beats arrive, bursts of the
+// clients in Unordered leave whole in the order they complete, and either way
+// one beat per cycle goes through a small output queue that absorbs the RAM
+// latency and client stalls. A slot is free again once its last beat has left.
 module qae_axi_rob
   import qae_pkg::*;
   import qae_axi_pkg::*;
-(
+#(
+    parameter logic [NumRdClients-1:0] Unordered = '0
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         enable_i,
@@ -49,16 +53,15 @@ module qae_axi_rob
   logic [AxiMaxBeats-1:0] slot_err_q[RdSlots];
   logic [1:0] slot_resp_q[RdSlots];
 
-  // Ring pointers with a wrap bit
-  logic [SlotW:0] alloc_ptr_q;
-  logic [SlotW:0] free_ptr_q;
-  logic ring_empty;
-  logic ring_full;
+  // Lowest idle slot
+  always_comb begin
+    alloc_slot_o = '0;
+    for (int s = RdSlots - 1; s >= 0; s--) begin
+      if (!slot_busy_q[s]) alloc_slot_o = SlotW'(s);
+    end
+  end
 
-  assign ring_empty = (alloc_ptr_q == free_ptr_q);
-  assign ring_full = (alloc_ptr_q == {~free_ptr_q[SlotW], free_ptr_q[SlotW-1:0]});
-  assign alloc_ok_o = !ring_full;
-  assign alloc_slot_o = alloc_ptr_q[SlotW-1:0];
+  assign alloc_ok_o = (slot_busy_q != '1);
 
   // ---------------------------------------------------------------------------
   // R intake
@@ -108,17 +111,49 @@ module qae_axi_rob
   assign beat_err = beat_resp_q[1];
 
   // ---------------------------------------------------------------------------
-  // Release in allocation order
+  // Release queues
   // ---------------------------------------------------------------------------
 
-  logic [SlotW-1:0] head;
-  beat_t rel_beat_q;
-  logic head_complete;
-  logic head_skip;
+  // Slots of ordered clients in allocation order, and complete slots of
+  // unordered clients in completion order. Neither can overflow, because each
+  // holds only busy slots.
+  logic [SlotW-1:0] order_q[RdSlots];
+  logic [SlotW:0] order_wr_q;
+  logic [SlotW:0] order_rd_q;
+  logic [SlotW-1:0] done_q[RdSlots];
+  logic [SlotW:0] done_wr_q;
+  logic [SlotW:0] done_rd_q;
+  logic order_push;
+  logic done_push;
+  logic order_valid;
+  logic done_valid;
+  logic [SlotW-1:0] order_head;
+  logic [SlotW-1:0] done_head;
+
+  assign order_push  = alloc_i && !Unordered[alloc_piece_i.client];
+  assign done_push   = beat_valid_q && beat_last_q && Unordered[slot_client_q[beat_slot]];
+  assign order_valid = (order_wr_q != order_rd_q);
+  assign done_valid  = (done_wr_q != done_rd_q);
+  assign order_head  = order_q[order_rd_q[SlotW-1:0]];
+  assign done_head   = done_q[done_rd_q[SlotW-1:0]];
+
+  // ---------------------------------------------------------------------------
+  // Release, one beat per cycle
+  // ---------------------------------------------------------------------------
+
+  beat_t order_beat_q;
+  beat_t done_beat_q;
+  logic order_fire;
+  logic order_skip;
+  logic order_free;
+  logic done_fire;
+  logic done_skip;
+  logic done_free;
   logic rel_credit;
   logic rel_fire;
+  logic [SlotW-1:0] rel_slot;
+  beat_t rel_beat;
   logic rel_last_beat;
-  logic free_slot;
 
   // Release stage beside the RAM read
   logic rel_valid_q;
@@ -130,33 +165,61 @@ module qae_axi_rob
 
   logic [$clog2(RdOutDepth+1)-1:0] out_count;
 
-  assign head = free_ptr_q[SlotW-1:0];
-  assign head_complete = (slot_rcvd_q[head] == {1'b0, slot_len_q[head]} + 1'b1);
+  function automatic logic slot_complete(logic [SlotW-1:0] slot);
+    return slot_rcvd_q[slot] == {1'b0, slot_len_q[slot]} + 1'b1;
+  endfunction
+
   assign rel_credit = (int'(out_count) + int'(rel_valid_q)) < RdOutDepth;
 
-  // A beat may be read the cycle after its write, because the count and the
-  // RAM are both updated at the same edge
-  assign rel_fire = !ring_empty && !slot_drop_q[head] && rel_credit
-      && ({1'b0, rel_beat_q} < slot_rcvd_q[head]);
-  assign rel_last_beat = (rel_beat_q == slot_len_q[head]);
-  assign head_skip = !ring_empty && slot_drop_q[head] && head_complete;
-  assign free_slot = head_skip || (rel_fire && rel_last_beat);
+  // Ordered bursts go first and stream as their beats arrive. A beat may be
+  // read the cycle after its write, because the count and the RAM are both
+  // updated at the same edge.
+  assign order_fire = order_valid && !slot_drop_q[order_head] && rel_credit
+      && ({1'b0, order_beat_q} < slot_rcvd_q[order_head]);
+  assign order_skip = order_valid && slot_drop_q[order_head] && slot_complete(order_head);
+  assign order_free = order_skip || (order_fire && (order_beat_q == slot_len_q[order_head]));
+
+  assign done_fire = done_valid && !slot_drop_q[done_head] && rel_credit && !order_fire;
+  assign done_skip = done_valid && slot_drop_q[done_head];
+  assign done_free = done_skip || (done_fire && (done_beat_q == slot_len_q[done_head]));
+
+  assign rel_fire = order_fire || done_fire;
+  assign rel_slot = order_fire ? order_head : done_head;
+  assign rel_beat = order_fire ? order_beat_q : done_beat_q;
+  assign rel_last_beat = (rel_beat == slot_len_q[rel_slot]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_ptr_q <= '0;
-      free_ptr_q  <= '0;
-      rel_beat_q  <= '0;
+      order_wr_q   <= '0;
+      order_rd_q   <= '0;
+      done_wr_q    <= '0;
+      done_rd_q    <= '0;
+      order_beat_q <= '0;
+      done_beat_q  <= '0;
     end else begin
-      if (alloc_i) alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      if (order_push) order_wr_q <= order_wr_q + 1'b1;
+      if (done_push) done_wr_q <= done_wr_q + 1'b1;
 
-      if (free_slot) begin
-        free_ptr_q <= free_ptr_q + 1'b1;
-        rel_beat_q <= '0;
-      end else if (rel_fire) begin
-        rel_beat_q <= rel_beat_q + 1'b1;
+      if (order_free) begin
+        order_rd_q   <= order_rd_q + 1'b1;
+        order_beat_q <= '0;
+      end else if (order_fire) begin
+        order_beat_q <= order_beat_q + 1'b1;
+      end
+
+      if (done_free) begin
+        done_rd_q   <= done_rd_q + 1'b1;
+        done_beat_q <= '0;
+      end else if (done_fire) begin
+        done_beat_q <= done_beat_q + 1'b1;
       end
     end
+  end
+
+  // Queue entries hold no control state, so they are not reset
+  always_ff @(posedge clk_i) begin
+    if (order_push) order_q[order_wr_q[SlotW-1:0]] <= alloc_slot_o;
+    if (done_push) done_q[done_wr_q[SlotW-1:0]] <= beat_slot;
   end
 
   // ---------------------------------------------------------------------------
@@ -191,7 +254,8 @@ module qae_axi_rob
           slot_err_q[s]      <= '0;
           slot_resp_q[s]     <= AxiRespOkay;
         end else begin
-          if (free_slot && (head == SlotW'(s))) slot_busy_q[s] <= 1'b0;
+          if ((order_free && (order_head == SlotW'(s))) || (done_free && (done_head == SlotW'(s))))
+            slot_busy_q[s] <= 1'b0;
 
           if (abort_i && slot_busy_q[s] && (slot_client_q[s] != RdClientW'(RdCmd))) begin
             slot_drop_q[s] <= 1'b1;
@@ -222,7 +286,7 @@ module qae_axi_rob
   ) u_rob_ram (
       .clk_i  (clk_i),
       .re_i   (rel_fire),
-      .raddr_i({head, rel_beat_q}),
+      .raddr_i({rel_slot, rel_beat}),
       .rdata_o(rob_rdata),
       .we_i   (beat_valid_q && !slot_drop_q[beat_slot]),
       .waddr_i({beat_slot, beat_index}),
@@ -240,11 +304,11 @@ module qae_axi_rob
     end else begin
       rel_valid_q <= rel_fire;
       if (rel_fire) begin
-        rel_drop_q   <= abort_i && (slot_client_q[head] != RdClientW'(RdCmd));
-        rel_client_q <= slot_client_q[head];
-        rel_tag_q    <= slot_tag_q[head];
-        rel_last_q   <= slot_req_last_q[head] && rel_last_beat;
-        rel_err_q    <= slot_err_q[head][rel_beat_q];
+        rel_drop_q   <= abort_i && (slot_client_q[rel_slot] != RdClientW'(RdCmd));
+        rel_client_q <= slot_client_q[rel_slot];
+        rel_tag_q    <= slot_tag_q[rel_slot];
+        rel_last_q   <= slot_req_last_q[rel_slot] && rel_last_beat;
+        rel_err_q    <= slot_err_q[rel_slot][rel_beat];
       end
     end
   end
@@ -373,10 +437,6 @@ module qae_axi_rob
   // Checks
   // ---------------------------------------------------------------------------
 
-  function automatic logic slot_complete(logic [SlotW-1:0] slot);
-    return slot_rcvd_q[slot] == {1'b0, slot_len_q[slot]} + 1'b1;
-  endfunction
-
   `QAE_ASSERT(
       RobRNoOutstanding,
       !(r_valid_i && r_ready_o) || (({1'b0, r_id_i} < (AxiIdW + 1)'(RdSlots)) && slot_busy_q[r_id_i[SlotW-1:0]]))
@@ -384,9 +444,13 @@ module qae_axi_rob
   `QAE_ASSERT(RobRLast, !beat_valid_q || (beat_last_q == (beat_index == slot_len_q[beat_slot])))
   `QAE_ASSERT_HANDSHAKE(RobR, r_valid_i, r_ready_o, {r_id_i, r_data_i, r_resp_i, r_last_i})
   `QAE_ASSERT(RobAllocFree, !alloc_i || (alloc_ok_o && !slot_busy_q[alloc_slot_o]))
-  `QAE_ASSERT(RobFreeTwice, !free_slot || slot_busy_q[head])
+  `QAE_ASSERT(RobFreeTwice, !order_free || slot_busy_q[order_head])
+  `QAE_ASSERT(RobDoneFreeTwice, !done_free || slot_busy_q[done_head])
+  `QAE_ASSERT(RobFreeOne, !(order_free && done_free && (order_head == done_head)))
+  `QAE_ASSERT(RobOrderedHead, !order_valid || !Unordered[slot_client_q[order_head]])
+  `QAE_ASSERT(RobDoneComplete, !done_valid || slot_complete(done_head))
   `QAE_ASSERT(RobOutCredit, !out_push || out_in_ready)
-  `QAE_ASSERT(RobBusyRing, ring_empty == (slot_busy_q == '0))
+  `QAE_ASSERT(RobBusyQueued, (slot_busy_q != '0) || (!order_valid && !done_valid))
   `QAE_ASSERT_KNOWN(RobOutValidKnown, data_valid_o)
   `QAE_ASSERT_ONEHOT0(RobOutOneHot, data_valid_o)
 
@@ -417,19 +481,25 @@ module qae_axi_rob
         slot_seq_q[alloc_slot_o] <= alloc_seq_q[alloc_piece_i.client];
         alloc_seq_q[alloc_piece_i.client] <= alloc_seq_q[alloc_piece_i.client] + 1'b1;
       end
-      if (rel_fire) released_q[head][rel_beat_q] <= 1'b1;
-      if (free_slot) free_seq_q[slot_client_q[head]] <= free_seq_q[slot_client_q[head]] + 1'b1;
+      if (rel_fire) released_q[rel_slot][rel_beat] <= 1'b1;
+      if (order_free) begin
+        free_seq_q[slot_client_q[order_head]] <= free_seq_q[slot_client_q[order_head]] + 1'b1;
+      end
     end
   end
 
-  assign release_twice = rel_fire && released_q[head][rel_beat_q];
-  assign release_order = !free_slot || (slot_seq_q[head] == free_seq_q[slot_client_q[head]]);
+  assign release_twice = rel_fire && released_q[rel_slot][rel_beat];
+  assign release_order = !order_free
+      || (slot_seq_q[order_head] == free_seq_q[slot_client_q[order_head]]);
 
   `QAE_ASSERT(RobReleaseOnce, !release_twice)
   `QAE_ASSERT(RobReleaseOrder, release_order)
   `QAE_ASSERT(
       RobReleaseAll,
-      !(free_slot && !slot_drop_q[head]) || ((released_q[head] | (AxiMaxBeats'(1) << rel_beat_q)) == AxiMaxBeats'((1 << (slot_len_q[head] + 1)) - 1)))
+      !(order_free && !slot_drop_q[order_head]) || ((released_q[order_head] | (AxiMaxBeats'(1) << order_beat_q)) == AxiMaxBeats'((1 << (slot_len_q[order_head] + 1)) - 1)))
+  `QAE_ASSERT(
+      RobReleaseAllDone,
+      !(done_free && !slot_drop_q[done_head]) || ((released_q[done_head] | (AxiMaxBeats'(1) << done_beat_q)) == AxiMaxBeats'((1 << (slot_len_q[done_head] + 1)) - 1)))
 `endif
 `endif
 

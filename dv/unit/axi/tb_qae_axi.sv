@@ -226,6 +226,7 @@ module tb_qae_axi;
   rd_cmd_t rd_plan[NumRdClients][$];
   int rd_expect[NumRdClients][$];
   int unsigned rd_expect_beat[NumRdClients];
+  int rd_open[NumRdClients];
   int rd_line_owner[longint unsigned];
   int unsigned rd_gap_pct[NumRdClients];
   int unsigned rd_ready_pct[NumRdClients];
@@ -303,8 +304,16 @@ module tb_qae_axi;
 
   function automatic void plan_read(int unsigned client, longint unsigned addr, int unsigned beats,
                                     logic [7:0] tag);
+    int unsigned to_page_end = (4096 - (addr & 64'hFFF)) / 64;
     if (client >= NumRdClients) fail($sformatf("no read client %0d", client));
-    rd_plan[client].push_back('{addr: addr, beats: beats, tag: tag});
+    // An unordered client cuts its own reads at 4 KB, as the merge prefetch does
+    if (qae_axi_pkg::RdUnordered[client] && beats > to_page_end) begin
+      rd_plan[client].push_back('{addr: addr, beats: to_page_end, tag: tag});
+      rd_plan[client].push_back('{addr: addr + 64 * to_page_end, beats: beats - to_page_end,
+                                  tag: tag});
+    end else begin
+      rd_plan[client].push_back('{addr: addr, beats: beats, tag: tag});
+    end
   endfunction
 
   function automatic wr_cmd_t make_write(longint unsigned addr, int unsigned beats, bit full_strb);
@@ -376,13 +385,31 @@ module tb_qae_axi;
     rd_expect[client].push_back(rd_recs.size() - 1);
   endfunction
 
+  // Ordered clients get their reads in request order. An unordered client gets
+  // each read's beats back to back, reads in any order, so a read is found by
+  // its tag and the data of its first line.
   function automatic void rd_deliver(int client, rd_data_t beat);
     int idx;
+    int position;
     longint unsigned line;
     logic expect_err;
     if (rd_expect[client].size() == 0)
       fail($sformatf("client %0d got a beat it never asked for", client));
-    idx  = rd_expect[client][0];
+    position = 0;
+    if (qae_axi_pkg::RdUnordered[client]) begin
+      if (rd_open[client] < 0) begin
+        foreach (rd_expect[client][i]) begin
+          int candidate = rd_expect[client][i];
+          if (rd_open[client] < 0 && beat.tag == rd_recs[candidate].tag &&
+              beat.data == store.background_line(rd_recs[candidate].addr))
+            rd_open[client] = i;
+        end
+        if (rd_open[client] < 0)
+          fail($sformatf("client %0d got a beat that starts none of its reads", client));
+      end
+      position = rd_open[client];
+    end
+    idx  = rd_expect[client][position];
     line = (rd_recs[idx].addr >> 6) + rd_expect_beat[client];
     if (!store.rd_resp_sent.exists(line))
       fail($sformatf("client %0d got line %h before memory sent it", client, line));
@@ -400,8 +427,9 @@ module tb_qae_axi;
     rd_last_beat_cycle = cycle;
     if (client != RdCmd) rd_job_beats++;
     if (rd_expect_beat[client] == rd_recs[idx].beats) begin
-      void'(rd_expect[client].pop_front());
+      rd_expect[client].delete(position);
       rd_expect_beat[client] = 0;
+      rd_open[client] = -1;
     end
   endfunction
 
@@ -438,6 +466,7 @@ module tb_qae_axi;
       end
       rd_expect[c].delete();
       rd_expect_beat[c] = 0;
+      rd_open[c] = -1;
       rd_plan[c].delete();
     end
     wr_partial_at_abort = 1'b0;
@@ -843,6 +872,7 @@ module tb_qae_axi;
       rd_plan[c].delete();
       rd_expect[c].delete();
       rd_expect_beat[c] = 0;
+      rd_open[c] = -1;
     end
     for (int c = 0; c < NumWrClients; c++) begin
       wr_plan[c].delete();
@@ -929,8 +959,10 @@ module tb_qae_axi;
         longint unsigned addr = store.aw_log[i].addr;
         if (addr % 4096 == 0 && wr_recs[wr_line_owner[addr>>6]].cmd.addr != addr) split_writes++;
       end
-      // Per client: beats 2 to 4 from lines 61..63 cross (3 + 2 + 1 cases)
-      check(split_reads == NumRdClients * 6, $sformatf("%0d split reads", split_reads));
+      // Per client: beats 2 to 4 from lines 61..63 cross (3 + 2 + 1 cases).
+      // An unordered client cuts its reads itself, so the engine splits none.
+      check(split_reads == (NumRdClients - $countones(qae_axi_pkg::RdUnordered)) * 6, $sformatf(
+            "%0d split reads", split_reads));
       check(split_writes == NumWrClients * 6, $sformatf("%0d split writes", split_writes));
     end
   endtask
@@ -1241,6 +1273,7 @@ module tb_qae_axi;
     cnt_clear = 1'b0;
     rd_req_valid = '0;
     rd_req = '0;
+    foreach (rd_open[c]) rd_open[c] = -1;
     rd_data_ready = '0;
     wr_req_valid = '0;
     wr_req = '0;
