@@ -285,13 +285,13 @@ module qae_fv_axi_rob
   // Slots: none handed out while its data is still owed, none freed twice,
   // and an empty buffer takes a new burst
   `QAE_FV_ASSERT(SlotAllocFree, alloc_i, !open_q[alloc_slot_o])
-  `QAE_FV_ASSERT(SlotFreeBusy, u_dut.free_slot, u_dut.slot_busy_q[u_dut.head])
+  `QAE_FV_ASSERT(SlotFreeBusy, u_dut.order_free, u_dut.slot_busy_q[u_dut.order_head])
   `QAE_FV_ASSERT(SlotIdleTakes, client_busy == '0, alloc_ok_o)
 
   // Progress: with every beat back and every client ready, some beat or
   // burst moves one step on every cycle until the buffer is empty
   `QAE_FV_ASSERT(DrainStep, drain_wait,
-                 u_dut.u_out_queue.pop || u_dut.rel_valid_q || u_dut.rel_fire || u_dut.head_skip
+                 u_dut.u_out_queue.pop || u_dut.rel_valid_q || u_dut.rel_fire || u_dut.order_skip
                  || u_dut.beat_valid_q)
 
   for (genvar s = 0; s < RdSlots; s++) begin : g_slot
@@ -301,7 +301,8 @@ module qae_fv_axi_rob
   // Reachable: a four-beat tracked burst delivered after data came back out
   // of order, a younger beat behind it, a dropped tracked burst, a full queue
   `QAE_FV_COVER(CoverOutOfOrder,
-                r_take && !u_dut.ring_empty && (r_slot_i != u_dut.head) && !u_dut.slot_drop_q[u_dut.head])
+                r_take && u_dut.order_valid && (r_slot_i != u_dut.order_head)
+                && !u_dut.slot_drop_q[u_dut.order_head])
   `QAE_FV_COVER(CoverTrackedLast,
                 pop && (pop_mark.age == AgeTracked) && (t_len_q == beat_t'(AxiMaxBeats - 1))
                 && (pop_mark.beat == t_len_q))
@@ -318,27 +319,45 @@ module qae_fv_axi_rob
   logic [SlotW-1:0] stage_slot;
   logic [BeatW:0] stage_rcvd;
 
-  assign used = u_dut.alloc_ptr_q - u_dut.free_ptr_q;
-  assign head = u_dut.free_ptr_q[SlotW-1:0];
+  assign used = u_dut.order_wr_q - u_dut.order_rd_q;
+  assign head = u_dut.order_head;
   assign stage_slot = u_dut.beat_slot_q;
   assign stage_rcvd = u_dut.slot_rcvd_q[stage_slot];
 
   `QAE_FV_ASSERT(InvRingUsed, 1'b1, used <= (SlotW + 1)'(RdSlots))
-  `QAE_FV_ASSERT(InvRingRelIdle, u_dut.ring_empty, u_dut.rel_beat_q == '0)
-  `QAE_FV_ASSERT(InvRingRelBeat, !u_dut.ring_empty,
-                 (u_dut.rel_beat_q <= u_dut.slot_len_q[head])
-                 && ({1'b0, u_dut.rel_beat_q} <= u_dut.slot_rcvd_q[head]))
+  `QAE_FV_ASSERT(InvRingRelIdle, !u_dut.order_valid, u_dut.order_beat_q == '0)
+  `QAE_FV_ASSERT(InvRingRelBeat, u_dut.order_valid,
+                 (u_dut.order_beat_q <= u_dut.slot_len_q[head])
+                 && ({1'b0, u_dut.order_beat_q} <= u_dut.slot_rcvd_q[head]))
+
+  // The harness runs the buffer with every client ordered
+  `QAE_FV_ASSERT(InvRingNoDone, 1'b1, !u_dut.done_valid && (u_dut.done_beat_q == '0))
   `QAE_FV_ASSERT(InvRingStage, u_dut.beat_valid_q,
                  u_dut.slot_busy_q[stage_slot]
                  && (stage_rcvd <= {1'b0, u_dut.slot_len_q[stage_slot]})
                  && (u_dut.beat_last_q == (stage_rcvd == {1'b0, u_dut.slot_len_q[stage_slot]})))
 
+  // Live entries of the order queue, by slot and by position from the head
+  logic [RdSlots-1:0] pos_live;
+  logic [SlotW-1:0] pos_slot[RdSlots];
+
+  for (genvar p = 0; p < RdSlots; p++) begin : g_pos
+    assign pos_live[p] = (SlotW + 1)'(p) < used;
+    assign pos_slot[p] = u_dut.order_q[SlotW'(u_dut.order_rd_q[SlotW-1:0] + SlotW'(p))];
+  end
+
   for (genvar s = 0; s < RdSlots; s++) begin : g_inv_slot
     logic in_ring;
     logic staged;
 
-    assign in_ring = {1'b0, SlotW'(SlotW'(s) - head)} < used;
-    assign staged  = u_dut.beat_valid_q && (stage_slot == SlotW'(s));
+    always_comb begin
+      in_ring = 1'b0;
+      for (int unsigned p = 0; p < RdSlots; p++) begin
+        if (pos_live[p] && (pos_slot[p] == SlotW'(s))) in_ring = 1'b1;
+      end
+    end
+
+    assign staged = u_dut.beat_valid_q && (stage_slot == SlotW'(s));
 
     `QAE_FV_ASSERT(InvRingBusy, 1'b1, u_dut.slot_busy_q[s] == in_ring)
     `QAE_FV_ASSERT(InvRingShadow, u_dut.slot_busy_q[s],
@@ -348,31 +367,36 @@ module qae_fv_axi_rob
                    && (u_dut.slot_rcvd_q[s] <= {1'b0, len_q[s]} + 1'b1))
   end
 
-  // Ages rise along the ring, and only the tracked burst is tracked
+  // A slot sits at one live position only
+  for (genvar p = 1; p < RdSlots; p++) begin : g_inv_pos
+    for (genvar q = 0; q < p; q++) begin : g_other
+      `QAE_FV_ASSERT(InvRingDistinct, pos_live[p], pos_slot[p] != pos_slot[q])
+    end
+  end
+
+  // Ages rise along the order queue, and only the tracked burst is tracked
   logic t_in_ring;
 
   assign t_in_ring = tracked_q && u_dut.slot_busy_q[t_slot_q] && (age_q[t_slot_q] == AgeTracked);
 
   for (genvar s = 0; s < RdSlots; s++) begin : g_inv_age
-    logic [SlotW-1:0] prev;
-
-    assign prev = SlotW'(s) - 1'b1;
-
     `QAE_FV_ASSERT(InvAgeKnown, u_dut.slot_busy_q[s],
                    (age_q[s] != age_e'(2'd3)) && (tracked_q || (age_q[s] == AgeOlder))
                    && ((age_q[s] != AgeTracked) || (SlotW'(s) == t_slot_q))
                    && (!u_dut.slot_drop_q[s] || (u_dut.slot_client_q[s] != RdClientW'(RdCmd))))
-    `QAE_FV_ASSERT(InvAgeRing, u_dut.slot_busy_q[s] && (SlotW'(s) != head),
-                   age_q[prev] <= age_q[s])
   end
 
-  `QAE_FV_ASSERT(InvHeadAge, !u_dut.ring_empty, last_age_q <= age_q[head])
+  for (genvar p = 1; p < RdSlots; p++) begin : g_inv_age_pos
+    `QAE_FV_ASSERT(InvAgeRing, pos_live[p], age_q[pos_slot[p-1]] <= age_q[pos_slot[p]])
+  end
+
+  `QAE_FV_ASSERT(InvHeadAge, u_dut.order_valid, last_age_q <= age_q[head])
 
   // Tracked burst in the slot table
   logic [BeatW:0] t_released;
 
   assign t_released = !t_in_ring ? {1'b0, t_len_q} + 1'b1
-      : (head == t_slot_q) ? {1'b0, u_dut.rel_beat_q} : '0;
+      : (u_dut.order_valid && (head == t_slot_q)) ? {1'b0, u_dut.order_beat_q} : '0;
 
   `QAE_FV_ASSERT(InvTrackedSlot, t_in_ring,
                  (u_dut.slot_client_q[t_slot_q] == t_client_q)
@@ -422,7 +446,7 @@ module qae_fv_axi_rob
     if (!rst_ni) begin
       rel_mark_q <= '{beat: '0, age: AgeOlder};
     end else if (u_dut.rel_fire) begin
-      rel_mark_q <= '{beat: u_dut.rel_beat_q, age: age_q[head]};
+      rel_mark_q <= '{beat: u_dut.rel_beat, age: age_q[u_dut.rel_slot]};
     end
   end
 
@@ -430,7 +454,7 @@ module qae_fv_axi_rob
 
   `QAE_FV_ASSERT(InvRelMark, u_dut.rel_valid_q, mark_t'(u_dut.rob_rdata[MarkW-1:0]) == rel_mark_q)
   `QAE_FV_ASSERT(InvRelAge, rel_alive,
-                 (rel_mark_q.age >= last_age_q) && (u_dut.ring_empty || (rel_mark_q.age <= age_q[head]))
+                 (rel_mark_q.age >= last_age_q) && (!u_dut.order_valid || (rel_mark_q.age <= age_q[head]))
                  && (rel_mark_q.age != age_e'(2'd3)) && (tracked_q || (rel_mark_q.age == AgeOlder)))
   `QAE_FV_ASSERT(InvRelDrop, u_dut.rel_valid_q && u_dut.rel_drop_q,
                  u_dut.rel_client_q != RdClientW'(RdCmd))
@@ -489,7 +513,7 @@ module qae_fv_axi_rob
                    (qmark[e].age >= last_age_q) && (qmark[e].age != age_e'(2'd3))
                    && (tracked_q || (qmark[e].age == AgeOlder))
                    && (!rel_alive || (qmark[e].age <= rel_mark_q.age))
-                   && (u_dut.ring_empty || (qmark[e].age <= age_q[head])))
+                   && (!u_dut.order_valid || (qmark[e].age <= age_q[head])))
     `QAE_FV_ASSERT(InvQueueTrackedBeat, qtracked[e],
                    ({1'b0, qmark[e].beat} == t_dlv_q + (BeatW + 1)'(qtracked_ahead[e]))
                    && (u_dut.u_out_queue.owner_q[e] == t_client_q)

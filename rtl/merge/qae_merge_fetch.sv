@@ -1,8 +1,9 @@
 `include "qae_assert.svh"
 
-// Run prefetch of the merge. Every run owns a 1 KB ring of 16 lines in one
-// of two RAM banks (even and odd runs) and requests 256-byte bursts whenever
-// its ring has room for the whole burst, tagged with the run number. Each bank
+// Run prefetch of the merge. Every run owns a 1 KB ring of four four-line
+// blocks in one of two RAM banks (even and odd runs) and requests a burst of
+// up to four lines, cut at 4 KB, whenever its next block is free. The tag
+// names the run and the block, so bursts may return in any order. Each bank
 // reads one line per cycle for a leaf window that has room for it, so the
 // banks together can feed four records per cycle.
 module qae_merge_fetch
@@ -27,7 +28,8 @@ module qae_merge_fetch
     input  logic                           rd_data_valid_i,
     output logic                           rd_data_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The tag names the run and every run reads whole lines, so last is not needed
+    // The tag names the run and the block, and every block counts its own
+    // lines, so last is not needed
     input  rd_data_t                       rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Leaf windows
@@ -43,9 +45,17 @@ module qae_merge_fetch
   localparam int unsigned BankDepth = Half * BufLines;
   localparam int unsigned BurstW = $clog2(BurstLines + 1);
   localparam int unsigned OutstandingW = $clog2(RdSlots * BurstLines + 1) + 1;
+  localparam int unsigned Blocks = BufLines / BurstLines;
+  localparam int unsigned BlockW = $clog2(Blocks);
+  localparam int unsigned LineW = $clog2(BurstLines);
+  localparam int unsigned PageLines = 4096 / AxiStrbW;
+  localparam int unsigned PageLineW = $clog2(PageLines);
 
   if (Ways < 4 || (1 << RunW) != Ways) begin : g_bad_ways
     $error("qae_merge_fetch needs a power of two of at least four runs");
+  end
+  if (RunW + BlockW > RdTagW) begin : g_bad_tag
+    $error("qae_merge_fetch needs the run and block in the read tag");
   end
 
   logic alive_q;
@@ -62,15 +72,20 @@ module qae_merge_fetch
   // Per-run state
   // ---------------------------------------------------------------------------
 
+  // Every block holds one burst. A block is busy from its request until its
+  // last line has gone to the feeder, and counts its lines as they arrive.
   logic [LineAddrW-1:0] line_q[Ways];
   logic [31:0] lines_q[Ways];
   logic [31:0] recs_q[Ways];
-  logic [BufCountW-1:0] credit_q[Ways];
-  logic [BufCountW-1:0] avail_q[Ways];
-  logic [BufPtrW-1:0] wptr_q[Ways];
-  logic [BufPtrW-1:0] rptr_q[Ways];
-  logic [BurstW-1:0] burst[Ways];
+  logic [Blocks-1:0] blk_busy_q[Ways];
+  logic [LineW-1:0] blk_last_q[Ways][Blocks];
+  logic [LineW:0] blk_fill_q[Ways][Blocks];
+  logic [BlockW-1:0] wblk_q[Ways];
+  logic [BlockW-1:0] rblk_q[Ways];
+  logic [LineW-1:0] rline_q[Ways];
   logic [Ways-1:0] eligible;
+  logic [Ways-1:0] hungry;
+  logic [Ways-1:0] waiting;
 
   // Issue
   logic req_valid_q;
@@ -78,10 +93,13 @@ module qae_merge_fetch
   logic load;
   logic [Ways-1:0] issue_gnt;
   logic [RunW-1:0] issue_idx;
+  logic [BurstW-1:0] issue_burst;
+  logic [BurstW-1:0] burst[Ways];
 
   // Data intake
   logic beat;
   logic [RunW-1:0] beat_run;
+  logic [BlockW-1:0] beat_blk;
 
   // Feeders
   logic [1:0] feed;
@@ -93,52 +111,85 @@ module qae_merge_fetch
     logic setup_hit;
     logic issue_hit;
     logic write_hit;
+    logic read_end;
     logic [1:0] take;
+    logic [PageLineW:0] to_page_end;
 
-    assign burst[r] = (lines_q[r] >= 32'(BurstLines)) ? BurstW'(BurstLines) : BurstW'(lines_q[r]);
-    assign eligible[r] = lines_q[r] != '0 && credit_q[r] >= BufCountW'(burst[r]);
+    // Four lines, or the rest of the run or of its 4 KB page. RdMerge is
+    // unordered in qae_axi, which never splits its reads.
+    assign to_page_end = (PageLineW + 1)'(PageLines) - (PageLineW + 1)'(line_q[r][PageLineW-1:0]);
+
+    always_comb begin
+      burst[r] = BurstW'(BurstLines);
+      if (lines_q[r] < 32'(BurstLines)) burst[r] = BurstW'(lines_q[r]);
+      if (to_page_end < (PageLineW + 1)'(burst[r])) burst[r] = BurstW'(to_page_end);
+    end
+
+    assign eligible[r] = lines_q[r] != '0 && !blk_busy_q[r][wblk_q[r]];
+    assign hungry[r] = eligible[r] && !blk_busy_q[r][wblk_q[r]+BlockW'(1)];
+    assign waiting[r] = blk_fill_q[r][rblk_q[r]] > {1'b0, rline_q[r]};
 
     assign setup_hit = setup_valid_i && setup_run_i == RunW'(r);
     assign issue_hit = load && issue_gnt[r];
     assign write_hit = beat && beat_run == RunW'(r);
+    assign read_end = rline_q[r] == blk_last_q[r][rblk_q[r]];
     assign take = feed_take[r%2];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        line_q[r]   <= '0;
-        lines_q[r]  <= '0;
-        recs_q[r]   <= '0;
-        credit_q[r] <= '0;
-        avail_q[r]  <= '0;
-        wptr_q[r]   <= '0;
-        rptr_q[r]   <= '0;
+        line_q[r]     <= '0;
+        lines_q[r]    <= '0;
+        recs_q[r]     <= '0;
+        blk_busy_q[r] <= '0;
+        wblk_q[r]     <= '0;
+        rblk_q[r]     <= '0;
+        rline_q[r]    <= '0;
+        for (int unsigned k = 0; k < Blocks; k++) begin
+          blk_last_q[r][k] <= '0;
+          blk_fill_q[r][k] <= '0;
+        end
       end else if (clear_i) begin
-        lines_q[r] <= '0;
-        recs_q[r]  <= '0;
-        avail_q[r] <= '0;
+        lines_q[r]    <= '0;
+        recs_q[r]     <= '0;
+        blk_busy_q[r] <= '0;
+        for (int unsigned k = 0; k < Blocks; k++) blk_fill_q[r][k] <= '0;
       end else if (setup_hit) begin
-        line_q[r]   <= setup_line_i;
-        lines_q[r]  <= (setup_records_i >> 1) + 32'(setup_records_i[0]);
-        recs_q[r]   <= setup_records_i;
-        credit_q[r] <= BufCountW'(BufLines);
-        avail_q[r]  <= '0;
-        wptr_q[r]   <= '0;
-        rptr_q[r]   <= '0;
+        line_q[r]     <= setup_line_i;
+        lines_q[r]    <= (setup_records_i >> 1) + 32'(setup_records_i[0]);
+        recs_q[r]     <= setup_records_i;
+        blk_busy_q[r] <= '0;
+        wblk_q[r]     <= '0;
+        rblk_q[r]     <= '0;
+        rline_q[r]    <= '0;
+        for (int unsigned k = 0; k < Blocks; k++) blk_fill_q[r][k] <= '0;
       end else begin
         if (issue_hit) begin
-          line_q[r]  <= line_q[r] + LineAddrW'(burst[r]);
-          lines_q[r] <= lines_q[r] - 32'(burst[r]);
+          line_q[r] <= line_q[r] + LineAddrW'(issue_burst);
+          lines_q[r] <= lines_q[r] - 32'(issue_burst);
+          wblk_q[r] <= wblk_q[r] + BlockW'(1);
+          blk_last_q[r][wblk_q[r]] <= LineW'(issue_burst - BurstW'(1));
         end
-        if (write_hit) begin
-          wptr_q[r] <= wptr_q[r] + BufPtrW'(1);
+
+        // A block starts empty at its request and fills as its beats arrive
+        for (int unsigned k = 0; k < Blocks; k++) begin
+          if (issue_hit && wblk_q[r] == BlockW'(k)) begin
+            blk_busy_q[r][k] <= 1'b1;
+            blk_fill_q[r][k] <= '0;
+          end else begin
+            if (write_hit && beat_blk == BlockW'(k)) blk_fill_q[r][k] <= blk_fill_q[r][k] + 1'b1;
+            if (feed_hit[r] && read_end && rblk_q[r] == BlockW'(k)) blk_busy_q[r][k] <= 1'b0;
+          end
         end
+
         if (feed_hit[r]) begin
-          rptr_q[r] <= rptr_q[r] + BufPtrW'(1);
           recs_q[r] <= recs_q[r] - 32'(take);
+          if (read_end) begin
+            rblk_q[r]  <= rblk_q[r] + BlockW'(1);
+            rline_q[r] <= '0;
+          end else begin
+            rline_q[r] <= rline_q[r] + LineW'(1);
+          end
         end
-        credit_q[r] <= credit_q[r] - (issue_hit ? BufCountW'(burst[r]) : '0) +
-            BufCountW'(feed_hit[r]);
-        avail_q[r] <= avail_q[r] + BufCountW'(write_hit) - BufCountW'(feed_hit[r]);
       end
     end
   end
@@ -152,16 +203,20 @@ module qae_merge_fetch
   assign load = alive_q && !clear_i && !stop_i && (!req_valid_q || rd_req_ready_i) &&
       eligible != '0;
 
+  // Runs with two free blocks go first, so that a run that is drained fast
+  // gets its data back before its window runs dry
   qae_rr_arb #(
       .N(Ways)
   ) u_issue_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (eligible),
+      .req_i    ((hungry != '0) ? hungry : eligible),
       .advance_i(load),
       .gnt_o    (issue_gnt),
       .gnt_idx_o(issue_idx)
   );
+
+  assign issue_burst = burst[issue_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,8 +233,8 @@ module qae_merge_fetch
   always_ff @(posedge clk_i) begin
     if (load) begin
       req_q.addr <= {line_q[issue_idx], LineLsb'(0)};
-      req_q.len  <= 2'(burst[issue_idx] - BurstW'(1));
-      req_q.tag  <= RdTagW'(issue_idx);
+      req_q.len  <= 2'(issue_burst - BurstW'(1));
+      req_q.tag  <= RdTagW'({wblk_q[issue_idx], issue_idx});
     end
   end
 
@@ -195,6 +250,7 @@ module qae_merge_fetch
   assign rd_data_ready_o = alive_q;
   assign beat = rd_data_valid_i && rd_data_ready_o && !clear_i;
   assign beat_run = rd_data_i.tag[RunW-1:0];
+  assign beat_blk = rd_data_i.tag[RunW+:BlockW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,7 +304,7 @@ module qae_merge_fetch
       logic [SpaceW-1:0] need;
       assign need = SpaceW'(2) + SpaceW'(2 * (s1_valid_q[b] && s1_run_q[b] == RunW'(Run))) +
           SpaceW'(2 * (s2_valid_q[b] && s2_run_q[b] == RunW'(Run)));
-      assign want[i] = avail_q[Run] != '0 && leaf_space_i[Run] >= need;
+      assign want[i] = waiting[Run] && leaf_space_i[Run] >= need;
     end
 
     qae_rr_arb #(
@@ -272,10 +328,10 @@ module qae_merge_fetch
     ) u_buf (
         .clk_i  (clk_i),
         .re_i   (feed[b]),
-        .raddr_i({gnt_idx, rptr_q[feed_run[b]]}),
+        .raddr_i({gnt_idx, rblk_q[feed_run[b]], rline_q[feed_run[b]]}),
         .rdata_o(rdata),
         .we_i   (beat && beat_run[0] == 1'(b)),
-        .waddr_i({beat_run[RunW-1:1], wptr_q[beat_run]}),
+        .waddr_i({beat_run[RunW-1:1], beat_blk, blk_fill_q[beat_run][beat_blk][LineW-1:0]}),
         .wdata_i(rd_data_i.data)
     );
 
@@ -329,13 +385,33 @@ module qae_merge_fetch
   `QAE_ASSERT(ReqHeld,
               (rd_req_valid_o && !rd_req_ready_i) |=> (clear_i || (rd_req_valid_o && $stable
               (rd_req_o))))
-  `QAE_ASSERT(BeatTagIsRun, beat |-> rd_data_i.tag < RdTagW'(Ways))
+  `QAE_ASSERT(BeatTagIsRun, beat |-> (RdTagW + 1)'(rd_data_i.tag) < (RdTagW + 1)'(Ways * Blocks))
   `QAE_ASSERT(BeatExpected, beat |-> outstanding_q != '0)
+  `QAE_ASSERT(
+      BeatInBlock,
+      beat |-> (blk_busy_q[beat_run][beat_blk] && blk_fill_q[beat_run][beat_blk] <= {1'b0, blk_last_q[beat_run][beat_blk]}))
   `QAE_ASSERT(ReqAligned, rd_req_valid_o |-> rd_req_o.addr[LineLsb-1:0] == '0)
+  `QAE_ASSERT(
+      ReqInPage,
+      rd_req_valid_o |-> ((PageLineW + 1)'(rd_req_o.addr[11:LineLsb]) + (PageLineW + 1)'(rd_req_o.len) < (PageLineW + 1)'(PageLines)))
   for (genvar r = 0; r < Ways; r++) begin : g_run_checks
-    `QAE_ASSERT(RingBound, 6'(credit_q[r]) + 6'(avail_q[r]) <= 6'(BufLines))
+    logic [BufCountW-1:0] held;
+
+    // Lines requested and not yet fed, block by block
+    always_comb begin
+      held = '0;
+      for (int unsigned k = 0; k < Blocks; k++) begin
+        if (blk_busy_q[r][k]) begin
+          held += BufCountW'(blk_last_q[r][k]) + BufCountW'(1);
+          if (rblk_q[r] == BlockW'(k)) held -= BufCountW'(rline_q[r]);
+        end
+      end
+    end
+
     `QAE_ASSERT(LinesMatchRecords,
-                !clear_i |-> ((recs_q[r] + 32'd1) >> 1) >= 32'(avail_q[r]) + lines_q[r])
+                !clear_i |-> ((recs_q[r] + 32'd1) >> 1) == 32'(held) + lines_q[r])
+    `QAE_ASSERT(BlocksInOrder, blk_busy_q[r][rblk_q[r]] || (blk_busy_q[r] == '0))
+    `QAE_ASSERT(FedOnlyWhenHere, feed_hit[r] |-> waiting[r])
   end
 
 endmodule

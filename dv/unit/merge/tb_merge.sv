@@ -235,7 +235,8 @@ module tb_merge;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Read client model: fixed latency, data in request order with gaps
+  // Read client model: latency with jitter, whole bursts in random order with
+  // gaps, as qae_axi returns them to an unordered client
   // ---------------------------------------------------------------------------
 
   typedef struct {
@@ -247,7 +248,9 @@ module tb_merge;
 
   read_t reads[$];
   int unsigned read_beat;
+  int read_cur;
   int unsigned latency;
+  int unsigned jitter;
   int unsigned req_pct;
   int unsigned gap_pct;
   int unsigned out_pct;
@@ -258,12 +261,14 @@ module tb_merge;
   task automatic take_request(rd_req_t r);
     read_t rd;
     if (r.addr[5:0] != 0) fail($sformatf("read at %h not line aligned", r.addr));
+    if (r.addr[11:6] + r.len > 63) fail($sformatf("read at %h of %0d lines crosses 4 KB", r.addr,
+                                                  r.len + 1));
     if (stopped && !stop_held) fail("read request after the abort");
     stop_held = 1'b0;
     rd.line = r.addr >> 6;
     rd.beats = r.len + 1;
     rd.tag = r.tag;
-    rd.due = cycle + latency;
+    rd.due = cycle + latency + $urandom_range(jitter);
     for (int unsigned b = 0; b < rd.beats; b++) begin
       if (!line_reads.exists(rd.line + b))
         fail($sformatf("read of line %h, which holds no run record", rd.line + b));
@@ -276,12 +281,17 @@ module tb_merge;
 
   task automatic next_data();
     rd_data_valid <= 1'b0;
-    if (reads.size() != 0 && reads[0].due <= cycle && !coin(gap_pct)) begin
+    if (read_cur < 0) begin
+      int due[$];
+      foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
+      if (due.size() != 0) read_cur = due[$urandom_range(due.size() - 1)];
+    end
+    if (read_cur >= 0 && !coin(gap_pct)) begin
       rd_data_valid <= 1'b1;
-      rd_data.data  <= mem[reads[0].line+read_beat];
-      rd_data.tag   <= reads[0].tag;
-      rd_data.last  <= read_beat + 1 == reads[0].beats;
-      rd_data.err   <= reads[0].line + read_beat == err_line;
+      rd_data.data  <= mem[reads[read_cur].line+read_beat];
+      rd_data.tag   <= reads[read_cur].tag;
+      rd_data.last  <= read_beat + 1 == reads[read_cur].beats;
+      rd_data.err   <= reads[read_cur].line + read_beat == err_line;
     end
   endtask
 
@@ -336,10 +346,12 @@ module tb_merge;
       wr_req_ready  <= 1'b0;
       reads.delete();
       read_beat = 0;
+      read_cur  = -1;
     end else begin
       if (flush) begin
         reads.delete();
         read_beat = 0;
+        read_cur  = -1;
         rd_data_valid <= 1'b0;
       end else begin
         if (rd_req_valid && rd_req_ready) take_request(rd_req);
@@ -348,9 +360,10 @@ module tb_merge;
           stop_held = rd_req_valid && !rd_req_ready;
         end
         if (rd_data_valid && rd_data_ready) begin
-          if (read_beat + 1 == reads[0].beats) begin
-            void'(reads.pop_front());
+          if (read_beat + 1 == reads[read_cur].beats) begin
+            reads.delete(read_cur);
             read_beat = 0;
+            read_cur  = -1;
           end else begin
             read_beat++;
           end
@@ -686,6 +699,7 @@ module tb_merge;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("latency=%d", latency)) latency = 200;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 20;
+    if (!$value$plusargs("jitter=%d", jitter)) jitter = latency / 2;
     if (!$value$plusargs("ways=%d", ways) || ways > Ways) ways = Ways;
     void'($urandom(seed));
     req_pct = 90;
@@ -703,6 +717,7 @@ module tb_merge;
     cycle = 0;
     checks = 0;
     read_beat = 0;
+    read_cur = -1;
     err_line = '1;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
