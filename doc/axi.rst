@@ -4,7 +4,8 @@ qae_axi design note
 qae_axi is the engine's only AXI4 master. It takes read and write requests
 from the units, cuts them at 4 KB boundaries, keeps up to 64 reads in flight
 with one AXI ID each, and hands read data back to every client in the order it
-asked for it. On the write side it collects a whole burst before it puts the
+asked for it. The merge prefetch is the exception, because it takes whole
+bursts in the order they complete. On the write side it collects a whole burst before it puts the
 address out, so W never stalls the interconnect. It also reports failed bursts,
 drops a job's traffic on abort and counts the bytes the job clients move.
 
@@ -18,7 +19,8 @@ Structure
                                                    slot = ARID
                                                         v
    R --> beat register --> qae_axi_rob (slot table, 256 x 512 RAM)
-                                   |  release in allocation order
+                                   |  ordered clients: allocation order
+                                   |  RdMerge: whole bursts, completion order
                                    v
                              output queue --> read clients
 
@@ -69,11 +71,11 @@ A read request is one to four beats (``len`` is the beat count minus one) at a
 arbiter grants one client per cycle in round robin and the request goes into a
 two-entry queue, so the client ready depends only on the queue fill and the
 grant. The head of the queue is issued as one burst, or as two when it runs
-past line 63 of its 4 KB page. Each burst takes the next slot of the reorder
-buffer, and the slot number is its ARID. One burst can be issued per cycle.
+past line 63 of its 4 KB page. Each burst takes the lowest idle slot of the
+reorder buffer, and the slot number is its ARID. One burst can be issued per
+cycle.
 
-Slots are handed out and freed as a ring, so the release order is the
-allocation order and no search is needed. A slot holds four 512-bit lines in
+A slot holds four 512-bit lines in
 the reorder RAM (``qae_ram_1r1w``, RdSlots x 4 words, 256 x 512 at full size
 and 64 x 512 reduced) and, in flops, the client, tag, length, beats received,
 a per-beat error bit and the first error response. The burst address goes into
@@ -82,13 +84,26 @@ a small RAM read only for error reports.
 An R beat is registered, then written into line ``{rid, beats received}`` and
 the count is incremented. Bursts may come back in any order and beats of
 different IDs may be interleaved, because each beat finds its place from its
-own ID. The release logic looks at the oldest slot only. When its next beat
-has arrived and the output queue has room, it reads the line (one cycle RAM
-latency) and pushes it with tag, ``last`` and ``err`` into the output queue.
-The count and the RAM are written at the same edge, so a beat can be released
-the cycle after it arrived without forwarding. After the slot's last beat has
-been read the slot is free. The output queue presents one beat at a time to
-its client and waits for that client's ready.
+own ID.
+
+Two queues of slot numbers decide the release order. The order queue takes
+the slot of every burst of an ordered client when it is allocated, so its
+head is the oldest ordered burst. The done queue takes the slot of a burst of
+an unordered client (``RdUnordered`` in ``qae_axi_pkg``, which holds RdMerge)
+when its last beat arrives. Each cycle the release logic reads one line. The
+head of the order queue goes first whenever its next beat has arrived,
+otherwise the head of the done queue is released, and only when the output
+queue has room. The line is read with one cycle of RAM latency and pushed
+with tag, ``last`` and ``err`` into the output queue. The count and the RAM
+are written at the same edge, so a beat can be released the cycle after it
+arrived without forwarding. After the slot's last beat has been read the
+slot is idle again. The output queue presents one beat at a time to its
+client and waits for that client's ready.
+
+For example, if RdMerge has bursts in slots 3, 4 and 5 and slot 5 completes
+first, slot 5 is released at once and becomes idle, while slot 3 still
+waits for its beats. With one global order, slot 5 would have held its ID
+until slot 3 was done.
 
 ``last`` is set on the final beat of the client's request, so the first burst
 of a split request carries no ``last``. ``err`` is set on every beat whose
@@ -99,16 +114,25 @@ Throughput
 ~~~~~~~~~~
 
 With 64 slots of four beats, up to 256 beats are in flight. A slot is busy for
-the memory latency, the return of its beats, the time it waits to become the
-oldest and a few cycles of pipeline. At a latency of 200 cycles that leaves
-room for one beat per cycle, as the figures under Verification show.
+the memory latency, the return of its beats, the time it waits for its turn in
+the release order and a few cycles of pipeline. At a latency of 200 cycles
+that leaves room for one beat per cycle, as the figures under Verification
+show. The wait for the release order matters when the memory returns bursts
+in random order. Under the merge traffic (64 runs, 200 cycles of latency,
+RVALID on 90% of cycles) a single global order kept about 5% of the R cycles
+idle, with all 64 IDs held and many of them by bursts that were complete but
+not yet the oldest. RdMerge is therefore released in completion order.
 
 Ordering and the client rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Data leaves in one global order, the order in which the bursts were issued,
-and that order is the request order of every client. A client that stops
-taking data therefore also holds up the clients behind it. This is safe
+Data of the ordered clients (RdCmd, RdPagedec and RdSpill) leaves in the
+order in which their bursts were issued, and that order is the request order
+of every one of them. RdMerge gets the beats of each burst back to back and in
+order, bursts in any order, and must tell them apart by their tag. Its
+requests must not cross 4 KB, because the two pieces of a split request
+could come back in either order. A client that stops taking data holds up
+every client behind it in the output queue. This is safe
 because every read client must only request data it has room for. A client
 must be able to take every beat of every request it has made without waiting
 for anything else in the engine. Under this rule the output queue always
@@ -202,8 +226,9 @@ Abort
 * RdCmd and WrCmd traffic is untouched.
 
 ``rd_idle_o`` of a job client rises once every dropped burst has returned.
-A new job can issue reads at once, and its data waits behind the dropped slots
-in the release order.
+A new job can issue reads at once. Data of an ordered client waits behind the
+dropped slots in the order queue, and a dropped slot of RdMerge is freed
+without release once its last beat has arrived.
 
 Reset
 -----
@@ -231,7 +256,9 @@ Assertions
 The RTL checks the AXI handshakes (valid held with a stable payload on AR, AW
 and W), that no R or B arrives for an ID that is not outstanding, that no
 slot is allocated twice or freed twice, that every reorder buffer beat is
-released exactly once, that each client's slots leave in allocation order, that
+released exactly once, that each ordered client's slots leave in allocation
+order, that only complete slots of RdMerge are released and that no RdMerge
+request needs a split, that
 the W beat count of every AW piece is ``awlen`` + 1, that no burst crosses
 4 KB and that the ports are closed in the first cycle after reset. Clients are
 checked for held requests and data, aligned addresses and a correct
@@ -249,7 +276,9 @@ random, leaves random gaps on RVALID and BVALID, and injects SLVERR or DECERR
 by address range or for the next n bursts. It checks every rule above on its
 own (burst form, 4 KB, unique IDs, W beat counts, held payloads). The
 scoreboard computes the expected split of every request independently, and it
-checks the data, tag, ``last`` and ``err`` of every beat in request order, every
+checks the data, tag, ``last`` and ``err`` of every beat, in request order for
+the ordered clients and burst by burst for RdMerge, whose reads the testbench
+cuts at 4 KB itself as the merge prefetch does. It also checks every
 issued burst against the requests, the memory image and write count of every
 line, the error reports, idle and the byte counters.
 

@@ -126,18 +126,25 @@ Prefetch
 
 Each run owns a ring of 16 lines (1 KB) in one of two ``qae_ram_1r1w``
 banks, even runs in one and odd runs in the other (512 x 512 bits each at full
-size). Per run we keep the next line address, the lines still to request, the
-records still to hand to the tree, the free lines (credit), the lines waiting
-in the ring and the ring pointers.
+size). The ring is cut into four blocks of four lines, and every block holds
+one burst. Per run we keep the next line address, the lines still to request,
+the records still to hand to the tree, the next block to request and the next
+line to read. Per block we keep a busy flag, the burst length and the number
+of lines that have arrived.
 
-A run may request when its credit covers a whole burst, which is four lines
-or the rest of the run. A round-robin arbiter over the runs loads one request
-per cycle into the request register, tagged with the run number, and the
-credit drops by the burst length at once. qae_axi returns a client's data in
-request order, but we don't need that order because the tag on every beat
-names the run and each run's own bursts come back in order. A beat is written
-at the run's write pointer and counted as waiting in the same edge, so a line
-can be read in the next cycle.
+A run may request when its next block is free. The burst is four lines, or
+fewer at the end of the run or of a 4 KB page, so qae_axi never has to split
+it. A round-robin arbiter over the runs loads one request per cycle into the
+request register, and runs with two free blocks go ahead of runs with one,
+so that a run the tree drains quickly gets its data back first. The tag of
+the request holds the run in its low bits and the block above them.
+
+qae_axi returns the bursts of RdMerge whole, in the order they complete,
+which is not the request order. Every beat is written at its block, at the
+block's arrival count, and that count rises in the same edge, so a line can be
+read in the next cycle. The feeder reads a run's lines in ring order and only
+when the line it needs has arrived. A block is free again once its last line
+has been read.
 
 With 16 lines per run a run can have up to four bursts in flight. The rings
 drain at two records, one line, per cycle in total, and 200 cycles of latency
@@ -241,11 +248,13 @@ Assertions
    * - ``InFits``, ``NothingAfterLast``, ``NoEarlyDry`` (node)
      - Windows never overflow, nothing arrives after the end, and no pick
        finds an input empty before its end.
-   * - ``RingBound``, ``LinesMatchRecords`` (prefetch)
-     - Credit and waiting lines never exceed the ring, and a run never holds
-       more lines than its remaining records.
-   * - ``BeatTagIsRun``, ``BeatExpected``
-     - Read data names a run and was requested.
+   * - ``LinesMatchRecords``, ``BlocksInOrder``, ``FedOnlyWhenHere`` (prefetch)
+     - The lines requested and not yet fed, plus the lines not yet requested,
+       match the records left. Blocks are used in ring order, and a line is
+       fed only once it has arrived.
+   * - ``BeatTagIsRun``, ``BeatExpected``, ``BeatInBlock``, ``ReqInPage``
+     - Read data names a run and a busy block with room, was requested, and
+       no request crosses 4 KB.
 
 Sort jobs
 ---------
@@ -304,10 +313,12 @@ records with unique row IDs and keys of one of four kinds (random, four
 values, a shared first half, or one key for all), deals them to runs, sorts
 each run and lays the runs out in a memory image. The expected stream is the
 testbench's own sort of all records, cut at K. The read model takes requests
-with ready low 10% of the time, returns each burst 200 cycles later in
-request order, with the data valid dropped on 20% of cycles (5% in the
-performance test), and checks that every request reads lines of run data and
-that no line is read twice. The output ready is low 10% of the time.
+with ready low 10% of the time and returns each burst 200 to 300 cycles later
+(exactly 200 in the performance test), whole and in random order among the
+bursts that are due, as qae_axi does for RdMerge. The data valid is dropped on
+20% of cycles (5% in the performance test). The model checks that every
+request reads lines of run data, that no line is read twice and that no
+request crosses 4 KB. The output ready is low 10% of the time.
 
 Every record that leaves is checked against both invariants. It must be
 larger than the one before it (the output is ordered), and it must be the

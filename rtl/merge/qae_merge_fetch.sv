@@ -127,7 +127,8 @@ module qae_merge_fetch
 
     assign eligible[r] = lines_q[r] != '0 && !blk_busy_q[r][wblk_q[r]];
     assign hungry[r] = eligible[r] && !blk_busy_q[r][wblk_q[r]+BlockW'(1)];
-    assign waiting[r] = blk_fill_q[r][rblk_q[r]] > {1'b0, rline_q[r]};
+    // A freed block keeps its old count, so only a busy block can be read
+    assign waiting[r] = blk_busy_q[r][rblk_q[r]] && (blk_fill_q[r][rblk_q[r]] > {1'b0, rline_q[r]});
 
     assign setup_hit = setup_valid_i && setup_run_i == RunW'(r);
     assign issue_hit = load && issue_gnt[r];
