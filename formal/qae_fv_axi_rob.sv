@@ -367,6 +367,17 @@ module qae_fv_axi_rob
                    && (u_dut.slot_rcvd_q[s] <= {1'b0, len_q[s]} + 1'b1))
   end
 
+  // The queue holds as many entries as there are busy slots, so a new burst
+  // never lands on a live entry
+  logic [SlotW:0] busy_count;
+
+  always_comb begin
+    busy_count = '0;
+    for (int unsigned b = 0; b < RdSlots; b++) busy_count += (SlotW + 1)'(u_dut.slot_busy_q[b]);
+  end
+
+  `QAE_FV_ASSERT(InvRingCount, 1'b1, used == busy_count)
+
   // A slot sits at one live position only
   for (genvar p = 1; p < RdSlots; p++) begin : g_inv_pos
     for (genvar q = 0; q < p; q++) begin : g_other
