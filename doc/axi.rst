@@ -282,6 +282,10 @@ cuts at 4 KB itself as the merge prefetch does. It also checks every
 issued burst against the requests, the memory image and write count of every
 line, the error reports, idle and the byte counters.
 
+The proofs of the reorder buffer (see Formal proofs) run it with every client
+ordered, so the completion-order release of RdMerge is checked in simulation
+only, by this testbench, by ``tb_merge_axi`` and by the top-level sort tests.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76

@@ -1,0 +1,10 @@
++incdir+rtl/include
+-f rtl/lib.f
+-f rtl/axi/axi.f
+-f rtl/out/out.f
+-f rtl/merge/merge.f
+dv/tb/qae_tb_pkg.sv
+dv/tb/qae_axil_if.sv
+dv/tb/qae_env_pkg.sv
+dv/tb/qae_axi_mem.sv
+dv/unit/merge/tb_merge_axi.sv
