@@ -108,6 +108,9 @@ module qae_hash
   logic       [         HashBanks-1:0]                ins_dir_we;
   logic       [         HashBanks-1:0][  DirRowW-1:0] ins_dir_row;
   dir_entry_t [         HashBanks-1:0]                ins_dir_data;
+  logic       [                   1:0]                dir_mark;
+  logic       [                   1:0][  DirRowW-1:0] dir_mark_row;
+  logic       [           DirRows-1:0]                dir_occ;
   logic       [         HashBanks-1:0]                rob_side_we;
   logic       [         HashBanks-1:0][ BankRowW-1:0] rob_side_row;
   side_t      [         HashBanks-1:0]                rob_side_data;
@@ -372,6 +375,9 @@ module qae_hash
       .flush_i      (flush_i),
       .clear_i      (clear_i),
       .busy_o       (dir_busy),
+      .mark_i       (dir_mark),
+      .mark_row_i   (dir_mark_row),
+      .occ_o        (dir_occ),
       .lane_req_i   (lane_dir_req),
       .lane_bucket_i(lane_dir_bucket),
       .lane_gnt_o   (lane_dir_gnt),
@@ -421,6 +427,8 @@ module qae_hash
       .dir_we_o    (ins_dir_we),
       .dir_row_o   (ins_dir_row),
       .dir_data_o  (ins_dir_data),
+      .mark_o      (dir_mark),
+      .mark_row_o  (dir_mark_row),
       .input_done_o(ins_input_done),
       .idle_o      (ins_idle),
       .full_o      (full_o),
@@ -434,6 +442,7 @@ module qae_hash
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
       .start_i      (start_i && phase_i inside {PhaseScan, PhaseDump} && state_q == StIdle),
+      .occ_i        (dir_occ),
       .dir_req_o    (scan_dir_req),
       .dir_row_o    (scan_dir_row),
       .dir_gnt_i    (scan_dir_gnt),

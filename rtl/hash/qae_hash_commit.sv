@@ -3,11 +3,13 @@
 // Commit of build rows
 //
 // Rows leave the insert window in order, up to two per cycle, and pass three
-// stages. The first copies them out of the window, the second reads the
+// stages. The first reads them out of the window RAMs, the second reads the
 // forwarded state of their key and bucket from the commit records, and the
 // third allocates entries and forms the table writes. The third stage takes
 // the outcome of the pair ahead of it from its own registers, so its only
 // loop is the allocator and the hand-over between the two rows of a pair.
+// The key records sit in four small RAMs, two slot parities by two readers,
+// read in the cycle a row is taken.
 module qae_hash_commit
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -25,18 +27,9 @@ module qae_hash_commit
     output logic                                      take_ready_o,
     input  ins_slot_t  [          1:0]                slot_i,
     input  ins_seq_t                                  seq_i,
-    input  logic       [InsWindow-1:0][     KeyW-1:0] key_i,
-    input  bucket_t    [InsWindow-1:0]                bucket_i,
-    input  logic       [InsWindow-1:0]                null_i,
-    input  row_id_t    [InsWindow-1:0]                row_i,
-    input  logic       [InsWindow-1:0][ PayloadW-1:0] payload_i,
-    input  logic       [InsWindow-1:0]                kp_valid_i,
-    input  ins_slot_t  [InsWindow-1:0]                kp_slot_i,
-    input  logic       [InsWindow-1:0]                bp_valid_i,
-    input  ins_slot_t  [InsWindow-1:0]                bp_slot_i,
-    input  ins_walk_t  [InsWindow-1:0]                walk_i,
-    input  key_body_t  [InsWindow-1:0]                walk_body_i,
-    input  older_t     [InsWindow-1:0]                walk_older_i,
+    input  ins_link_t  [          1:0]                link_i,
+    input  ins_row_t   [          1:0]                row_i,
+    input  ins_found_t [          1:0]                found_i,
     input  logic                                      res_space_i,
     output logic                                      empty_o,
     output ins_seq_t                                  performed_o,
@@ -51,6 +44,8 @@ module qae_hash_commit
     output logic       [HashBanks-1:0]                dir_we_o,
     output logic       [HashBanks-1:0][  DirRowW-1:0] dir_row_o,
     output dir_entry_t [HashBanks-1:0]                dir_data_o,
+    output logic       [          1:0]                mark_o,
+    output logic       [          1:0][  DirRowW-1:0] mark_row_o,
     output logic                                      full_o,
     output row_id_t                                   full_row_o,
     output logic       [         31:0]                build_rows_o,
@@ -124,59 +119,163 @@ module qae_hash_commit
     logic [2:0] need;
   } view_t;
 
-  rec_t      [InsWindow-1:0] rec_q;
-  key_body_t [InsWindow-1:0] rec_body_q;
-  logic                      full_q;
-  row_id_t                   full_row_q;
-  logic      [         31:0] build_rows_q;
-  logic                      build_null_q;
+  logic       [InsWindow-1:0] head_valid_q;
+  entry_idx_t [InsWindow-1:0] head_q;
+  logic                       full_q;
+  row_id_t                    full_row_q;
+  logic       [         31:0] build_rows_q;
+  logic                       build_null_q;
 
-  logic                      go;
-  logic                      advance;
+  logic                       go;
+  logic                       advance;
+  outcome_t   [          1:0] ahead_q;
 
   // ---------------------------------------------------------------------------
-  // Fetch: copy the rows out of the window
+  // Fetch: the window RAMs answer the cycle after the take
   // ---------------------------------------------------------------------------
 
-  logic      [          1:0] fetch_valid_q;
-  ins_seq_t                  fetch_seq_q;
-  row_t      [          1:0] fetch_row_q;
-  source_t   [          1:0] fetch_src_q;
+  logic       [          1:0] fetch_valid_q;
+  ins_seq_t                   fetch_seq_q;
+  slot_t      [          1:0] fetch_slot_q;
+  ins_link_t  [          1:0] fetch_link_q;
+  logic                       fetch_fresh_q;
+  row_t       [          1:0] fetch_row;
+  source_t    [          1:0] fetch_src;
+  row_t       [          1:0] fetch_row_hold_q;
+  source_t    [          1:0] fetch_src_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_valid_q <= '0;
+      fetch_fresh_q <= 1'b0;
     end else if (flush_i || clear_i || start_i) begin
       fetch_valid_q <= '0;
-    end else if (take_ready_o) begin
-      fetch_valid_q <= take_i;
+      fetch_fresh_q <= 1'b0;
+    end else begin
+      fetch_fresh_q <= take_ready_o;
+      if (take_ready_o) fetch_valid_q <= take_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take_ready_o) begin
-      fetch_seq_q <= seq_i;
-      for (int unsigned k = 0; k < 2; k++) begin
-        slot_t s;
-        s = slot_i[k];
-        fetch_row_q[k] <= '{
-            slot: s,
-            key: key_i[s],
-            bucket: bucket_i[s],
-            is_null: null_i[s],
-            row: row_i[s],
-            payload: payload_i[s]
+      fetch_seq_q  <= seq_i;
+      fetch_slot_q <= slot_i;
+      fetch_link_q <= link_i;
+    end
+  end
+
+  // RAM data is good for one cycle only, so a held pair keeps its own copy
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (fetch_fresh_q) begin
+        fetch_row[k] = '{
+            slot: fetch_slot_q[k],
+            key: row_i[k].key,
+            bucket: row_i[k].bucket,
+            is_null: row_i[k].is_null,
+            row: row_i[k].row,
+            payload: row_i[k].payload
         };
-        fetch_src_q[k] <= '{
-            kp_valid: kp_valid_i[s],
-            kp_slot: kp_slot_i[s],
-            bp_valid: bp_valid_i[s],
-            bp_slot: bp_slot_i[s],
-            walk: walk_i[s],
-            walk_body: walk_body_i[s],
-            walk_older: walk_older_i[s]
+        fetch_src[k] = '{
+            kp_valid: fetch_link_q[k].kp_valid,
+            kp_slot: fetch_link_q[k].kp_slot,
+            bp_valid: fetch_link_q[k].bp_valid,
+            bp_slot: fetch_link_q[k].bp_slot,
+            walk: found_i[k].walk,
+            walk_body: found_i[k].body,
+            walk_older: found_i[k].older
         };
+      end else begin
+        fetch_row[k] = fetch_row_hold_q[k];
+        fetch_src[k] = fetch_src_hold_q[k];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fetch_row_hold_q <= fetch_row;
+    fetch_src_hold_q <= fetch_src;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Key records, written at commit and read at the take
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    entry_idx_t kidx;
+    logic       has_stripe;
+    entry_idx_t stripe;
+    logic [1:0] size_m1;
+    logic [1:0] fill_m1;
+    older_t     older;
+    key_body_t  body;
+  } key_rec_t;
+
+  localparam int unsigned RecRows = InsWindow / 2;
+  localparam int unsigned RecRowW = $clog2(RecRows);
+
+  function automatic key_rec_t to_key_rec(outcome_t o);
+    return
+    '{
+        kidx: o.state.kidx,
+        has_stripe: o.state.has_stripe,
+        stripe: o.state.stripe,
+        size_m1: o.state.size_m1,
+        fill_m1: o.state.fill_m1,
+        older: o.state.older,
+        body: o.body
+    }
+    ;
+  endfunction
+
+  logic     [1:0]              rec_we;
+  logic     [1:0][RecRowW-1:0] rec_waddr;
+  key_rec_t [1:0]              rec_wdata;
+  logic     [1:0][RecRowW-1:0] rec_raddr;
+  key_rec_t [1:0][        1:0] rec_rdata;  // reader, parity
+  logic     [1:0]              wrote_q;
+  slot_t    [1:0]              wrote_slot_q;
+  logic     [1:0]              rec_write;
+  slot_t    [1:0]              rec_write_slot;
+  outcome_t [1:0]              rec_write_out;
+
+  // The rows of a pair sit in slots of different parity
+  always_comb begin
+    rec_we = '0;
+    rec_waddr = '0;
+    rec_wdata = '0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (rec_write[k]) begin
+        rec_we[rec_write_slot[k][0]] = 1'b1;
+        rec_waddr[rec_write_slot[k][0]] = rec_write_slot[k][InsSlotW-1:1];
+        rec_wdata[rec_write_slot[k][0]] = to_key_rec(rec_write_out[k]);
+      end
+    end
+    for (int unsigned r = 0; r < 2; r++) begin
+      rec_raddr[r] = take_ready_o ? link_i[r].kp_slot[InsSlotW-1:1]
+                                  : fetch_link_q[r].kp_slot[InsSlotW-1:1];
+    end
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_rec_reader
+    for (genvar p = 0; p < 2; p++) begin : g_rec_parity
+      logic [$bits(key_rec_t)-1:0] rdata;
+
+      qae_ram_1r1w #(
+          .Width($bits(key_rec_t)),
+          .Depth(RecRows)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .re_i   (1'b1),
+          .raddr_i(rec_raddr[r]),
+          .rdata_o(rdata),
+          .we_i   (rec_we[p]),
+          .waddr_i(rec_waddr[p]),
+          .wdata_i(rec_wdata[p])
+      );
+
+      assign rec_rdata[r][p] = key_rec_t'(rdata);
     end
   end
 
@@ -192,12 +291,27 @@ module qae_hash_commit
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
-      source_t src;
-      src = fetch_src_q[k];
+      source_t  src;
+      key_rec_t rec;
+      src = fetch_src[k];
+
+      // A record written in the cycle of the read comes from the outcome
+      // registers instead, because the RAM read missed it
+      rec = rec_rdata[k][src.kp_slot[0]];
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (wrote_q[j] && wrote_slot_q[j] == src.kp_slot) rec = to_key_rec(ahead_q[j]);
+      end
+
+      early[k].state = '0;
       if (src.kp_valid) begin
-        early[k].state = rec_q[src.kp_slot];
-        early[k].body  = rec_body_q[src.kp_slot];
-        early[k].found = 1'b1;
+        early[k].state.kidx       = rec.kidx;
+        early[k].state.has_stripe = rec.has_stripe;
+        early[k].state.stripe     = rec.stripe;
+        early[k].state.size_m1    = rec.size_m1;
+        early[k].state.fill_m1    = rec.fill_m1;
+        early[k].state.older      = rec.older;
+        early[k].body             = rec.body;
+        early[k].found            = 1'b1;
       end else begin
         early[k].state.kidx       = src.walk.kidx;
         early[k].state.has_stripe = src.walk.stripe != src.walk.kidx;
@@ -205,14 +319,12 @@ module qae_hash_commit
         early[k].state.size_m1    = src.walk.side.size_m1;
         early[k].state.fill_m1    = src.walk.side.fill_m1;
         early[k].state.older      = src.walk_older;
-        early[k].state.head_valid = src.walk.head_valid;
-        early[k].state.head       = src.walk.head;
         early[k].body             = src.walk_body;
         early[k].found            = src.walk.found;
       end
       if (src.bp_valid) begin
-        early[k].head_valid = rec_q[src.bp_slot].head_valid;
-        early[k].head       = rec_q[src.bp_slot].head;
+        early[k].head_valid = head_valid_q[src.bp_slot];
+        early[k].head       = head_q[src.bp_slot];
       end else begin
         early[k].head_valid = src.walk.head_valid;
         early[k].head       = src.walk.head;
@@ -225,8 +337,8 @@ module qae_hash_commit
         early[k].bucket_ahead[j] = look_valid_q[j] && src.bp_valid
                                  && (src.bp_slot == look_row_q[j].slot);
       end
-      early[k].key_partner = (k == 1) && src.kp_valid && (src.kp_slot == fetch_row_q[0].slot);
-      early[k].bucket_partner = (k == 1) && src.bp_valid && (src.bp_slot == fetch_row_q[0].slot);
+      early[k].key_partner = (k == 1) && src.kp_valid && (src.kp_slot == fetch_slot_q[0]);
+      early[k].bucket_partner = (k == 1) && src.bp_valid && (src.bp_slot == fetch_slot_q[0]);
     end
   end
 
@@ -243,7 +355,7 @@ module qae_hash_commit
   always_ff @(posedge clk_i) begin
     if (advance) begin
       look_seq_q   <= fetch_seq_q;
-      look_row_q   <= fetch_row_q;
+      look_row_q   <= fetch_row;
       look_early_q <= early;
     end
   end
@@ -251,8 +363,6 @@ module qae_hash_commit
   // ---------------------------------------------------------------------------
   // Resolve: allocate, squash at the boundary, form the writes
   // ---------------------------------------------------------------------------
-
-  outcome_t [1:0] ahead_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Both functions take whole records and read part of them
@@ -488,6 +598,14 @@ module qae_hash_commit
 
   assign wset_load = !full_q && resolve[0];
 
+  // Directory rows about to get a head
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      mark_o[k] = wset_load && set_dir_valid[k];
+      mark_row_o[k] = set_dir_bucket[k][DirIdxW-1:BankSelW];
+    end
+  end
+
   qae_hash_wset u_wset (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -536,18 +654,34 @@ module qae_hash_commit
   end
 
   // Records for younger rows, and the outcome of this pair for the next one
+  assign rec_write[0]      = commit[0] && !first_view.is_null;
+  assign rec_write[1]      = commit[1] && !second_view.is_null;
+  assign rec_write_slot[0] = look_row_q[0].slot;
+  assign rec_write_slot[1] = look_row_q[1].slot;
+  assign rec_write_out[0]  = first_out;
+  assign rec_write_out[1]  = second_out;
+
   always_ff @(posedge clk_i) begin
-    if (commit[0] && !first_view.is_null) begin
-      rec_q[look_row_q[0].slot]      <= first_out.state;
-      rec_body_q[look_row_q[0].slot] <= first_out.body;
-    end
-    if (commit[1] && !second_view.is_null) begin
-      rec_q[look_row_q[1].slot]      <= second_out.state;
-      rec_body_q[look_row_q[1].slot] <= second_out.body;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (rec_write[k]) begin
+        head_valid_q[rec_write_slot[k]] <= rec_write_out[k].state.head_valid;
+        head_q[rec_write_slot[k]]       <= rec_write_out[k].state.head;
+      end
     end
     if (advance) begin
       ahead_q[0] <= first_out;
       ahead_q[1] <= second_out;
+    end
+    wrote_slot_q <= rec_write_slot;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrote_q <= '0;
+    end else if (flush_i || clear_i || start_i) begin
+      wrote_q <= '0;
+    end else begin
+      wrote_q <= rec_write;
     end
   end
 
@@ -617,10 +751,15 @@ module qae_hash_commit
       SeqFollows,
       (advance && fetch_valid_q[0] && look_valid_q[0]) |-> (fetch_seq_q == look_seq_q + 1'b1 + ins_seq_t'(look_valid_q[1])))
   `QAE_ASSERT(NoCommitAfterFull, full_q |-> (commit == '0))
+  `QAE_ASSERT(PairParity, (rec_write == 2'b11) |-> (rec_write_slot[0][0] != rec_write_slot[1][0]))
+  `QAE_ASSERT(WrittenOnAdvance, (rec_write != '0) |-> advance)
   `QAE_COVER(
       BucketForwardNewKeys,
       commit[1] && first_view.new_key && second_view.new_key && look_early_q[1].bucket_partner)
   `QAE_COVER(KeyFromPairAhead, commit[0] && look_early_q[0].key_ahead != '0)
+  `QAE_COVER(
+      KeyFromWrittenPair,
+      advance && fetch_valid_q[0] && fetch_src[0].kp_valid && wrote_q != '0 && (wrote_slot_q[0] == fetch_src[0].kp_slot || wrote_slot_q[1] == fetch_src[0].kp_slot))
   `QAE_COVER(Boundary, resolve[0] && (first_fail || second_fail))
 
 endmodule

@@ -6,7 +6,9 @@
 // Each bank serves one access per cycle: the clear sweep first, then a commit
 // write, then a scan read of one row in every bank, then a walk lane picked
 // round robin. Read data is registered and reaches the lanes two cycles after
-// the grant.
+// the grant. An occupancy bit per directory row is set when the commit plans
+// a head write to the row and cleared when the sweep clears it, so the sweep
+// and the scan visit only rows that can hold a head.
 module qae_hash_dir
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -16,6 +18,9 @@ module qae_hash_dir
     input  logic                                    flush_i,
     input  logic                                    clear_i,
     output logic                                    busy_o,
+    input  logic       [          1:0]              mark_i,
+    input  logic       [          1:0][DirRowW-1:0] mark_row_i,
+    output logic       [  DirRows-1:0]              occ_o,
     input  logic       [WalkLanes-1:0]              lane_req_i,
     input  bucket_t    [WalkLanes-1:0]              lane_bucket_i,
     output logic       [WalkLanes-1:0]              lane_gnt_o,
@@ -28,25 +33,72 @@ module qae_hash_dir
     output dir_entry_t [HashBanks-1:0]              rd_data_o
 );
 
-  logic               clearing_q;
-  logic [DirRowW-1:0] sweep_row_q;
+  logic                     clearing_q;
+  logic      [ DirRows-1:0] occ_q;
+  logic      [OccWords-1:0] occ_busy;
+  logic      [  OccWordW:0] sweep_next_q;
+  logic      [OccWordW-1:0] sweep_word_q;
+  occ_word_t                sweep_bits_q;
+  logic                     sweep_we;
+  logic      [ DirRowW-1:0] sweep_row;
+  logic      [  OccWordW:0] sweep_found;
+  occ_word_t                sweep_rest;
 
-  // Clear sweep
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clearing_q  <= 1'b0;
-      sweep_row_q <= '0;
-    end else if (flush_i) begin
-      clearing_q  <= 1'b0;
-      sweep_row_q <= '0;
-    end else if (clear_i) begin
-      clearing_q  <= 1'b1;
-      sweep_row_q <= '0;
-    end else if (clearing_q) begin
-      sweep_row_q <= sweep_row_q + 1'b1;
-      if (sweep_row_q == DirRowW'(DirRows - 1)) clearing_q <= 1'b0;
+  always_comb begin
+    for (int unsigned w = 0; w < OccWords; w++) begin
+      occ_busy[w] = occ_q[w*OccWordBits+:OccWordBits] != '0;
     end
   end
+
+  // Clear sweep over occupied rows, one row per cycle. The last row of a word
+  // loads the next occupied word in the same cycle.
+  assign sweep_we    = clearing_q && (sweep_bits_q != '0);
+  assign sweep_row   = occ_row(sweep_word_q, occ_lowest(sweep_bits_q));
+  assign sweep_found = occ_next_word(occ_busy, sweep_next_q);
+  assign sweep_rest  = sweep_bits_q & (sweep_bits_q - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clearing_q   <= 1'b0;
+      sweep_next_q <= '0;
+      sweep_word_q <= '0;
+      sweep_bits_q <= '0;
+    end else if (flush_i) begin
+      clearing_q   <= 1'b0;
+      sweep_bits_q <= '0;
+    end else if (clear_i) begin
+      clearing_q   <= 1'b1;
+      sweep_next_q <= '0;
+      sweep_bits_q <= '0;
+    end else if (clearing_q) begin
+      if (sweep_we && sweep_rest != '0) begin
+        sweep_bits_q <= sweep_rest;
+      end else if (sweep_found[OccWordW]) begin
+        sweep_word_q <= sweep_found[OccWordW-1:0];
+        sweep_bits_q <= occ_q[sweep_found[OccWordW-1:0]*OccWordBits+:OccWordBits];
+        sweep_next_q <= (OccWordW + 1)'(sweep_found[OccWordW-1:0]) + 1'b1;
+      end else begin
+        sweep_bits_q <= '0;
+        clearing_q   <= 1'b0;
+      end
+    end
+  end
+
+  // Rows are marked before their heads are written, and a row leaves the
+  // summary only when the sweep clears it. Reset marks every row because the
+  // RAM contents are unknown then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_q <= '1;
+    end else begin
+      if (sweep_we) occ_q[sweep_row] <= 1'b0;
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (mark_i[k]) occ_q[mark_row_i[k]] <= 1'b1;
+      end
+    end
+  end
+
+  assign occ_o = occ_q;
 
   assign busy_o = clearing_q;
   assign scan_gnt_o = scan_req_i && !clearing_q && (wr_en_i == '0);
@@ -92,9 +144,9 @@ module qae_hash_dir
       ram_addr  = lane_row;
       ram_wdata = '0;
       if (clearing_q) begin
-        ram_req  = 1'b1;
+        ram_req  = sweep_we;
         ram_we   = 1'b1;
-        ram_addr = sweep_row_q;
+        ram_addr = sweep_row;
       end else if (wr_en_i[b]) begin
         ram_req   = 1'b1;
         ram_we    = 1'b1;
@@ -136,6 +188,10 @@ module qae_hash_dir
   end
 
   `QAE_ASSERT(NoWriteWhileClearing, clearing_q |-> (wr_en_i == '0))
+  `QAE_ASSERT(NoMarkWhileClearing, clearing_q |-> (mark_i == '0))
+  for (genvar b = 0; b < HashBanks; b++) begin : g_occ_checks
+    `QAE_ASSERT(WriteToMarkedRow, wr_en_i[b] |-> occ_q[wr_row_i[b]])
+  end
   `QAE_ASSERT(NoLaneGrantOnScan, scan_req_i |-> (lane_gnt_o == '0))
   `QAE_ASSERT(GrantIsRequested, (lane_gnt_o & ~lane_req_i) == '0)
   `QAE_COVER(ScanRead, scan_gnt_o)

@@ -51,6 +51,8 @@ module qae_hash_ins
     output logic       [HashBanks-1:0]                dir_we_o,
     output logic       [HashBanks-1:0][  DirRowW-1:0] dir_row_o,
     output dir_entry_t [HashBanks-1:0]                dir_data_o,
+    output logic       [          1:0]                mark_o,
+    output logic       [          1:0][  DirRowW-1:0] mark_row_o,
     output logic                                      input_done_o,
     output logic                                      idle_o,
     output logic                                      full_o,
@@ -72,46 +74,39 @@ module qae_hash_ins
   // Window storage
   // ---------------------------------------------------------------------------
 
-  logic      [InsWindow-1:0][    KeyW-1:0] hist_key_q;
-  bucket_t   [InsWindow-1:0]               hist_bucket_q;
-  logic      [InsWindow-1:0]               hist_valid_q;
+  logic     [InsWindow-1:0][KeyW-1:0] hist_key_q;
+  bucket_t  [InsWindow-1:0]           hist_bucket_q;
+  logic     [InsWindow-1:0]           hist_valid_q;
 
-  logic      [InsWindow-1:0]               in_null_q;
-  row_id_t   [InsWindow-1:0]               in_row_q;
-  logic      [InsWindow-1:0][PayloadW-1:0] in_payload_q;
-  logic      [InsWindow-1:0]               kp_valid_q;
-  slot_t     [InsWindow-1:0]               kp_slot_q;
-  logic      [InsWindow-1:0]               bp_valid_q;
-  slot_t     [InsWindow-1:0]               bp_slot_q;
-  logic      [InsWindow-1:0]               need_walk_q;
-  logic      [InsWindow-1:0]               walk_done_q;
+  logic     [InsWindow-1:0]           kp_valid_q;
+  slot_t    [InsWindow-1:0]           kp_slot_q;
+  logic     [InsWindow-1:0]           bp_valid_q;
+  slot_t    [InsWindow-1:0]           bp_slot_q;
+  logic     [InsWindow-1:0]           need_walk_q;
+  logic     [InsWindow-1:0]           walk_done_q;
 
-  ins_walk_t [InsWindow-1:0]               walk_q;
-  key_body_t [InsWindow-1:0]               walk_body_q;
-  older_t    [InsWindow-1:0]               walk_older_q;
+  ins_seq_t                           in_seq_q;  // next sequence number to hand out
+  ins_seq_t                           ent_seq_q;  // rows past the window compare
+  ins_seq_t                           walk_seq_q;  // next row to send on a walk
+  ins_seq_t                           res_seq_q;  // next row to commit
+  ins_seq_t                           performed;
+  logic                               full;
 
-  ins_seq_t                                in_seq_q;  // next sequence number to hand out
-  ins_seq_t                                ent_seq_q;  // rows past the window compare
-  ins_seq_t                                walk_seq_q;  // next row to send on a walk
-  ins_seq_t                                res_seq_q;  // next row to commit
-  ins_seq_t                                performed;
-  logic                                    full;
-
-  logic                                    eos_q;
-  logic                                    half_q;
+  logic                               eos_q;
+  logic                               half_q;
 
   // ---------------------------------------------------------------------------
   // Input, two rows per cycle
   // ---------------------------------------------------------------------------
 
-  logic      [          1:0]               take_valid;
-  key_rec_t  [          1:0]               take_rec;
-  logic                                    more_rows;
-  logic      [          2:0]               take_count;
-  logic                                    room;
-  logic                                    dropping;
-  logic                                    beat_done;
-  logic                                    enter;
+  logic     [          1:0]           take_valid;
+  key_rec_t [          1:0]           take_rec;
+  logic                               more_rows;
+  logic     [          2:0]           take_count;
+  logic                               room;
+  logic                               dropping;
+  logic                               beat_done;
+  logic                               enter;
 
   assign dropping = full;
 
@@ -138,8 +133,6 @@ module qae_hash_ins
 
   logic     [1:0]                i2_valid_q;
   logic     [1:0]                i2_null_q;
-  row_id_t  [1:0]                i2_row_q;
-  logic     [1:0][ PayloadW-1:0] i2_payload_q;
   ins_seq_t                      i2_seq_q;
   logic     [1:0][InsWindow-1:0] i2_key_hit_q;
   logic     [1:0][InsWindow-1:0] i2_bucket_hit_q;
@@ -178,9 +171,7 @@ module qae_hash_ins
         i2_bucket_hit_q[i][j] <= hist_valid_q[j] && !outside
                                  && (hist_bucket_q[j] == i1_rec_q[i].hash[DirIdxW-1:0]);
       end
-      i2_null_q[i]    <= i1_rec_q[i].key_null;
-      i2_row_q[i]     <= i1_rec_q[i].row_id;
-      i2_payload_q[i] <= i1_rec_q[i].payload;
+      i2_null_q[i] <= i1_rec_q[i].key_null;
     end
     i2_partner_key_q <= !i1_rec_q[0].key_null && (i1_rec_q[0].key == i1_rec_q[1].key);
     i2_partner_bucket_q <= !i1_rec_q[0].key_null
@@ -299,11 +290,14 @@ module qae_hash_ins
   // Commit
   // ---------------------------------------------------------------------------
 
-  logic  [1:0] res_ready;
-  logic        take_ready;
-  logic  [1:0] resolve;
-  slot_t [1:0] res_slot;
-  logic        commit_empty;
+  logic       [1:0] res_ready;
+  logic             take_ready;
+  ins_link_t  [1:0] res_link;
+  ins_row_t   [1:0] res_row;
+  ins_found_t [1:0] res_found;
+  logic       [1:0] resolve;
+  slot_t      [1:0] res_slot;
+  logic             commit_empty;
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
@@ -321,6 +315,146 @@ module qae_hash_ins
     resolve[1] = resolve[0] && res_ready[1];
   end
 
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      res_link[k] = '{
+          kp_valid: kp_valid_q[res_slot[k]],
+          kp_slot: kp_slot_q[res_slot[k]],
+          bp_valid: bp_valid_q[res_slot[k]],
+          bp_slot: bp_slot_q[res_slot[k]]
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window RAMs, read for the two rows the commit takes next
+  // ---------------------------------------------------------------------------
+
+  // Rows enter two at a time in consecutive slots, so a RAM per slot parity
+  // takes both writes, and the two rows read at the take are split the same
+  // way.
+  localparam int unsigned RowRows = InsWindow / 2;
+  localparam int unsigned FoundRows = InsWindow / WalkLanes;
+
+  logic     [1:0]                      row_we;
+  logic     [1:0][$clog2(RowRows)-1:0] row_waddr;
+  ins_row_t [1:0]                      row_wdata;
+  logic     [1:0][$clog2(RowRows)-1:0] row_raddr;
+  ins_row_t [1:0]                      row_rdata;
+  logic                                row_parity_q;
+  slot_t    [1:0]                      read_slot_q;
+
+  always_comb begin
+    row_we = '0;
+    row_waddr = '0;
+    row_wdata = '0;
+    row_raddr = '0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      slot_t s;
+      s = slot_of(i1_seq_q + ins_seq_t'(i));
+      if (i1_valid_q[i]) begin
+        row_we[s[0]] = 1'b1;
+        row_waddr[s[0]] = s[InsSlotW-1:1];
+        row_wdata[s[0]] = '{
+            key: i1_rec_q[i].key,
+            bucket: i1_rec_q[i].hash[DirIdxW-1:0],
+            is_null: i1_rec_q[i].key_null,
+            row: i1_rec_q[i].row_id,
+            payload: i1_rec_q[i].payload
+        };
+      end
+      row_raddr[res_slot[i][0]] = res_slot[i][InsSlotW-1:1];
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_row_ram
+    logic [$bits(ins_row_t)-1:0] rdata;
+
+    qae_ram_1r1w #(
+        .Width($bits(ins_row_t)),
+        .Depth(RowRows)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(row_raddr[p]),
+        .rdata_o(rdata),
+        .we_i   (row_we[p]),
+        .waddr_i(row_waddr[p]),
+        .wdata_i(row_wdata[p])
+    );
+
+    assign row_rdata[p] = ins_row_t'(rdata);
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_parity_q <= res_slot[0][0];
+    read_slot_q  <= res_slot;
+  end
+
+  assign res_row[0] = row_rdata[row_parity_q];
+  assign res_row[1] = row_rdata[!row_parity_q];
+
+  // Walk results, one RAM pair per lane since slot j only hears from lane
+  // j mod 8. The key report and the link report of a walk can come in
+  // different cycles, so they are kept apart.
+  typedef struct packed {
+    ins_walk_t walk;
+    key_body_t body;
+  } found_key_t;
+
+  found_key_t [WalkLanes-1:0] found_key;
+  older_t     [WalkLanes-1:0] found_older;
+
+  for (genvar l = 0; l < WalkLanes; l++) begin : g_found_ram
+    logic [$clog2(FoundRows)-1:0] raddr;
+    logic [$bits(found_key_t)-1:0] key_rdata;
+    logic [$bits(older_t)-1:0] older_rdata;
+
+    always_comb begin
+      raddr = '0;
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (res_slot[k][LaneW-1:0] == LaneW'(l)) raddr = res_slot[k][InsSlotW-1:LaneW];
+      end
+    end
+
+    qae_ram_1r1w #(
+        .Width($bits(found_key_t)),
+        .Depth(FoundRows)
+    ) u_key_ram (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(raddr),
+        .rdata_o(key_rdata),
+        .we_i   (wres_valid_i[l] && wres_key_i[l]),
+        .waddr_i(wres_slot_i[l][InsSlotW-1:LaneW]),
+        .wdata_i({wres_walk_i[l], wres_body_i[l]})
+    );
+
+    qae_ram_1r1w #(
+        .Width($bits(older_t)),
+        .Depth(FoundRows)
+    ) u_older_ram (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(raddr),
+        .rdata_o(older_rdata),
+        .we_i   (wres_valid_i[l] && wres_final_i[l]),
+        .waddr_i(wres_slot_i[l][InsSlotW-1:LaneW]),
+        .wdata_i(wres_older_i[l])
+    );
+
+    assign found_key[l]   = found_key_t'(key_rdata);
+    assign found_older[l] = older_t'(older_rdata);
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      res_found[k].walk  = found_key[read_slot_q[k][LaneW-1:0]].walk;
+      res_found[k].body  = found_key[read_slot_q[k][LaneW-1:0]].body;
+      res_found[k].older = found_older[read_slot_q[k][LaneW-1:0]];
+    end
+  end
+
   qae_hash_commit u_commit (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -332,18 +466,9 @@ module qae_hash_ins
       .take_ready_o(take_ready),
       .slot_i      (res_slot),
       .seq_i       (res_seq_q),
-      .key_i       (hist_key_q),
-      .bucket_i    (hist_bucket_q),
-      .null_i      (in_null_q),
-      .row_i       (in_row_q),
-      .payload_i   (in_payload_q),
-      .kp_valid_i  (kp_valid_q),
-      .kp_slot_i   (kp_slot_q),
-      .bp_valid_i  (bp_valid_q),
-      .bp_slot_i   (bp_slot_q),
-      .walk_i      (walk_q),
-      .walk_body_i (walk_body_q),
-      .walk_older_i(walk_older_q),
+      .link_i      (res_link),
+      .row_i       (res_row),
+      .found_i     (res_found),
       .res_space_i (res_space_i),
       .empty_o     (commit_empty),
       .performed_o (performed),
@@ -358,6 +483,8 @@ module qae_hash_ins
       .dir_we_o    (dir_we_o),
       .dir_row_o   (dir_row_o),
       .dir_data_o  (dir_data_o),
+      .mark_o      (mark_o),
+      .mark_row_o  (mark_row_o),
       .full_o      (full),
       .full_row_o  (full_row_o),
       .build_rows_o(build_rows_o),
@@ -421,27 +548,10 @@ module qae_hash_ins
       if (i2_valid_q[i]) begin
         slot_t s;
         s = slot_of(i2_seq_q + ins_seq_t'(i));
-        in_null_q[s]    <= i2_null_q[i];
-        in_row_q[s]     <= i2_row_q[i];
-        in_payload_q[s] <= i2_payload_q[i];
-        kp_valid_q[s]   <= i2_key_pred[i][InsSlotW];
-        kp_slot_q[s]    <= i2_key_pred[i][InsSlotW-1:0];
-        bp_valid_q[s]   <= i2_bucket_pred[i][InsSlotW];
-        bp_slot_q[s]    <= i2_bucket_pred[i][InsSlotW-1:0];
-      end
-    end
-
-    // A key with stripes reports the key entry first and the links of its
-    // newest stripe one step later. Slot j only ever hears from lane j mod 8.
-    for (int unsigned j = 0; j < InsWindow; j++) begin
-      logic [LaneW-1:0] l;
-      l = LaneW'(j);
-      if (wres_valid_i[l] && wres_slot_i[l] == slot_t'(j)) begin
-        if (wres_key_i[l]) begin
-          walk_q[j]      <= wres_walk_i[l];
-          walk_body_q[j] <= wres_body_i[l];
-        end
-        if (wres_final_i[l]) walk_older_q[j] <= wres_older_i[l];
+        kp_valid_q[s] <= i2_key_pred[i][InsSlotW];
+        kp_slot_q[s]  <= i2_key_pred[i][InsSlotW-1:0];
+        bp_valid_q[s] <= i2_bucket_pred[i][InsSlotW];
+        bp_slot_q[s]  <= i2_bucket_pred[i][InsSlotW-1:0];
       end
     end
 

@@ -8,6 +8,12 @@ package qae_hash_pkg;
   localparam int unsigned DirRows = DirBuckets / HashBanks;
   localparam int unsigned DirRowW = $clog2(DirRows);
 
+  // Directory occupancy, one bit per directory row in words of 32
+  localparam int unsigned OccWordBits = DirRows < 32 ? DirRows : 32;
+  localparam int unsigned OccWords = DirRows / OccWordBits;
+  localparam int unsigned OccWordW = OccWords > 1 ? $clog2(OccWords) : 1;
+  localparam int unsigned OccBitW = $clog2(OccWordBits);
+
   // Walk lanes and their contexts
   localparam int unsigned WalkLanes = 8;
   localparam int unsigned LaneW = $clog2(WalkLanes);
@@ -130,6 +136,28 @@ package qae_hash_pkg;
     entry_idx_t head;
   } ins_walk_t;
 
+  // Window contents of a build row as the commit reads them
+  typedef struct packed {
+    logic      kp_valid;  // an older row of the same key is in the window
+    ins_slot_t kp_slot;
+    logic      bp_valid;  // an older row of the same bucket is in the window
+    ins_slot_t bp_slot;
+  } ins_link_t;
+
+  typedef struct packed {
+    logic [KeyW-1:0]     key;
+    bucket_t             bucket;
+    logic                is_null;
+    row_id_t             row;
+    logic [PayloadW-1:0] payload;
+  } ins_row_t;
+
+  typedef struct packed {
+    ins_walk_t walk;
+    key_body_t body;
+    older_t    older;
+  } ins_found_t;
+
   // Results of one walk step on their way to the reorder buffer
   typedef struct packed {
     row_id_t             row;
@@ -148,6 +176,29 @@ package qae_hash_pkg;
     entry_idx_t                match_idx;
     side_t                     match_side;
   } rob_group_t;
+
+  typedef logic [OccWordBits-1:0] occ_word_t;
+
+  // First word with a row in it at or after a word index, as {found, index}
+  function automatic logic [OccWordW:0] occ_next_word(logic [OccWords-1:0] busy,
+                                                      logic [OccWordW:0] from);
+    occ_next_word = '0;
+    for (int i = OccWords - 1; i >= 0; i--) begin
+      if (busy[i] && (OccWordW + 1)'(i) >= from) occ_next_word = {1'b1, OccWordW'(i)};
+    end
+  endfunction
+
+  function automatic logic [OccBitW-1:0] occ_lowest(occ_word_t bits);
+    occ_lowest = '0;
+    for (int i = OccWordBits - 1; i >= 0; i--) begin
+      if (bits[i]) occ_lowest = OccBitW'(i);
+    end
+  endfunction
+
+  function automatic logic [DirRowW-1:0] occ_row(logic [OccWordW-1:0] word,
+                                                 logic [OccBitW-1:0] bit_idx);
+    return DirRowW'({word, bit_idx});
+  endfunction
 
   // Stripe growth: 1, 2, then 4 entries
   function automatic logic [1:0] next_stripe_m1(logic has_stripe, logic [1:0] size_m1);

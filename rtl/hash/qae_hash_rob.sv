@@ -364,8 +364,10 @@ module qae_hash_rob
 
       // Groups landing
       for (int unsigned l = 0; l < WalkLanes; l++) begin
+        // A group starts where its slot's last group ended, so the new count
+        // is a plain write and needs no read of the slot
         if (gnt[l] && !group_i[l].stream) begin
-          written_q[group_i[l].slot] <= written_q[group_i[l].slot] + RobPosW'(group_i[l].count);
+          written_q[group_i[l].slot] <= group_i[l].pos + RobPosW'(group_i[l].count);
         end
         if (gnt[l]) begin
           if (group_i[l].done) done_q[group_i[l].slot] <= 1'b1;

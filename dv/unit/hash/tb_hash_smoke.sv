@@ -483,6 +483,56 @@ module tb_hash_smoke;
     dump_ready <= ($urandom_range(99) < ready_pct);
   end
 
+  // Clear and wait until the unit is ready again
+  task automatic run_clear(string what);
+    longint unsigned t0;
+    @(negedge clk);
+    clear = 1'b1;
+    t0 = cycle;
+    @(negedge clk);
+    clear = 1'b0;
+    while (!ready) @(negedge clk);
+    $display("%s: ready after %0d cycles", what, cycle - t0);
+  endtask
+
+  // After a clear, a dump and a scan of every key find nothing, each within
+  // max_empty cycles when that is given
+  task automatic run_empty_checks();
+    int unsigned     max_empty;
+    longint unsigned t0;
+    longint unsigned cycles;
+    row_t            none      [$];
+    if (!$value$plusargs("max_empty=%d", max_empty)) max_empty = 0;
+    run_clear("clear of the built table");
+
+    dump_q.delete();
+    dump_eos   = 0;
+    dump_dones = 0;
+    @(negedge clk);
+    phase = PhaseDump;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    t0 = cycle;
+    while (!dump_eos) @(negedge clk);
+    cycles = cycle - t0;
+    repeat (2) @(negedge clk);
+    $display("dump of the cleared table: %0d records in %0d cycles", dump_q.size(), cycles);
+    if (dump_q.size() != 0) fail("dump of the cleared table returned records");
+    if (dump_dones != 1) fail($sformatf("empty dump: done pulsed %0d times", dump_dones));
+    if (max_empty != 0 && cycles > max_empty) begin
+      fail($sformatf("empty dump took %0d cycles, limit %0d", cycles, max_empty));
+    end
+
+    cfg.scan_unmatched_only = 1'b0;
+    run_phase(PhaseScan, none, cycles);
+    $display("scan of the cleared table: %0d results in %0d cycles", got_q.size(), cycles);
+    if (got_q.size() != 0) fail("scan of the cleared table returned results");
+    if (max_empty != 0 && cycles > max_empty) begin
+      fail($sformatf("empty scan took %0d cycles, limit %0d", cycles, max_empty));
+    end
+  endtask
+
   // The dump must hold every committed row exactly once
   task automatic run_dump(int unsigned min_rate_x100);
     int unsigned     want   [string];
@@ -502,6 +552,12 @@ module tb_hash_smoke;
     cycles = cycle - t0;
     repeat (2) @(negedge clk);
     if (dump_dones != 1) fail($sformatf("dump: done pulsed %0d times", dump_dones));
+    begin
+      int unsigned max_dump;
+      if ($value$plusargs("max_dump=%d", max_dump) && cycles > max_dump) begin
+        fail($sformatf("dump took %0d cycles, limit %0d", cycles, max_dump));
+      end
+    end
     if (!ready) fail("dump: unit not ready after done");
 
     foreach (key_rows[k]) begin
@@ -799,11 +855,7 @@ module tb_hash_smoke;
     end
 
     // Clear
-    @(negedge clk);
-    clear = 1'b1;
-    @(negedge clk);
-    clear = 1'b0;
-    while (!ready) @(negedge clk);
+    run_clear("first clear");
 
     // Build
     model_build();
@@ -883,6 +935,8 @@ module tb_hash_smoke;
       $display("scan: %0d cycles", cycles);
       check_results("scan", 1'b0);
     end
+
+    if ($test$plusargs("reclear")) run_empty_checks();
 
     repeat (10) @(negedge clk);
     $display("TEST PASSED");
