@@ -50,9 +50,10 @@ Source files
    * - qae_hash_bank.sv
      - one entry bank and its side RAM, with the lane arbiter
    * - qae_hash_dir.sv
-     - the directory banks, their arbiters and the clear sweep
+     - the directory banks, their arbiters, the occupancy bits and the clear
+       sweep
    * - qae_hash_ins.sv
-     - insert window, key and bucket compare, walk dispatch
+     - insert window, key and bucket compare, walk dispatch, window RAMs
    * - qae_hash_commit.sv
      - three-stage commit of build rows, forwarding, null-key build results,
        build status
@@ -176,7 +177,11 @@ A link is 18 bits: the first entry of the stripe in [14:0], its size minus
 one in [16:15] and a valid bit in [17].
 
 A directory entry is 16 bits, the head index in [14:0] and a valid bit in
-[15]. The side word of a key entry is 5 bits: fill_m1 in [1:0] (rows in the
+[15]. Beside the directory we keep one occupancy bit per directory row
+(DirRows = 1,024 bits at full size). A row's bit is set when the commit plans
+a bucket-head write to any bank of that row and cleared when the clear sweep
+clears the row, so a row whose bit is clear holds no valid head. Reset sets
+every bit, because the RAM contents are unknown then. The side word of a key entry is 5 bits: fill_m1 in [1:0] (rows in the
 newest stripe minus one), size_m1 in [3:2] (entries of the newest stripe minus
 one) and the match bit in [4]. Side words of duplicate entries are never
 written or read, so the entry kind is implied by how a walk reached the
@@ -285,12 +290,18 @@ decides its bucket head is named by the bucket compare.
 
 At commit each row gets its key state from the youngest older row of its key
 (or from its walk) and its bucket head from the youngest older row of its
-bucket (or from its walk). The commit is three stages deep. F copies the two
-rows out of the window and frees their slots. L reads the commit record of the
-older row and notes whether that row is in the pair now resolving in R, whose
-records are not written yet. R then takes the state from the first row of its
-own pair, from the pair that resolved just before it (kept in R's own
-registers), or from what L read, in that order. The only loop left in a cycle
+bucket (or from its walk). The commit is three stages deep. F reads the two
+rows from the window RAMs and frees their slots. L reads the commit record of
+the older row and notes whether that row is in the pair now resolving in R,
+whose records are not written yet. R then takes the state from the first row
+of its own pair, from the pair that resolved just before it (kept in R's own
+registers), or from what L read, in that order.
+
+The key records are read from RAM in the cycle F takes the pair, so a record
+written in that same cycle is missed by the read. L therefore takes the key
+state of a row from the outcome registers of the pair that committed one
+cycle earlier when the slots match, and from the RAM otherwise. Bucket heads
+are only 16 bits per slot and stay in flops. The only loop left in a cycle
 is the allocator and the hand-over from the first row of a pair to the
 second. A hot key still commits two rows per cycle because each pair takes
 its state from the pair just ahead. Then:
@@ -386,10 +397,13 @@ Match bits and scan
 -------------------
 
 A match bit lives in the side word of the key entry. It is cleared when the key
-entry is allocated, so only the directory needs the clear sweep
-(DirRows = 1,024 cycles at full size). A scan reads one row of every directory
-bank at a time and hands each bucket with a valid head to a lane as a walk with
-its own slot. The walk visits every key of the chain and, when the key's match
+entry is allocated, so only the directory needs the clear sweep. The sweep
+visits only the rows whose occupancy bit is set, one row per cycle, and picks
+the next occupied word of 32 rows with a priority encoder. The first clear
+after reset sweeps all 1,024 rows, and a clear of an empty table takes two
+cycles. A scan walks the occupancy bits the same way, reads one occupied row
+of every directory bank at a time and hands each bucket with a valid head to
+a lane as a walk with its own slot. The walk visits every key of the chain and, when the key's match
 bit is clear or scan_unmatched_only is not set, emits (null, row, payload) for
 the key entry and every stripe.
 
@@ -416,10 +430,11 @@ together on dump_ready_i. When the scan has finished and every lane is idle,
 a beat with eos and no lanes follows, and done_o pulses when it is taken.
 The table is not changed, so a probe or another dump can follow.
 
-A dump costs one directory row read every four cycles or the time of its
-walks, whichever is longer. An empty table at full size still takes about
-4,100 cycles. Tables near 50% load or full of one key dump at 2.7 records
-per cycle.
+A dump costs one read of an occupied directory row every four cycles or the
+time of its walks, whichever is longer. An empty table dumps in 6 cycles and
+scans in 4 (it took about 4,100 before the occupancy bits). A table near 50%
+load dumps at 2.7 records per cycle, and a table full of one key, whose rows
+sit in one bucket, at 4.0.
 
 Sizes and why
 -------------
@@ -463,12 +478,17 @@ Sizes and why
      - rows wait in order for the slowest walk, with walk tails near 30 cycles
        (32 gave 1.74 rows per cycle on a uniform build, 64 gives 1.99)
 
-The window is kept in flops because every row is compared with all of it
-each cycle and up to eight lanes write walk results into it in one cycle. Per
-slot it holds the key (128 bits), bucket, row and payload (111 bits), the walk
-result with its key body and older links (about 220 bits) and the commit
-record with its key body and links (about 220 bits), some 44 Kbit in all, of
-which the older links take 7 Kbit.
+Only what is compared with every row each cycle stays in flops: the key and
+bucket of each slot (142 bits) and the slots of the older row of the same key
+and bucket (14 bits). Everything the commit reads for two rows at a time is
+in small RAMs behind the wrapper. The row itself (239 bits) sits in two RAMs
+of 32 words, one per slot parity, since the two rows of a pair are in
+consecutive slots. The walk results (163 bits with the key body, and 54 bits
+of older links reported one step later) sit in two RAMs per lane of eight
+words, because slot j only hears from lane j mod 8. The key records of the
+commit (200 bits) take four RAMs of 32 words, one per slot parity for each of
+the two rows that read them. Bucket heads stay in a 64 by 16 bit flop
+array.
 
 We looked at a smaller window. Its depth is set by the walk tails above, and
 the three-stage commit does not add to it, because a row leaves the window

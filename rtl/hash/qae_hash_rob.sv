@@ -47,7 +47,7 @@ module qae_hash_rob
   logic [    SlotW:0] head_q;
   logic [    SlotW:0] tail_q;
   logic [RobPosW-1:0] written_q    [RobSlots];
-  logic [RobPosW-1:0] released_q   [RobSlots];
+  logic [RobPosW-1:0] head_rel_q;
   logic               done_q       [RobSlots];
   logic               synth_q      [RobSlots];
 
@@ -63,7 +63,7 @@ module qae_hash_rob
   assign free_o = (SlotW + 1)'(RobSlots) - occupied;
   assign tail_o = tail_q[SlotW-1:0];
   assign head_o = head_q[SlotW-1:0];
-  assign head_rel_o = released_q[head_q[SlotW-1:0]];
+  assign head_rel_o = head_rel_q;
 
   // ---------------------------------------------------------------------------
   // Group writes
@@ -232,7 +232,7 @@ module qae_hash_rob
       logic [2:0] stream_take;
       slot = head_q[SlotW-1:0] + SlotW'(i);
       rel_slot[i] = slot;
-      avail = written_q[slot] - released_q[slot];
+      avail = written_q[slot] - ((i == 0) ? head_rel_q : '0);
       take = (avail < RobPosW'(room)) ? 3'(avail) : room;
       // Only the head slot owns the stream buffer
       stream_avail = (i == 0) ? stream_count : '0;
@@ -243,7 +243,7 @@ module qae_hash_rob
           if (3'(t) < take) begin
             rel_take_valid[out[1:0]] = 1'b1;
             rel_src[out[1:0]] = 2'(i);
-            rel_pos[out[1:0]] = released_q[slot] + RobPosW'(t);
+            rel_pos[out[1:0]] = ((i == 0) ? head_rel_q : '0) + RobPosW'(t);
             out = out + 3'd1;
           end
         end
@@ -332,17 +332,18 @@ module qae_hash_rob
     if (!rst_ni) begin
       head_q <= '0;
       tail_q <= '0;
+      head_rel_q <= '0;
       stream_wr_q <= '0;
       stream_rd_q <= '0;
       for (int unsigned s = 0; s < RobSlots; s++) begin
-        written_q[s]  <= '0;
-        released_q[s] <= '0;
-        done_q[s]     <= 1'b0;
+        written_q[s] <= '0;
+        done_q[s]    <= 1'b0;
         synth_q[s]    <= 1'b0;
       end
     end else if (flush_i) begin
       head_q <= '0;
       tail_q <= '0;
+      head_rel_q <= '0;
       stream_wr_q <= '0;
       stream_rd_q <= '0;
     end else begin
@@ -354,10 +355,9 @@ module qae_hash_rob
         if (alloc_valid_i[i]) begin
           logic [SlotW-1:0] slot;
           slot = tail_q[SlotW-1:0] + SlotW'(i);
-          written_q[slot]  <= RobPosW'(alloc_synth_i[i]);
-          released_q[slot] <= '0;
-          done_q[slot]     <= alloc_done_i[i];
-          synth_q[slot]    <= alloc_synth_i[i];
+          written_q[slot] <= RobPosW'(alloc_synth_i[i]);
+          done_q[slot]    <= alloc_done_i[i];
+          synth_q[slot]   <= alloc_synth_i[i];
         end
       end
       tail_q <= tail_q + (SlotW + 1)'($countones(alloc_valid_i));
@@ -375,12 +375,16 @@ module qae_hash_rob
         end
       end
 
-      // Release
-      for (int unsigned i = 0; i < 4; i++) begin
-        if (rel_taken[i] != '0) begin
-          released_q[rel_slot[i]] <= released_q[rel_slot[i]] + RobPosW'(rel_taken[i]);
-        end
-      end
+      // Release. Only the head slot can be partly released, because release
+      // moves to the next slot only when every slot before it retires in
+      // the same cycle, so one count serves all 256 slots.
+      unique case (rel_retire)
+        3'd0: head_rel_q <= head_rel_q + RobPosW'(rel_taken[0]);
+        3'd1: head_rel_q <= RobPosW'(rel_taken[1]);
+        3'd2: head_rel_q <= RobPosW'(rel_taken[2]);
+        3'd3: head_rel_q <= RobPosW'(rel_taken[3]);
+        default: head_rel_q <= '0;
+      endcase
       head_q <= head_q + (SlotW + 1)'(rel_retire);
     end
   end
@@ -506,7 +510,8 @@ module qae_hash_rob
                  <= (StreamW + 1)'(StreamDepth)))
     `QAE_ASSERT(GroupWithinShare,
                 (gnt[l] && !group_i[l].stream) |->
-                ((group_i[l].pos + RobPosW'(group_i[l].count) - released_q[group_i[l].slot])
+                ((group_i[l].pos + RobPosW'(group_i[l].count)
+                  - ((group_i[l].slot == head_q[SlotW-1:0]) ? head_rel_q : '0))
                  <= RobPosW'(RobCols)))
     `QAE_ASSERT(NoGroupAfterDone, gnt[l] |-> !done_q[group_i[l].slot])
   end
