@@ -492,11 +492,11 @@ array.
 
 We looked at a smaller window. Its depth is set by the walk tails above, and
 the three-stage commit does not add to it, because a row leaves the window
-when F takes it. The two key-body arrays (64 x 111 bits each) exist only
-because a new stripe rewrites the key entry whole. Moving the newest stripe
-pointer into the side RAM would make key entries write-once and remove both
-arrays, at the price of a side word of about 20 bits instead of 5. That change
-has not been made.
+when F takes it. The key bodies in the walk results and in the key records
+(111 bits of each word) exist only because a new stripe rewrites the key entry
+whole. Moving the newest stripe pointer into the side RAM would make key
+entries write-once and remove them, at the price of a side word of about 20
+bits instead of 5. That change has not been made.
 
 Timing
 ------

@@ -222,6 +222,11 @@ module qae_fv_hash_rob
     `QAE_FV_ASSUME(AllocSynthDone, alloc_valid_i[i] && alloc_synth_i[i], alloc_done_i[i])
   end
 
+  // Results released from a slot, which only the head slot can have
+  function automatic logic [RobPosW-1:0] released(logic [SlotW-1:0] slot);
+    return (slot == u_dut.head_q[SlotW-1:0]) ? u_dut.head_rel_q : '0;
+  endfunction
+
   // A walk lane sends the groups of its own slots in ring order, within the
   // slot's eight columns, and nothing after the slot's last group
   for (genvar l = 0; l < WalkLanes; l++) begin : g_group_rules
@@ -242,7 +247,7 @@ module qae_fv_hash_rob
     // An unmatched probe has no other result
     `QAE_FV_ASSUME(GroupSynth, group_valid_i[l] && group_i[l].synth,
                    (group_i[l].count == 3'd1) && group_i[l].done && (group_i[l].pos == '0)
-                   && (u_dut.released_q[slot] == '0) && (!armed_q || p_done_q || (slot != p_slot_q) || (p_written_q == '0)))
+                   && (released(slot) == '0) && (!armed_q || p_done_q || (slot != p_slot_q) || (p_written_q == '0)))
     for (genvar m = l + 1; m < WalkLanes; m++) begin : g_other
       `QAE_FV_ASSUME(GroupOwnSlot, group_valid_i[l] && group_valid_i[m],
                      slot != group_i[m].slot)
@@ -358,10 +363,10 @@ module qae_fv_hash_rob
   // than its columns, and a synthetic result is the slot's only one
   function automatic logic slot_ok(logic [SlotW-1:0] slot);
     if ({1'b0, SlotW'(slot - head)} >= used) return 1'b1;
-    return ((slot == head) || (u_dut.released_q[slot] == '0))
-        && (RobPosW'(u_dut.written_q[slot] - u_dut.released_q[slot]) <= RobPosW'(RobCols))
+    return ((slot == head) || (released(slot) == '0))
+        && (RobPosW'(u_dut.written_q[slot] - released(slot)) <= RobPosW'(RobCols))
         && (!u_dut.synth_q[slot] || (u_dut.done_q[slot] && (u_dut.written_q[slot] == 4'd1)
-        && (u_dut.released_q[slot] <= 4'd1)));
+        && (released(slot) <= 4'd1)));
   endfunction
 
 `ifdef QAE_FV_EVERY_SLOT
@@ -372,7 +377,7 @@ module qae_fv_hash_rob
 
   `QAE_FV_ASSERT(InvTrackedSlot, p_live,
                  (u_dut.written_q[p_slot_q] == RobPosW'(p_written_q))
-                 && (u_dut.released_q[p_slot_q] == RobPosW'(p_released))
+                 && (released(p_slot_q) == RobPosW'(p_released))
                  && (u_dut.done_q[p_slot_q] == p_done_q) && (u_dut.synth_q[p_slot_q] == p_synth_q)
                  && (CountW'(p_written_q - p_released) <= CountW'(RobCols))
                  && (!p_synth_q || (p_written_q == CountW'(1))))
