@@ -432,9 +432,8 @@ The table is not changed, so a probe or another dump can follow.
 
 A dump costs one read of an occupied directory row every four cycles or the
 time of its walks, whichever is longer. An empty table dumps in 6 cycles and
-scans in 4 (it took about 4,100 before the occupancy bits). A table near 50%
-load dumps at 2.7 records per cycle, and a table full of one key, whose rows
-sit in one bucket, at 4.0.
+scans in 4. A table near 50% load dumps at 2.7 records per cycle, and a table
+full of one key, whose rows sit in one bucket, at 4.0.
 
 Sizes and why
 -------------
@@ -520,14 +519,18 @@ in both unit testbenches. In the earlier trial the same rule brought the worst
 path of qae_hash_commit to 2,004 ps, ending at the directory write ports of
 the write sets.
 
-The other half of the timing problem is size. Before mapping, the window, the
-commit records and the slot state of the reorder buffer are flop arrays read
-and written at several indices per cycle, and a full-size synthesis of
-qae_hash has not finished. We took one step. An insert walk now runs in the
-lane given by the low bits of its window slot, so each window slot hears from
-exactly one lane and the walk results need no write multiplexer across the
-eight lanes. The commit records, the fetch reads of the window and the slot
-state of the reorder buffer are unchanged.
+The other half of the timing problem is size. The window, the commit records
+and the slot state of the reorder buffer used to be flop arrays read and
+written at several indices per cycle. An insert walk runs in the lane given by
+the low bits of its window slot, so each window slot hears from exactly one
+lane. The commit reads its rows, walk results and key records from small RAMs
+(Inserts, Sizes and why), and the flop arrays left in the window hold only
+what the window compare needs. In the reorder buffer only the head slot can
+be partly released, because release moves past a slot only when it retires,
+so one release count replaces the 256 per-slot counts, and a landing group
+writes its slot's result count without reading it.
+
+SYNTH_FIGURES
 
 Phases, flush and clear
 -----------------------
@@ -590,8 +593,23 @@ port count from the first result beat to the last.
      - 2.70 records per cycle
      - hash_dump_uniform
    * - dump of 32,768 rows of one key, dump port ready
-     - 2.66 records per cycle
+     - 3.98 records per cycle
      - hash_dump_one_key_full
+   * - dump and scan of an empty table
+     - 6 and 4 cycles
+     - hash_clear_empty
+   * - dump and scan of 12 keys
+     - 47 and 38 cycles
+     - hash_clear_sparse
+   * - clear after reset, of an empty table, of 12 keys, of 3,000 keys
+     - 1,026, 2, 9 and 935 cycles until ready_o
+     - hash_clear_loaded, hash_clear_empty, hash_clear_sparse
+
+Before the occupancy bits, an empty table took 4,101 cycles to dump and
+4,099 to scan, the dump of hash_dump (540 records) took 4,107 cycles against
+577 now, the scan of hash_stream_scan 4,099 against 1,000, and the dump of one
+key 12,301 cycles (2.66 records per cycle), while every clear took 1,024
+cycles.
 
 The setups with the result port ready in 90% of cycles for the uniform and
 skewed probes were not rerun after the stripe links went in.
