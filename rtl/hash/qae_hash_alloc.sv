@@ -5,7 +5,9 @@
 // Entries are handed out in index order to up to two requests per cycle, the
 // second request placed after what the first one got. A request larger than
 // what is left is cut to the rest, and a request that finds nothing left
-// fails, which marks the capacity boundary.
+// fails, which marks the capacity boundary. Two requests come together only
+// while pair_ok_o says that both fit whole, so the second one is never cut
+// and its base follows from the first request alone.
 module qae_hash_alloc
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -25,20 +27,24 @@ module qae_hash_alloc
     input  logic                     second_take_i,
     output entry_idx_t               second_base_o,
     output logic       [        2:0] second_grant_o,
-    output logic                     second_fail_o
+    output logic                     pair_ok_o
 );
 
   localparam int unsigned SmallW = 4;
   localparam int unsigned CountW = EntryIdxW + 1;
 
+  // A pair taken from the window reaches the allocator behind at most two
+  // pairs, which use up to 16 entries, and both its rows must then fit whole
+  localparam int unsigned PairRoom = 24;
+
   logic       [CountW-1:0] ptr_q;
   logic       [CountW-1:0] avail_q;
   logic       [SmallW-1:0] small_q;
   entry_idx_t [       4:1] step_q;
-  logic       [SmallW-1:0] small_second;
   logic       [       3:0] used;
   logic       [CountW-1:0] avail_d;
   entry_idx_t [       4:1] step_d;
+  logic                    pair_ok_q;
 
   // Grants are decided on the entries left, saturated at 15. A request is at
   // most four entries, so the saturated count decides exactly as the full one.
@@ -56,13 +62,12 @@ module qae_hash_alloc
   assign first_fail_o   = (first_need_i != '0) && (small_q == '0);
   assign first_base_o   = ptr_q[EntryIdxW-1:0];
 
-  assign small_second   = small_q - SmallW'(first_grant_o);
-  assign second_grant_o = cut(second_need_i, small_second);
-  assign second_fail_o  = (second_need_i != '0) && (small_second == '0);
+  assign second_grant_o = second_need_i;
+  assign pair_ok_o      = pair_ok_q;
 
   // The second base is one of the pointer steps kept ready
   always_comb begin
-    unique case (first_grant_o)
+    unique case (first_need_i)
       3'd1: second_base_o = step_q[1];
       3'd2: second_base_o = step_q[2];
       3'd3: second_base_o = step_q[3];
@@ -72,7 +77,7 @@ module qae_hash_alloc
   end
 
   assign used = (first_take_i ? 4'(first_grant_o) : 4'd0)
-              + (second_take_i ? 4'(second_grant_o) : 4'd0);
+              + (second_take_i ? 4'(second_need_i) : 4'd0);
 
   always_comb begin
     for (int unsigned k = 1; k <= 4; k++) begin
@@ -89,18 +94,21 @@ module qae_hash_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ptr_q   <= '0;
+      ptr_q <= '0;
       avail_q <= '0;
       small_q <= '0;
+      pair_ok_q <= 1'b0;
       for (int unsigned k = 1; k <= 4; k++) step_q[k] <= entry_idx_t'(k);
     end else if (flush_i || clear_i) begin
-      ptr_q   <= '0;
+      ptr_q <= '0;
       avail_q <= '0;
       small_q <= '0;
+      pair_ok_q <= 1'b0;
       for (int unsigned k = 1; k <= 4; k++) step_q[k] <= entry_idx_t'(k);
     end else begin
-      avail_q <= avail_d;
-      small_q <= saturate(avail_d);
+      avail_q   <= avail_d;
+      small_q   <= saturate(avail_d);
+      pair_ok_q <= avail_d >= CountW'(PairRoom);
       if (!start_i) begin
         ptr_q <= ptr_q + CountW'(used);
         for (int unsigned k = 1; k <= 4; k++) step_q[k] <= step_d[k];
@@ -109,7 +117,7 @@ module qae_hash_alloc
   end
 
   `QAE_ASSERT(SecondAfterFirst, second_take_i |-> first_take_i)
-  `QAE_ASSERT(NoTakeOnFail, !(first_take_i && first_fail_o) && !(second_take_i && second_fail_o))
+  `QAE_ASSERT(NoTakeOnFail, !(first_take_i && first_fail_o))
   `QAE_ASSERT(PointerMonotonic, (!flush_i && !clear_i) |=> (ptr_q >= $past(ptr_q)))
   `QAE_ASSERT(WithinTable, (ptr_q + CountW'(used)) <= CountW'(TableEntries))
   `QAE_ASSERT(
@@ -121,6 +129,9 @@ module qae_hash_alloc
       RestMatchesPointer,
       (!start_i && !clear_i && !flush_i && used != '0) |-> ((ptr_q + avail_q) == capacity_i))
   `QAE_COVER(CutStripe, first_take_i && first_grant_o != first_need_i)
-  `QAE_COVER(BoundaryOnSecond, second_fail_o && !first_fail_o && first_take_i)
+  `QAE_ASSERT(
+      PairFitsWhole,
+      second_take_i |-> ((first_grant_o == first_need_i) && (small_q >= SmallW'(first_need_i) + SmallW'(second_need_i))))
+  `QAE_COVER(PairNearEnd, second_take_i && !pair_ok_q)
 
 endmodule

@@ -25,6 +25,7 @@ module qae_hash_commit
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [          1:0]                take_i,
     output logic                                      take_ready_o,
+    output logic                                      pair_ok_o,
     input  ins_slot_t  [          1:0]                slot_i,
     input  ins_seq_t                                  seq_i,
     input  ins_link_t  [          1:0]                link_i,
@@ -450,19 +451,24 @@ module qae_hash_commit
   view_t            first_view;
   view_t            second_view;
   outcome_t         first_out;
+  outcome_t         partner_out;
   outcome_t         second_out;
   entry_idx_t       first_base;
   entry_idx_t       second_base;
   logic       [2:0] first_grant;
   logic       [2:0] second_grant;
   logic             first_fail;
-  logic             second_fail;
   logic       [1:0] resolve;
   logic       [1:0] commit;
 
   assign first_view  = row_view(look_row_q[0], look_early_q[0], 1'b0, '0);
   assign first_out   = row_outcome(look_row_q[0], first_view, first_base, first_grant);
-  assign second_view = row_view(look_row_q[1], look_early_q[1], 1'b1, first_out);
+
+  // The second row of a pair takes the first row's outcome with the full
+  // grant, which is what the first row gets in a pair, so the hand-over does
+  // not wait for the allocator
+  assign partner_out = row_outcome(look_row_q[0], first_view, first_base, first_view.need);
+  assign second_view = row_view(look_row_q[1], look_early_q[1], 1'b1, partner_out);
   assign second_out  = row_outcome(look_row_q[1], second_view, second_base, second_grant);
 
   qae_hash_alloc u_alloc (
@@ -481,7 +487,7 @@ module qae_hash_commit
       .second_take_i (commit[1]),
       .second_base_o (second_base),
       .second_grant_o(second_grant),
-      .second_fail_o (second_fail)
+      .pair_ok_o     (pair_ok_o)
   );
 
   logic wset_ready;
@@ -495,7 +501,7 @@ module qae_hash_commit
   // The first failing row and every row after it are squashed
   assign resolve = go ? look_valid_q : 2'b00;
   assign commit[0] = !full_q && resolve[0] && !first_fail;
-  assign commit[1] = commit[0] && resolve[1] && !second_fail;
+  assign commit[1] = commit[0] && resolve[1];
 
   // ---------------------------------------------------------------------------
   // Writes of the committed rows
@@ -706,9 +712,6 @@ module qae_hash_commit
       if (!full_q && resolve[0] && first_fail) begin
         full_q     <= 1'b1;
         full_row_q <= look_row_q[0].row;
-      end else if (!full_q && resolve[1] && commit[0] && second_fail) begin
-        full_q     <= 1'b1;
-        full_row_q <= look_row_q[1].row;
       end
       build_rows_q <= build_rows_q + 32'(commit[0] && !first_view.is_null)
                     + 32'(commit[1] && !second_view.is_null);
@@ -760,6 +763,6 @@ module qae_hash_commit
   `QAE_COVER(
       KeyFromWrittenPair,
       advance && fetch_valid_q[0] && fetch_src[0].kp_valid && wrote_q != '0 && (wrote_slot_q[0] == fetch_src[0].kp_slot || wrote_slot_q[1] == fetch_src[0].kp_slot))
-  `QAE_COVER(Boundary, resolve[0] && (first_fail || second_fail))
+  `QAE_COVER(Boundary, resolve[0] && first_fail)
 
 endmodule

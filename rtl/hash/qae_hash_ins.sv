@@ -292,6 +292,7 @@ module qae_hash_ins
 
   logic       [1:0] res_ready;
   logic             take_ready;
+  logic             pair_ok;
   ins_link_t  [1:0] res_link;
   ins_row_t   [1:0] res_row;
   ins_found_t [1:0] res_found;
@@ -312,7 +313,7 @@ module qae_hash_ins
       end
     end
     resolve[0] = take_ready && res_ready[0];
-    resolve[1] = resolve[0] && res_ready[1];
+    resolve[1] = resolve[0] && res_ready[1] && (pair_ok || dropping);
   end
 
   always_comb begin
@@ -464,6 +465,7 @@ module qae_hash_ins
       .cfg_i       (cfg_i),
       .take_i      (resolve),
       .take_ready_o(take_ready),
+      .pair_ok_o   (pair_ok),
       .slot_i      (res_slot),
       .seq_i       (res_seq_q),
       .link_i      (res_link),
