@@ -50,9 +50,10 @@ Source files
    * - qae_hash_bank.sv
      - one entry bank and its side RAM, with the lane arbiter
    * - qae_hash_dir.sv
-     - the directory banks, their arbiters and the clear sweep
+     - the directory banks, their arbiters, the occupancy bits and the clear
+       sweep
    * - qae_hash_ins.sv
-     - insert window, key and bucket compare, walk dispatch
+     - insert window, key and bucket compare, walk dispatch, window RAMs
    * - qae_hash_commit.sv
      - three-stage commit of build rows, forwarding, null-key build results,
        build status
@@ -176,7 +177,11 @@ A link is 18 bits: the first entry of the stripe in [14:0], its size minus
 one in [16:15] and a valid bit in [17].
 
 A directory entry is 16 bits, the head index in [14:0] and a valid bit in
-[15]. The side word of a key entry is 5 bits: fill_m1 in [1:0] (rows in the
+[15]. Beside the directory we keep one occupancy bit per directory row
+(DirRows = 1,024 bits at full size). A row's bit is set when the commit plans
+a bucket-head write to any bank of that row and cleared when the clear sweep
+clears the row, so a row whose bit is clear holds no valid head. Reset sets
+every bit, because the RAM contents are unknown then. The side word of a key entry is 5 bits: fill_m1 in [1:0] (rows in the
 newest stripe minus one), size_m1 in [3:2] (entries of the newest stripe minus
 one) and the match bit in [4]. Side words of duplicate entries are never
 written or read, so the entry kind is implied by how a walk reached the
@@ -285,12 +290,18 @@ decides its bucket head is named by the bucket compare.
 
 At commit each row gets its key state from the youngest older row of its key
 (or from its walk) and its bucket head from the youngest older row of its
-bucket (or from its walk). The commit is three stages deep. F copies the two
-rows out of the window and frees their slots. L reads the commit record of the
-older row and notes whether that row is in the pair now resolving in R, whose
-records are not written yet. R then takes the state from the first row of its
-own pair, from the pair that resolved just before it (kept in R's own
-registers), or from what L read, in that order. The only loop left in a cycle
+bucket (or from its walk). The commit is three stages deep. F reads the two
+rows from the window RAMs and frees their slots. L reads the commit record of
+the older row and notes whether that row is in the pair now resolving in R,
+whose records are not written yet. R then takes the state from the first row
+of its own pair, from the pair that resolved just before it (kept in R's own
+registers), or from what L read, in that order.
+
+The key records are read from RAM in the cycle F takes the pair, so a record
+written in that same cycle is missed by the read. L therefore takes the key
+state of a row from the outcome registers of the pair that committed one
+cycle earlier when the slots match, and from the RAM otherwise. Bucket heads
+are only 16 bits per slot and stay in flops. The only loop left in a cycle
 is the allocator and the hand-over from the first row of a pair to the
 second. A hot key still commits two rows per cycle because each pair takes
 its state from the pair just ahead. Then:
@@ -386,10 +397,13 @@ Match bits and scan
 -------------------
 
 A match bit lives in the side word of the key entry. It is cleared when the key
-entry is allocated, so only the directory needs the clear sweep
-(DirRows = 1,024 cycles at full size). A scan reads one row of every directory
-bank at a time and hands each bucket with a valid head to a lane as a walk with
-its own slot. The walk visits every key of the chain and, when the key's match
+entry is allocated, so only the directory needs the clear sweep. The sweep
+visits only the rows whose occupancy bit is set, one row per cycle, and picks
+the next occupied word of 32 rows with a priority encoder. The first clear
+after reset sweeps all 1,024 rows, and a clear of an empty table takes two
+cycles. A scan walks the occupancy bits the same way, reads one occupied row
+of every directory bank at a time and hands each bucket with a valid head to
+a lane as a walk with its own slot. The walk visits every key of the chain and, when the key's match
 bit is clear or scan_unmatched_only is not set, emits (null, row, payload) for
 the key entry and every stripe.
 
@@ -416,10 +430,10 @@ together on dump_ready_i. When the scan has finished and every lane is idle,
 a beat with eos and no lanes follows, and done_o pulses when it is taken.
 The table is not changed, so a probe or another dump can follow.
 
-A dump costs one directory row read every four cycles or the time of its
-walks, whichever is longer. An empty table at full size still takes about
-4,100 cycles. Tables near 50% load or full of one key dump at 2.7 records
-per cycle.
+A dump costs one read of an occupied directory row every four cycles or the
+time of its walks, whichever is longer. An empty table dumps in 6 cycles and
+scans in 4. A table near 50% load dumps at 2.7 records per cycle, and a table
+full of one key, whose rows sit in one bucket, at 4.0.
 
 Sizes and why
 -------------
@@ -463,20 +477,25 @@ Sizes and why
      - rows wait in order for the slowest walk, with walk tails near 30 cycles
        (32 gave 1.74 rows per cycle on a uniform build, 64 gives 1.99)
 
-The window is kept in flops because every row is compared with all of it
-each cycle and up to eight lanes write walk results into it in one cycle. Per
-slot it holds the key (128 bits), bucket, row and payload (111 bits), the walk
-result with its key body and older links (about 220 bits) and the commit
-record with its key body and links (about 220 bits), some 44 Kbit in all, of
-which the older links take 7 Kbit.
+Only what is compared with every row each cycle stays in flops: the key and
+bucket of each slot (142 bits) and the slots of the older row of the same key
+and bucket (14 bits). Everything the commit reads for two rows at a time is
+in small RAMs behind the wrapper. The row itself (239 bits) sits in two RAMs
+of 32 words, one per slot parity, since the two rows of a pair are in
+consecutive slots. The walk results (163 bits with the key body, and 54 bits
+of older links reported one step later) sit in two RAMs per lane of eight
+words, because slot j only hears from lane j mod 8. The key records of the
+commit (200 bits) take four RAMs of 32 words, one per slot parity for each of
+the two rows that read them. Bucket heads stay in a 64 by 16 bit flop
+array.
 
 We looked at a smaller window. Its depth is set by the walk tails above, and
 the three-stage commit does not add to it, because a row leaves the window
-when F takes it. The two key-body arrays (64 x 111 bits each) exist only
-because a new stripe rewrites the key entry whole. Moving the newest stripe
-pointer into the side RAM would make key entries write-once and remove both
-arrays, at the price of a side word of about 20 bits instead of 5. That change
-has not been made.
+when F takes it. The key bodies in the walk results and in the key records
+(111 bits of each word) exist only because a new stripe rewrites the key entry
+whole. Moving the newest stripe pointer into the side RAM would make key
+entries write-once and remove them, at the price of a side word of about 20
+bits instead of 5. That change has not been made.
 
 Timing
 ------
@@ -500,14 +519,18 @@ in both unit testbenches. In the earlier trial the same rule brought the worst
 path of qae_hash_commit to 2,004 ps, ending at the directory write ports of
 the write sets.
 
-The other half of the timing problem is size. Before mapping, the window, the
-commit records and the slot state of the reorder buffer are flop arrays read
-and written at several indices per cycle, and a full-size synthesis of
-qae_hash has not finished. We took one step. An insert walk now runs in the
-lane given by the low bits of its window slot, so each window slot hears from
-exactly one lane and the walk results need no write multiplexer across the
-eight lanes. The commit records, the fetch reads of the window and the slot
-state of the reorder buffer are unchanged.
+The other half of the timing problem is size. The window, the commit records
+and the slot state of the reorder buffer used to be flop arrays read and
+written at several indices per cycle. An insert walk runs in the lane given by
+the low bits of its window slot, so each window slot hears from exactly one
+lane. The commit reads its rows, walk results and key records from small RAMs
+(Inserts, Sizes and why), and the flop arrays left in the window hold only
+what the window compare needs. In the reorder buffer only the head slot can
+be partly released, because release moves past a slot only when it retires,
+so one release count replaces the 256 per-slot counts, and a landing group
+writes its slot's result count without reading it.
+
+SYNTH_FIGURES
 
 Phases, flush and clear
 -----------------------
@@ -570,8 +593,23 @@ port count from the first result beat to the last.
      - 2.70 records per cycle
      - hash_dump_uniform
    * - dump of 32,768 rows of one key, dump port ready
-     - 2.66 records per cycle
+     - 3.98 records per cycle
      - hash_dump_one_key_full
+   * - dump and scan of an empty table
+     - 6 and 4 cycles
+     - hash_clear_empty
+   * - dump and scan of 12 keys
+     - 47 and 38 cycles
+     - hash_clear_sparse
+   * - clear after reset, of an empty table, of 12 keys, of 3,000 keys
+     - 1,026, 2, 9 and 935 cycles until ready_o
+     - hash_clear_loaded, hash_clear_empty, hash_clear_sparse
+
+Before the occupancy bits, an empty table took 4,101 cycles to dump and
+4,099 to scan, the dump of hash_dump (540 records) took 4,107 cycles against
+577 now, the scan of hash_stream_scan 4,099 against 1,000, and the dump of one
+key 12,301 cycles (2.66 records per cycle), while every clear took 1,024
+cycles.
 
 The setups with the result port ready in 90% of cycles for the uniform and
 skewed probes were not rerun after the stripe links went in.
