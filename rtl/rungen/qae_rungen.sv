@@ -63,12 +63,18 @@ module qae_rungen
   // Blocks and the bitonic network
   // ---------------------------------------------------------------------------
 
-  logic   block_valid;
-  logic   block_ready;
-  block_t block;
-  logic   sorted_valid;
-  logic   sorted_ready;
-  block_t sorted;
+  logic block_valid;
+  logic block_pop;
+  block_desc_t block;
+  logic word_read;
+  sort_rec_t [1:0] ring_word;
+  logic [Levels:0] word_valid;
+  logic [Levels:0] word_ready;
+  // The levels pass words straight through when bypassed, and Verilator sees
+  // the array as one signal, which it reports as a loop
+  /* verilator lint_off UNOPTFLAT */
+  run_word_t word[Levels+1];
+  /* verilator lint_on UNOPTFLAT */
 
   qae_rungen_intake u_intake (
       .clk_i        (clk_i),
@@ -80,57 +86,27 @@ module qae_rungen
       .key_ready_o  (key_ready_o),
       .key_i        (key_i),
       .block_valid_o(block_valid),
-      .block_ready_i(block_ready),
+      .block_pop_i  (block_pop),
       .block_o      (block),
+      .word_read_i  (word_read),
+      .word_o       (ring_word),
       .empty_job_o  (empty_job),
       .records_o    (records_o)
   );
 
   qae_rungen_bitonic u_bitonic (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear),
-      .in_valid_i (block_valid),
-      .in_ready_o (block_ready),
-      .in_i       (block),
-      .out_valid_o(sorted_valid),
-      .out_ready_i(sorted_ready),
-      .out_o      (sorted)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .block_valid_i(block_valid),
+      .block_pop_o  (block_pop),
+      .block_i      (block),
+      .word_read_o  (word_read),
+      .word_i       (ring_word),
+      .out_valid_o  (word_valid[0]),
+      .out_ready_i  (word_ready[0]),
+      .out_o        (word[0])
   );
-
-  // Sorted block to words, two records per cycle
-  logic [Levels:0] word_valid;
-  logic [Levels:0] word_ready;
-  // The levels pass words straight through when bypassed, and Verilator sees
-  // the array as one signal, which it reports as a loop
-  /* verilator lint_off UNOPTFLAT */
-  run_word_t word[Levels+1];
-  /* verilator lint_on UNOPTFLAT */
-  logic [2:0] word_index_q;
-  logic [BlockW-1:0] next_pair;
-
-  assign next_pair = BlockW'({word_index_q, 1'b0}) + BlockW'(2);
-  assign word_valid[0] = sorted_valid;
-  assign sorted_ready = word_ready[0] && word[0].last;
-
-  always_comb begin
-    word[0].rec[0]  = sorted.rec[{word_index_q, 1'b0}].rec;
-    word[0].rec[1]  = sorted.rec[{word_index_q, 1'b1}].rec;
-    word[0].second  = next_pair <= sorted.count;
-    word[0].last    = next_pair >= sorted.count;
-    word[0].run_end = word[0].last && sorted.run_end;
-    word[0].job_end = word[0].last && sorted.job_end;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_index_q <= '0;
-    end else if (clear) begin
-      word_index_q <= '0;
-    end else if (word_valid[0] && word_ready[0]) begin
-      word_index_q <= word[0].last ? '0 : word_index_q + 3'd1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Merge levels

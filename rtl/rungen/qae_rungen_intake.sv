@@ -1,38 +1,48 @@
 `include "qae_assert.svh"
 
-// Gathers key records into blocks of 16 for the bitonic network. Records
-// land in a ring of two blocks, so a beat may straddle a block boundary. A
-// full block waits until a later record or the end of the stream arrives,
-// because only then do we know whether it ends the job.
+// Gathers key records into blocks of 16 for the sorter. Beats of up to four
+// records collect in a small stage and leave it as words of two records for
+// a ring of two blocks in RAM. A block is announced once we know whether it
+// ends the job, which a full block only learns from a later record or the
+// end of the stream.
 module qae_rungen_intake
   import qae_pkg::*;
   import qae_rungen_pkg::*;
 #(
     parameter int unsigned RunLeftW = $clog2(RunRecords + 1)
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     clear_i,
-    input  logic                     start_i,
-    input  logic      [RunLeftW-1:0] run_records_i,
-    input  logic                     key_valid_i,
-    output logic                     key_ready_o,
-    input  key_beat_t                key_i,
-    output logic                     block_valid_o,
-    input  logic                     block_ready_i,
-    output block_t                   block_o,
-    output logic                     empty_job_o,
-    output logic      [        31:0] records_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  logic                       start_i,
+    input  logic        [RunLeftW-1:0] run_records_i,
+    input  logic                       key_valid_i,
+    output logic                       key_ready_o,
+    input  key_beat_t                  key_i,
+    output logic                       block_valid_o,
+    input  logic                       block_pop_i,
+    output block_desc_t                block_o,
+    input  logic                       word_read_i,
+    output sort_rec_t   [         1:0] word_o,
+    output logic                       empty_job_o,
+    output logic        [        31:0] records_o
 );
 
-  localparam int unsigned Slots = 2 * BlockRecords;
-  localparam int unsigned SlotW = $clog2(Slots);
-  localparam int unsigned FillW = $clog2(Slots + 1);
+  localparam int unsigned StageRecords = 6;
+  localparam int unsigned StageW = $clog2(StageRecords + 1);
+  localparam int unsigned RingWords = BlockRecords;
+  localparam int unsigned RingPtrW = $clog2(RingWords);
+  localparam int unsigned RingCountW = $clog2(RingWords + 1);
+  localparam int unsigned BlockWords = BlockRecords / 2;
 
-  sort_rec_t slot_q[Slots];
-  logic [SlotW-1:0] write_ptr_q;
-  logic head_q;
-  logic [FillW-1:0] fill_q;
+  sort_rec_t [StageRecords-1:0] stage_q;
+  logic [StageW-1:0] held_q;
+  logic [RingPtrW-1:0] write_ptr_q;
+  logic [RingPtrW-1:0] read_ptr_q;
+  logic [RingCountW-1:0] ring_count_q;
+  logic [$clog2(BlockWords+1)-1:0] block_words_q;
+  logic [BlockW-1:0] block_records_q;
+  logic pending_q;
   logic [RunLeftW-1:0] run_left_q;
   logic [RunLeftW-1:0] run_records_q;
   logic open_q;
@@ -41,14 +51,15 @@ module qae_rungen_intake
 
   logic take;
   logic [2:0] lanes;
-  logic emit;
-  logic full_head;
-  logic [BlockW-1:0] emit_count;
-  logic run_end;
+  logic write;
+  logic [1:0] drain;
+  logic [StageW-1:0] kept;
+  logic final_word;
+  logic block_full;
+  logic announce;
   logic job_end;
-
-  assign key_ready_o = open_q && !eos_q && fill_q <= FillW'(Slots - Lanes);
-  assign take = key_valid_i && key_ready_o;
+  logic desc_ready;
+  block_desc_t desc;
 
   always_comb begin
     lanes = '0;
@@ -57,77 +68,140 @@ module qae_rungen_intake
     end
   end
 
-  // Block decision
-  assign full_head = fill_q >= FillW'(BlockRecords);
-  assign emit_count = full_head ? BlockW'(BlockRecords) : BlockW'(fill_q);
-  assign block_valid_o = (full_head && (fill_q > FillW'(BlockRecords) || eos_q)) ||
-      (eos_q && fill_q != '0);
-  assign emit = block_valid_o && block_ready_i;
-  assign job_end = eos_q && fill_q <= FillW'(BlockRecords);
-  assign run_end = job_end || RunLeftW'(emit_count) == run_left_q;
+  // ---------------------------------------------------------------------------
+  // Stage: two records leave per cycle, a beat of four enters when it fits
+  // ---------------------------------------------------------------------------
 
-  always_comb begin
-    block_o.count   = emit_count;
-    block_o.run_end = run_end;
-    block_o.job_end = job_end;
-    for (int unsigned i = 0; i < BlockRecords; i++) begin
-      block_o.rec[i].rec = slot_q[{head_q, 4'(i)}];
-      block_o.rec[i].pad = BlockW'(i) >= emit_count;
-      if (block_o.rec[i].pad) begin
-        block_o.rec[i].rec = '0;
-      end
-    end
-  end
+  assign write = ring_count_q != RingCountW'(RingWords) && !pending_q &&
+      (held_q >= StageW'(2) || (eos_q && held_q != '0));
+  assign drain = !write ? 2'd0 : (held_q == StageW'(1)) ? 2'd1 : 2'd2;
+  assign kept = held_q - StageW'(drain);
 
-  assign empty_job_o = eos_q && fill_q == '0 && records_q == '0 && open_q;
-  assign records_o   = records_q;
+  assign key_ready_o = open_q && !eos_q && kept <= StageW'(StageRecords - Lanes);
+  assign take = key_valid_i && key_ready_o;
 
-  // Ring
   always_ff @(posedge clk_i) begin
-    if (take) begin
+    for (int unsigned i = 0; i < StageRecords; i++) begin
+      if (i + 2 < StageRecords) begin
+        stage_q[i] <= (drain == 2'd2) ? stage_q[i+2] : (drain == 2'd1) ? stage_q[i+1] : stage_q[i];
+      end else if (i + 1 < StageRecords) begin
+        stage_q[i] <= (drain == 2'd1) ? stage_q[i+1] : stage_q[i];
+      end
       for (int unsigned l = 0; l < Lanes; l++) begin
-        if (key_i.valid[l]) begin
-          slot_q[write_ptr_q+SlotW'(l)].key_bytes <= {<<8{key_i.rec[l].key}};
-          slot_q[write_ptr_q+SlotW'(l)].row_id    <= key_i.rec[l].row_id;
-          slot_q[write_ptr_q+SlotW'(l)].rsvd      <= '0;
-          slot_q[write_ptr_q+SlotW'(l)].payload   <= key_i.rec[l].payload;
+        if (take && key_i.valid[l] && StageW'(i) == kept + StageW'(l)) begin
+          stage_q[i].key_bytes <= {<<8{key_i.rec[l].key}};
+          stage_q[i].row_id    <= key_i.rec[l].row_id;
+          stage_q[i].rsvd      <= '0;
+          stage_q[i].payload   <= key_i.rec[l].payload;
         end
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Ring of words and block descriptors
+  // ---------------------------------------------------------------------------
+
+  qae_ram_1r1w #(
+      .Width(2 * $bits(sort_rec_t)),
+      .Depth(RingWords)
+  ) u_ring (
+      .clk_i  (clk_i),
+      .re_i   (word_read_i),
+      .raddr_i(read_ptr_q),
+      .rdata_o(word_o),
+      .we_i   (write),
+      .waddr_i(write_ptr_q),
+      .wdata_i(stage_q[1:0])
+  );
+
+  // A block ends after eight words or with the last word of the job. A full
+  // block waits as pending until the stage shows a later record or the end of
+  // the stream, so we know whether it ends the job.
+  assign final_word = write && eos_q && held_q <= StageW'(2);
+  assign block_full = write && !final_word && 32'(block_words_q) == BlockWords - 1;
+  assign job_end = final_word || (pending_q && eos_q && held_q == '0);
+  assign announce = job_end || (block_full && kept != '0) || (pending_q && held_q != '0);
+
+  always_comb begin
+    desc.count   = write ? block_records_q + BlockW'(drain) : block_records_q;
+    desc.job_end = job_end;
+    desc.run_end = job_end || RunLeftW'(desc.count) == run_left_q;
+  end
+
+  qae_fifo #(
+      .T    (block_desc_t),
+      .Depth(2)
+  ) u_blocks (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (announce),
+      .in_ready_o (desc_ready),
+      .in_data_i  (desc),
+      .out_valid_o(block_valid_o),
+      .out_ready_i(block_pop_i),
+      .out_data_o (block_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign empty_job_o = eos_q && held_q == '0 && records_q == '0 && open_q;
+  assign records_o   = records_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q   <= '0;
-      head_q        <= 1'b0;
-      fill_q        <= '0;
-      run_left_q    <= '0;
-      run_records_q <= '0;
-      open_q        <= 1'b0;
-      eos_q         <= 1'b0;
-      records_q     <= '0;
+      held_q          <= '0;
+      write_ptr_q     <= '0;
+      read_ptr_q      <= '0;
+      ring_count_q    <= '0;
+      block_words_q   <= '0;
+      block_records_q <= '0;
+      pending_q       <= 1'b0;
+      run_left_q      <= '0;
+      run_records_q   <= '0;
+      open_q          <= 1'b0;
+      eos_q           <= 1'b0;
+      records_q       <= '0;
     end else if (clear_i) begin
-      write_ptr_q   <= '0;
-      head_q        <= 1'b0;
-      fill_q        <= '0;
-      run_left_q    <= run_records_i;
-      run_records_q <= run_records_i;
-      open_q        <= start_i;
-      eos_q         <= 1'b0;
-      records_q     <= '0;
+      held_q          <= '0;
+      write_ptr_q     <= '0;
+      read_ptr_q      <= '0;
+      ring_count_q    <= '0;
+      block_words_q   <= '0;
+      block_records_q <= '0;
+      pending_q       <= 1'b0;
+      run_left_q      <= run_records_i;
+      run_records_q   <= run_records_i;
+      open_q          <= start_i;
+      eos_q           <= 1'b0;
+      records_q       <= '0;
     end else begin
+      held_q <= kept + (take ? StageW'(lanes) : '0);
       if (take) begin
-        write_ptr_q <= write_ptr_q + SlotW'(lanes);
-        records_q   <= records_q + 32'(lanes);
-        eos_q       <= key_i.eos;
+        records_q <= records_q + 32'(lanes);
+        eos_q     <= key_i.eos;
       end
-      fill_q <= fill_q + (take ? FillW'(lanes) : '0) - (emit ? FillW'(emit_count) : '0);
-      if (emit) begin
-        head_q     <= !head_q;
-        run_left_q <= run_end ? run_records_q : run_left_q - RunLeftW'(BlockRecords);
+      if (write) begin
+        write_ptr_q <= write_ptr_q + RingPtrW'(1);
+      end
+      if (word_read_i) begin
+        read_ptr_q <= read_ptr_q + RingPtrW'(1);
+      end
+      ring_count_q <= ring_count_q + RingCountW'(write) - RingCountW'(word_read_i);
+      if (announce) begin
+        block_words_q   <= '0;
+        block_records_q <= '0;
+        pending_q       <= 1'b0;
+        run_left_q      <= desc.run_end ? run_records_q : run_left_q - RunLeftW'(BlockRecords);
         if (job_end) begin
           open_q <= 1'b0;
         end
+      end else if (write) begin
+        pending_q       <= block_full;
+        block_words_q   <= block_words_q + 1'b1;
+        block_records_q <= block_records_q + BlockW'(drain);
       end
       if (empty_job_o) begin
         open_q <= 1'b0;
@@ -139,11 +213,11 @@ module qae_rungen_intake
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `QAE_ASSERT(BlockHeld, (block_valid_o && !block_ready_i && !clear_i) |=> (block_valid_o && $stable
-                         (block_o)))
   `QAE_ASSERT(LanesPacked, key_valid_i |-> (key_i.valid & (key_i.valid + 1'b1)) == '0)
   `QAE_ASSERT(EmptyBeatOnlyAtEos, key_valid_i |-> (key_i.valid != '0 || key_i.eos))
-  `QAE_ASSERT(FillBound, fill_q <= FillW'(Slots))
-  `QAE_ASSERT(RunBoundaryOnBlock, emit |-> RunLeftW'(emit_count) <= run_left_q)
+  `QAE_ASSERT(StageBound, held_q <= StageW'(StageRecords))
+  `QAE_ASSERT(AnnounceFits, announce |-> desc_ready)
+  `QAE_ASSERT(ReadOfWrittenWord, word_read_i |-> ring_count_q != '0)
+  `QAE_ASSERT(RunBoundaryOnBlock, announce |-> RunLeftW'(desc.count) <= run_left_q)
 
 endmodule

@@ -1,11 +1,12 @@
 `include "qae_assert.svh"
 
 // One merge level of the run generator. Sequences arrive as words and go to
-// buffers A and B in turn, except that a sequence ending a run goes to A
-// alone. Once A holds a whole sequence, a two-record merge node merges it with
-// the sequence streaming into B (or with an empty one), and a packer turns the
-// picks back into words. Two nodes take pairs in turn, so one fills its windows
-// and starts its comparisons while the other finishes.
+// sides A and B in turn, except that a sequence ending a run goes to A alone.
+// Both sides share one buffer of pages, so a level holds about one sequence
+// however unevenly the merge draws on its inputs. Once A holds a whole
+// sequence, a two-record merge node merges it with B while B streams in, and a
+// packer turns the picks back into words. Two nodes take pairs in turn, so one
+// fills its windows while the other finishes.
 module qae_rungen_level
   import qae_pkg::*;
   import qae_merge_pkg::merge_link_t;
@@ -26,11 +27,36 @@ module qae_rungen_level
     output run_word_t out_o
 );
 
-  localparam int unsigned PtrW = $clog2(Depth);
-  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned PageWords = Depth < MaxPageWords ? Depth : MaxPageWords;
+  localparam int unsigned Pages = Depth / PageWords + SparePages;
+  localparam int unsigned PageW = $clog2(Pages);
+  localparam int unsigned OffW = $clog2(PageWords);
+  localparam int unsigned CountW = $clog2(Pages * PageWords + 1);
+  localparam int unsigned RecW = RunWordW + 1;
   localparam int unsigned SideA = 0;
   localparam int unsigned SideB = 1;
   localparam int unsigned Nodes = 2;
+
+  // ---------------------------------------------------------------------------
+  // Pages
+  // ---------------------------------------------------------------------------
+
+  logic [Pages-1:0] free_q;
+  logic [PageW-1:0] free_page;
+  logic [1:0] page_push;
+  logic [1:0] page_pop;
+  logic [1:0] page_valid;
+  logic [1:0][PageW-1:0] page_head;
+  logic [1:0] page_list_ready;
+
+  always_comb begin
+    free_page = '0;
+    for (int p = Pages - 1; p >= 0; p--) begin
+      if (free_q[p]) begin
+        free_page = PageW'(p);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Buffer writes
@@ -38,13 +64,14 @@ module qae_rungen_level
 
   logic target_q;
   logic [RunWordW-1:0] seq_words_q;
-  logic [1:0][PtrW-1:0] write_ptr_q;
-  logic [1:0][PtrW-1:0] read_ptr_q;
+  logic [PageW-1:0] write_page_q;
+  logic [OffW-1:0] write_off_q;
   logic [1:0][CountW-1:0] count_q;
+  logic new_page;
+  logic [PageW-1:0] write_page;
+  logic take;
   logic [1:0] write;
   logic [1:0] read;
-  logic [1:0][2*$bits(sort_rec_t)-1:0] rdata;
-  logic take;
 
   logic [1:0] desc_push;
   logic [1:0] desc_ready;
@@ -53,9 +80,12 @@ module qae_rungen_level
   seq_desc_t desc_in;
   seq_desc_t desc[2];
 
+  // Every sequence starts a page of its own
+  assign new_page = write_off_q == '0;
+  assign write_page = new_page ? free_page : write_page_q;
+
   // A level above the run size passes words straight through
-  assign in_ready_o = bypass_i ? out_ready_i :
-      count_q[target_q] < CountW'(Depth) && desc_ready[target_q];
+  assign in_ready_o = bypass_i ? out_ready_i : (!new_page || free_q != '0) && desc_ready[target_q];
   assign take = !bypass_i && in_valid_i && in_ready_o;
 
   always_comb begin
@@ -63,6 +93,8 @@ module qae_rungen_level
     write[target_q] = take;
     desc_push = '0;
     desc_push[target_q] = take && in_i.last;
+    page_push = '0;
+    page_push[target_q] = take && new_page;
   end
 
   assign desc_in = '{
@@ -76,29 +108,64 @@ module qae_rungen_level
     if (!rst_ni) begin
       target_q    <= 1'(SideA);
       seq_words_q <= '0;
+      write_off_q <= '0;
     end else if (clear_i) begin
       target_q    <= 1'(SideA);
       seq_words_q <= '0;
+      write_off_q <= '0;
     end else if (take) begin
       seq_words_q <= in_i.last ? '0 : seq_words_q + RunWordW'(1);
+      write_off_q <= (in_i.last || write_off_q == OffW'(PageWords - 1)) ? '0 : write_off_q + OffW'(1);
       if (in_i.last) begin
         target_q <= (target_q == 1'(SideA) && !in_i.run_end) ? 1'(SideB) : 1'(SideA);
       end
     end
   end
 
-  for (genvar s = 0; s < 2; s++) begin : g_buffer
-    qae_ram_1r1w #(
-        .Width(2 * $bits(sort_rec_t)),
-        .Depth(Depth)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .re_i   (read[s]),
-        .raddr_i(read_ptr_q[s]),
-        .rdata_o(rdata[s]),
-        .we_i   (write[s]),
-        .waddr_i(write_ptr_q[s]),
-        .wdata_i(in_i.rec)
+  always_ff @(posedge clk_i) begin
+    if (take && new_page) begin
+      write_page_q <= free_page;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer and the lists of each side
+  // ---------------------------------------------------------------------------
+
+  logic read_side;
+  logic [2*$bits(sort_rec_t)-1:0] rdata;
+  logic [1:0][OffW-1:0] read_off_q;
+
+  qae_ram_1r1w #(
+      .Width(2 * $bits(sort_rec_t)),
+      .Depth(Pages * PageWords)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .re_i   (read != '0),
+      .raddr_i({page_head[read_side], read_off_q[read_side]}),
+      .rdata_o(rdata),
+      .we_i   (take),
+      .waddr_i({write_page, write_off_q}),
+      .wdata_i(in_i.rec)
+  );
+
+  for (genvar s = 0; s < 2; s++) begin : g_side
+    qae_fifo #(
+        .T    (logic [PageW-1:0]),
+        .Depth(Pages)
+    ) u_pages (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (clear_i),
+        .in_valid_i (page_push[s]),
+        .in_ready_o (page_list_ready[s]),
+        .in_data_i  (free_page),
+        .out_valid_o(page_valid[s]),
+        .out_ready_i(page_pop[s]),
+        .out_data_o (page_head[s]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     qae_fifo #(
@@ -121,21 +188,30 @@ module qae_rungen_level
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        write_ptr_q[s] <= '0;
-        read_ptr_q[s]  <= '0;
-        count_q[s]     <= '0;
+        count_q[s] <= '0;
       end else if (clear_i) begin
-        write_ptr_q[s] <= '0;
-        read_ptr_q[s]  <= '0;
-        count_q[s]     <= '0;
+        count_q[s] <= '0;
       end else begin
-        if (write[s]) begin
-          write_ptr_q[s] <= (write_ptr_q[s] == PtrW'(Depth - 1)) ? '0 : write_ptr_q[s] + PtrW'(1);
-        end
-        if (read[s]) begin
-          read_ptr_q[s] <= (read_ptr_q[s] == PtrW'(Depth - 1)) ? '0 : read_ptr_q[s] + PtrW'(1);
-        end
         count_q[s] <= count_q[s] + CountW'(write[s]) - CountW'(read[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else if (clear_i) begin
+      free_q <= '1;
+    end else begin
+      for (int unsigned p = 0; p < Pages; p++) begin
+        if (take && new_page && free_page == PageW'(p)) begin
+          free_q[p] <= 1'b0;
+        end
+        for (int unsigned s = 0; s < 2; s++) begin
+          if (page_pop[s] && page_head[s] == PageW'(p)) begin
+            free_q[p] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -152,32 +228,45 @@ module qae_rungen_level
   logic [Nodes-1:0] lone_end_q;
   logic [Nodes-1:0] run_end_q;
   logic [Nodes-1:0] job_end_q;
+  logic [Nodes-1:0] b_known_q;
+  logic [Nodes-1:0][RecW-1:0] left_q;
   logic [Nodes-1:0][RunWordW-1:0] a_words_q;
   logic [Nodes-1:0] a_odd_q;
   logic lone;
+  logic [1:0][RecW-1:0] desc_records;
 
   merge_link_t node_in[Nodes][2];
   logic [SpaceW-1:0] node_space[Nodes][2];
   merge_link_t node_out[Nodes];
   logic [SpaceW-1:0] out_space[Nodes];
+  // The node's own end is not used, the pair end is counted
+  /* verilator lint_off UNUSEDSIGNAL */
   merge_link_t picked;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign picked = node_out[out_turn_q];
 
   assign lone = desc[SideA].run_end;
   assign desc_pop[SideA] = start != '0;
 
+  for (genvar s = 0; s < 2; s++) begin : g_records
+    assign desc_records[s] = {desc[s].words, 1'b0} - RecW'(desc[s].odd);
+  end
+
+  // The pair ends with the pick of its last record, counted from the lengths
+  // of A and B, so the next node can send in the very next cycle
   always_comb begin
     start = '0;
     start[start_turn_q] = !active_q[start_turn_q] && desc_valid[SideA];
     finish = '0;
-    finish[out_turn_q] = active_q[out_turn_q] && picked.last;
+    finish[out_turn_q] = active_q[out_turn_q] && b_known_q[out_turn_q] && picked.count != '0 &&
+        left_q[out_turn_q] == RecW'(picked.count);
   end
 
   // ---------------------------------------------------------------------------
-  // Readers: each side reads its sequences in order for the pair that owns
-  // them, one word per cycle, only into room the node has left after the word
-  // that arrives in this cycle
+  // Reader: one word per cycle from either side, for the pair that owns it,
+  // only into room the node has left after the word arriving in this cycle.
+  // The node whose output is due goes first.
   // ---------------------------------------------------------------------------
 
   logic [1:0] owner_push;
@@ -185,17 +274,23 @@ module qae_rungen_level
   logic [1:0] owner;
   logic [1:0][RunWordW-1:0] words_read_q;
   logic [1:0] is_last;
-  logic [1:0] arrive_q;
-  logic [1:0] arrive_node_q;
-  logic [1:0] arrive_last_q;
-  logic [1:0] arrive_second_q;
+  logic [1:0] odd;
+  logic [1:0] ready_side;
+  logic [1:0] first_side;
+  logic [1:0] pick_side;
+  logic [1:0][SpaceW-1:0] room;
+  logic arrive_q;
+  logic arrive_side_q;
+  logic arrive_node_q;
+  logic arrive_last_q;
+  logic arrive_second_q;
 
   assign owner_push[SideA] = start != '0;
   assign owner_push[SideB] = start != '0 && !lone;
 
   for (genvar s = 0; s < 2; s++) begin : g_reader
-    logic [  SpaceW-1:0] arriving;
     logic [RunWordW-1:0] words;
+    logic [  SpaceW-1:0] arriving;
 
     qae_fifo #(
         .T    (logic),
@@ -217,42 +312,64 @@ module qae_rungen_level
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    assign arriving = (arrive_q[s] && arrive_node_q[s] == owner[s]) ?
-        (arrive_second_q[s] ? SpaceW'(2) : SpaceW'(1)) : '0;
-
     if (s == SideA) begin : g_side_a
       assign words = a_words_q[owner[s]];
+      assign odd[s] = a_odd_q[owner[s]];
       assign is_last[s] = words_read_q[s] + RunWordW'(1) == words;
     end else begin : g_side_b
       assign words = desc[s].words;
+      assign odd[s] = desc[s].odd;
       assign is_last[s] = desc_valid[s] && words_read_q[s] + RunWordW'(1) == words;
       assign desc_pop[s] = read[s] && is_last[s];
     end
 
-    assign read[s] = owner_valid[s] && count_q[s] != '0 &&
-        node_space[owner[s]][s] >= arriving + SpaceW'(2);
+    assign arriving = (arrive_q && arrive_side_q == 1'(s) && arrive_node_q == owner[s]) ?
+        (arrive_second_q ? SpaceW'(2) : SpaceW'(1)) : '0;
+    assign room[s] = node_space[owner[s]][s] - arriving;
+    assign ready_side[s] = owner_valid[s] && count_q[s] != '0 && room[s] >= SpaceW'(2);
+    assign first_side[s] = ready_side[s] && owner[s] == out_turn_q;
+
+    assign page_pop[s] = read[s] && (is_last[s] || read_off_q[s] == OffW'(PageWords - 1));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         words_read_q[s] <= '0;
-        arrive_q[s]     <= 1'b0;
+        read_off_q[s]   <= '0;
       end else if (clear_i) begin
         words_read_q[s] <= '0;
-        arrive_q[s]     <= 1'b0;
-      end else begin
-        arrive_q[s] <= read[s];
-        if (read[s]) begin
-          words_read_q[s] <= is_last[s] ? '0 : words_read_q[s] + RunWordW'(1);
-        end
+        read_off_q[s]   <= '0;
+      end else if (read[s]) begin
+        words_read_q[s] <= is_last[s] ? '0 : words_read_q[s] + RunWordW'(1);
+        read_off_q[s]   <= page_pop[s] ? '0 : read_off_q[s] + OffW'(1);
       end
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (read[s]) begin
-        arrive_node_q[s]   <= owner[s];
-        arrive_last_q[s]   <= is_last[s];
-        arrive_second_q[s] <= !(is_last[s] && (s == SideA ? a_odd_q[owner[s]] : desc[s].odd));
-      end
+  // Of two candidates, the side with more room in its node
+  assign pick_side = first_side != '0 ? first_side : ready_side;
+  assign read_side = pick_side == 2'b11 ? room[SideB] > room[SideA] : pick_side[SideB];
+
+  always_comb begin
+    read = '0;
+    read[read_side] = pick_side != '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_q <= 1'b0;
+    end else if (clear_i) begin
+      arrive_q <= 1'b0;
+    end else begin
+      arrive_q <= read != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read != '0) begin
+      arrive_side_q   <= read_side;
+      arrive_node_q   <= owner[read_side];
+      arrive_last_q   <= is_last[read_side];
+      arrive_second_q <= !(is_last[read_side] && odd[read_side]);
     end
   end
 
@@ -263,12 +380,12 @@ module qae_rungen_level
   for (genvar u = 0; u < Nodes; u++) begin : g_node
     for (genvar s = 0; s < 2; s++) begin : g_in
       always_comb begin
-        node_in[u][s].rec   = rdata[s];
+        node_in[u][s].rec   = rdata;
         node_in[u][s].count = '0;
         node_in[u][s].last  = 1'b0;
-        if (arrive_q[s] && arrive_node_q[s] == 1'(u)) begin
-          node_in[u][s].count = arrive_second_q[s] ? 2'd2 : 2'd1;
-          node_in[u][s].last  = arrive_last_q[s];
+        if (arrive_q && arrive_side_q == 1'(s) && arrive_node_q == 1'(u)) begin
+          node_in[u][s].count = arrive_second_q ? 2'd2 : 2'd1;
+          node_in[u][s].last  = arrive_last_q;
         end
         if (s == SideB && lone_end_q[u]) begin
           node_in[u][s].last = 1'b1;
@@ -276,7 +393,7 @@ module qae_rungen_level
       end
     end
 
-    qae_merge_node #(
+    qae_rungen_node #(
         .Picks(2)
     ) u_node (
         .clk_i      (clk_i),
@@ -288,31 +405,45 @@ module qae_rungen_level
         .out_space_i(out_space[u])
     );
 
+    logic b_done;
+    assign b_done = desc_pop[SideB] && owner[SideB] == 1'(u);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         active_q[u]   <= 1'b0;
         lone_end_q[u] <= 1'b0;
         run_end_q[u]  <= 1'b0;
         job_end_q[u]  <= 1'b0;
+        b_known_q[u]  <= 1'b0;
       end else if (clear_i) begin
         active_q[u]   <= 1'b0;
         lone_end_q[u] <= 1'b0;
         run_end_q[u]  <= 1'b0;
         job_end_q[u]  <= 1'b0;
+        b_known_q[u]  <= 1'b0;
       end else begin
         lone_end_q[u] <= start[u] && lone;
         if (start[u]) begin
           active_q[u]  <= 1'b1;
           run_end_q[u] <= desc[SideA].run_end;
           job_end_q[u] <= desc[SideA].job_end;
+          b_known_q[u] <= lone;
         end else if (finish[u]) begin
           active_q[u] <= 1'b0;
         end
-        if (desc_pop[SideB] && owner[SideB] == 1'(u)) begin
+        if (b_done) begin
           run_end_q[u] <= desc[SideB].run_end;
           job_end_q[u] <= desc[SideB].job_end;
+          b_known_q[u] <= 1'b1;
         end
       end
+    end
+
+    // Records left to pick. B is added once its length is known, and the
+    // count may wrap below zero before that, which the add undoes.
+    always_ff @(posedge clk_i) begin
+      left_q[u] <= (start[u] ? desc_records[SideA] : left_q[u]) +
+          (b_done ? desc_records[SideB] : '0) - (u == 32'(out_turn_q) ? RecW'(picked.count) : '0);
     end
 
     always_ff @(posedge clk_i) begin
@@ -341,84 +472,88 @@ module qae_rungen_level
   end
 
   // ---------------------------------------------------------------------------
-  // Packer: keeps one record back until the sequence end is known, so the
-  // last word always carries last
+  // Packer: one record held back between words, words queued two deep
   // ---------------------------------------------------------------------------
 
-  sort_rec_t hold_q[3];
-  logic [1:0] held_q;
-  logic ending_q;
-  logic out_run_end_q;
-  logic out_job_end_q;
-  logic pop;
-  logic [1:0] popped;
-  logic [1:0] left;
-  logic packed_valid;
+  sort_rec_t hold_q;
+  logic held_q;
+  logic [1:0] have;
+  logic push;
+  logic queue_ready;
+  logic queue_valid;
+  logic pair_end;
+  logic turn_known;
+  logic [RecW-1:0] turn_left;
   run_word_t packed_word;
-  sort_rec_t hold_d[3];
-  assign packed_valid = held_q == 2'd3 || (ending_q && held_q != '0);
-  assign pop = packed_valid && out_ready_i && !bypass_i;
-  assign popped = !pop ? 2'd0 : (held_q == 2'd1) ? 2'd1 : 2'd2;
-  assign left = held_q - popped;
-  assign out_valid_o = bypass_i ? in_valid_i : packed_valid;
-  assign out_o = bypass_i ? in_i : packed_word;
+  run_word_t queued_word;
 
-  // Only the node whose turn it is may send, and not while the previous
-  // sequence drains
+  assign pair_end = finish != '0;
+  assign have = 2'(held_q) + picked.count;
+  assign push = have >= 2'd2 || (pair_end && have != '0);
+  assign turn_known = b_known_q[out_turn_q];
+  assign turn_left = left_q[out_turn_q];
+
+  // A word per cycle at most: with a record held, an odd pair's last two
+  // records are taken one at a time
   always_comb begin
     for (int unsigned u = 0; u < Nodes; u++) begin
-      out_space[u] = (u == 32'(out_turn_q) && !ending_q) ? SpaceW'(2'd3 - left) : '0;
+      out_space[u] = '0;
+    end
+    if (queue_ready) begin
+      out_space[out_turn_q] = (held_q && turn_known && turn_left == RecW'(2)) ?
+          SpaceW'(1) : SpaceW'(2);
+    end else if (!held_q && !(turn_known && turn_left == RecW'(1))) begin
+      out_space[out_turn_q] = SpaceW'(1);
     end
   end
 
   always_comb begin
-    packed_word.rec[0]  = hold_q[0];
-    packed_word.rec[1]  = hold_q[1];
-    packed_word.second  = held_q != 2'd1;
-    packed_word.last    = ending_q && held_q <= 2'd2;
-    packed_word.run_end = packed_word.last && out_run_end_q;
-    packed_word.job_end = packed_word.last && out_job_end_q;
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < 3; i++) begin
-      hold_d[i] = (popped == 2'd2 && i == 0) ? hold_q[2] : hold_q[i];
-    end
-    for (int unsigned j = 0; j < 2; j++) begin
-      if (2'(j) < picked.count) begin
-        hold_d[32'(left)+j] = picked.rec[j];
-      end
-    end
+    packed_word.rec[0]  = held_q ? hold_q : picked.rec[0];
+    packed_word.rec[1]  = held_q ? picked.rec[0] : picked.rec[1];
+    packed_word.second  = have >= 2'd2;
+    packed_word.last    = pair_end;
+    packed_word.run_end = pair_end && run_end_q[out_turn_q];
+    packed_word.job_end = pair_end && job_end_q[out_turn_q];
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < 3; i++) begin
-      hold_q[i] <= hold_d[i];
+    if (have == 2'd3) begin
+      hold_q <= picked.rec[1];
+    end else if (!push && have == 2'd1 && !held_q) begin
+      hold_q <= picked.rec[0];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q        <= '0;
-      ending_q      <= 1'b0;
-      out_run_end_q <= 1'b0;
-      out_job_end_q <= 1'b0;
+      held_q <= 1'b0;
     end else if (clear_i) begin
-      held_q        <= '0;
-      ending_q      <= 1'b0;
-      out_run_end_q <= 1'b0;
-      out_job_end_q <= 1'b0;
+      held_q <= 1'b0;
     end else begin
-      held_q <= left + picked.count;
-      if (finish != '0) begin
-        ending_q      <= 1'b1;
-        out_run_end_q <= run_end_q[out_turn_q];
-        out_job_end_q <= job_end_q[out_turn_q];
-      end else if (pop && packed_word.last) begin
-        ending_q <= 1'b0;
-      end
+      held_q <= have == 2'd3 || (!push && have == 2'd1);
     end
   end
+
+  qae_fifo #(
+      .T    (run_word_t),
+      .Depth(2)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (push),
+      .in_ready_o (queue_ready),
+      .in_data_i  (packed_word),
+      .out_valid_o(queue_valid),
+      .out_ready_i(out_ready_i && !bypass_i),
+      .out_data_o (queued_word),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign out_valid_o = bypass_i ? in_valid_i : queue_valid;
+  assign out_o = bypass_i ? in_i : queued_word;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -426,14 +561,20 @@ module qae_rungen_level
 
   `QAE_ASSERT(OutHeld, (out_valid_o && !out_ready_i && !clear_i) |=> (out_valid_o && $stable(out_o)
                        ))
-  `QAE_ASSERT(HoldBound, 32'(left) + 32'(picked.count) <= 3)
+  `QAE_ASSERT(PushFits, push |-> queue_ready)
+  `QAE_ASSERT(PickWithinPair,
+              (picked.count != '0 && turn_known) |-> turn_left >= RecW'(picked.count))
   `QAE_ASSERT(OtherNodeSilent, node_out[!out_turn_q].count == '0 && !node_out[!out_turn_q].last)
-  `QAE_ASSERT(FinishAfterDrain, finish != '0 |-> !ending_q)
+  `QAE_ASSERT(PickOnlyWhenActive, picked.count != '0 |-> active_q[out_turn_q])
   `QAE_ASSERT(ReadHasOwner, read[SideB] |-> active_q[owner[SideB]])
+  `QAE_ASSERT(ReadHasPage, read != '0 |-> page_valid[read_side])
+  `QAE_ASSERT(PageListRoom, page_push != '0 |-> page_list_ready[target_q])
+  `QAE_ASSERT(PageFree, (take && new_page) |-> free_q != '0)
   `QAE_ASSERT(OnlyLastWordSingle, (in_valid_i && !in_i.second) |-> in_i.last)
   `QAE_ASSERT(SequenceFits, take |-> 32'(seq_words_q) < Depth)
-  `QAE_ASSERT(BypassIdle, bypass_i |-> (active_q == '0 && held_q == '0))
+  `QAE_ASSERT(BypassIdle, bypass_i |-> (active_q == '0 && !held_q && !queue_valid))
   `QAE_COVER(LonePair, start != '0 && lone)
   `QAE_COVER(BothNodesBusy, active_q == '1)
+  `QAE_COVER(PagesExhausted, free_q == '0)
 
 endmodule

@@ -10,6 +10,11 @@ package qae_rungen_pkg;
   localparam int unsigned Levels = $clog2(RunRecords / BlockRecords);
   localparam int unsigned RunWordW = $clog2(RunRecords / 2 + 1);
 
+  // Level buffers: pages of up to 16 words, one sequence of the level plus
+  // four spare pages
+  localparam int unsigned MaxPageWords = 16;
+  localparam int unsigned SparePages = 4;
+
   // Line address split for the writer, so no add is wider than 30 bits
   localparam int unsigned LineLsb = $clog2(AxiStrbW);
   localparam int unsigned LineAddrW = AxiAddrW - LineLsb;
@@ -23,12 +28,12 @@ package qae_rungen_pkg;
     sort_rec_t rec;
   } net_rec_t;
 
+  // Block waiting in the intake ring
   typedef struct packed {
-    net_rec_t [BlockRecords-1:0] rec;
-    logic [BlockW-1:0]           count;
-    logic                        run_end;
-    logic                        job_end;
-  } block_t;
+    logic [BlockW-1:0] count;
+    logic              run_end;
+    logic              job_end;
+  } block_desc_t;
 
   // One 64-byte line of a sorted sequence. Every sequence starts a new word,
   // and only its last word may hold a single record (second clear).

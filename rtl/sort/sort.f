@@ -1,4 +1,5 @@
 -f rtl/rungen/rungen.f
+rtl/merge/qae_merge_node.sv
 rtl/merge/qae_merge_fetch.sv
 rtl/merge/qae_merge.sv
 rtl/sort/qae_sort_pkg.sv
