@@ -14,7 +14,8 @@ FLOW_HOME ?=
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
        QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 
-.PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-stat pnr mutants clean
+.PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-stat pnr mutants \
+        mutants-all mutants-prove clean
 
 lint:
 	$(PYTHON) scripts/lint.py
@@ -48,7 +49,15 @@ formal-faults:
 	$(PYTHON) scripts/formal.py --faults
 
 mutants:
-	$(PYTHON) scripts/run_mutants.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	$(PYTHON) scripts/run_mutants.py --jobs 4 $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
+# Every unit test of each row's unit, to find the catching tests
+mutants-all:
+	$(PYTHON) scripts/run_mutants.py --all-tests --jobs 4 $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
+# eqy proofs of the rows marked equivalent
+mutants-prove:
+	$(PYTHON) scripts/run_mutants.py --prove --units $(or $(MUTANT_UNITS),filter)
 
 # Layout flow, outside CI. SYNTH_TOP may name one unit (qae_cmd, qae_hash and
 # so on), which is synthesized and timed alone in build/synth/<unit>. A unit
