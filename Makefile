@@ -73,6 +73,7 @@ SYNTH_PARTS_qae_sort = qae_rungen qae_merge
 synth_flist = $(or $(word 3,$(shell awk '$$2 == "$(1)" {print; exit}' rtl/builds.txt)),rtl/qae.f)
 synth_all_parts = $(foreach part,$(SYNTH_PARTS_$(1)),$(part) $(call synth_all_parts,$(part)))
 synth_netlist = build/synth/$(1)/results/asap7/qae_full/base/1_2_yosys.v
+synth_timed = $(if $(SYNTH_PARTS_$(1)),$(call synth_netlist,$(1)),build/synth/$(1)/repaired.v)
 synth_dir = $(patsubst grace_%,top,$(patsubst qae_%,%,$(1)))
 synth_sources = $(wildcard rtl/pkg/*.sv rtl/lib/*.sv rtl/*/*_pkg.sv rtl/include/* \
                 rtl/$(call synth_dir,$(1))/*.sv syn/config_common.mk syn/config_full.mk \
@@ -105,7 +106,7 @@ synth-check:
 synth: synth-check $(call synth_netlist,$(SYNTH_TOP))
 ifneq ($(SYNTH_PARTS),)
 	QAE_ROOT=$(CURDIR) QAE_TOP=$(SYNTH_TOP) QAE_SDC=$(CURDIR)/syn/constraint.sdc \
-	  QAE_TIMING_DIR=$(SYNTH_WORK) QAE_NETLISTS="$(foreach unit,$(SYNTH_ALL),$(call synth_netlist,$(unit)))" \
+	  QAE_TIMING_DIR=$(SYNTH_WORK) QAE_NETLISTS="$(foreach unit,$(SYNTH_ALL),$(call synth_timed,$(unit)))" \
 	  QAE_LIBS="$(filter-out WC_LIB_FILES:,$(shell $(FLOW_MAKE) -s --no-print-directory \
 	    DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk WORK_HOME=$(SYNTH_WORK) print-WC_LIB_FILES))" \
 	  $(SYNTH_WRAP) sta -no_splash -exit syn/sta_linked.tcl > $(SYNTH_WORK)/linked.log 2>&1

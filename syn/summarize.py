@@ -19,7 +19,7 @@ def read_summary(path):
     values = {}
     with open(path) as handle:
         for line in handle:
-            match = re.match(r"(worst slack at a flop|worst slack|tns) (\S+)", line)
+            match = re.match(r"(worst slack at a flop|worst slack as mapped|worst slack|tns) (\S+)", line)
             if match:
                 values[match.group(1)] = match.group(2)
             match = re.match(r"Design area (\S+)", line)
@@ -101,7 +101,7 @@ def main():
                 print(f"  {slack:9.1f}  {start}  ->  {end}  ({cells} cells, slowest {slowest:.0f} ps)")
         return
 
-    print("unit\tworst slack\tworst at a flop\ttns\tarea\tworst path")
+    print("unit\tas mapped\tworst slack\tworst at a flop\ttns\tarea\tworst path")
     for unit in sorted(os.listdir(args.dir)):
         summary = os.path.join(args.dir, unit, "summary.txt")
         if not os.path.isfile(summary):
@@ -109,7 +109,7 @@ def main():
         values = read_summary(summary)
         worst = next(read_endpoints(os.path.join(args.dir, unit, "worst_endpoints.tsv")), None)
         path = f"{worst[1]} -> {worst[2]}, {worst[3]} cells, slowest {worst[4]:.0f} ps" if worst else ""
-        print("\t".join([unit, values.get("worst slack", ""), values.get("worst slack at a flop", ""),
+        print("\t".join([unit, values.get("worst slack as mapped", ""), values.get("worst slack", ""), values.get("worst slack at a flop", ""),
                          values.get("tns", ""), values.get("area", ""), path]))
 
 

@@ -9,6 +9,17 @@ file mkdir $report_dir
 # tens of minutes on the larger units.
 set ::sta_recovery_removal_checks_enabled 0
 
+# The mapped netlist has no buffering beyond ABC's, and the RAM macro pins
+# load their nets heavily. OpenROAD repairs slew, load and fanout here by
+# sizing and buffering, as the layout flow does before placement, and the
+# repaired netlist is the one that is linked into its parent.
+set mapped_slack ""
+if { [info commands repair_design] != "" } {
+  set mapped_slack [sta::worst_slack -max]
+  repair_design
+  write_verilog $report_dir/repaired.v
+}
+
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $report_dir/worst_paths.txt
 report_checks -path_delay min -group_path_count 5 -digits 1 > $report_dir/hold_paths.txt
@@ -53,6 +64,9 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count $limit \
 close $ends
 
 set summary [open $report_dir/summary.txt w]
+if { $mapped_slack != "" } {
+  puts $summary [format "worst slack as mapped %.1f" $mapped_slack]
+}
 puts $summary [format "worst slack %.1f" [sta::worst_slack -max]]
 puts $summary [format "worst slack at a flop %.1f" $worst_flop]
 puts $summary [format "tns %.1f" [sta::total_negative_slack -max]]
