@@ -54,3 +54,46 @@ the failing endpoints grouped by the unit at each end.
 
 ``make synth-stat`` counts the cells of every module before mapping at the
 reduced size, in ``build/synth/stat.txt``.
+
+Where the cells are
+-------------------
+
+``make synth-stat`` elaborates the reduced size in about five minutes. The
+units with the most logic before mapping, weighted by bit width, are
+qae_spill, qae_sort, qae_hash and qae_pagedec, and together they hold
+about four fifths of it. The reasons are in the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - What makes it large
+   * - ``qae_pagedec_lane``
+     - Two 1,160-bit bit windows per lane, each shifted by a variable
+       amount every cycle (16 right and 4 left shifters of 1,160 bits), the
+       164 AND-OR planes of the Rice tap select and a 4,096-bit line FIFO in
+       flops that is read at two contexts' positions. There are six lanes,
+       two in qae_pagedec and four in the reload decoder of qae_spill, and
+       every one is mapped separately because the front end gives each
+       instance its own module.
+   * - ``qae_merge_node``
+     - The candidate windows are arrays read at up to 254 indices, so they
+       become flops with 256-bit multiplexers (158 of them in each node of
+       the upper levels). The same node sits in qae_merge and in the merge
+       levels of qae_rungen.
+   * - ``qae_rungen_bitonic``
+     - The bitonic network of 16 records, with 80 pairs of 32-, 64- and
+       65-bit comparators and eleven 4,119-bit stage multiplexers.
+   * - ``qae_hash_rob``
+     - The reorder-buffer slot state, read and written at several indices
+       per cycle (32 multiplexers of 3,072 bits and 42 of 1,024 bits).
+   * - ``qae_hash_ins``
+     - The 64-entry insert window in flops (about 29 Kbit) and its compare
+       network of 129 comparators of 128 bits.
+   * - ``qae_spill_cost`` and ``qae_spill_pack``
+     - The exact option choice keeps per-option cost sums in flops (about
+       31 Kbit over four instances), and the packer shifts 4,544-bit beats.
+   * - ``qae_filter_pack``
+     - Row-wide compaction multiplexers and three carried rows of a full
+       row each (about 13 Kbit of flops).
