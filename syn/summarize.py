@@ -22,9 +22,10 @@ def read_summary(path):
             match = re.match(r"(worst slack at a flop|worst slack as mapped|worst slack|tns) (\S+)", line)
             if match:
                 values[match.group(1)] = match.group(2)
-            match = re.match(r"Design area (\S+)", line)
+            match = re.match(r"area (\S+) um2, (\d+) instances", line)
             if match:
                 values["area"] = match.group(1)
+                values["instances"] = match.group(2)
     return values
 
 
@@ -101,7 +102,7 @@ def main():
                 print(f"  {slack:9.1f}  {start}  ->  {end}  ({cells} cells, slowest {slowest:.0f} ps)")
         return
 
-    print("unit\tas mapped\tworst slack\tworst at a flop\ttns\tarea\tworst path")
+    print("unit\tas mapped\tworst slack\tworst at a flop\ttns\tarea\tinstances\tworst path")
     for unit in sorted(os.listdir(args.dir)):
         summary = os.path.join(args.dir, unit, "summary.txt")
         if not os.path.isfile(summary):
@@ -110,7 +111,8 @@ def main():
         worst = next(read_endpoints(os.path.join(args.dir, unit, "worst_endpoints.tsv")), None)
         path = f"{worst[1]} -> {worst[2]}, {worst[3]} cells, slowest {worst[4]:.0f} ps" if worst else ""
         print("\t".join([unit, values.get("worst slack as mapped", ""), values.get("worst slack", ""), values.get("worst slack at a flop", ""),
-                         values.get("tns", ""), values.get("area", ""), path]))
+                         values.get("tns", ""), values.get("area", ""), values.get("instances", ""),
+                         path]))
 
 
 if __name__ == "__main__":
