@@ -55,6 +55,185 @@ the failing endpoints grouped by the unit at each end.
 ``make synth-stat`` counts the cells of every module before mapping at the
 reduced size, in ``build/synth/stat.txt``.
 
+Unit results
+------------
+
+Each unit was synthesized alone at the full size with the make target of
+its row. "As mapped" is the worst slack of the netlist as ABC wrote it, and
+the other columns come after the repair of slew, load and fanout. "Worst
+slack" is over all timed endpoints, and "worst at a flop" leaves out the
+paths that end at an output port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 9 9 9 38 21
+
+   * - Unit
+     - As mapped (ps)
+     - Worst slack (ps)
+     - Worst at a flop (ps)
+     - Worst path
+     - Make target
+   * - ``qae_cmd``
+     - 1,147.1
+     - 1,147.1
+     - 1,147.1
+     - ``rd_err_valid_i`` to ``u_cpl/data_sent_q``, 24 cells
+     - ``make synth SYNTH_TOP=qae_cmd``
+   * - ``qae_axi``
+     - 787.3
+     - 787.3
+     - 1,257.4
+     - ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``, 8 cells
+     - ``make synth SYNTH_TOP=qae_axi``
+   * - ``qae_pagedec``
+     - -315.2
+     - -230.2
+     - -230.2
+     - ``g_lane[0].u_lane/old_q`` to ``g_lane[0].u_lane/ctx_q[159]`` (the
+       pending quotient bits), 64 cells. 343 endpoints fail, all in the
+       lanes.
+     - ``make synth SYNTH_TOP=qae_pagedec``
+   * - ``qae_filter``
+     - 561.7
+     - 561.7
+     - 1,295.7
+     - ``row_ready_i`` to ``row_ready_o``, 15 cells
+     - ``make synth SYNTH_TOP=qae_filter``
+   * - ``qae_keynorm``
+     - 908.8
+     - 908.8
+     - 1,206.7
+     - ``key_ready_i`` to ``row_ready_o``, 5 cells
+     - ``make synth SYNTH_TOP=qae_keynorm``
+   * - ``qae_bloom``
+     - 314.9
+     - 835.7
+     - 835.7
+     - ``flush_i`` to ``count_q[2]``, 16 cells, through a net of 34 loads
+       and 135 fF on RAM macro pins, which takes 449 ps after repair (872 ps
+       as mapped)
+     - ``make synth SYNTH_TOP=qae_bloom``
+   * - ``qae_grace_route``
+     - 928.3
+     - 928.3
+     - 1,371.1
+     - ``hash_reload_i`` to ``reload_ready_o``, 5 cells
+     - ``make synth SYNTH_TOP=qae_grace_route``
+   * - ``qae_grace_emit``
+     - 953.3
+     - 953.3
+     - 1,316.5
+     - ``select_i`` to ``hash_ready_o``, 4 cells
+     - ``make synth SYNTH_TOP=qae_grace_emit``
+   * - ``qae_part``
+     - -296.6
+     - 871.6
+     - 1,098.3
+     - ``flush_i`` to ``cmd_ready_o``, 5 cells. As mapped, 15 endpoints
+       failed behind a read address net of 74 RAM macro pins (327 fF).
+     - ``make synth SYNTH_TOP=qae_part``
+   * - ``qae_out``
+     - 970.3
+     - 970.3
+     - 1,243.8
+     - ``start_i`` to ``sort_ready_o``, 4 cells
+     - ``make synth SYNTH_TOP=qae_out``
+
+Every run used ``FLOW_HOME`` set to the flow. The qae_pagedec figure was
+measured with the lane RTL as it is on this branch. In qae_pagedec every
+failing path starts at ``old_q`` of a lane, which selects the older
+context and drives several thousand loads. ABC buffered that net as a
+chain of 27 buffers (1,330 ps), and the path then runs through the three
+Rice steps (800 ps) and the one-hot to binary decode of the quotient sum,
+which was mapped as a chain of eight OR gates (500 ps), into ``taps_q``
+(319 endpoints) and the ``pend`` field of ``ctx_q`` (24 endpoints).
+
+The engine
+----------
+
+The linked run of ``qae_top`` took the repaired netlists of the ten units
+above, the glue of ``qae_top`` and the glue of ``qae_sort``. qae_hash,
+qae_spill, qae_merge and qae_rungen are black boxes in it (see below), so
+it is the command
+
+.. code-block:: text
+
+   make -j2 synth FLOW_HOME=<flow> SYNTH_SKIP="qae_hash qae_spill qae_merge qae_rungen"
+
+OpenSTA needed 5.5 minutes and 6.2 GB for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Worst slack
+     - -230.2 ps
+   * - Worst slack at a flop
+     - -230.2 ps
+   * - Total negative slack
+     - -5,523.7 ps
+   * - Failing endpoints
+     - 343, all inside the two lanes of qae_pagedec
+   * - Worst path between two units
+     - +350.4 ps, from ``flush_o`` of ``qae_cmd_seq`` to the read enables of
+       the value store RAMs of qae_pagedec, 48 cells
+
+The failing paths are those of the qae_pagedec row, with the same slack,
+because none of them leaves the unit. The 5,000 worst endpoints of the
+engine all lie in qae_pagedec and end at 450.9 ps, so every endpoint of the
+other timed units, and every timed path between units, has at least 450.9 ps
+of slack, except the paths from qae_cmd into qae_pagedec, of which the worst
+has 350.4 ps. The ports of ``qae_top`` keep their 30% budgets and have more
+slack than that.
+
+The failing endpoints are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Start point
+     - End points
+     - Slack (ps)
+     - Logic on the path
+   * - ``u_pagedec/g_lane[0].u_lane/old_q``
+     - ``ctx_q``, 12 bits of the ``pend`` fields
+     - -230.2 to -163.3
+     - buffer chain of ``old_q``, tap select, three Rice steps, one-hot
+       to binary decode of the quotient sum
+   * - ``u_pagedec/g_lane[1].u_lane/old_q``
+     - ``ctx_q``, 12 bits of the ``pend`` fields
+     - -192.2 to -125.3
+     - the same path
+   * - ``u_pagedec/g_lane[0].u_lane/old_q``
+     - ``taps_q``, 319 bits
+     - -10.4 to -0.3
+     - buffer chain of ``old_q``, tap select, three Rice steps, the
+       one-hot select of the next taps
+
+Not timed
+---------
+
+The paths into, out of and inside these units were not timed, because
+their runs did not finish:
+
+* qae_hash. Its run was stopped in Yosys when the machine fell below 3 GB
+  of free memory, and there was no time to repeat it.
+* qae_spill. The flow refuses the unit because the beat FIFO of its
+  encoder (``u_enc.u_beat_fifo``, 15 by 1,036 bits, 15,540 bits) is an
+  array over 4,096 bits that is not behind the RAM wrapper.
+* qae_merge. Yosys spent 25 minutes in the check pass of the coarse
+  synthesis without going further, and the run was stopped to make room
+  for qae_spill and qae_hash.
+* qae_rungen. It was not started, because its netlist is about 280 MB
+  before flattening and the unit is being redesigned.
+
+The glue of qae_sort is timed, but its paths to and from qae_rungen and
+qae_merge end at black boxes and are not.
+
 Where the cells are
 -------------------
 
