@@ -6,10 +6,11 @@ The engine runs on one clock of 2,780 ps at the ASAP7 slow corner
 outputs are due 30% before the next one, so a path from an input port
 straight to an output port has 1,112 ps. Every figure here comes before
 placement, with ideal clocks and no wire load, and the reset net is not
-timed because it is not buffered yet. Nets are not buffered beyond what ABC
-does either, so a net that drives many RAM macro pins shows a slow stage
-that placement would repair. A unit that meets the clock here can still
-fail after placement.
+timed because it is not buffered yet. ABC does not see the load of RAM
+macro pins, so before the reports OpenROAD repairs slew, load and fanout by
+sizing and buffering (``repair_design``), as the layout flow does before
+placement. The slack of the netlist as mapped is kept in the summary too. A
+unit that meets the clock here can still fail after placement.
 
 How the engine is timed
 -----------------------
@@ -140,22 +141,21 @@ paths that end at an output port.
      - ``start_i`` to ``sort_ready_o``, 4 cells
      - ``make synth SYNTH_TOP=qae_out``
 
-Every run used ``FLOW_HOME`` set to the flow. The qae_pagedec figure was
-measured with the lane RTL as it is on this branch. In qae_pagedec every
-failing path starts at ``old_q`` of a lane, which selects the older
-context and drives several thousand loads. ABC buffered that net as a
-chain of 27 buffers (1,330 ps), and the path then runs through the three
-Rice steps (800 ps) and the one-hot to binary decode of the quotient sum,
-which was mapped as a chain of eight OR gates (500 ps), into ``taps_q``
-(319 endpoints) and the ``pend`` field of ``ctx_q`` (24 endpoints).
+In qae_pagedec every failing path starts at ``old_q`` of a lane, which
+selects the older context and drives several thousand loads. ABC buffered
+that net as a chain of 27 buffers (1,330 ps), and the path then runs through
+the tap select and the three Rice steps (800 ps). The 24 ``pend`` endpoints
+of ``ctx_q`` then take the one-hot to binary decode of the quotient sum,
+which was mapped as a chain of eight OR gates (500 ps), and the 319
+``taps_q`` endpoints take the one-hot select of the next taps.
 
 The engine
 ----------
 
 The linked run of ``qae_top`` took the repaired netlists of the ten units
 above, the glue of ``qae_top`` and the glue of ``qae_sort``. qae_hash,
-qae_spill, qae_merge and qae_rungen are black boxes in it (see below), so
-it is the command
+qae_spill, qae_merge and qae_rungen are black boxes in it (see below), which
+is what this command links:
 
 .. code-block:: text
 
