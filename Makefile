@@ -10,6 +10,7 @@ MUTANT_UNITS ?=
 SYNTH_TOP ?= qae_top
 SYNTH_FLIST ?= rtl/qae.f
 FLOW_HOME ?=
+# Put in front of every flow and OpenSTA command, for example a job slot wrapper
 SYNTH_WRAP ?=
 
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
@@ -83,8 +84,9 @@ synth_sources = $(wildcard rtl/pkg/*.sv rtl/lib/*.sv rtl/*/*_pkg.sv rtl/include/
 # Parts named in SYNTH_SKIP stay black boxes in the linked netlist, so the
 # paths into and out of them are not timed
 SYNTH_SKIP ?=
-# ABC's choice computation took 6 GB and more than 15 minutes on one page
-# decode lane, so the largest units are mapped without it (syn/abc_fast.script)
+# ABC's choice computation took 6 GB and had not finished after 20 minutes on
+# one page decode lane, so the largest units are mapped without it
+# (syn/abc_fast.script)
 SYNTH_ABC_FAST ?= qae_pagedec qae_spill qae_hash qae_merge qae_rungen
 SYNTH_PARTS = $(SYNTH_PARTS_$(SYNTH_TOP))
 SYNTH_ALL = $(filter-out $(SYNTH_SKIP),$(SYNTH_TOP) $(call synth_all_parts,$(SYNTH_TOP)))

@@ -42,8 +42,8 @@ flow's default ABC script ran for hours on the page decode lane, so the
 full size uses the area script, a single delay-driven mapping with buffering
 and gate sizing. For the units in ``SYNTH_ABC_FAST`` (qae_pagedec,
 qae_spill, qae_hash, qae_merge and qae_rungen) we also leave out ABC's
-choice computation (``syn/abc_fast.script``), because it took 6 GB and more
-than 15 minutes on a single page decode lane. Mapping without choices
+choice computation (``syn/abc_fast.script``), because it took 6 GB and had
+not finished after 20 minutes on a single page decode lane. Mapping without choices
 costs some area and delay. On qae_grace_emit it gave 17% more area and
 57 ps less slack at the worst flop, and the same worst slack.
 
