@@ -15,9 +15,9 @@ unit that meets the clock here can still fail after placement.
 How the engine is timed
 -----------------------
 
-A flat run of the whole engine did not get through ABC, and a hierarchical
-run of the whole engine did not get through elaboration, so we build the
-engine from parts:
+A flat run of the whole engine was stopped in ABC after 27 minutes, and a
+hierarchical run was stopped in elaboration after 66 minutes, so we build
+the engine from parts:
 
 .. code-block:: text
 
@@ -38,8 +38,8 @@ not timed.
 
 Each unit run is the project flow with the ``read_slang`` front end. Every
 module above the platform's keep size is mapped by ABC on its own. The
-flow's default ABC script ran for hours on the page decode lane, so the
-full size uses the area script, a single delay-driven mapping with buffering
+flow's default ABC script ran for more than two hours on the page decode
+lane, so the full size uses the area script, a single delay-driven mapping with buffering
 and gate sizing. For the units in ``SYNTH_ABC_FAST`` (qae_pagedec,
 qae_spill, qae_hash, qae_merge and qae_rungen) we also leave out ABC's
 choice computation (``syn/abc_fast.script``), because it took 6 GB and had
