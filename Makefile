@@ -10,6 +10,7 @@ MUTANT_UNITS ?=
 SYNTH_TOP ?= qae_top
 SYNTH_FLIST ?= rtl/qae.f
 FLOW_HOME ?=
+# Put in front of every flow and OpenSTA command, for example a job slot wrapper
 SYNTH_WRAP ?=
 
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=$(SYNTH_FLIST) \
@@ -82,6 +83,7 @@ SYNTH_PARTS_qae_sort = qae_rungen qae_merge
 synth_flist = $(or $(word 3,$(shell awk '$$2 == "$(1)" {print; exit}' rtl/builds.txt)),rtl/qae.f)
 synth_all_parts = $(foreach part,$(SYNTH_PARTS_$(1)),$(part) $(call synth_all_parts,$(part)))
 synth_netlist = build/synth/$(1)/results/asap7/qae_full/base/1_2_yosys.v
+synth_timed = $(if $(SYNTH_PARTS_$(1)),$(call synth_netlist,$(1)),build/synth/$(1)/repaired.v)
 synth_dir = $(patsubst grace_%,top,$(patsubst qae_%,%,$(1)))
 synth_sources = $(wildcard rtl/pkg/*.sv rtl/lib/*.sv rtl/*/*_pkg.sv rtl/include/* \
                 rtl/$(call synth_dir,$(1))/*.sv syn/config_common.mk syn/config_full.mk \
@@ -91,8 +93,9 @@ synth_sources = $(wildcard rtl/pkg/*.sv rtl/lib/*.sv rtl/*/*_pkg.sv rtl/include/
 # Parts named in SYNTH_SKIP stay black boxes in the linked netlist, so the
 # paths into and out of them are not timed
 SYNTH_SKIP ?=
-# ABC's choice computation took 6 GB and more than 15 minutes on one page
-# decode lane, so the largest units are mapped without it (syn/abc_fast.script)
+# ABC's choice computation took 6 GB and had not finished after 20 minutes on
+# one page decode lane, so the largest units are mapped without it
+# (syn/abc_fast.script)
 SYNTH_ABC_FAST ?= qae_pagedec qae_spill qae_hash qae_merge qae_rungen
 SYNTH_PARTS = $(SYNTH_PARTS_$(SYNTH_TOP))
 SYNTH_ALL = $(filter-out $(SYNTH_SKIP),$(SYNTH_TOP) $(call synth_all_parts,$(SYNTH_TOP)))
@@ -114,7 +117,7 @@ synth-check:
 synth: synth-check $(call synth_netlist,$(SYNTH_TOP))
 ifneq ($(SYNTH_PARTS),)
 	QAE_ROOT=$(CURDIR) QAE_TOP=$(SYNTH_TOP) QAE_SDC=$(CURDIR)/syn/constraint.sdc \
-	  QAE_TIMING_DIR=$(SYNTH_WORK) QAE_NETLISTS="$(foreach unit,$(SYNTH_ALL),$(call synth_netlist,$(unit)))" \
+	  QAE_TIMING_DIR=$(SYNTH_WORK) QAE_NETLISTS="$(foreach unit,$(SYNTH_ALL),$(call synth_timed,$(unit)))" \
 	  QAE_LIBS="$(filter-out WC_LIB_FILES:,$(shell $(FLOW_MAKE) -s --no-print-directory \
 	    DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk WORK_HOME=$(SYNTH_WORK) print-WC_LIB_FILES))" \
 	  $(SYNTH_WRAP) sta -no_splash -exit syn/sta_linked.tcl > $(SYNTH_WORK)/linked.log 2>&1

@@ -4,78 +4,275 @@ Timing
 The engine runs on one clock of 2,780 ps at the ASAP7 slow corner
 (``syn/constraint.sdc``). Inputs arrive 30% of a period after the edge and
 outputs are due 30% before the next one, so a path from an input port
-straight to an output port has 1,112 ps. We time each unit on its own:
+straight to an output port has 1,112 ps. Every figure here comes before
+placement, with ideal clocks and no wire load, and the reset net is not
+timed because it is not buffered yet. ABC does not see the load of RAM
+macro pins, so before the reports OpenROAD repairs slew, load and fanout by
+sizing and buffering (``repair_design``), as the layout flow does before
+placement. The slack of the netlist as mapped is kept in the summary too. A
+unit that meets the clock here can still fail after placement.
+
+How the engine is timed
+-----------------------
+
+A flat run of the whole engine was stopped in ABC after 27 minutes, and a
+hierarchical run was stopped in elaboration after 66 minutes, so we build
+the engine from parts:
 
 .. code-block:: text
 
-   make synth SYNTH_TOP=qae_bloom FLOW_HOME=<flow>
+   make -j2 synth FLOW_HOME=<flow>                      # qae_top, linked
+   make synth SYNTH_TOP=qae_bloom FLOW_HOME=<flow>      # one unit alone
 
-This runs Yosys with ``read_slang``, maps every module with ABC against the
-slow-corner libraries and then runs ``syn/synth_timing.tcl``, which writes
-``summary.txt``, ``worst_paths.txt`` and ``worst_endpoints.txt`` into
-``build/synth/<unit>``. The figures come before placement, with no wire
-load and ideal clocks, and the reset net is not timed because it is not
-buffered yet. A unit that meets the clock here can still fail after
-placement. Units that are not yet part of ``rtl/qae.f`` (qae_part,
-qae_spill, qae_merge) are read from their own file list in
-``rtl/builds.txt``.
+Every unit of ``qae_top`` is synthesized on its own with its default
+parameters, which are the ones ``qae_top`` uses. ``qae_sort`` is built the
+same way from ``qae_rungen``, ``qae_merge`` and its own logic. The parent
+(``qae_top`` or ``qae_sort``) is synthesized with its parts as black boxes,
+and the netlists are then linked and timed together by OpenSTA at the slow
+corner. The paths between units, through the glue of ``qae_top``, are
+therefore timed with the real arrival times of the driving unit, and only
+the ports of ``qae_top`` see the 30% budgets. A unit is synthesized again
+only when one of its sources is newer than its netlist. A unit named in
+``SYNTH_SKIP`` stays a black box, and the paths into and out of it are then
+not timed.
 
-Results
--------
+Each unit run is the project flow with the ``read_slang`` front end. Every
+module above the platform's keep size is mapped by ABC on its own. The
+flow's default ABC script ran for more than two hours on the page decode
+lane, so the full size uses the area script, a single delay-driven mapping with buffering
+and gate sizing. For the units in ``SYNTH_ABC_FAST`` (qae_pagedec,
+qae_spill, qae_hash, qae_merge and qae_rungen) we also leave out ABC's
+choice computation (``syn/abc_fast.script``), because it took 6 GB and had
+not finished after 20 minutes on a single page decode lane. Mapping without choices
+costs some area and delay. On qae_grace_emit it gave 17% more area and
+57 ps less slack at the worst flop, and the same worst slack.
 
-Every figure below was measured with the command above and the unit of its
-row. "Worst slack" is over all timed endpoints, and "worst at a flop" leaves
-out the paths that end at an output port.
+A run writes ``summary.txt``, ``worst_paths.txt`` (the 20 worst paths in
+full) and ``worst_endpoints.tsv`` (one line per endpoint, with its start
+point, the number of cells and the slowest stage) into ``build/synth/<unit>``.
+``syn/summarize.py`` prints a row per unit, and with ``--failing <unit>``
+the failing endpoints grouped by the unit at each end.
+
+``make synth-stat`` counts the cells of every module before mapping at the
+reduced size, in ``build/synth/stat.txt``.
+
+Unit results
+------------
+
+Each unit was synthesized alone at the full size with the make target of
+its row. "As mapped" is the worst slack of the netlist as ABC wrote it, and
+the other columns come after the repair of slew, load and fanout. "Worst
+slack" is over all timed endpoints, and "worst at a flop" leaves out the
+paths that end at an output port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 56
+   :widths: 14 9 9 9 38 21
 
    * - Unit
+     - As mapped (ps)
      - Worst slack (ps)
      - Worst at a flop (ps)
      - Worst path
-   * - ``qae_bloom``
-     - 879.5
-     - 1,422.8
-     - ``flush_i`` to ``key_valid_o``, five cells
-   * - ``qae_out``
-     - 888.3
-     - 993.4
-     - ``start_i`` to ``res_ready_o``, six cells
+     - Make target
+   * - ``qae_cmd``
+     - 1,147.1
+     - 1,147.1
+     - 1,147.1
+     - ``rd_err_valid_i`` to ``u_cpl/data_sent_q``, 24 cells
+     - ``make synth SYNTH_TOP=qae_cmd``
+   * - ``qae_axi``
+     - 787.3
+     - 787.3
+     - 1,257.4
+     - ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``, 8 cells
+     - ``make synth SYNTH_TOP=qae_axi``
+   * - ``qae_pagedec``
+     - -315.2
+     - -230.2
+     - -230.2
+     - ``g_lane[0].u_lane/old_q`` to ``g_lane[0].u_lane/ctx_q[159]`` (the
+       pending quotient bits), 64 cells. 343 endpoints fail, all in the
+       lanes.
+     - ``make synth SYNTH_TOP=qae_pagedec``
+   * - ``qae_filter``
+     - 561.7
+     - 561.7
+     - 1,295.7
+     - ``row_ready_i`` to ``row_ready_o``, 15 cells
+     - ``make synth SYNTH_TOP=qae_filter``
    * - ``qae_keynorm``
-     - 979.1
-     - 1,083.5
-     - ``key_ready_i`` to ``row_ready_o``, three cells
+     - 908.8
+     - 908.8
+     - 1,206.7
+     - ``key_ready_i`` to ``row_ready_o``, 5 cells
+     - ``make synth SYNTH_TOP=qae_keynorm``
+   * - ``qae_bloom``
+     - 314.9
+     - 835.7
+     - 835.7
+     - ``flush_i`` to ``count_q[2]``, 16 cells, through a net of 34 loads
+       and 135 fF on RAM macro pins, which takes 449 ps after repair (872 ps
+       as mapped)
+     - ``make synth SYNTH_TOP=qae_bloom``
+   * - ``qae_grace_route``
+     - 928.3
+     - 928.3
+     - 1,371.1
+     - ``hash_reload_i`` to ``reload_ready_o``, 5 cells
+     - ``make synth SYNTH_TOP=qae_grace_route``
+   * - ``qae_grace_emit``
+     - 953.3
+     - 953.3
+     - 1,316.5
+     - ``select_i`` to ``hash_ready_o``, 4 cells
+     - ``make synth SYNTH_TOP=qae_grace_emit``
    * - ``qae_part``
-     - 994.7
-     - 1,073.2
-     - ``flush_i`` to ``cmd_ready_o``, three cells. The worst path to a
-       flop runs from ``pack_i`` into the write-combining words, 18 cells.
+     - -296.6
+     - 871.6
+     - 1,098.3
+     - ``flush_i`` to ``cmd_ready_o``, 5 cells. As mapped, 15 endpoints
+       failed behind a read address net of 74 RAM macro pins (327 fF).
+     - ``make synth SYNTH_TOP=qae_part``
+   * - ``qae_out``
+     - 970.3
+     - 970.3
+     - 1,243.8
+     - ``start_i`` to ``sort_ready_o``, 4 cells
+     - ``make synth SYNTH_TOP=qae_out``
 
-The qae_bloom row was measured before its beat window moved into a RAM.
+In qae_pagedec every failing path starts at ``old_q`` of a lane, which
+selects the older context and drives several thousand loads. ABC buffered
+that net as a chain of 27 buffers (1,330 ps), and the path then runs through
+the tap select and the three Rice steps (800 ps). The 24 ``pend`` endpoints
+of ``ctx_q`` then take the one-hot to binary decode of the quotient sum,
+which was mapped as a chain of eight OR gates (500 ps), and the 319
+``taps_q`` endpoints take the one-hot select of the next taps.
 
-Not measured
-------------
+The engine
+----------
 
-The runs of ``qae_pagedec``, ``qae_axi``, ``qae_filter``, ``qae_cmd``,
-``qae_spill`` and ``qae_merge`` had not finished when this
-note was written, so no figure is given for them. ABC spent more than an
-hour on ``qae_pagedec_lane`` alone, whose two 1,160-bit windows are shifted
-by several variable amounts per cycle. The Rice issue loop of that lane is
-therefore still timed only by our count of logic levels (see the qae_pagedec
-design note). The timing script took about 40 minutes on the qae_part
-netlist before it wrote its first report. qae_hash is left to its own timing
-work, and the full-size run of ``qae_top`` stopped during synthesis, before
-mapping, without a report.
+The linked run of ``qae_top`` took the repaired netlists of the ten units
+above, the glue of ``qae_top`` and the glue of ``qae_sort``. qae_hash,
+qae_spill, qae_merge and qae_rungen are black boxes in it (see below), which
+is what this command links:
 
-Large state
------------
+.. code-block:: text
 
-The Bloom beat window (eight beats of 1,165 bits) now sits in a RAM behind
-``qae_ram_1r1w``, which tiles it from register file macros in the synthesis
-build. With the change the Bloom unit tests pass, and ``perf_probe_bloom``
-measured 3.893 probes per cycle (target at least 3.6). The bit windows of the page decode lanes stay in flops. They are
-shifted by a variable amount every cycle and read at several offsets at
-once, which a RAM cannot do, and the lane line FIFO is 4,096 bits and read
-at two contexts' positions in one cycle.
+   make -j2 synth FLOW_HOME=<flow> SYNTH_SKIP="qae_hash qae_spill qae_merge qae_rungen"
+
+OpenSTA needed 5.5 minutes and 6.2 GB for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Worst slack
+     - -230.2 ps
+   * - Worst slack at a flop
+     - -230.2 ps
+   * - Total negative slack
+     - -5,523.7 ps
+   * - Failing endpoints
+     - 343, all inside the two lanes of qae_pagedec
+   * - Worst path between two units
+     - +350.4 ps, from ``flush_o`` of ``qae_cmd_seq`` to the read enables of
+       the value store RAMs of qae_pagedec, 48 cells
+
+The failing paths are those of the qae_pagedec row, with the same slack,
+because none of them leaves the unit. The 5,000 worst endpoints of the
+engine all lie in qae_pagedec and end at 450.9 ps, so every endpoint of the
+other timed units, and every timed path between units, has at least 450.9 ps
+of slack, except the paths from qae_cmd into qae_pagedec, of which the worst
+has 350.4 ps. The ports of ``qae_top`` keep their 30% budgets and have more
+slack than that.
+
+The failing endpoints are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Start point
+     - End points
+     - Slack (ps)
+     - Logic on the path
+   * - ``u_pagedec/g_lane[0].u_lane/old_q``
+     - ``ctx_q``, 12 bits of the ``pend`` fields
+     - -230.2 to -163.3
+     - buffer chain of ``old_q``, tap select, three Rice steps, one-hot
+       to binary decode of the quotient sum
+   * - ``u_pagedec/g_lane[1].u_lane/old_q``
+     - ``ctx_q``, 12 bits of the ``pend`` fields
+     - -192.2 to -125.3
+     - the same path
+   * - ``u_pagedec/g_lane[0].u_lane/old_q``
+     - ``taps_q``, 319 bits
+     - -10.4 to -0.3
+     - buffer chain of ``old_q``, tap select, three Rice steps, the
+       one-hot select of the next taps
+
+Not timed
+---------
+
+The paths into, out of and inside these units were not timed, because
+their runs did not finish:
+
+* qae_hash. Its run was stopped in Yosys when the machine fell below 3 GB
+  of free memory, and there was no time to repeat it.
+* qae_spill. The flow refuses the unit because the beat FIFO of its
+  encoder (``u_enc.u_beat_fifo``, 15 by 1,036 bits, 15,540 bits) is an
+  array over 4,096 bits that is not behind the RAM wrapper.
+* qae_merge. Yosys spent 25 minutes in the check pass of the coarse
+  synthesis without going further, and the run was stopped to make room
+  for qae_spill and qae_hash.
+* qae_rungen. It was not started, because its netlist is about 280 MB
+  before flattening and the unit is being redesigned.
+
+The glue of qae_sort is timed, but its paths to and from qae_rungen and
+qae_merge end at black boxes and are not.
+
+Where the cells are
+-------------------
+
+``make synth-stat`` elaborates the reduced size in about five minutes. The
+units with the most logic before mapping, weighted by bit width, are
+qae_spill, qae_sort, qae_hash and qae_pagedec, and together they hold
+about four fifths of it. The reasons are in the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - What makes it large
+   * - ``qae_pagedec_lane``
+     - Two 1,160-bit bit windows per lane, each shifted by a variable
+       amount every cycle (16 right and 4 left shifters of 1,160 bits), the
+       164 AND-OR planes of the Rice tap select and a 4,096-bit line FIFO in
+       flops that is read at two contexts' positions. There are six lanes,
+       two in qae_pagedec and four in the reload decoder of qae_spill, and
+       every one is mapped separately because the front end gives each
+       instance its own module.
+   * - ``qae_merge_node``
+     - The candidate windows are arrays read at up to 254 indices, so they
+       become flops with 256-bit multiplexers (158 of them in each node of
+       the upper levels). The same node sits in qae_merge and in the merge
+       levels of qae_rungen.
+   * - ``qae_rungen_bitonic``
+     - The bitonic network of 16 records, with 80 pairs of 32-, 64- and
+       65-bit comparators and eleven 4,119-bit stage multiplexers.
+   * - ``qae_hash_rob``
+     - The reorder-buffer slot state, read and written at several indices
+       per cycle (32 multiplexers of 3,072 bits and 42 of 1,024 bits).
+   * - ``qae_hash_ins``
+     - The 64-entry insert window in flops (about 29 Kbit) and its compare
+       network of 129 comparators of 128 bits.
+   * - ``qae_spill_cost`` and ``qae_spill_pack``
+     - The exact option choice keeps per-option cost sums in flops (about
+       31 Kbit over four instances), and the packer shifts 4,544-bit beats.
+   * - ``qae_filter_pack``
+     - Row-wide compaction multiplexers and three carried rows of a full
+       row each (about 13 Kbit of flops).
