@@ -236,7 +236,8 @@ module tb_merge;
 
   // ---------------------------------------------------------------------------
   // Read client model: latency with jitter, whole bursts in random order with
-  // gaps, as qae_axi returns them to an unordered client
+  // gaps, as qae_axi returns them to an unordered client. With +in_order the
+  // bursts come back in request order.
   // ---------------------------------------------------------------------------
 
   typedef struct {
@@ -251,6 +252,7 @@ module tb_merge;
   int read_cur;
   int unsigned latency;
   int unsigned jitter;
+  bit in_order;
   int unsigned req_pct;
   int unsigned gap_pct;
   int unsigned out_pct;
@@ -284,7 +286,7 @@ module tb_merge;
     if (read_cur < 0) begin
       int due[$];
       foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
-      if (due.size() != 0) read_cur = due[$urandom_range(due.size() - 1)];
+      if (due.size() != 0) read_cur = in_order ? due[0] : due[$urandom_range(due.size() - 1)];
     end
     if (read_cur >= 0 && !coin(gap_pct)) begin
       rd_data_valid <= 1'b1;
@@ -700,6 +702,7 @@ module tb_merge;
     if (!$value$plusargs("latency=%d", latency)) latency = 200;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 20;
     if (!$value$plusargs("jitter=%d", jitter)) jitter = latency / 2;
+    in_order = $test$plusargs("in_order");
     if (!$value$plusargs("ways=%d", ways) || ways > Ways) ways = Ways;
     void'($urandom(seed));
     req_pct = 90;

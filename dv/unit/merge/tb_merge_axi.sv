@@ -306,10 +306,31 @@ module tb_merge_axi;
     expected.sort();
   endtask
 
+  // Where the R cycles go: beats before the first W beat, cycles in the
+  // window with no read burst due in the memory, and the drain after the
+  // last R beat
+  longint unsigned r_beats;
+  longint unsigned r_before_w;
+  longint unsigned last_r;
+  longint unsigned idle_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit due = 1'b0;
+      foreach (u_mem.rd_q[i]) if (u_mem.rd_q[i].due <= u_mem.cycle) due = 1'b1;
+      if (rvalid && rready) begin
+        r_beats++;
+        last_r = cycle;
+        if (w_beats == 0) r_before_w++;
+      end
+      if (w_beats != 0 && !due) idle_cycles++;
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > max_cycles) fail($sformatf("watchdog at %0d cycles", cycle));
-    if (merge_err || out_err) fail("error reported by the merge or the result writer");
+    if (rst_n && (merge_err || out_err)) fail("error reported by the merge or the result writer");
     if (wvalid && wready) begin
       if (w_beats == 0) first_w = cycle;
       last_w = cycle;
@@ -336,6 +357,10 @@ module tb_merge_axi;
     out_cfg = '0;
     cycle = 0;
     w_beats = 0;
+    r_beats = 0;
+    r_before_w = 0;
+    last_r = 0;
+    idle_cycles = 0;
     make_runs(run_records);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -370,10 +395,14 @@ module tb_merge_axi;
              "row ID %0d is %h, the sort has %h", i, line[32*(i%16)+:32], expected[i][31:0]));
     end
 
+    $display(
+        "%0d R beats before the first W beat, %0d cycles after it with no read due, %0d cycles from the last R beat to the last W beat",
+        r_before_w, idle_cycles, last_w - last_r);
     rate = real'(records) / real'(last_w - first_w + 1);
     $display("merge through qae_axi: %0d records, %0d W beats over %0d cycles", records, w_beats,
              last_w - first_w + 1);
     $display("PERF perf_merge_axi %0.3f target >= 1.8", rate);
+    if (rate < 1.8) fail($sformatf("merge rate %0.3f below 1.8", rate));
     $display("TEST PASSED");
     $finish(0);
   end
