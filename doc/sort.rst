@@ -209,13 +209,49 @@ Rate
 
 ``perf_merge_64`` merged 64 runs of 8,192 random records (524,288 records)
 at 1.895 records per cycle, counted from the start cycle to the eos beat, so
-the run setup and the first memory latency are included. The read model
-returned data on 95% of cycles and the write client of qae_out was ready 90%
-of the time. The target is 1.8 records per cycle. At 95% read data the port
-itself allows 1.9, so the tree and the prefetch lose very little. Note that
-qae_axi measured 0.915 lines per cycle with 64 streams, which would hold a
-merge behind it to about 1.83 records per cycle. That figure was not measured
-through qae_axi here.
+the run setup and the first memory latency are included. Its read model
+returned whole bursts in request order with data on 95% of cycles, and the
+write client of qae_out was ready 90% of the time. At 95% read data the port
+itself allows 1.9, so the tree and the prefetch lose very little.
+
+``perf_merge_axi`` runs the same merge through qae_axi and the shared AXI
+memory model at 200 cycles of latency, with ARREADY, AWREADY and WREADY low
+10% of the time and RVALID offered on 90% of cycles, as the engine test
+``perf_merge_rate`` does. It counts records over the cycles from the first W
+beat of the output to the last. On seeds 1, 3, 12 and 207 it measured 1.797
+to 1.799 records per cycle, against 1.8. The model offers at most 0.9 lines,
+so 1.8 records, per cycle, and the testbench shows where the rest goes (seed
+12):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Item
+     - Value
+   * - R beats before the first W beat
+     - 385
+   * - Cycles from the first W beat to the last R beat
+     - 290,860
+   * - R beats in those cycles, against 90% of them
+     - 261,759 against 261,774
+   * - Cycles with no read burst due in the memory, before the last R beat
+     - about 210
+   * - Cycles from the last R beat to the last W beat
+     - 626
+
+While data comes in, R is busy on nearly every cycle that the model offers.
+The loss is the end of the job. When the last line arrives, the rings still
+hold about 600 lines that the tree has not taken yet, because the tree waits
+for the run with the smallest key, and it needs about 600 cycles to drain
+them. Smaller rings would shorten that drain but leave R idle during the run
+(a model of the prefetch with 12 lines per run lost about 2% of the R
+cycles), so we keep 16.
+
+Before this change qae_axi released every burst in allocation order, and the
+same merge measured 1.707 at the engine. All 64 AXI IDs were then often held
+by bursts that had their data but waited for an older one, and R was idle on
+about 5% of the cycles it was offered.
 
 Top-K and the end of a job
 --------------------------
@@ -362,9 +398,16 @@ full job must also have read every line of every run.
        cycle after it.
    * - ``perf_merge_64``
      - 64 runs of 8,192 random records, row-ID output through qae_out with
-       its write client ready low 10% of the time. Every row ID written is
-       checked against the model. It prints ``PERF perf_merge_64``, records
-       per cycle from the start to the eos beat.
+       its write client ready low 10% of the time, read data in request
+       order (``+in_order``). Every row ID written is checked against the
+       model. It prints ``PERF perf_merge_64``, records per cycle from the
+       start to the eos beat.
+
+``tb_merge_axi`` (dv/unit/merge) connects qae_merge and qae_out to qae_axi
+and the shared AXI memory model and runs ``perf_merge_axi``, the case of
+``perf_merge_64`` with the timing of the engine test. It reads the row IDs back
+from the model's memory and compares them with its own sort, and fails when
+the rate is below 1.8, so it is listed as a known issue.
 
 ``tb_sort_pass`` (dv/unit/sort) tests the pass sequencer with qae_merge and
 the run writer at the reduced size (eight ways). It lays out the runs as run
@@ -402,14 +445,11 @@ All five passed at the reduced size. One earlier full-size build ran
 ``sort_pass_final`` through all its checks, and the full size is otherwise
 covered by the top-level sort tests.
 
-All ten tests passed at full size (64 ways), built with the test runner's
-Verilator command and run with its random initial state, before the sort flag
-of ``out_cfg_t`` was renamed to ``sort_job``. A run of the test runner after
-the rename did not get through its Verilator build within 40 minutes on a
-heavily loaded machine, so the tests have not been run on the final RTL. Four of the functional tests (``merge_random``,
-``merge_one_run``, ``merge_64_runs`` and ``merge_uneven``) also passed at the
-reduced size during bring-up, but the test list builds only the full size. Timing and area have not been measured,
-because the unit is not in ``qae_top`` yet and no synthesis of it was run.
+The ten tests of ``tb_merge`` passed at full size (64 ways) with the test
+runner on this RTL, ``perf_merge_64`` at 1.895. The nine functional tests
+also passed at the reduced size (eight ways, seeds 1 to 13), and so did the
+five tests of ``tb_sort_pass``, which is built at the reduced size only.
+Timing and area of the unit have not been measured.
 
 Known limits
 ------------
@@ -425,10 +465,14 @@ Known limits
        no more than one record per cycle. This was not measured.
      - Every node below the top two levels picks one record per cycle, and
        such a stretch passes through one node at each level.
-   * - The node windows and comparator stages are flops, about 300 bits per
-       window entry, 63 nodes at full size
+   * - The node windows and comparator stages are flops. A window entry is a
+       whole 256-bit record, a one-record node holds six entries per input and
+       a two-record node twelve, so the windows of the 63 nodes at full size
+       take about 200 Kbit.
      - A window is read at several positions every cycle, so it cannot be a
-       RAM. The area has not been estimated.
+       RAM. Only the key and the row ID (160 bits) take part in the
+       comparisons, so the payload and the reserved word could travel beside
+       the windows in narrower queues. This has not been tried.
    * - The run setup always takes one cycle per way
      - Empty runs must be closed in the tree too.
    * - The run table is filled at one run every two cycles before each
