@@ -241,10 +241,10 @@ so 1.8 records, per cycle, and the testbench shows where the rest goes (seed
      - 626
 
 While data comes in, R is busy on nearly every cycle that the model offers.
-The loss is the end of the job. When the last line arrives, the rings still
-hold about 600 lines that the tree has not taken yet, because the tree waits
-for the run with the smallest key, and it needs about 600 cycles to drain
-them. Smaller rings would shorten that drain but leave R idle during the run
+The loss is the end of the job. A run asks for a burst as soon as a block is
+free, so the rings stay nearly full, and when the last line arrives they
+still hold several hundred lines that the tree needs about 600 cycles to
+take. Smaller rings would shorten that drain but leave R idle during the run
 (a model of the prefetch with 12 lines per run lost about 2% of the R
 cycles), so we keep 16.
 
