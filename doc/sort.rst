@@ -239,12 +239,14 @@ so 1.8 records, per cycle, and the testbench shows where the rest goes (seed
      - about 210
    * - Cycles from the last R beat to the last W beat
      - 626
+   * - Records that left the merge after the last R beat
+     - 1,222
 
 While data comes in, R is busy on nearly every cycle that the model offers.
 The loss is the end of the job. A run asks for a burst as soon as a block is
 free, so the rings stay nearly full, and when the last line arrives they
-still hold several hundred lines that the tree needs about 600 cycles to
-take. Smaller rings would shorten that drain but leave R idle during the run
+still hold about 600 lines, which the tree drains at nearly two records per
+cycle. Smaller rings would shorten that drain but leave R idle during the run
 (a model of the prefetch with 12 lines per run lost about 2% of the R
 cycles), so we keep 16.
 

@@ -313,14 +313,18 @@ module tb_merge_axi;
   longint unsigned r_before_w;
   longint unsigned last_r;
   longint unsigned idle_cycles;
+  longint unsigned out_records;
+  longint unsigned out_at_last_r;
 
   always @(posedge clk) begin
     if (rst_n) begin
       automatic bit due = 1'b0;
       foreach (u_mem.rd_q[i]) if (u_mem.rd_q[i].due <= u_mem.cycle) due = 1'b1;
+      if (merge_valid && merge_ready) out_records += $countones(merge_out.valid);
       if (rvalid && rready) begin
         r_beats++;
         last_r = cycle;
+        out_at_last_r = out_records;
         if (w_beats == 0) r_before_w++;
       end
       if (w_beats != 0 && !due) idle_cycles++;
@@ -361,6 +365,8 @@ module tb_merge_axi;
     r_before_w = 0;
     last_r = 0;
     idle_cycles = 0;
+    out_records = 0;
+    out_at_last_r = 0;
     make_runs(run_records);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -398,6 +404,7 @@ module tb_merge_axi;
     $display(
         "%0d R beats before the first W beat, %0d cycles after it with no read due, %0d cycles from the last R beat to the last W beat",
         r_before_w, idle_cycles, last_w - last_r);
+    $display("%0d records left the merge after the last R beat", records - out_at_last_r);
     rate = real'(records) / real'(last_w - first_w + 1);
     $display("merge through qae_axi: %0d records, %0d W beats over %0d cycles", records, w_beats,
              last_w - first_w + 1);
