@@ -131,7 +131,8 @@ The unit figures come from unit testbenches, the engine figures from
 | probe of one key with 32,768 build rows, engine | 4.000 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
 | single-key build, engine | 2.000 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
 | partition writes of a grace join, engine | 0.958 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
-| 64-way merge of random runs, row-ID output, engine | 1.707 records per cycle | at least 1.8 (missed) | `perf_merge_rate` (`make perf`) |
+| 64-way merge of random runs, row-ID output, engine | 1.707 records per cycle before the reorder buffer released RdMerge in completion order, not measured since | at least 1.8 (missed) | `perf_merge_rate` (`make perf`) |
+| 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.799 records per cycle (1.797 to 1.799 on four seeds) | at least 1.8 (missed) | `perf_merge_axi` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
 | AXI read, 64 streams | 0.918 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
@@ -141,7 +142,7 @@ The unit figures come from unit testbenches, the engine figures from
 | filter, 50% selectivity | 4.000 input rows per cycle, output beats full | at least 3.6 | `perf_filter_rate` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
 | partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.947 of cycles with WREADY (one-column side 0.554) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
-| 64-way merge of 8,192-record runs, qae_merge alone | 1.893 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
+| 64-way merge of 8,192-record runs, qae_merge alone | 1.895 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
 | run generation, qae_rungen alone | 1.409 records per cycle | 2 (missed) | `perf_rungen` (`make perf`) |
 | spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
 | spill reload, random 8-byte keys | 3.893 records per cycle | at least 3.6 | `perf_spill_reload` (`make perf`) |
@@ -150,9 +151,12 @@ The unit figures come from unit testbenches, the engine figures from
 The AXI, page decode, filter, result writer, unit partition, qae_merge,
 qae_rungen, spill and dump figures are unit measurements. The unit partition
 figure uses qae_axi and the shared memory model, and the qae_merge figure a
-memory model at the read client port with 5% gaps in read data. Through
-qae_axi, whose 64-stream read figure is 0.918, the engine merge measures
-1.707. The one-column partition figure is bounded by the four-row path, as
+memory model at the read client port with 5% gaps in read data. The merge
+through qae_axi uses the shared memory model with the engine test's timing,
+in which RVALID is offered on 90% of cycles, so 1.8 records per cycle is the
+most the model can deliver. R is busy on nearly all of those cycles, and the
+rest is the drain of the prefetch rings after the last read (see the sort
+design note). The one-column partition figure is bounded by the four-row path, as
 the architecture notes.
 
 ## Known issues
@@ -162,7 +166,7 @@ the architecture notes.
 | The grace tests `join_grace_2x`, `join_grace_10x`, `join_grace_bloom` and `join_grace_scratch` do not finish within their 300 s timeout in simulation, and `join_grace_edges` and `join_gracecase` stopped on a start-up assertion of the RAM wrapper that has since been fixed. All six are listed as known failures. In runs outside CI, `join_grace_scratch` passed all six jobs in about 25 minutes, and `join_grace_2x` passed its inner and left outer jobs (113,000 cycles each) but its right outer job had not finished after 30 minutes when it was stopped, which may be a hang and has not been traced. A grace job of 1,000 rows takes 110,000 to 375,000 cycles, because every partition pair runs one phase at a time and waits for qae_out to finish. | the pair sequencing is not overlapped, and the right outer case has not been traced |
 | A second-level build partition that still does not fit in the table ends the job with `ERR_TABLE_FULL`. This happens when one key has more rows than the table has entries (`join_grace_hot`). | the chunked join with a probe-side match bitmap is not built |
 | A table dump and the outer-join scan read every directory row, so an empty table still takes about 4,100 cycles at the full size, once per partition pair for right and full outer joins. | the directory reads of the scan are not overlapped |
-| The 64-way merge through qae_axi reaches 1.707 records per cycle (`perf_merge_rate`), below 1.8. | the qae_axi read of 64 streams delivers 0.918 of a line per cycle, and the merge setup is not overlapped with the previous pass |
+| The 64-way merge through qae_axi reaches 1.797 to 1.799 records per cycle (`perf_merge_axi`), below 1.8, and the engine figure (`perf_merge_rate`, 1.707 before this release) has not been measured on this release. | the memory model of both tests offers RVALID on 90% of cycles, which allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
 | qae_rungen reaches 1.409 records per cycle (`perf_rungen`), below 2. Its level buffers take 4.2 Mbit, against about 2 Mbit in the plan, and it keeps about 45 Kbit of bitonic stage registers and an 8 Kbit intake ring in flops. | each level keeps two sequence buffers, and its two merge nodes leave gaps between pairs |
 | The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
 | `make synth` of the full size has not reached a timing report, so no worst slack of the engine is claimed. A run started on this release was stopped during elaboration after 66 minutes to free memory for the test builds. Of the units, qae_bloom, qae_out, qae_keynorm and qae_part meet 2,780 ps before placement with 880 ps or more to spare (`make synth SYNTH_TOP=<unit>`, `doc/timing.rst`). ABC mapped the page decode lane of qae_pagedec for over two hours without finishing, and qae_axi, qae_filter, qae_cmd, qae_spill, qae_merge, qae_rungen, qae_sort, qae_hash and the grace units have no timing figure. | the runs take hours on this machine beside the test builds |
