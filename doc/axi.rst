@@ -319,7 +319,11 @@ The read figures are beats delivered over the cycles from the first request
 to the last beat, with 2,048 four-beat requests. The write figure is W beats
 over the cycles in which WREADY was offered, as in the partition bandwidth
 target. The perf tests leave no gaps on RVALID and BVALID, because a gap
-there is missing memory bandwidth rather than backpressure.
+there is missing memory bandwidth rather than backpressure. In the 64-stream
+test the reads of RdMerge are cut at 4 KB by the testbench, as the merge
+prefetch cuts them. The figures below were measured before RdMerge was
+released in completion order, and the testbench has not been run on the
+current reorder buffer.
 
 .. list-table::
    :header-rows: 1
