@@ -330,7 +330,16 @@ The allocator hands out entries in index order to both rows of a pair, the
 second after the first. It decides grants on the count of free entries
 saturated at 15, which decides a request of at most four entries exactly as
 the full count would, and it keeps the pointer plus one to four in registers,
-so the second row's base is a selection rather than an add. The first row that needs an entry when none is left
+so the second row's base is a selection rather than an add.
+
+F takes two rows at once only while at least 24 entries are free, and one row
+per cycle otherwise. A pair reaches R behind at most two pairs, which use up
+to 16 entries, so both rows of a pair always get their whole request. The
+second row then takes the first row's outcome with the full grant, and its
+allocation never waits for the first row's cut or failure. Only the last 24
+entries of a table go in at one row per cycle.
+
+The first row that needs an entry when none is left
 marks the boundary. It and every younger row are squashed before they write,
 even a row that needs no entry, full_o rises with the row's ID, and the rest of
 the build input is taken and dropped until eos. So the table holds exactly the

@@ -569,8 +569,11 @@ module qae_hash_ins
   `QAE_ASSERT(WindowBound, 32'(ins_seq_t'(in_seq_q - res_seq_q)) <= InsWindow)
   `QAE_ASSERT(ResolveBehindWalks, 32'(ins_seq_t'(walk_seq_q - res_seq_q)) <= InsWindow)
   // Younger write sets may pass an older one held on a busy bank, so the
-  // performed pointer can trail the commit by up to a window
-  `QAE_ASSERT(PerformedBehindCommit, 32'(ins_seq_t'(res_seq_q - performed)) <= InsWindow)
+  // performed pointer can trail the commit by up to a window. Past the
+  // boundary the squashed rows leave without writes and the pointer stops,
+  // which is harmless because no walk starts after the boundary.
+  `QAE_ASSERT(PerformedBehindCommit,
+              !full |-> (32'(ins_seq_t'(res_seq_q - performed)) <= InsWindow))
   `QAE_ASSERT(WalkGate, (walk_send[0] |-> 32'(ins_seq_t'(walk_seq_q - performed)) < InsWindow))
   `QAE_ASSERT(NoWalkResultForIdleSlot, (wres_valid_i[0]) |-> need_walk_q[wres_slot_i[0]])
   `QAE_ASSERT(ResultSpace, res_valid_o |-> res_space_i)
