@@ -539,7 +539,25 @@ be partly released, because release moves past a slot only when it retires,
 so one release count replaces the 256 per-slot counts, and a landing group
 writes its slot's result count without reading it.
 
-SYNTH_FIGURES
+We ran the flow on the commit with its new RAMs
+(``make synth SYNTH_TOP=qae_hash_commit``, the full-size config, hierarchical
+mapping, data pins only, before placement). It maps in about 20 minutes,
+where the same run on the commit with the window read through flop arrays had
+not finished mapping after 31 minutes. The result is 62,852 cells and
+9,736 µm², of which the write sets take 34,522 cells and the key records 20
+register-file macros (32 x 46). The worst register-to-register path is
+2,518 ps against 2,744 ps required (226 ps of slack). It starts at the
+lookup registers of the first row, runs through the first allocation, the
+hand-over to the second row, the second allocation and the commit of the
+second row, and ends at the pointer steps of the allocator. The module
+outputs miss the flow's output budget of 834 ps by up to 37 ps (mark_o and
+the null-key results), which inside qae_hash feed registers one level away.
+That run predates the pair rule of the allocator, which takes the first
+allocation out of the second row's path.
+
+A run of ``make synth SYNTH_TOP=qae_hash`` on the same RTL was stopped after 38
+minutes, still in the generic passes before mapping, to free the machine for
+test builds, so the whole unit still has no timing figure.
 
 Phases, flush and clear
 -----------------------
