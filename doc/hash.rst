@@ -176,16 +176,16 @@ index fields are 11 bits wide and the spare field grows.
 A link is 18 bits: the first entry of the stripe in [14:0], its size minus
 one in [16:15] and a valid bit in [17].
 
-A directory entry is 16 bits, the head index in [14:0] and a valid bit in
-[15]. Beside the directory we keep one occupancy bit per directory row
-(DirRows = 1,024 bits at full size). A row's bit is set when the commit plans
-a bucket-head write to any bank of that row and cleared when the clear sweep
+A directory entry is 16 bits, the head index in [14:0] and a valid bit in [15].
+Beside the directory we keep one occupancy bit per directory row (DirRows =
+1,024 bits at full size). A row's bit is set when the commit plans a
+bucket-head write to any bank of that row and cleared when the clear sweep
 clears the row, so a row whose bit is clear holds no valid head. Reset sets
-every bit, because the RAM contents are unknown then. The side word of a key entry is 5 bits: fill_m1 in [1:0] (rows in the
-newest stripe minus one), size_m1 in [3:2] (entries of the newest stripe minus
-one) and the match bit in [4]. Side words of duplicate entries are never
-written or read, so the entry kind is implied by how a walk reached the
-entry and is not stored.
+every bit, because the RAM contents are unknown then. The side word of a key
+entry is 5 bits: fill_m1 in [1:0] (rows in the newest stripe minus one),
+size_m1 in [3:2] (entries of the newest stripe minus one) and the match bit in
+[4]. Side words of duplicate entries are never written or read, so the entry
+kind is implied by how a walk reached the entry and is not stored.
 
 Duplicate stripes
 ~~~~~~~~~~~~~~~~~
@@ -220,10 +220,10 @@ Walk lanes
 There are WalkLanes = 8 lanes with WalkCtx = 8 contexts each. A context holds
 one walk: its kind, slot, key, current address and, for stripes, a queue of up
 to four stripes still to read. Every cycle a lane presents at most one
-directory read and one entry request. An entry request names a base entry and
-a mask of up to four consecutive entries, so a stripe is read in one step and
-each of the four banks grants its own entry. A partly granted stripe keeps its remaining mask in
-the request register. Responses return at a fixed latency::
+directory read and one entry request. An entry request names a base entry and a
+mask of up to four consecutive entries, so a stripe is read in one step and
+each of the four banks grants its own entry. A partly granted stripe keeps its
+remaining mask in the request register. Responses return at a fixed latency::
 
   cycle   g        g+1      g+2                   g+3
   entry   grant    RAM      bank register,        decide, next request
@@ -410,11 +410,11 @@ entry is allocated, so only the directory needs the clear sweep. The sweep
 visits only the rows whose occupancy bit is set, one row per cycle, and picks
 the next occupied word of 32 rows with a priority encoder. The first clear
 after reset sweeps all 1,024 rows, and a clear of an empty table takes two
-cycles. A scan walks the occupancy bits the same way, reads one occupied row
-of every directory bank at a time and hands each bucket with a valid head to
-a lane as a walk with its own slot. The walk visits every key of the chain and, when the key's match
-bit is clear or scan_unmatched_only is not set, emits (null, row, payload) for
-the key entry and every stripe.
+cycles. A scan walks the occupancy bits the same way, reads one occupied row of
+every directory bank at a time and hands each bucket with a valid head to a
+lane as a walk with its own slot. The walk visits every key of the chain and,
+when the key's match bit is clear or scan_unmatched_only is not set, emits
+(null, row, payload) for the key entry and every stripe.
 
 Table dump
 ~~~~~~~~~~
