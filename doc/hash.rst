@@ -630,7 +630,8 @@ port count from the first result beat to the last.
      - hash_clear_sparse
    * - clear after reset, of an empty table, of 12 keys, of 3,000 keys
      - 1,026, 2, 9 and 935 cycles until ready_o
-     - hash_clear_loaded, hash_clear_empty, hash_clear_sparse
+     - hash_clear_empty (first and second), hash_clear_sparse,
+       hash_clear_loaded
 
 Before the occupancy bits, an empty table took 4,101 cycles to dump and
 4,099 to scan, the dump of hash_dump (540 records) took 4,107 cycles against
