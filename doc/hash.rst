@@ -176,16 +176,16 @@ index fields are 11 bits wide and the spare field grows.
 A link is 18 bits: the first entry of the stripe in [14:0], its size minus
 one in [16:15] and a valid bit in [17].
 
-A directory entry is 16 bits, the head index in [14:0] and a valid bit in
-[15]. Beside the directory we keep one occupancy bit per directory row
-(DirRows = 1,024 bits at full size). A row's bit is set when the commit plans
-a bucket-head write to any bank of that row and cleared when the clear sweep
+A directory entry is 16 bits, the head index in [14:0] and a valid bit in [15].
+Beside the directory we keep one occupancy bit per directory row (DirRows =
+1,024 bits at full size). A row's bit is set when the commit plans a
+bucket-head write to any bank of that row and cleared when the clear sweep
 clears the row, so a row whose bit is clear holds no valid head. Reset sets
-every bit, because the RAM contents are unknown then. The side word of a key entry is 5 bits: fill_m1 in [1:0] (rows in the
-newest stripe minus one), size_m1 in [3:2] (entries of the newest stripe minus
-one) and the match bit in [4]. Side words of duplicate entries are never
-written or read, so the entry kind is implied by how a walk reached the
-entry and is not stored.
+every bit, because the RAM contents are unknown then. The side word of a key
+entry is 5 bits: fill_m1 in [1:0] (rows in the newest stripe minus one),
+size_m1 in [3:2] (entries of the newest stripe minus one) and the match bit in
+[4]. Side words of duplicate entries are never written or read, so the entry
+kind is implied by how a walk reached the entry and is not stored.
 
 Duplicate stripes
 ~~~~~~~~~~~~~~~~~
@@ -220,10 +220,10 @@ Walk lanes
 There are WalkLanes = 8 lanes with WalkCtx = 8 contexts each. A context holds
 one walk: its kind, slot, key, current address and, for stripes, a queue of up
 to four stripes still to read. Every cycle a lane presents at most one
-directory read and one entry request. An entry request names a base entry and
-a mask of up to four consecutive entries, so a stripe is read in one step and
-each of the four banks grants its own entry. A partly granted stripe keeps its remaining mask in
-the request register. Responses return at a fixed latency::
+directory read and one entry request. An entry request names a base entry and a
+mask of up to four consecutive entries, so a stripe is read in one step and
+each of the four banks grants its own entry. A partly granted stripe keeps its
+remaining mask in the request register. Responses return at a fixed latency::
 
   cycle   g        g+1      g+2                   g+3
   entry   grant    RAM      bank register,        decide, next request
@@ -330,7 +330,16 @@ The allocator hands out entries in index order to both rows of a pair, the
 second after the first. It decides grants on the count of free entries
 saturated at 15, which decides a request of at most four entries exactly as
 the full count would, and it keeps the pointer plus one to four in registers,
-so the second row's base is a selection rather than an add. The first row that needs an entry when none is left
+so the second row's base is a selection rather than an add.
+
+F takes two rows at once only while at least 24 entries are free, and one row
+per cycle otherwise. A pair reaches R behind at most two pairs, which use up
+to 16 entries, so both rows of a pair always get their whole request. The
+second row then takes the first row's outcome with the full grant, and its
+allocation never waits for the first row's cut or failure. Only the last 24
+entries of a table go in at one row per cycle.
+
+The first row that needs an entry when none is left
 marks the boundary. It and every younger row are squashed before they write,
 even a row that needs no entry, full_o rises with the row's ID, and the rest of
 the build input is taken and dropped until eos. So the table holds exactly the
@@ -401,11 +410,11 @@ entry is allocated, so only the directory needs the clear sweep. The sweep
 visits only the rows whose occupancy bit is set, one row per cycle, and picks
 the next occupied word of 32 rows with a priority encoder. The first clear
 after reset sweeps all 1,024 rows, and a clear of an empty table takes two
-cycles. A scan walks the occupancy bits the same way, reads one occupied row
-of every directory bank at a time and hands each bucket with a valid head to
-a lane as a walk with its own slot. The walk visits every key of the chain and, when the key's match
-bit is clear or scan_unmatched_only is not set, emits (null, row, payload) for
-the key entry and every stripe.
+cycles. A scan walks the occupancy bits the same way, reads one occupied row of
+every directory bank at a time and hands each bucket with a valid head to a
+lane as a walk with its own slot. The walk visits every key of the chain and,
+when the key's match bit is clear or scan_unmatched_only is not set, emits
+(null, row, payload) for the key entry and every stripe.
 
 Table dump
 ~~~~~~~~~~
@@ -530,7 +539,25 @@ be partly released, because release moves past a slot only when it retires,
 so one release count replaces the 256 per-slot counts, and a landing group
 writes its slot's result count without reading it.
 
-SYNTH_FIGURES
+We ran the flow on the commit with its new RAMs
+(``make synth SYNTH_TOP=qae_hash_commit``, the full-size config, hierarchical
+mapping, data pins only, before placement). It maps in about 20 minutes,
+where the same run on the commit with the window read through flop arrays had
+not finished mapping after 31 minutes. The result is 62,852 cells and
+9,736 µm², of which the write sets take 34,522 cells and the key records 20
+register-file macros (32 x 46). The worst register-to-register path is
+2,518 ps against 2,744 ps required (226 ps of slack). It starts at the
+lookup registers of the first row, runs through the first allocation, the
+hand-over to the second row, the second allocation and the commit of the
+second row, and ends at the pointer steps of the allocator. The module
+outputs miss the flow's output budget of 834 ps by up to 37 ps (mark_o and
+the null-key results), which inside qae_hash feed registers one level away.
+That run predates the pair rule of the allocator, which takes the first
+allocation out of the second row's path.
+
+A run of ``make synth SYNTH_TOP=qae_hash`` on the same RTL was stopped after 38
+minutes, still in the generic passes before mapping, to free the machine for
+test builds, so the whole unit still has no timing figure.
 
 Phases, flush and clear
 -----------------------
@@ -603,7 +630,8 @@ port count from the first result beat to the last.
      - hash_clear_sparse
    * - clear after reset, of an empty table, of 12 keys, of 3,000 keys
      - 1,026, 2, 9 and 935 cycles until ready_o
-     - hash_clear_loaded, hash_clear_empty, hash_clear_sparse
+     - hash_clear_empty (first and second), hash_clear_sparse,
+       hash_clear_loaded
 
 Before the occupancy bits, an empty table took 4,101 cycles to dump and
 4,099 to scan, the dump of hash_dump (540 records) took 4,107 cycles against
