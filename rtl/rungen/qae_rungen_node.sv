@@ -31,7 +31,11 @@ module qae_rungen_node
 
   localparam int unsigned CmpLanes = Picks * (CmpStages + 1);
   localparam int unsigned Slots = CmpLanes;
-  localparam int unsigned Window = CmpLanes + 2 * Picks;
+  // Eight records of room per side beyond the look-ahead, where the merge
+  // tree's node has four. A level's reader feeds one side per cycle, and its
+  // word arrives two cycles after the choice, so with four the look-ahead ran
+  // short whenever the draw swung from one input to the other.
+  localparam int unsigned Window = CmpLanes + 4 * Picks;
   localparam int unsigned LaneW = $clog2(CmpLanes);
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned OutW = $clog2(Slots + 1);

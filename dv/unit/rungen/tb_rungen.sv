@@ -529,6 +529,13 @@ module tb_rungen;
     $display("input taken in %0d cycles, done %0d cycles later", last_take_cycle + 1 - start_cycle,
              done_cycle - last_take_cycle - 1);
     $display("PERF perf_rungen %0.3f target >= 2", rate);
+
+    // For comparison only: the same job from start to done with write ready
+    // low 10% of the time
+    ready_pct = 90;
+    run_job(4 * RunRecords, RunRecords, 1'b0, 0, 0, 1'b1);
+    $display("start to done with write ready low 10%%: %0.3f records per cycle",
+             real'(input_data.size()) / real'(done_cycle - start_cycle));
     if (rate < 2.0) fail($sformatf("run generation at %0.3f records per cycle, below 2", rate));
   endtask
 
