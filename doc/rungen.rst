@@ -15,11 +15,11 @@ a job, so the order is total and equal keys keep their input order.
 
 .. code-block:: text
 
-   key beats --> intake (blocks of 16) --> bitonic network --> words
-                                                                |
+   key beats --> stage --> ring (2 blocks, RAM) --> bitonic engines (4) --> words
+                                                                             |
       level 0 (16 + 16) --> level 1 (32 + 32) --> ... --> level 8 (4,096 + 4,096)
-                                                                |
-                                            top-K --> line and burst queues --> WrRun
+                                                                             |
+                                         top-K --> line and burst queues --> WrRun
 
 Structure
 ---------
@@ -31,25 +31,35 @@ Structure
    * - Module
      - Contents
    * - ``qae_rungen``
-     - Job state, the block serializer, the chain of levels and the level
-       bypass for short runs.
+     - Job state, the chain of levels and the level bypass for short runs.
    * - ``qae_rungen_intake``
-     - A ring of two blocks that takes beats of up to four records, the
-       record count and the block and run boundaries.
+     - A stage of six records that takes beats of up to four, the ring of
+       two blocks in RAM, the record count, and the block and run
+       boundaries.
    * - ``qae_rungen_bitonic``
-     - The 16-record bitonic network, ten exchange stages with one register
-       each.
+     - Four engines, each a block register that runs the ten exchange stages
+       of the 16-record network one per cycle, and the hand-over of sorted
+       blocks to level 0.
    * - ``qae_rungen_level``
-     - One merge level: buffers A and B, two merge nodes that take pairs in
-       turn, the readers and the output packer.
+     - One merge level: a buffer of pages shared by sides A and B, the page
+       and sequence lists, one reader, two merge nodes that take pairs in
+       turn, and the output packer.
+   * - ``qae_rungen_node``
+     - The two-way merge node of the merge tree (``qae_merge_node``) with
+       windows of 16 records, held like its slice registers in packed
+       arrays.
    * - ``qae_rungen_write``
      - Top-K, line addresses, burst forming and the request and data queues.
    * - ``qae_rungen_pkg``
-     - Sizes, the block and word types, the buffer depth of each level and
-       the bitonic stage tables.
+     - Sizes, the word and descriptor types, the page size and the bitonic
+       stage tables.
 
-The merge nodes are ``qae_merge_node`` of the merge tree, used unchanged with
-two picks per cycle, and the record order is ``qae_merge_pkg::order_of``.
+The record order is ``qae_merge_pkg::order_of``. ``qae_rungen_node`` works
+like ``qae_merge_node`` with two picks per cycle, with wider windows (see
+Merge levels). We keep our own copy also because Yosys turns the unpacked
+windows of ``qae_merge_node`` into memories with hundreds of ports, and the
+flattened check of a single node with two picks then takes about seven
+minutes, against 3 s with packed arrays.
 
 Ports
 -----
@@ -128,60 +138,104 @@ For example, with ``base`` 0x1000, runs of 64 records and 150 input records,
 run 0 is written at 0x1000 to 0x17FF, run 1 at 0x1800 to 0x1FFF, and run 2
 holds 22 records at 0x2000 to 0x22BF.
 
-Blocks and the bitonic network
-------------------------------
+Intake
+------
 
-The intake writes the records of a beat into a ring of 32 records, so a beat
-may straddle two blocks. A full block waits until a later record or the end
-of the stream arrives, because only then do we know whether it ends the job.
-The block that ends a run (every ``run_records`` / 16 blocks) or the job is
-marked, and a short last block is filled with pad records that sort above
-every real one.
+Beats land in a stage of six records, and the stage writes one word of two
+records per cycle into a ring of 16 words (two blocks) in a
+``qae_ram_1r1w``. A beat of four is taken whenever it fits beside what the
+stage keeps after this cycle's word, so full beats are taken every other
+cycle, which is two records per cycle. Words never straddle a block, because
+blocks start at every 16th record of the job.
 
-The network has ten exchange stages. Every stage register holds the block
-together with the slice results of its own pairs, so a cycle combines three
-slice results, swaps, and then compares the next stage's pairs in three 64-bit
-slices side by side (pad and key bytes 0 to 7, key bytes 8 to 15, row ID). No
-cycle holds a compare wider than 65 bits. The pipeline closes bubbles and
-stalls from its output, where a serializer hands the block to level 0 as
-eight words of two records, dropping the pads.
+Each block is announced to the network by a descriptor (records, end of run,
+end of job) once its last word is in the ring. A full block is held back as
+pending until the stage shows a later record or the eos beat has arrived,
+because only then do we know whether it ends the job. An empty eos beat may
+also come after the last records have left the stage, and the open block is
+then announced as the last one. The block that ends a
+run (every ``run_records`` / 16 blocks) or the job is marked. A short last
+block simply has fewer records.
+
+Bitonic engines
+---------------
+
+The 16-record network has ten exchange stages. Level 0 takes one word per
+cycle, so a new block is needed only every eighth cycle, and the network is
+folded onto four engines that each hold one block. An engine loads its block
+from the ring in eight cycles, sorts it in eleven steps and hands it to level
+0 in eight more. Step 0 compares the pairs of stage 0, and each of steps 1 to
+10 exchanges the pairs of one stage and then compares the pairs of the next
+stage on the exchanged block. A compare is done in three 64-bit slices side
+by side (pad and key bytes 0 to 7, key bytes 8 to 15, row ID), and their
+results are combined at the start of the next step, so no cycle holds a
+compare wider than 65 bits.
+
+Records beyond the block's count are pads, which sort above every real record
+and are dropped on the way out. Blocks take the engines in turn and leave in
+the same turn, so their order is kept. The next block starts loading in the
+cycle of the previous block's last read, so the ring is read every cycle.
 
 Merge levels
 ------------
 
 Level l merges pairs of sequences of up to 16 x 2^l records. Sequences arrive
-as words of two records, always starting a new word, and go to buffer A and
-buffer B in turn. A sequence that ends a run has no partner, so it goes to A
-and the next sequence goes to A again. Every sequence pushes a descriptor
-(words, odd length, end of run, end of job) when its last word is written.
+as words of two records, always starting a new word, and go to sides A and B
+in turn. A sequence that ends a run has no partner, so it goes to A and the
+next sequence goes to A again. Every sequence pushes a descriptor (words, odd
+length, end of run, end of job) when its last word is written.
 
-A pair starts once A holds a whole sequence. Its A descriptor is taken at the
-start, and B is merged while it streams in, so a level never waits for the
-whole of B. A sequence that ends a run is merged with an empty B and comes
-out unchanged. The readers of A and B each read one word per cycle for the
-oldest pair that still needs that side, and only when the node has room for
-it. The node is ``qae_merge_node`` with two picks per cycle, which compares
-eight candidates ahead on each input in three-cycle slice pipelines. It
-starts empty for every pair, so it needs about six cycles after its first
-words before the first pick. Two nodes take pairs in turn: while one
-finishes a pair, the other fills its windows and launches its comparisons,
-and its output waits until the first one's last record has left.
+Both sides share one buffer of pages. A page is 16 words (8 at level 0, where
+a sequence is 8 words), and every sequence starts a page of its own. The
+writer takes the lowest free page from a map of free pages and appends its
+number to the page list of its side. The reader returns a page to the map once
+it has read the page's last word. A merge draws unevenly on its inputs, but
+the level takes in one word per cycle and sends out one, so what it holds
+stays close to one sequence however the draw goes. Each buffer therefore
+holds one sequence of the level and four spare pages.
 
-A packer collects the picks into words for the next level. It keeps one
-record back until the node signals the end of the sequence, so the last word
-always carries ``last``, with the pair's end-of-run and end-of-job flags.
+A pair starts once A holds a whole sequence, on the node whose turn it is.
+Its A descriptor is taken at the start, and B is merged while it streams in,
+so a level never waits for the whole of B. A sequence that ends a run is
+merged with an empty B and comes out unchanged. The buffer has one read port, and
+each cycle the reader reads one word for the pair that owns the side, only
+into room the node has left after the word arriving in this cycle. The pair
+whose output is due goes first, and of two candidates the side with more room
+is read.
+
+The node is ``qae_rungen_node`` with two picks per cycle, which compares
+eight candidates ahead on each input in three-cycle slice pipelines. Its
+windows hold 16 records per side, eight more than the look-ahead, where the
+merge tree's node holds 12. The reader feeds one side per cycle and its word
+reaches the node two cycles after the choice, so with 12 the look-ahead ran
+short whenever the draw swung from one input to the other, and the level lost
+about one cycle in 30. A node starts empty for every pair and needs about six
+cycles after its first words before the first pick. Two nodes take pairs in
+turn: while one finishes a pair, the other fills its windows and launches its
+comparisons.
+
+The level counts the records left in the pair whose output is due. It knows
+the length of A at the start and adds that of B once the reader has read B's
+last word. The pair ends with the pick of its last record, so the other node may
+send in the very next cycle. The packer turns picks into words, holding back
+one record between words, and queues them two deep. When a record is held
+and an odd pair has two records left, they are taken one at a time, so no
+cycle makes more than one word. The last word of a pair carries ``last``
+with the pair's end-of-run and end-of-job flags.
 
 Levels above the run size pass words straight through, so a job with runs of
 16 records goes from the network to the writer directly. The last level's
 output is always one whole run per sequence.
 
-Each buffer holds exactly one whole sequence of its level. Because a merge
-draws unevenly on its two inputs, a level stalls whenever the next A arrives
-faster than the current A drains, and this is one of the reasons for the
-missed rate (see below).
-
 Rate
 ----
+
+The unit's rate is the rate at which it takes the sort input: records over
+the cycles from the start to the cycle in which the eos beat is taken. Write
+ready stays high for this figure. The write port takes two records per cycle
+at most, so with ready low 10% of the time it caps any writer at 1.8 records
+per cycle, and the last run can only be written after its last record has
+arrived, so a start-to-done figure counts the drain of the last run as well.
 
 .. list-table::
    :header-rows: 1
@@ -191,49 +245,72 @@ Rate
      - Records per cycle
      - Target
    * - ``perf_rungen``: four runs of 8,192 random records, input beats of
-       four records without gaps, write ready low 10% of the time, from
-       the start cycle to ``done_o``
-     - 1.410
+       four records without gaps, write ready high
+     - 2.000 (32,768 records in 16,383 cycles)
      - 2
 
-The target of two records per cycle is not met. The limit is the merge at the
-lowest levels, where a pair of 16-record blocks takes 16 cycles at two picks
-per cycle, a pair boundary costs a cycle or two in the packer even with two
-nodes, and buffers of exactly one sequence stall a level whenever the merge
-draws unevenly on its inputs. With one node per level the same test measured
-1.156 records per cycle. Note that write ready low 10% of the time caps any
-writer at 1.8 records per cycle, so the test cannot show 2 even for a perfect
-unit.
+The test fails below two records per cycle. The intake takes a beat of four
+every other cycle, so it has no slack, and a single cycle of stall anywhere
+would show. In the run no level stalled its input.
+The same job then runs again with write ready low 10% of the time and prints
+its start-to-done rate for comparison, 1.463 records per cycle. That figure
+is not a target. The last run drains for about 4,200 cycles after its last
+record arrives, because every level still holds about half of its last pair
+when its input ends and sends one word per cycle (2,048 cycles at level 8,
+1,024 at level 7 and so on).
 
-The figure includes the pipeline fill. The last run cannot leave before its
-whole input has arrived, and the top level then still merges 4,096 plus
-4,096 records, so a single run of 8,192 records takes about 1.13 times its
-length in cycles from start to done.
+On the same test, the design with two buffers per level, one read port per
+buffer, windows of 12 records and a ten-stage pipelined network measured
+1.770 records per cycle, and 1.41 from start to done with write ready low 10%.
 
 RAMs
 ----
 
-Each level has two ``qae_ram_1r1w`` buffers of 512-bit words (two records
-per word).
+Each level has one ``qae_ram_1r1w`` of 512-bit words (two records per word),
+and the intake ring is one more of 16 words.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 35 35
 
    * - Size
-     - Words per buffer, levels 0 to 8
+     - Words per level buffer, levels 0 to 8
      - Total
    * - Full (runs of 8,192)
-     - 8, 16, 32, 64, 128, 256, 512, 1,024, 2,048
-     - 8,176 words, 4.2 Mbit
+     - 40, 80, 96, 128, 192, 320, 576, 1,088, 2,112
+     - 4,632 words, 2.37 Mbit
    * - Reduced (runs of 1,024)
-     - 8, 16, 32, 64, 128, 256 (levels 0 to 5)
-     - 1,008 words, 0.52 Mbit
+     - 40, 80, 96, 128, 192, 320 (levels 0 to 5)
+     - 856 words, 0.44 Mbit
 
-This is twice the 2 Mbit that the architecture gives for the scratchpad. A
-single buffer of one sequence per level would be 2 Mbit, but because B is
-merged while it streams in, A of the next pair must fit beside what is left of
-the current A, so every level keeps two buffers.
+A level's buffer is one sequence of the level (8 x 2^l words) plus four spare
+pages. The spare pages cover the partly read pages at the heads of A and B
+and the partly written page of the sequence coming in, and they let a level
+run a little behind its input without stopping it.
+
+The page lists are ``qae_fifo`` queues of page numbers, as deep as the level
+has pages (132 pages of 8 bits at level 8), and the map of free pages has one
+bit per page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Flops (full size)
+     - Bits
+     - Before
+   * - Bitonic engines: four blocks with pad flags and slice results
+     - about 16.7 Kbit
+     - 46 Kbit in ten stage registers and the output
+   * - Intake stage, six records
+     - 1.5 Kbit
+     - 8 Kbit ring of 32 records
+   * - Node windows, 18 nodes of 2 x 16 records
+     - 147 Kbit
+     - 111 Kbit (2 x 12 records)
+   * - Page lists and free maps, levels 0 to 8
+     - about 4 Kbit
+     - none
 
 End of a job, flush and abort
 -----------------------------
@@ -243,9 +320,9 @@ the levels to the writer. The writer pulses ``done_o`` once it has taken the
 last word of the last run and both of its queues are empty. A job without
 records pulses ``done_o`` right after its eos beat.
 
-A flush, an abort and a start all clear every level, node, queue and counter
-in one cycle. RAM contents are left as they are, because every buffer is
-written before it is read.
+A flush, an abort and a start all clear every level, node, queue, page map
+and counter in one cycle. RAM contents are left as they are, because every
+word is written before it is read.
 
 Assertions
 ----------
@@ -257,18 +334,25 @@ Assertions
    * - Assertion
      - Property
    * - ``OutSorted`` (bitonic)
-     - Every block out of the network is sorted, pads last.
+     - Every block an engine offers is sorted, pads last.
    * - ``OutOrdered``, ``PairOrdered`` (node)
      - The output of every merge node is ordered.
-   * - ``BlockHeld``, ``OutHeld``, ``ReqHeld``, ``DataHeld``
-     - An offered block, word, request or line stays unchanged until taken,
-       unless the unit is cleared.
-   * - ``HoldBound``, ``FinishAfterDrain``, ``OtherNodeSilent``
-     - The packer never overflows, a sequence ends only after the one before
-       it has left, and the node whose turn it is not sends nothing.
+   * - ``OutHeld``, ``ReqHeld``, ``DataHeld``
+     - An offered word, request or line stays unchanged until taken, unless
+       the unit is cleared.
+   * - ``PickWithinPair``, ``OtherNodeSilent``, ``PushFits``
+     - A node never picks past the end of its pair, the node whose output is
+       not due sends nothing, and the packer only pushes into room.
+   * - ``PageFree``, ``ReadHasPage``, ``PageListRoom``
+     - A new page is only taken when one is free, and the reader only reads
+       a side that has a page.
    * - ``SequenceFits``, ``RunBoundaryOnBlock``, ``WholeRunsOut``
-     - A sequence fits its level buffer, run boundaries fall on block
-       boundaries, and the last level sends whole runs.
+     - A sequence fits its level, run boundaries fall on block boundaries,
+       and the last level sends whole runs.
+   * - ``AnnounceFits``, ``ReadOfWrittenWord``, ``LoadIntoLoading``
+     - The intake never announces more blocks than it can queue, the ring is
+       only read where it was written, and ring words only go to an engine
+       that is loading.
    * - ``NoPageCross``, ``LastEndsBurst``
      - A burst never crosses 4 KB, and a run's last line ends its burst.
 
@@ -312,21 +396,21 @@ come in random order.
        duplicate keys.
    * - ``rungen_gaps``
      - 40% input gaps, beats of random width, an empty eos beat after the
-       last record, and write ready low half the time.
+       last record (also with 90% gaps, so it comes after the last records
+       have left the intake stage), and write ready low half the time.
    * - ``rungen_stop``
      - A flush, an abort or a reset at a random time in mid-job, six times.
        Nothing may be offered afterwards, and a clean job follows each one.
    * - ``perf_rungen``
-     - Four runs of 8,192 random records. Prints ``PERF perf_rungen`` and
-       the pairs and busy cycles of every level.
+     - Four runs of 8,192 random records with write ready high, checked as
+       above. Prints ``PERF perf_rungen``, the pairs, input stalls, output
+       gaps and cycles without a read of every level, and then the
+       start-to-done rate of the same job with write ready low 10% of the
+       time, for comparison only.
 
-All nine tests passed on this RTL at full size (runs of up to 8,192
-records). They were built by hand with the Verilator options of the test
-runner and run with its random initial state, but with seed 11 for every test
-instead of the seeds in tests.txt, and not through the test runner itself,
-whose build did not finish on the loaded machine. ``perf_rungen`` measured
-1.410 records per cycle (32,768 records in 23,237 cycles). The reduced size
-passed lint but was not simulated.
+All nine tests pass on this RTL at full size through the test runner
+(``scripts/run_tests.py --filter rungen``). The reduced size passes lint and
+the flattened Yosys check, but it is not simulated.
 
 Known limits
 ------------
@@ -337,18 +421,18 @@ Known limits
 
    * - Limit
      - Reason
-   * - The rate is below the target of two records per cycle.
-     - A pair boundary at the lowest levels costs cycles in the packer and
-       in the buffers.
    * - The unit has not been synthesized, so no timing is claimed. The
-       suspects are the ready chain through bypassed levels into the packer
-       and node pick logic of the lowest used level, and the enables of the
-       bitonic stage registers.
+       suspects are the ready chain through bypassed levels, the page
+       allocator at level 8 (a priority encoder over 132 pages in the write
+       path), and the partner multiplexers in front of the engines'
+       comparators.
      - Not run.
-   * - The bitonic stage registers (about 45 Kbit), the intake ring (about
-       8 Kbit) and the windows and comparator stages of 18 merge nodes (about
-       10 Kbit each) are flops.
-     - The network and the node windows are read at every position each
-       cycle.
-   * - The scratchpad is 4.2 Mbit, not about 2 Mbit.
-     - Two buffers per level, see RAMs.
+   * - The node windows (147 Kbit) and the comparator stages of 18 merge
+       nodes are flops, and the windows are wider than in the merge tree.
+     - The windows are read at every position each cycle. Windows of 12
+       records lost about one cycle in 30 at every level.
+   * - The scratchpad is 2.37 Mbit, above the plan's 2 Mbit.
+     - One sequence per level plus four spare pages, which cover the partly
+       read and written pages.
+   * - ``perf_rungen`` has no margin: one cycle of input stall fails it.
+     - The intake takes exactly two records per cycle.

@@ -120,7 +120,9 @@ module qae_rungen_intake
   // the stream, so we know whether it ends the job.
   assign final_word = write && eos_q && held_q <= StageW'(2);
   assign block_full = write && !final_word && 32'(block_words_q) == BlockWords - 1;
-  assign job_end = final_word || (pending_q && eos_q && held_q == '0);
+  // An empty eos beat can follow the last record after its word has left the
+  // stage, so the open block is closed then as well
+  assign job_end = final_word || (eos_q && held_q == '0 && (pending_q || block_words_q != '0));
   assign announce = job_end || (block_full && kept != '0) || (pending_q && held_q != '0);
 
   always_comb begin

@@ -3,8 +3,8 @@
 // One merge level of the run generator. Sequences arrive as words and go to
 // sides A and B in turn, except that a sequence ending a run goes to A alone.
 // Both sides share one buffer of pages, so a level holds about one sequence
-// however unevenly the merge draws on its inputs. A pair starts with the first
-// word of A, a two-record merge node merges A and B as they stream in, and a
+// however unevenly the merge draws on its inputs. Once A holds a whole
+// sequence, a two-record merge node merges it with B while B streams in, and a
 // packer turns the picks back into words. Two nodes take pairs in turn, so one
 // fills its windows while the other finishes.
 module qae_rungen_level
@@ -230,10 +230,8 @@ module qae_rungen_level
   logic [Nodes-1:0] job_end_q;
   logic [Nodes-1:0] b_known_q;
   logic [Nodes-1:0][RecW-1:0] left_q;
-  logic [Nodes-1:0] decided_q;
-  logic [2:0] a_begun_q;
-  logic [2:0] a_started_q;
-  logic decide;
+  logic [Nodes-1:0][RunWordW-1:0] a_words_q;
+  logic [Nodes-1:0] a_odd_q;
   logic lone;
   logic [1:0][RecW-1:0] desc_records;
 
@@ -248,11 +246,8 @@ module qae_rungen_level
 
   assign picked = node_out[out_turn_q];
 
-  // A pair starts with the first word of A, so its node reads A while the
-  // pair before it finishes. Whether A has a partner is decided once A's
-  // descriptor is at the head of its list, which is before B's first word.
-  assign decide = owner_valid[SideA] && desc_valid[SideA] && !decided_q[owner[SideA]];
-  assign lone   = desc[SideA].run_end;
+  assign lone = desc[SideA].run_end;
+  assign desc_pop[SideA] = start != '0;
 
   for (genvar s = 0; s < 2; s++) begin : g_records
     assign desc_records[s] = {desc[s].words, 1'b0} - RecW'(desc[s].odd);
@@ -262,7 +257,7 @@ module qae_rungen_level
   // of A and B, so the next node can send in the very next cycle
   always_comb begin
     start = '0;
-    start[start_turn_q] = !active_q[start_turn_q] && a_begun_q != a_started_q;
+    start[start_turn_q] = !active_q[start_turn_q] && desc_valid[SideA];
     finish = '0;
     finish[out_turn_q] = active_q[out_turn_q] && b_known_q[out_turn_q] && picked.count != '0 &&
         left_q[out_turn_q] == RecW'(picked.count);
@@ -291,7 +286,7 @@ module qae_rungen_level
   logic arrive_second_q;
 
   assign owner_push[SideA] = start != '0;
-  assign owner_push[SideB] = decide && !lone;
+  assign owner_push[SideB] = start != '0 && !lone;
 
   for (genvar s = 0; s < 2; s++) begin : g_reader
     logic [RunWordW-1:0] words;
@@ -308,7 +303,7 @@ module qae_rungen_level
         /* verilator lint_off PINCONNECTEMPTY */
         .in_ready_o (),
         /* verilator lint_on PINCONNECTEMPTY */
-        .in_data_i  (s == SideA ? start_turn_q : owner[SideA]),
+        .in_data_i  (start_turn_q),
         .out_valid_o(owner_valid[s]),
         .out_ready_i(read[s] && is_last[s]),
         .out_data_o (owner[s]),
@@ -317,12 +312,16 @@ module qae_rungen_level
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    // The head descriptor of a side is that of the sequence being read. A
-    // word read before it is there cannot be the last one.
-    assign words = desc[s].words;
-    assign odd[s] = desc[s].odd;
-    assign is_last[s] = desc_valid[s] && words_read_q[s] + RunWordW'(1) == words;
-    assign desc_pop[s] = read[s] && is_last[s];
+    if (s == SideA) begin : g_side_a
+      assign words = a_words_q[owner[s]];
+      assign odd[s] = a_odd_q[owner[s]];
+      assign is_last[s] = words_read_q[s] + RunWordW'(1) == words;
+    end else begin : g_side_b
+      assign words = desc[s].words;
+      assign odd[s] = desc[s].odd;
+      assign is_last[s] = desc_valid[s] && words_read_q[s] + RunWordW'(1) == words;
+      assign desc_pop[s] = read[s] && is_last[s];
+    end
 
     assign arriving = (arrive_q && arrive_side_q == 1'(s) && arrive_node_q == owner[s]) ?
         (arrive_second_q ? SpaceW'(2) : SpaceW'(1)) : '0;
@@ -406,9 +405,7 @@ module qae_rungen_level
         .out_space_i(out_space[u])
     );
 
-    logic a_done;
     logic b_done;
-    assign a_done = decide && owner[SideA] == 1'(u);
     assign b_done = desc_pop[SideB] && owner[SideB] == 1'(u);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -418,28 +415,21 @@ module qae_rungen_level
         run_end_q[u]  <= 1'b0;
         job_end_q[u]  <= 1'b0;
         b_known_q[u]  <= 1'b0;
-        decided_q[u]  <= 1'b0;
       end else if (clear_i) begin
         active_q[u]   <= 1'b0;
         lone_end_q[u] <= 1'b0;
         run_end_q[u]  <= 1'b0;
         job_end_q[u]  <= 1'b0;
         b_known_q[u]  <= 1'b0;
-        decided_q[u]  <= 1'b0;
       end else begin
-        lone_end_q[u] <= a_done && lone;
+        lone_end_q[u] <= start[u] && lone;
         if (start[u]) begin
           active_q[u]  <= 1'b1;
-          b_known_q[u] <= 1'b0;
-          decided_q[u] <= 1'b0;
-        end else if (finish[u]) begin
-          active_q[u] <= 1'b0;
-        end
-        if (a_done) begin
           run_end_q[u] <= desc[SideA].run_end;
           job_end_q[u] <= desc[SideA].job_end;
           b_known_q[u] <= lone;
-          decided_q[u] <= 1'b1;
+        end else if (finish[u]) begin
+          active_q[u] <= 1'b0;
         end
         if (b_done) begin
           run_end_q[u] <= desc[SideB].run_end;
@@ -449,11 +439,18 @@ module qae_rungen_level
       end
     end
 
-    // Records left to pick. A and B are added once their lengths are known,
-    // and the count may wrap below zero before that, which the adds undo.
+    // Records left to pick. B is added once its length is known, and the
+    // count may wrap below zero before that, which the add undoes.
     always_ff @(posedge clk_i) begin
-      left_q[u] <= (start[u] ? '0 : left_q[u]) + (a_done ? desc_records[SideA] : '0) +
+      left_q[u] <= (start[u] ? desc_records[SideA] : left_q[u]) +
           (b_done ? desc_records[SideB] : '0) - (u == 32'(out_turn_q) ? RecW'(picked.count) : '0);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (start[u]) begin
+        a_words_q[u] <= desc[SideA].words;
+        a_odd_q[u]   <= desc[SideA].odd;
+      end
     end
   end
 
@@ -461,20 +458,12 @@ module qae_rungen_level
     if (!rst_ni) begin
       start_turn_q <= 1'b0;
       out_turn_q   <= 1'b0;
-      a_begun_q    <= '0;
-      a_started_q  <= '0;
     end else if (clear_i) begin
       start_turn_q <= 1'b0;
       out_turn_q   <= 1'b0;
-      a_begun_q    <= '0;
-      a_started_q  <= '0;
     end else begin
-      if (take && target_q == 1'(SideA) && seq_words_q == '0) begin
-        a_begun_q <= a_begun_q + 3'd1;
-      end
       if (start != '0) begin
         start_turn_q <= !start_turn_q;
-        a_started_q  <= a_started_q + 3'd1;
       end
       if (finish != '0) begin
         out_turn_q <= !out_turn_q;
@@ -584,8 +573,7 @@ module qae_rungen_level
   `QAE_ASSERT(OnlyLastWordSingle, (in_valid_i && !in_i.second) |-> in_i.last)
   `QAE_ASSERT(SequenceFits, take |-> 32'(seq_words_q) < Depth)
   `QAE_ASSERT(BypassIdle, bypass_i |-> (active_q == '0 && !held_q && !queue_valid))
-  `QAE_ASSERT(DecideOnce, decide |-> !b_known_q[owner[SideA]])
-  `QAE_COVER(LonePair, decide && lone)
+  `QAE_COVER(LonePair, start != '0 && lone)
   `QAE_COVER(BothNodesBusy, active_q == '1)
   `QAE_COVER(PagesExhausted, free_q == '0)
 

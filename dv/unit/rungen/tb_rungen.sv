@@ -335,7 +335,7 @@ module tb_rungen;
   // Pairs, cycles with a pair in progress and input stalls, per merge level
   localparam int unsigned Levels = qae_rungen_pkg::Levels;
   longint unsigned level_pairs[Levels];
-  longint unsigned level_busy [Levels];
+  longint unsigned level_busy[Levels];
   longint unsigned level_stall[Levels];
   longint unsigned level_gap[Levels];
   longint unsigned level_wait[Levels];
@@ -470,6 +470,13 @@ module tb_rungen;
     gap_pct = 40;
     extra_eos = 1'b1;
     run_job(1000, 128);
+
+    // Sparse beats, so the empty eos beat comes after the last records have
+    // left the intake stage
+    gap_pct = 90;
+    run_job(40, 32);
+    run_job(37, 64);
+    gap_pct   = 40;
     extra_eos = 1'b0;
     run_job(517, 32, 1'b0, 0, 0, 1'b1);
     ready_pct = 50;
