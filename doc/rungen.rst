@@ -41,9 +41,9 @@ Structure
        of the 16-record network one per cycle, and the hand-over of sorted
        blocks to level 0.
    * - ``qae_rungen_level``
-     - One merge level: a buffer of pages shared by sides A and B, the page
-       and sequence lists, one reader, two merge nodes that take pairs in
-       turn, and the output packer.
+     - One merge level, with a buffer of pages shared by sides A and B, the
+       page and sequence lists, one reader, two merge nodes that take pairs
+       in turn, and the output packer.
    * - ``qae_rungen_node``
      - The two-way merge node of the merge tree (``qae_merge_node``) with
        windows of 16 records, held like its slice registers in packed
@@ -211,8 +211,8 @@ reaches the node two cycles after the choice, so with 12 the look-ahead ran
 short whenever the draw swung from one input to the other, and the level lost
 about one cycle in 30. A node starts empty for every pair and needs about six
 cycles after its first words before the first pick. Two nodes take pairs in
-turn: while one finishes a pair, the other fills its windows and launches its
-comparisons.
+turn, so while one finishes a pair, the other fills its windows and launches
+its comparisons.
 
 The level counts the records left in the pair whose output is due. It knows
 the length of A at the start and adds that of B once the reader has read B's
@@ -230,8 +230,9 @@ output is always one whole run per sequence.
 Rate
 ----
 
-The unit's rate is the rate at which it takes the sort input: records over
-the cycles from the start to the cycle in which the eos beat is taken. Write
+The unit's rate is the rate at which it takes the sort input, that is the
+records over the cycles from the start to the cycle in which the eos beat is
+taken. Write
 ready stays high for this figure. The write port takes two records per cycle
 at most, so with ready low 10% of the time it caps any writer at 1.8 records
 per cycle, and the last run can only be written after its last record has
@@ -244,7 +245,7 @@ arrived, so a start-to-done figure counts the drain of the last run as well.
    * - Case
      - Records per cycle
      - Target
-   * - ``perf_rungen``: four runs of 8,192 random records, input beats of
+   * - ``perf_rungen``, four runs of 8,192 random records, input beats of
        four records without gaps, write ready high
      - 2.000 (32,768 records in 16,383 cycles)
      - 2
@@ -253,8 +254,8 @@ The test fails below two records per cycle. The intake takes a beat of four
 every other cycle, so it has no slack, and a single cycle of stall anywhere
 would show. In the run no level stalled its input.
 The same job then runs again with write ready low 10% of the time and prints
-its start-to-done rate for comparison, 1.463 records per cycle. That figure
-is not a target. The last run drains for about 4,200 cycles after its last
+its start-to-done rate for comparison, 1.461 records per cycle. That figure
+is not a target. The last run drains for about 4,260 cycles after its last
 record arrives, because every level still holds about half of its last pair
 when its input ends and sends one word per cycle (2,048 cycles at level 8,
 1,024 at level 7 and so on).
@@ -299,7 +300,7 @@ bit per page.
    * - Flops (full size)
      - Bits
      - Before
-   * - Bitonic engines: four blocks with pad flags and slice results
+   * - Bitonic engines, four blocks with pad flags and slice results
      - about 16.7 Kbit
      - 46 Kbit in ten stage registers and the output
    * - Intake stage, six records
@@ -412,6 +413,11 @@ All nine tests pass on this RTL at full size through the test runner
 (``scripts/run_tests.py --filter rungen``). The reduced size passes lint and
 the flattened Yosys check, but it is not simulated.
 
+The flattened Yosys check of ``rungen`` takes about 67 s of CPU time and
+1.5 GB (``rungen_reduced`` 50 s and 1.1 GB), so both builds are checked by
+``make elab`` in CI again. On a machine loaded to about four jobs per core the
+same checks took 7.7 and 6.5 minutes of wall time.
+
 Known limits
 ------------
 
@@ -434,5 +440,5 @@ Known limits
    * - The scratchpad is 2.37 Mbit, above the plan's 2 Mbit.
      - One sequence per level plus four spare pages, which cover the partly
        read and written pages.
-   * - ``perf_rungen`` has no margin: one cycle of input stall fails it.
+   * - ``perf_rungen`` has no margin, and one cycle of input stall fails it.
      - The intake takes exactly two records per cycle.
