@@ -93,8 +93,11 @@ pnr:
 clean:
 	rm -rf build
 
-# Mutant rows of qae_filter, qae_bloom and qae_keynorm, each against a unit
-# test only, so that the run stays within a few minutes in CI
+# Rows of the units whose rows are all killed by a unit test or settled, each
+# against its catching test, within about three minutes on eight cores. The
+# other units stay out for the reasons given in the Mutants document.
+MUTANT_CI_UNITS ?= filter,keynorm,bloom,out
+
 .PHONY: mutants-ci
 mutants-ci:
-	$(PYTHON) scripts/run_mutants.py --units filter,bloom,keynorm --unit-only --jobs 4
+	$(PYTHON) scripts/run_mutants.py --units $(MUTANT_CI_UNITS) --unit-only --jobs 4 --test-jobs 2

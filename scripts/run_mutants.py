@@ -14,24 +14,60 @@ import time
 
 TABLE = "dv/mutants/mutants.tsv"
 UNITS_FILE = "dv/mutants/units.txt"
+WATCHDOGS = "dv/mutants/watchdogs.txt"
 WORK = "build/mutants"
 SKIPPED = shutil.ignore_patterns(".git", "build", "__pycache__")
 COLUMNS = ["id", "unit", "file", "line", "old text", "new text", "catching test", "status"]
 
 
 def copy_tree(target):
-    """Copies the tree without its builds, and shares one compiler cache between the copies.
+    """Copies the tree without its builds, and shares the compiler cache of the tree.
 
     A mutant changes one line, so most of the C++ that Verilator writes for a copy is the
-    same as for the unchanged copy and comes out of the cache.
+    same as for the unchanged tree and comes out of the cache, which make test also fills
+    when it runs with OBJCACHE=ccache.
     """
     if os.path.isdir(target):
         shutil.rmtree(target)
     shutil.copytree(".", target, ignore=SKIPPED, symlinks=True)
-    cache = os.path.abspath(os.path.join(WORK, "ccache"))
+    set_watchdogs(target, read_watchdogs())
+    cache = os.path.abspath(os.path.join("build", "ccache"))
     os.makedirs(cache, exist_ok=True)
     os.makedirs(os.path.join(target, "build"))
     os.symlink(cache, os.path.join(target, "build", "ccache"))
+
+
+def read_watchdogs():
+    """Cycle limit of each test in the watchdog list."""
+    limits = {}
+    if os.path.isfile(WATCHDOGS):
+        with open(WATCHDOGS) as handle:
+            for line in handle:
+                fields = line.split("#")[0].split()
+                if len(fields) == 2:
+                    limits[fields[0]] = int(fields[1])
+    return limits
+
+
+def set_watchdogs(tree, limits):
+    """Gives the tests of the watchdog list their cycle limit in a copy's test lists.
+
+    The testbench defaults allow far more cycles than a test needs, so a mutant that
+    hangs a slow testbench would reach the wall-clock limit first, which is no kill.
+    """
+    for path in glob.glob(os.path.join(tree, "dv/**/tests.txt"), recursive=True):
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        changed = False
+        for index, line in enumerate(lines):
+            fields = line.split()
+            if fields and fields[0] in limits:
+                fields = [field for field in fields if not field.startswith("+max_cycles=")]
+                lines[index] = " ".join(fields + [f"+max_cycles={limits[fields[0]]}"])
+                changed = True
+        if changed:
+            with open(path, "w") as handle:
+                handle.write("\n".join(lines))
 
 
 def run_tests(tree, tests, wrap, jobs):
@@ -198,13 +234,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 1) // 4))
     parser.add_argument("--test-jobs", type=int, default=1,
                         help="jobs of each build and test run inside a copy")
+    parser.add_argument("--test-filter",
+                        help="with --all-tests, only the unit tests whose name matches this regex")
     parser.add_argument("--unit-only", action="store_true",
                         help="fail a row whose catching test is not a unit test")
     parser.add_argument("--all-tests", action="store_true",
                         help="run every unit test of the row's unit, not only its catching test")
     parser.add_argument("--prove", action="store_true",
                         help="run the eqy proof of every row that the table says is equivalent")
-    parser.add_argument("--proof-timeout", type=int, default=1800)
+    parser.add_argument("--proof-timeout", type=int, default=3600)
     parser.add_argument("--wrap", default="",
                         help="command put in front of every test run, such as a slot wrapper")
     args = parser.parse_args()
@@ -260,7 +298,8 @@ def main():
             rows.remove(row)
             continue
         if args.all_tests:
-            tests = unit_suite(row["unit"])
+            tests = [test for test in unit_suite(row["unit"])
+                     if not args.test_filter or re.search(args.test_filter, test)]
             if not tests:
                 results.append((row, "no-test", f"no unit test list for {row['unit']}"))
                 rows.remove(row)
