@@ -2,9 +2,10 @@ Mutants
 =======
 
 A mutant is a deliberate one-line bug in the RTL that we use to check that the
-tests notice it. Each mutant is applied by a script to a private copy of the
-tree under ``build/mutants/``. It is never a parameter, a define or any other
-switch in the product, and the RTL in the repository is never edited.
+tests notice it. These are test bugs, applied by a script to a private copy of
+the tree under ``build/mutants/``. A mutant is never a parameter, a define or
+any other switch in the product, and the RTL in the repository is never
+edited.
 
 The mutant table
 ----------------
@@ -21,13 +22,13 @@ file           path from the repository root
 line           line number in that file
 old text       the whole line as it stands, without indentation
 new text       the same line with the fault in it
-catching test  name of the test in a ``tests.txt`` list that kills it
+catching test  name of the unit test that kills it
 status         drawing note, then the outcome or a waiver with its reason
 ============== =============================================================
 
-For example, a row may turn ``assign buf_write = push && !load_from_input;``
-into ``assign buf_write = push && load_from_input;`` and name the FIFO test as
-the one that catches it.
+For example, row M039 turns ``ram_we[b] = 1'b1;`` into ``ram_we[b] = 1'b0;``
+in qae_bloom, so a set bit is never written to the filter RAM, and names
+``bloom_jobs`` as the test that catches it.
 
 Drawing rows
 ------------
@@ -51,49 +52,82 @@ swapped, ``&&`` and ``||`` swapped, ``+`` and ``-`` swapped, ``<`` made ``<=``,
 change the line and chooses one of them with the same seed.
 
 The script only appends rows. It writes ``-`` as the catching test, which is
-then filled in by hand.
+filled in from the first run of the row against every unit test of its unit.
 
 Running
 -------
 
-``make mutants`` runs ``scripts/run_mutants.py``. It takes the rows whose unit
-is listed in ``dv/mutants/units.txt`` (one unit per line), or the units given
-as ``make mutants MUTANT_UNITS=hash,axi``. A unit is added to that list in the
-change where its own tests first pass.
+``scripts/run_mutants.py`` copies the tree once per row to
+``build/mutants/<id>/``, replaces the row's line there and runs tests in the
+copy through ``scripts/run_tests.py``. Every test is first run on an
+unchanged copy (one per test file list) and must pass there, or the row is
+invalid. The copies share one ccache folder and every C++ object goes
+through it. A mutant changes only a few of the files that Verilator writes,
+so a copy that starts after its unchanged copy compiles only those.
 
-Every catching test is first run on an unchanged copy and must pass there,
-and each row is copied to ``build/mutants/<id>/``, its line is replaced, and
-its catching test is run through ``scripts/run_tests.py`` in that copy. The
-unchanged copies (one per test file list) and the mutant copies all build side
-by side, and a row is judged once the run on its unchanged copy is known. A
-row whose status says ``waived:`` or ``equivalent:`` is reported with that
-status and not run, because no test can kill it.
+The line of a row must still hold the row's old text. If it does not, the
+script names the row and the line where the text now stands, and the run
+fails before anything is built. A row is then moved to its new line by hand,
+as long as the statement is the same.
 
 =============== =============================================================
 Outcome         Meaning
 =============== =============================================================
-killed          the test failed, including by its cycle watchdog
-survived        the test passed with the fault in place
+killed          a test failed, including by its cycle watchdog
+survived        every test passed with the fault in place
 build-error     the copy did not build, which is not a kill
-timeout         the test ran past its time limit, which is not a kill
+timeout         a test ran past its time limit, which is not a kill
 not-applied     the old text was not found at that line
 no-test         the row names no catching test
-invalid         the catching test fails on the unchanged tree
+invalid         the test fails on the unchanged tree
 not-unit        ``--unit-only`` was given and the catching test is not a
                 unit test
 waived          the row is waived, with its reason in the table
-equivalent      the mutant was proved equivalent to the original, as the
-                table says
+equivalent      the table says the mutant is equivalent to the original
+proof-failed    ``--prove`` was given and the eqy proof did not pass
 =============== =============================================================
 
 The run ends with a line ``N killed, N waived or proved equivalent, N not
 killed`` and fails if any row was not killed and is neither waived nor proved
 equivalent. Outcomes are also written to ``build/mutants/results.tsv``.
 
-``make mutants-ci`` runs the rows of qae_filter, qae_bloom and qae_keynorm
-with ``--unit-only``, so every row is checked against a unit testbench and
-the run fails on a survivor, a build error, a time-out or a row that cannot
-run. It is meant for CI and must stay within about three minutes.
+The options choose what runs:
+
+===================== =======================================================
+Option                Effect
+===================== =======================================================
+``--units a,b``       rows of these units (default ``dv/mutants/units.txt``)
+``--ids M001,M002``   only these rows
+``--all-tests``       every unit test of the row's unit, not only its
+                      catching test (``dv/unit/<unit>/`` and
+                      ``dv/unit/<unit>_*/``)
+``--unit-only``       a row whose catching test is not a unit test fails
+``--prove``           rows marked equivalent are proved again with eqy
+``--jobs N``          rows and unchanged copies run at once
+``--test-jobs N``     build and test jobs inside each copy
+``--wrap CMD``        command put in front of every test run, such as a
+                      slot wrapper on a shared machine
+===================== =======================================================
+
+The make targets are:
+
+* ``make mutants`` runs the rows of the units in ``dv/mutants/units.txt``, or
+  those given as ``MUTANT_UNITS=hash,axi``, against their catching tests.
+* ``make mutants-all`` runs the same rows against every unit test of their
+  unit, which is how the catching tests are found.
+* ``make mutants-prove`` proves the rows marked equivalent with eqy.
+* ``make mutants-ci`` is the CI run described below.
+
+Equivalence proofs
+------------------
+
+A row marked equivalent has a proof of its whole module in
+``dv/mutants/<id>.eqy``. The script fills in the paths of the unchanged tree
+(gold) and of the copy with the mutant (gate) and runs eqy. Registers are
+matched by name, so each partition of the proof is the logic between matched
+signals. The bit-level partitions of eqy number in the thousands for a module
+with row-wide registers, so the proof groups them by signal. Most data
+registers have no reset, so the sby strategy with its X-aware check is used.
 
 Rules
 -----
@@ -112,24 +146,115 @@ Rules
   and the way it was proved in its status column.
 * At most two rows may be waived. A waived row has ``waived:`` and the reason
   in its status column.
+* Expected values of a test written to kill a mutant come from the unit's
+  reference model or an independent computation, never from the design.
+
+Unit mutants in CI
+------------------
+
+``make mutants-ci`` runs the rows of qae_filter, qae_keynorm, qae_bloom and
+qae_out with ``--unit-only``, four copies at a time with two jobs each, so
+every row is checked against a unit testbench and the run fails on a
+survivor, a build error, a time-out or a row that cannot run. CI starts it
+beside lint and elaboration. M035 and M018 are reported from the table and
+not run there, because their eqy proof and their waiver do not change
+between runs.
+
+Every catching test has a cycle watchdog. Where the testbench default allows
+far more cycles than the test needs, ``dv/mutants/watchdogs.txt`` gives the
+copies a limit of about five times the cycles of a passing run, so a mutant
+that hangs the design is caught by the watchdog, which counts as a kill,
+long before the wall-clock limit, which does not.
+
+From a clean clone, on a shared machine with a load average near 30 on its
+eight cores, ``make mutants-ci`` took 12 minutes 43 seconds of wall time and
+about four minutes of CPU time. Most of it went into the two unchanged
+builds, which the mutant builds wait for so that they find the unchanged
+objects in the cache. The three-minute aim has not yet been shown, and the
+run has to be timed again on an idle machine.
+
+The other units stay out of CI for now:
+
+* qae_hash, qae_axi, qae_part, qae_spill and qae_merge are being rewritten,
+  so their rows will have to follow their lines first. Their rows also need
+  the larger unit builds (the hash rows three of them), which do not fit in
+  three minutes from a clean clone.
+* The qae_cmd and qae_axi testbenches are large builds that must share the
+  machine slots of the top-level builds.
+* qae_pagedec still has an open survivor (M029).
 
 Results
 -------
 
-The first run of the enabled units, outside CI, killed M007, M009 and M031 to
-M034. M018 (qae_keynorm) and M035 (qae_filter) survived it. Neither can be
-killed by a test, as follows.
+The rows were run against the unit tests of their unit with
+``--all-tests``. A row keeps the catching test it named before if that test
+killed it, and otherwise names the quickest of the tests that did. M002 and
+M006 were run against every qae_hash unit test, and the other hash rows
+against the tests of ``tb_hash_smoke`` only. The qae_part rows were run
+against the tests of ``tb_part.f``, and M032 to M034 keep the outcome of the
+first run. The qae_cmd rows
+were run against ``cmd_regs``, ``cmd_errors``, ``cmd_checks``,
+``cmd_cpl_full``, ``cmd_jobs``, ``cmd_cpl_order`` and ``cmd_prefetch``, and
+the qae_axi rows against ``axi_wr_err``, ``perf_axi_wr`` and ``axi_abort``,
+because each of their builds needs a slot of the shared machine.
+
+====== ========= ================= ================ ==========================
+Row    Unit      Operator          Outcome          Catching test
+====== ========= ================= ================ ==========================
+M001   hash      invert-condition  killed           hash_smoke
+M002   hash      invert-condition  killed           hash_smoke
+M003   cmd       invert-condition  killed           cmd_jobs
+M005   cmd       one-to-zero       killed           cmd_cpl_full
+M006   hash      invert-condition  killed           hash_smoke
+M007   out       drop-term         killed           out_pair
+M008   cmd       zeros-to-ones     not run
+M009   out       zeros-to-ones     killed           out_pair
+M010   pagedec   invert-condition  killed           pagedec_err_mode3
+M011   cmd       drop-term         not run
+M012   hash      invert-condition  killed           hash_smoke
+M013   hash      zeros-to-ones     killed           hash_smoke
+M014   cmd       invert-condition  not run
+M015   cmd       drop-term         not run
+M016   pagedec   eq-to-ne          killed           pagedec_err_mode3
+M017   axi       drop-term         not run
+M018   keynorm   zeros-to-ones     waived           keynorm_directed
+M020   hash      zero-to-one       killed           hash_smoke
+M021   hash      one-to-zero       killed           hash_smoke
+M022   pagedec   zeros-to-ones     waived
+M023   cmd       zero-to-one       not run
+M024   axi       one-to-zero       not run
+M025   cmd       and-to-or         not run
+M026   pagedec   zero-to-one       survived, open
+M027   cmd       zero-to-one       not run
+M028   hash      lt-to-le          killed           hash_inner_backpressure
+M029   pagedec   zeros-to-ones     survived, open
+M030   hash      and-to-or         not run
+M031   part      invert-condition  killed           part_every_partition
+M032   spill     and-to-or         killed           spill_enc_random
+M033   merge     plus-to-minus     killed           merge_random
+M034   part      invert-condition  killed           part_random
+M035   filter    minus-to-plus     equivalent       filter_random
+M036   spill     zeros-to-ones     survived, open
+M037   spill     plus-to-minus     killed           spill_enc_random
+M038   merge     plus-to-minus     survived, open
+M039   bloom     one-to-zero       killed           bloom_jobs
+M040   spill     one-to-zero       not run
+====== ========= ================= ================ ==========================
 
 M035 turns ``total - 4`` into ``total + 4`` in the carry count of
 qae_filter_pack. Both sides are three bits wide, and 4 and -4 are the same
-number modulo 8, so the mutant computes exactly the same value and is the
-only change to the module. We proved the two expressions equal for every
-``total`` with Yosys (``sat -prove`` on both casts at the module's widths).
-This is a proof of the changed line, not yet the eqy proof of the module
-that the rules ask for. An eqy run of the module stalled in its partition
-step, and a Yosys run of ``equiv_make``, ``equiv_struct`` and
-``equiv_induct`` over the module did not finish in the time we had, because
-it proves the wide row registers one bit at a time.
+number modulo 8. The eqy proof of the whole module (``M035.eqy``) matches
+every register of the original and the mutant by name and proves each
+partition by k-induction with the X-aware check of sby. It takes well over
+half an hour on a loaded machine, most of it in the partitions of the wide
+row registers, so it runs under ``make mutants-prove`` and not in CI.
+
+M026 sets the default of ``lane_ok0`` in qae_pagedec_parse to one. The
+variable is assigned again in the block header state before it is read, and
+no other state reads it, so we expect it to be equivalent. The eqy proof of
+the whole module (``M026.eqy``) had proved 77 of its 78 partitions when we
+stopped it, and the last one (``win_d``) was still running, so the row is
+still open.
 
 M018 sets the default null byte position of a key column to all ones instead
 of zero. The default only survives when a nullable sort key column starts at
@@ -143,13 +268,31 @@ today (sorts end with ``ERR_UNSUPPORTED``, and check 5 rejects a join key over
 when sorts are built, because the specification does not yet say what
 happens to a sort key whose null bytes take it past 16 bytes.
 
-M036 to M040 (qae_spill, qae_merge and qae_bloom) have still not run, and so
-``make mutants-ci`` has not been run to its end either. Both need builds of
-the unit testbenches, and the machine was too loaded for them in this round,
-so their outcomes and the run time of ``make mutants-ci`` are open. Its
-settled rows were checked with a run of ``scripts/run_mutants.py --units
-filter,keynorm --unit-only``, which reported M018 as waived and M035 as
-equivalent and ran nothing.
+M022 sets the default read slot of qae_pagedec_nullbuf to all ones. The
+default is used only in a cycle in which no column waits for a read, so the
+ring RAM is not read, and the slot register that it loads is looked at only
+after a read. No output of the module changes, but that register does, so a
+proof must hold the ring RAM in the miter. We waived the row, which is the
+second and last waiver.
 
-The rows of qae_cmd, qae_axi, qae_pagedec and qae_hash have not been run, and
-``make mutants`` is not part of CI.
+M036 (qae_spill_code) and M038 (qae_merge_node) survived the test that the
+table named for them. M038 turns the second comparator window of a node with
+two picks (``count_q + 1``) into ``count_q - 1``, which a run whose records
+often leave a node two at a time should catch. The runs of these rows
+against the other tests of their units had not finished, so both are open.
+Their units are being rewritten, so a new test, if one is needed, belongs to
+the rewrite.
+
+The rows of qae_cmd and qae_axi were started last, because every build of
+their testbenches waits for a slot of the shared machine. M003 and M005 were
+killed by six of the seven qae_cmd tests. M008, M011, M014, M015, M023,
+M025, M027, M017 and M024 had not run, nor had M030 (qae_hash) and M040
+(qae_spill), whose runs were still going, so these rows have no outcome
+yet.
+
+M029 sets the default position of a page header event in qae_pagedec_parse
+to all ones. The position reaches only qae_pagedec_check, which registers
+the event every cycle but reads the position only when the event is valid,
+so no test can kill the mutant. It stays open until an eqy proof covers the
+parser and the checker together, with the checker's event register left
+unmatched.
