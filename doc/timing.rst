@@ -182,12 +182,34 @@ OpenSTA needed 5.5 minutes and 6.2 GB for it.
        the value store RAMs of qae_pagedec, 48 cells
 
 The failing paths are those of the qae_pagedec row, with the same slack,
-because none of them leaves the unit. The 5,000 worst endpoints of the
-engine all lie in qae_pagedec and end at 450.9 ps, so every endpoint of the
-other timed units, and every timed path between units, has at least 450.9 ps
-of slack, except the paths from qae_cmd into qae_pagedec, of which the worst
-has 350.4 ps. The ports of ``qae_top`` keep their 30% budgets and have more
-slack than that.
+because none of them leaves the unit. A second run listed the 40,000 worst
+endpoints (``QAE_TIMING_PATHS=40000``), down to 1,338.3 ps. Apart from
+qae_pagedec, the worst endpoints in the linked engine are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Unit of the endpoint
+     - Slack (ps)
+     - Path
+   * - ``qae_cmd``
+     - 839.3
+     - ``u_cmd/u_seq/flush_o`` to ``u_cmd/u_seq/rows_in_low_q[15]``, 45 cells
+   * - ``qae_bloom``
+     - 969.8
+     - ``u_bloom/head_q[0]`` to ``u_bloom/access_q[60]``, 47 cells
+   * - ``qae_axi``
+     - 1,311.7
+     - input ``m_axi_arready_i`` to ``u_axi/u_rd/u_rob/slot_rcvd_q[2]``, 13
+       cells
+
+Every endpoint of the other units (qae_keynorm, qae_out, qae_part, the
+grace units and the timed glue of qae_sort) has more than 1,338.3 ps. The
+paths between units in that list are those from ``flush_o`` of
+``qae_cmd_seq`` into qae_pagedec (350.4 ps at the worst), qae_bloom
+(1,259.0 ps) and qae_filter (1,338.3 ps), and the one from the AXI read
+port into qae_axi above.
 
 The failing endpoints are:
 
