@@ -100,6 +100,7 @@ module qae_pagedec_lane
   window_t [NumCtx-1:0] win_q, win_d;
   rice_taps_t [NumCtx-1:0] taps_q, taps_d;
   logic old_q, old_d;
+  logic              old_taps_nq;
   logic              load;
   logic              load_ctx;
 
@@ -172,12 +173,13 @@ module qae_pagedec_lane
     return (avail != '0) && !avail[PtrW-1];
   endfunction
 
-  // Binary value of a one-hot quotient sum
+  // Binary value of a one-hot quotient sum, one OR tree per result bit
   function automatic logic [QuotSumW-1:0] sum_value(logic [64:0] onehot);
     logic [QuotSumW-1:0] value;
-    value = '0;
-    for (int m = 0; m < 65; m++) begin
-      if (onehot[m]) value = value | QuotSumW'(m);
+    logic [64:0] mask;
+    for (int b = 0; b < QuotSumW; b++) begin
+      for (int m = 0; m < 65; m++) mask[m] = ((m >> b) & 1) != 0;
+      value[b] = |(onehot & mask);
     end
     return value;
   endfunction
@@ -188,7 +190,7 @@ module qae_pagedec_lane
 
   assign cur      = ctx_q[old_q];
   assign cur_win  = win_q[old_q];
-  assign cur_taps = taps_q[old_q];
+  assign cur_taps = taps_q[!old_taps_nq];
   assign cnt      = (cur.left > 5'd4) ? 3'd4 : 3'(cur.left);
 
   // A bit-packed or constant group may already use the line its context takes
@@ -248,7 +250,7 @@ module qae_pagedec_lane
       .sum_o (first_sum)
   );
 
-  assign sums.s0 = cur.first ? 17'd1 : first_sum;
+  assign sums.s0 = ctx_q[!old_taps_nq].first ? 17'd1 : first_sum;
 
   qae_pagedec_rice_step #(
       .InW(SpanW)
@@ -528,6 +530,19 @@ module qae_pagedec_lane
     end
   end
 
+  // The Rice tap select takes its own copy of old_q, because old_q fans out
+  // to every context field. It is kept inverted so that synthesis does not
+  // merge it back into old_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_taps_nq <= 1'b1;
+    end else if (clear_i) begin
+      old_taps_nq <= 1'b1;
+    end else if (en) begin
+      old_taps_nq <= !old_d;
+    end
+  end
+
   // Windows and taps are cleared on load, so they need no reset
   always_ff @(posedge clk_i) begin
     if (en) begin
@@ -641,6 +656,7 @@ module qae_pagedec_lane
   `QAE_ASSERT(line_fifo_bound_a, (wr_q - rd_q) <= lptr_t'(LaneLines))
   `QAE_ASSERT(line_push_space_a, line_push_i |-> (line_push2_i ? line_space2_o : line_space_o))
   `QAE_ASSERT(desc_push_space_a, desc_push_i |-> desc_space_o)
+  `QAE_ASSERT(old_taps_copy_a, old_taps_nq == !old_q)
   `QAE_ASSERT(old_ctx_active_a, (ctx_q[0].active || ctx_q[1].active) |-> ctx_q[old_q].active)
   `QAE_ASSERT(young_ctx_first_a, ctx_q[!old_q].active |-> ctx_q[!old_q].first)
   `QAE_ASSERT(fill_bound_a,
