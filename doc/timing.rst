@@ -149,6 +149,32 @@ of ``ctx_q`` then take the one-hot to binary decode of the quotient sum,
 which was mapped as a chain of eight OR gates (500 ps), and the 319
 ``taps_q`` endpoints take the one-hot select of the next taps.
 
+The lane has since been changed in two places, with the same behaviour in
+every cycle. The Rice tap select and the first-group flag take their own
+copy of ``old_q``, kept inverted so that synthesis does not merge it back,
+and the one-hot to binary decode is written as one OR tree per result bit.
+The unit tests of qae_pagedec and qae_spill (which holds four lanes) pass
+with the same rates as before. The lane alone was synthesized before and
+after the change, and the qae_pagedec and engine figures on this page are
+still those of the lane before it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - ``make synth SYNTH_TOP=qae_pagedec_lane SYNTH_ABC_FAST=qae_pagedec_lane``
+     - Worst slack (ps)
+     - Failing endpoints
+     - Worst path
+   * - Before the change
+     - -231.9
+     - 337
+     - ``old_q`` to ``ctx_q`` (``pend``)
+   * - After the change
+     - +991.3
+     - 0
+     - ``old_q`` to ``win_q``, 60 cells
+
 The engine
 ----------
 

@@ -146,7 +146,7 @@ The unit figures come from unit testbenches, the engine figures from
 | spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
 | spill reload, random 8-byte keys | 3.893 records per cycle | at least 3.6 | `perf_spill_reload` (`make perf`) |
 | table dump of 16,384 keys, qae_hash alone | 2.70 records per cycle | at least 2 | `hash_dump_uniform` (`make test`) |
-| worst slack at 2,780 ps, ASAP7 slow corner, before placement, engine without qae_hash, qae_spill, qae_merge and qae_rungen | -230.2 ps (343 endpoints in the qae_pagedec lanes) | at least 0 (missed) | `make -j2 synth SYNTH_SKIP="qae_hash qae_spill qae_merge qae_rungen"` (outside CI) |
+| worst slack at 2,780 ps, ASAP7 slow corner, before placement, engine without qae_hash, qae_spill, qae_merge and qae_rungen | -230.2 ps (343 endpoints in the qae_pagedec lanes, measured before the lane change of `doc/timing.rst`) | at least 0 (missed) | `make -j2 synth SYNTH_SKIP="qae_hash qae_spill qae_merge qae_rungen"` (outside CI) |
 
 The AXI, page decode, filter, result writer, unit partition, qae_merge,
 qae_rungen, spill and dump figures are unit measurements. The unit partition
@@ -166,7 +166,7 @@ the architecture notes.
 | The 64-way merge through qae_axi reaches 1.707 records per cycle (`perf_merge_rate`), below 1.8. | the qae_axi read of 64 streams delivers 0.918 of a line per cycle, and the merge setup is not overlapped with the previous pass |
 | qae_rungen reaches 1.409 records per cycle (`perf_rungen`), below 2. Its level buffers take 4.2 Mbit, against about 2 Mbit in the plan, and it keeps about 45 Kbit of bitonic stage registers and an 8 Kbit intake ring in flops. | each level keeps two sequence buffers, and its two merge nodes leave gaps between pairs |
 | The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
-| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). In that run qae_hash, qae_spill, qae_merge and qae_rungen are still black boxes, so the paths into, out of and inside them are not timed. The qae_hash run was stopped when the machine ran short of memory, the flow refuses qae_spill because its 15,540-bit beat FIFO is not behind the RAM wrapper, qae_merge spent 25 minutes in the Yosys check pass without going further, and qae_rungen was not started. The timed part misses 2,780 ps by 230 ps before placement, at 343 endpoints inside the decode lanes of qae_pagedec: the lane's context select `old_q` reaches the Rice steps through a chain of 27 buffers, and the one-hot decode of the quotient sum is mapped as a chain of OR gates. The other nine units meet the clock alone with 560 ps or more to spare, and every path between timed units has at least 350 ps. The figures come before placement and are mapped with the ABC area script, or without choice computation for the largest units. | the full-size runs take hours and several GB each on this machine beside the test builds, and the lane paths have not been reworked |
+| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). In that run qae_hash, qae_spill, qae_merge and qae_rungen are still black boxes, so the paths into, out of and inside them are not timed. The qae_hash run was stopped when the machine ran short of memory, the flow refuses qae_spill because its 15,540-bit beat FIFO is not behind the RAM wrapper, qae_merge spent 25 minutes in the Yosys check pass without going further, and qae_rungen was not started. The timed part misses 2,780 ps by 230 ps before placement, at 343 endpoints inside the decode lanes of qae_pagedec: the lane's context select `old_q` reached the Rice steps through a chain of 27 buffers, and the one-hot decode of the quotient sum was mapped as a chain of OR gates. The lane now has its own copy of `old_q` for the tap select and an OR tree for the decode, and the lane alone went from -231.9 ps to +991.3 ps, but qae_pagedec and the engine have not been synthesized again with it. The other nine units meet the clock alone with 560 ps or more to spare, and every path between timed units has at least 350 ps. The figures come before placement and are mapped with the ABC area script, or without choice computation for the largest units. | the full-size runs take hours and several GB each on this machine beside the test builds, and qae_pagedec has not been synthesized again since its lane change |
 | The write sets of qae_hash take a new set only when a place is free or the older set's writes use different banks, so their ready comes from registers, and insert walks run in the lane of their window slot. The 2,004 ps figure in `doc/hash.rst` is from an earlier trial of the same rule. The commit records, the window fetch reads and the reorder-buffer slot state of qae_hash are still flop arrays read and written at several indices per cycle, and a full-size synthesis of qae_hash has not finished. | these arrays must move to banked RAMs or narrower structures |
 | Several units keep large state in flops: the 63 merge nodes' candidate windows, the 64-entry insert window of qae_hash (with the stripe links), its per-lane dump key FIFOs (about 8 Kbit), the bit windows of the page decode lanes and the spill queues. The Bloom beat window moved into a RAM, which the wrapper tiles into 26 small register-file macros of about the same area. | not yet moved behind the RAM wrapper |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at 3.6 results per cycle, and it measures 3.594. | the engine figure `perf_probe_chain` (4.000) is the one that counts |
