@@ -149,6 +149,32 @@ of ``ctx_q`` then take the one-hot to binary decode of the quotient sum,
 which was mapped as a chain of eight OR gates (500 ps), and the 319
 ``taps_q`` endpoints take the one-hot select of the next taps.
 
+The lane has since been changed in two places, with the same behaviour in
+every cycle. The Rice tap select and the first-group flag take their own
+copy of ``old_q``, kept inverted so that synthesis does not merge it back,
+and the one-hot to binary decode is written as one OR tree per result bit.
+The unit tests of qae_pagedec and qae_spill (which holds four lanes) pass
+with the same rates as before. The lane alone was synthesized before and
+after the change, and the qae_pagedec and engine figures on this page are
+still those of the lane before it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - ``make synth SYNTH_TOP=qae_pagedec_lane SYNTH_ABC_FAST=qae_pagedec_lane``
+     - Worst slack (ps)
+     - Failing endpoints
+     - Worst path
+   * - Before the change
+     - -231.9
+     - 337
+     - ``old_q`` to ``ctx_q`` (``pend``)
+   * - After the change
+     - +991.3
+     - 0
+     - ``old_q`` to ``win_q``, 60 cells
+
 The engine
 ----------
 
@@ -182,12 +208,34 @@ OpenSTA needed 5.5 minutes and 6.2 GB for it.
        the value store RAMs of qae_pagedec, 48 cells
 
 The failing paths are those of the qae_pagedec row, with the same slack,
-because none of them leaves the unit. The 5,000 worst endpoints of the
-engine all lie in qae_pagedec and end at 450.9 ps, so every endpoint of the
-other timed units, and every timed path between units, has at least 450.9 ps
-of slack, except the paths from qae_cmd into qae_pagedec, of which the worst
-has 350.4 ps. The ports of ``qae_top`` keep their 30% budgets and have more
-slack than that.
+because none of them leaves the unit. A second run listed the 40,000 worst
+endpoints (``QAE_TIMING_PATHS=40000``), down to 1,338.3 ps. Apart from
+qae_pagedec, the worst endpoints in the linked engine are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Unit of the endpoint
+     - Slack (ps)
+     - Path
+   * - ``qae_cmd``
+     - 839.3
+     - ``u_cmd/u_seq/flush_o`` to ``u_cmd/u_seq/rows_in_low_q[15]``, 45 cells
+   * - ``qae_bloom``
+     - 969.8
+     - ``u_bloom/head_q[0]`` to ``u_bloom/access_q[60]``, 47 cells
+   * - ``qae_axi``
+     - 1,311.7
+     - input ``m_axi_arready_i`` to ``u_axi/u_rd/u_rob/slot_rcvd_q[2]``, 13
+       cells
+
+Every endpoint of the other units (qae_keynorm, qae_out, qae_part, the
+grace units and the timed glue of qae_sort) has more than 1,338.3 ps. The
+paths between units in that list are those from ``flush_o`` of
+``qae_cmd_seq`` into qae_pagedec (350.4 ps at the worst), qae_bloom
+(1,259.0 ps) and qae_filter (1,338.3 ps), and the one from the AXI read
+port into qae_axi above.
 
 The failing endpoints are:
 
