@@ -321,27 +321,29 @@ over the cycles in which WREADY was offered, as in the partition bandwidth
 target. The perf tests leave no gaps on RVALID and BVALID, because a gap
 there is missing memory bandwidth rather than backpressure. In the 64-stream
 test the reads of RdMerge are cut at 4 KB by the testbench, as the merge
-prefetch cuts them. The figures below were measured before RdMerge was
-released in completion order, and the testbench has not been run on the
-current reorder buffer.
+prefetch cuts them. All fifteen tests of the testbench pass on the current
+reorder buffer. The ranges over seeds 1 to 5 were measured before RdMerge was
+released in completion order, and the current figures are for seed 1, which
+the test list uses. The 64-stream figure rose from 0.918 to 0.940 on that
+seed.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
    * - Test
-     - Measured
+     - Earlier, seeds 1 to 5
+     - Now, seed 1
      - Target
-     - Seeds
    * - ``perf_axi_rd_single`` (one client, sequential)
      - 0.949 to 0.954
+     - 0.953
      - 0.90
-     - 1 to 5
    * - ``perf_axi_rd_64streams`` (RdMerge, 64 tags)
      - 0.910 to 0.920
+     - 0.940
      - 0.90
-     - 1 to 5
    * - ``perf_axi_wr`` (WrPart)
      - 1.000
+     - 1.000
      - 0.90
-     - 1 to 5

@@ -134,7 +134,7 @@ The unit figures come from unit testbenches, the engine figures from
 | 64-way merge of random runs, row-ID output, engine | 1.707 records per cycle before the reorder buffer released RdMerge in completion order, not measured since | at least 1.8 (missed) | `perf_merge_rate` (`make perf`) |
 | 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.799 records per cycle (1.797 to 1.799 on four seeds) | at least 1.8 (missed) | `perf_merge_axi` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
-| AXI read, 64 streams | 0.918 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
+| AXI read, 64 streams | 0.940 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
 | page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
 | page decode, one u64 column of Rice blocks | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
