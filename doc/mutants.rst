@@ -236,9 +236,9 @@ M034   part      invert-condition  killed           part_random
 M035   filter    minus-to-plus     equivalent       filter_random
 M036   spill     zeros-to-ones     survived, open
 M037   spill     plus-to-minus     killed           spill_enc_random
-M038   merge     plus-to-minus     survived, open
+M038   merge     plus-to-minus     killed           merge_64_runs
 M039   bloom     one-to-zero       killed           bloom_jobs
-M040   spill     one-to-zero       not run
+M040   spill     one-to-zero       killed           spill_roundtrip
 ====== ========= ================= ================ ==========================
 
 M035 turns ``total - 4`` into ``total + 4`` in the carry count of
@@ -275,20 +275,17 @@ after a read. No output of the module changes, but that register does, so a
 proof must hold the ring RAM in the miter. We waived the row, which is the
 second and last waiver.
 
-M036 (qae_spill_code) and M038 (qae_merge_node) survived the test that the
-table named for them. M038 turns the second comparator window of a node with
-two picks (``count_q + 1``) into ``count_q - 1``, which a run whose records
-often leave a node two at a time should catch. The runs of these rows
-against the other tests of their units had not finished, so both are open.
-Their units are being rewritten, so a new test, if one is needed, belongs to
-the rewrite.
+M036 sets the held bits of qae_spill_code to all ones on a flush instead of
+clearing them. It survived ``spill_enc_random``, and its run against the
+other spill tests had not finished, so it is open. M038 survived
+``merge_random`` and was then killed by ``merge_64_runs`` and
+``merge_uneven``, so it names the first of them.
 
 The rows of qae_cmd and qae_axi were started last, because every build of
 their testbenches waits for a slot of the shared machine. M003 and M005 were
 killed by six of the seven qae_cmd tests. M008, M011, M014, M015, M023,
-M025, M027, M017 and M024 had not run, nor had M030 (qae_hash) and M040
-(qae_spill), whose runs were still going, so these rows have no outcome
-yet.
+M025, M027, M017 and M024 had not run, nor had M030 (qae_hash), whose run
+was still going, so these rows have no outcome yet.
 
 M029 sets the default position of a page header event in qae_pagedec_parse
 to all ones. The position reaches only qae_pagedec_check, which registers
