@@ -234,7 +234,7 @@ M032   spill     and-to-or         killed           spill_enc_random
 M033   merge     plus-to-minus     killed           merge_random
 M034   part      invert-condition  killed           part_random
 M035   filter    minus-to-plus     equivalent       filter_random
-M036   spill     zeros-to-ones     survived, open
+M036   spill     zeros-to-ones     killed           spill_flush
 M037   spill     plus-to-minus     killed           spill_enc_random
 M038   merge     plus-to-minus     killed           merge_64_runs
 M039   bloom     one-to-zero       killed           bloom_jobs
@@ -276,10 +276,10 @@ proof must hold the ring RAM in the miter. We waived the row, which is the
 second and last waiver.
 
 M036 sets the held bits of qae_spill_code to all ones on a flush instead of
-clearing them. It survived ``spill_enc_random``, and its run against the
-other spill tests had not finished, so it is open. M038 survived
+clearing them. It survived ``spill_enc_random`` and was killed by
+``spill_flush``, which runs a stream after a flush. M038 survived
 ``merge_random`` and was then killed by ``merge_64_runs`` and
-``merge_uneven``, so it names the first of them.
+``merge_uneven``. Both rows now name the test that killed them.
 
 The rows of qae_cmd and qae_axi were started last, because every build of
 their testbenches waits for a slot of the shared machine. M003 and M005 were
