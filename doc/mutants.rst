@@ -192,8 +192,7 @@ killed it, and otherwise names the quickest of the tests that did. M002 and
 M006 were run against every qae_hash unit test, and the other hash rows
 against the tests of ``tb_hash_smoke`` only. The qae_part rows were run
 against the tests of ``tb_part.f``, and M032 to M034 keep the outcome of the
-first run. The qae_cmd rows
-were run against ``cmd_regs``, ``cmd_errors``, ``cmd_checks``,
+first run. The qae_cmd rows were run against ``cmd_regs``, ``cmd_errors``, ``cmd_checks``,
 ``cmd_cpl_full``, ``cmd_jobs``, ``cmd_cpl_order`` and ``cmd_prefetch``, and
 the qae_axi rows against ``axi_wr_err``, ``perf_axi_wr`` and ``axi_abort``,
 because each of their builds needs a slot of the shared machine.
@@ -224,7 +223,7 @@ M022   pagedec   zeros-to-ones     waived
 M023   cmd       zero-to-one       not run
 M024   axi       one-to-zero       not run
 M025   cmd       and-to-or         not run
-M026   pagedec   zero-to-one       survived, open
+M026   pagedec   zero-to-one       equivalent
 M027   cmd       zero-to-one       not run
 M028   hash      lt-to-le          killed           hash_inner_backpressure
 M029   pagedec   zeros-to-ones     survived, open
@@ -243,18 +242,21 @@ M040   spill     one-to-zero       killed           spill_roundtrip
 
 M035 turns ``total - 4`` into ``total + 4`` in the carry count of
 qae_filter_pack. Both sides are three bits wide, and 4 and -4 are the same
-number modulo 8. The eqy proof of the whole module (``M035.eqy``) matches
-every register of the original and the mutant by name and proves each
-partition by k-induction with the X-aware check of sby. It takes well over
-half an hour on a loaded machine, most of it in the partitions of the wide
-row registers, so it runs under ``make mutants-prove`` and not in CI.
+number modulo 8, which Yosys proved for every ``total`` with ``sat -prove``
+at the module's widths. The eqy proof of the whole module (``M035.eqy``)
+matches every register of the original and the mutant by name and proves
+each partition by k-induction with the X-aware check of sby. It has proved
+22 of its 23 partitions and the base case of the last one, the wide
+``packed_row_q`` register, whose induction step was still running after 30
+minutes on a loaded machine. The proof runs under ``make mutants-prove`` and
+not in CI.
 
 M026 sets the default of ``lane_ok0`` in qae_pagedec_parse to one. The
 variable is assigned again in the block header state before it is read, and
-no other state reads it, so we expect it to be equivalent. The eqy proof of
-the whole module (``M026.eqy``) had proved 77 of its 78 partitions when we
-stopped it, and the last one (``win_d``) was still running, so the row is
-still open.
+no other state reads it. The eqy proof of the whole module (``M026.eqy``)
+passed, with all 78 partitions proved, in about 40 minutes on the loaded
+machine. It was run with the same configuration by hand, with the two paths
+filled in, and not yet through ``make mutants-prove``.
 
 M018 sets the default null byte position of a key column to all ones instead
 of zero. The default only survives when a nullable sort key column starts at
