@@ -56,8 +56,10 @@ mutants-all:
 	$(PYTHON) scripts/run_mutants.py --all-tests --jobs 4 $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # eqy proofs of the rows marked equivalent
+MUTANT_PROOF_UNITS ?= filter,pagedec
+
 mutants-prove:
-	$(PYTHON) scripts/run_mutants.py --prove --units $(or $(MUTANT_UNITS),filter)
+	$(PYTHON) scripts/run_mutants.py --prove --jobs 2 --units $(MUTANT_PROOF_UNITS)
 
 # Layout flow, outside CI. SYNTH_TOP may name one unit (qae_cmd, qae_hash and
 # so on), which is synthesized and timed alone in build/synth/<unit>. A unit

@@ -74,8 +74,8 @@ def run_tests(tree, tests, wrap, jobs):
     """Runs tests in a tree and returns each test's runner status and detail."""
     log = os.path.join(tree, "mutant_run.log")
     pattern = "^(" + "|".join(re.escape(test) for test in tests) + ")$"
-    command = wrap + [sys.executable, "scripts/run_tests.py", "--filter", pattern, "--jobs",
-                                str(jobs)]
+    command = wrap + [sys.executable, "scripts/run_tests.py", "--filter", pattern,
+                      "--jobs", str(jobs)]
     # Every object goes through ccache, not only the run-time library
     env = dict(os.environ, OBJCACHE="ccache", CCACHE_NOHASHDIR="1",
                CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
