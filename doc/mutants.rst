@@ -181,7 +181,7 @@ The other units stay out of CI for now:
   three minutes from a clean clone.
 * The qae_cmd and qae_axi testbenches are large builds that must share the
   machine slots of the top-level builds.
-* qae_pagedec still has an open survivor (M029).
+* qae_pagedec still has an open survivor (M029), and so has qae_cmd (M011).
 
 Results
 -------
@@ -209,13 +209,13 @@ M007   out       drop-term         killed           out_pair
 M008   cmd       zeros-to-ones     not run
 M009   out       zeros-to-ones     killed           out_pair
 M010   pagedec   invert-condition  killed           pagedec_err_mode3
-M011   cmd       drop-term         not run
+M011   cmd       drop-term         survived, open
 M012   hash      invert-condition  killed           hash_smoke
 M013   hash      zeros-to-ones     killed           hash_smoke
-M014   cmd       invert-condition  not run
-M015   cmd       drop-term         not run
+M014   cmd       invert-condition  killed           cmd_regs
+M015   cmd       drop-term         killed           cmd_regs
 M016   pagedec   eq-to-ne          killed           pagedec_err_mode3
-M017   axi       drop-term         not run
+M017   axi       drop-term         killed           axi_wr_err
 M018   keynorm   zeros-to-ones     waived           keynorm_directed
 M020   hash      zero-to-one       killed           hash_smoke
 M021   hash      one-to-zero       killed           hash_smoke
@@ -284,10 +284,16 @@ clearing them. It survived ``spill_enc_random`` and was killed by
 ``merge_uneven``. Both rows now name the test that killed them.
 
 The rows of qae_cmd and qae_axi were started last, because every build of
-their testbenches waits for a slot of the shared machine. M003 and M005 were
-killed by six of the seven qae_cmd tests. M008, M011, M014, M015, M023,
-M025, M027, M017 and M024 had not run, nor had M030 (qae_hash), whose run
-was still going, so these rows have no outcome yet.
+their testbenches waits for a slot of the shared machine. M003, M005, M014,
+M015 and M017 were killed. M011 survived the seven qae_cmd tests it ran
+against. Without the ``!align_fail_q`` term a second misaligned column in a
+later beat overwrites the captured column, so the error detail names the
+last misaligned column rather than the lowest, as the interface
+specification requires. A column table with misaligned columns in two beats
+should kill it, and that test is still to be written. M008, M023, M025,
+M027 and M024 had not run, nor had M030 (qae_hash), whose run against the
+tests of ``tb_hash_smoke`` was still going, so these rows have no outcome
+yet.
 
 M029 sets the default position of a page header event in qae_pagedec_parse
 to all ones. The position reaches only qae_pagedec_check, which registers

@@ -176,4 +176,4 @@ the architecture notes.
 | `.ci/run` from a clean clone took 43 minutes on 8 cores with no other builds running, far above the ten-minute aim. Each of the five top-level builds compiles about 170 MB of C++ (15 to 23 minutes), and `sys_spill_err` alone runs for about 14 minutes. In that run `sys_spill_err` timed out at 900 s, so its timeout is now 1,800 s, and the run with that change has not been repeated. | the RTL model is compiled again in every build, hierarchical verilation fails on loops through the top-level glue, and the simulation of the whole engine runs at about 1,000 cycles per second |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
-| `make mutants-ci` runs in CI for qae_filter, qae_keynorm, qae_bloom and qae_out only. qae_hash, qae_axi, qae_part, qae_spill and qae_merge are being rewritten, and the qae_cmd and qae_axi rows need the shared slots of the large builds. M029 (qae_pagedec) survives and is neither killed nor proved equivalent yet, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only (`doc/mutants.rst`). The table has no rows of qae_rungen and qae_sort. | time, and the rewrites of those units |
+| `make mutants-ci` runs in CI for qae_filter, qae_keynorm, qae_bloom and qae_out only. qae_hash, qae_axi, qae_part, qae_spill and qae_merge are being rewritten, and the qae_cmd and qae_axi rows need the shared slots of the large builds. M029 (qae_pagedec) and M011 (qae_cmd) survive and are neither killed nor proved equivalent yet, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only (`doc/mutants.rst`). The table has no rows of qae_rungen and qae_sort. | time, and the rewrites of those units |
