@@ -220,14 +220,14 @@ M018   keynorm   zeros-to-ones     waived           keynorm_directed
 M020   hash      zero-to-one       killed           hash_smoke
 M021   hash      one-to-zero       killed           hash_smoke
 M022   pagedec   zeros-to-ones     waived
-M023   cmd       zero-to-one       not run
-M024   axi       one-to-zero       not run
-M025   cmd       and-to-or         not run
+M023   cmd       zero-to-one       killed           cmd_regs
+M024   axi       one-to-zero       killed           axi_abort
+M025   cmd       and-to-or         killed           cmd_regs
 M026   pagedec   zero-to-one       equivalent
 M027   cmd       zero-to-one       not run
 M028   hash      lt-to-le          killed           hash_inner_backpressure
 M029   pagedec   zeros-to-ones     survived, open
-M030   hash      and-to-or         not run
+M030   hash      and-to-or         killed           hash_smoke
 M031   part      invert-condition  killed           part_every_partition
 M032   spill     and-to-or         killed           spill_enc_random
 M033   merge     plus-to-minus     killed           merge_random
@@ -285,15 +285,14 @@ clearing them. It survived ``spill_enc_random`` and was killed by
 
 The rows of qae_cmd and qae_axi were started last, because every build of
 their testbenches waits for a slot of the shared machine. M003, M005, M014,
-M015 and M017 were killed. M011 survived the seven qae_cmd tests it ran
+M015, M017, M023, M024 and M025 were killed. M011 survived the seven qae_cmd tests it ran
 against. Without the ``!align_fail_q`` term a second misaligned column in a
 later beat overwrites the captured column, so the error detail names the
 last misaligned column rather than the lowest, as the interface
 specification requires. A column table with misaligned columns in two beats
-should kill it, and that test is still to be written. M008, M023, M025,
-M027 and M024 had not run, nor had M030 (qae_hash), whose run against the
-tests of ``tb_hash_smoke`` was still going, so these rows have no outcome
-yet.
+should kill it, and that test is still to be written. M008 and M027 had
+not finished, so these two rows have no outcome yet. M030 (qae_hash) was
+killed by the tests of ``tb_hash_smoke``.
 
 M029 sets the default position of a page header event in qae_pagedec_parse
 to all ones. The position reaches only qae_pagedec_check, which registers
