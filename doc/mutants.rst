@@ -224,7 +224,7 @@ M023   cmd       zero-to-one       killed           cmd_regs
 M024   axi       one-to-zero       killed           axi_abort
 M025   cmd       and-to-or         killed           cmd_regs
 M026   pagedec   zero-to-one       equivalent
-M027   cmd       zero-to-one       not run
+M027   cmd       zero-to-one       killed           cmd_jobs
 M028   hash      lt-to-le          killed           hash_inner_backpressure
 M029   pagedec   zeros-to-ones     survived, open
 M030   hash      and-to-or         killed           hash_smoke
@@ -247,8 +247,8 @@ at the module's widths. The eqy proof of the whole module (``M035.eqy``)
 matches every register of the original and the mutant by name and proves
 each partition by k-induction with the X-aware check of sby. It has proved
 22 of its 23 partitions and the base case of the last one, the wide
-``packed_row_q`` register, whose induction step was still running after 30
-minutes on a loaded machine. The proof runs under ``make mutants-prove`` and
+``packed_row_q`` register, whose induction step was still running when the
+run was stopped after 50 minutes on a loaded machine. The proof runs under ``make mutants-prove`` and
 not in CI.
 
 M026 sets the default of ``lane_ok0`` in qae_pagedec_parse to one. The
@@ -285,13 +285,13 @@ clearing them. It survived ``spill_enc_random`` and was killed by
 
 The rows of qae_cmd and qae_axi were started last, because every build of
 their testbenches waits for a slot of the shared machine. M003, M005, M014,
-M015, M017, M023, M024 and M025 were killed. M011 survived the seven qae_cmd tests it ran
+M015, M017, M023, M024, M025 and M027 were killed. M011 survived the seven qae_cmd tests it ran
 against. Without the ``!align_fail_q`` term a second misaligned column in a
 later beat overwrites the captured column, so the error detail names the
 last misaligned column rather than the lowest, as the interface
 specification requires. A column table with misaligned columns in two beats
-should kill it, and that test is still to be written. M008 and M027 had
-not finished, so these two rows have no outcome yet. M030 (qae_hash) was
+should kill it, and that test is still to be written. M008 had not
+finished, so it has no outcome yet. M030 (qae_hash) was
 killed by the tests of ``tb_hash_smoke``.
 
 M029 sets the default position of a page header event in qae_pagedec_parse
