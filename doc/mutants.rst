@@ -181,7 +181,7 @@ The other units stay out of CI for now:
   three minutes from a clean clone.
 * The qae_cmd and qae_axi testbenches are large builds that must share the
   machine slots of the top-level builds.
-* qae_pagedec still has an open survivor (M029).
+* qae_pagedec still has an open survivor (M029), and so has qae_cmd (M011).
 
 Results
 -------
@@ -192,8 +192,7 @@ killed it, and otherwise names the quickest of the tests that did. M002 and
 M006 were run against every qae_hash unit test, and the other hash rows
 against the tests of ``tb_hash_smoke`` only. The qae_part rows were run
 against the tests of ``tb_part.f``, and M032 to M034 keep the outcome of the
-first run. The qae_cmd rows
-were run against ``cmd_regs``, ``cmd_errors``, ``cmd_checks``,
+first run. The qae_cmd rows were run against ``cmd_regs``, ``cmd_errors``, ``cmd_checks``,
 ``cmd_cpl_full``, ``cmd_jobs``, ``cmd_cpl_order`` and ``cmd_prefetch``, and
 the qae_axi rows against ``axi_wr_err``, ``perf_axi_wr`` and ``axi_abort``,
 because each of their builds needs a slot of the shared machine.
@@ -210,51 +209,54 @@ M007   out       drop-term         killed           out_pair
 M008   cmd       zeros-to-ones     not run
 M009   out       zeros-to-ones     killed           out_pair
 M010   pagedec   invert-condition  killed           pagedec_err_mode3
-M011   cmd       drop-term         not run
+M011   cmd       drop-term         survived, open
 M012   hash      invert-condition  killed           hash_smoke
 M013   hash      zeros-to-ones     killed           hash_smoke
-M014   cmd       invert-condition  not run
-M015   cmd       drop-term         not run
+M014   cmd       invert-condition  killed           cmd_regs
+M015   cmd       drop-term         killed           cmd_regs
 M016   pagedec   eq-to-ne          killed           pagedec_err_mode3
-M017   axi       drop-term         not run
+M017   axi       drop-term         killed           axi_wr_err
 M018   keynorm   zeros-to-ones     waived           keynorm_directed
 M020   hash      zero-to-one       killed           hash_smoke
 M021   hash      one-to-zero       killed           hash_smoke
 M022   pagedec   zeros-to-ones     waived
-M023   cmd       zero-to-one       not run
-M024   axi       one-to-zero       not run
-M025   cmd       and-to-or         not run
-M026   pagedec   zero-to-one       survived, open
-M027   cmd       zero-to-one       not run
+M023   cmd       zero-to-one       killed           cmd_regs
+M024   axi       one-to-zero       killed           axi_abort
+M025   cmd       and-to-or         killed           cmd_regs
+M026   pagedec   zero-to-one       equivalent
+M027   cmd       zero-to-one       killed           cmd_jobs
 M028   hash      lt-to-le          killed           hash_inner_backpressure
 M029   pagedec   zeros-to-ones     survived, open
-M030   hash      and-to-or         not run
+M030   hash      and-to-or         killed           hash_smoke
 M031   part      invert-condition  killed           part_every_partition
 M032   spill     and-to-or         killed           spill_enc_random
 M033   merge     plus-to-minus     killed           merge_random
 M034   part      invert-condition  killed           part_random
 M035   filter    minus-to-plus     equivalent       filter_random
-M036   spill     zeros-to-ones     survived, open
+M036   spill     zeros-to-ones     killed           spill_flush
 M037   spill     plus-to-minus     killed           spill_enc_random
-M038   merge     plus-to-minus     survived, open
+M038   merge     plus-to-minus     killed           merge_64_runs
 M039   bloom     one-to-zero       killed           bloom_jobs
-M040   spill     one-to-zero       not run
+M040   spill     one-to-zero       killed           spill_roundtrip
 ====== ========= ================= ================ ==========================
 
 M035 turns ``total - 4`` into ``total + 4`` in the carry count of
 qae_filter_pack. Both sides are three bits wide, and 4 and -4 are the same
-number modulo 8. The eqy proof of the whole module (``M035.eqy``) matches
-every register of the original and the mutant by name and proves each
-partition by k-induction with the X-aware check of sby. It takes well over
-half an hour on a loaded machine, most of it in the partitions of the wide
-row registers, so it runs under ``make mutants-prove`` and not in CI.
+number modulo 8, which Yosys proved for every ``total`` with ``sat -prove``
+at the module's widths. The eqy proof of the whole module (``M035.eqy``)
+matches every register of the original and the mutant by name and proves
+each partition by k-induction with the X-aware check of sby. It has proved
+22 of its 23 partitions and the base case of the last one, the wide
+``packed_row_q`` register, whose induction step was still running when the
+run was stopped after 50 minutes on a loaded machine. The proof runs under ``make mutants-prove`` and
+not in CI.
 
 M026 sets the default of ``lane_ok0`` in qae_pagedec_parse to one. The
 variable is assigned again in the block header state before it is read, and
-no other state reads it, so we expect it to be equivalent. The eqy proof of
-the whole module (``M026.eqy``) had proved 77 of its 78 partitions when we
-stopped it, and the last one (``win_d``) was still running, so the row is
-still open.
+no other state reads it. The eqy proof of the whole module (``M026.eqy``)
+passed, with all 78 partitions proved, in about 40 minutes on the loaded
+machine. It was run with the same configuration by hand, with the two paths
+filled in, and not yet through ``make mutants-prove``.
 
 M018 sets the default null byte position of a key column to all ones instead
 of zero. The default only survives when a nullable sort key column starts at
@@ -275,20 +277,22 @@ after a read. No output of the module changes, but that register does, so a
 proof must hold the ring RAM in the miter. We waived the row, which is the
 second and last waiver.
 
-M036 (qae_spill_code) and M038 (qae_merge_node) survived the test that the
-table named for them. M038 turns the second comparator window of a node with
-two picks (``count_q + 1``) into ``count_q - 1``, which a run whose records
-often leave a node two at a time should catch. The runs of these rows
-against the other tests of their units had not finished, so both are open.
-Their units are being rewritten, so a new test, if one is needed, belongs to
-the rewrite.
+M036 sets the held bits of qae_spill_code to all ones on a flush instead of
+clearing them. It survived ``spill_enc_random`` and was killed by
+``spill_flush``, which runs a stream after a flush. M038 survived
+``merge_random`` and was then killed by ``merge_64_runs`` and
+``merge_uneven``. Both rows now name the test that killed them.
 
 The rows of qae_cmd and qae_axi were started last, because every build of
-their testbenches waits for a slot of the shared machine. M003 and M005 were
-killed by six of the seven qae_cmd tests. M008, M011, M014, M015, M023,
-M025, M027, M017 and M024 had not run, nor had M030 (qae_hash) and M040
-(qae_spill), whose runs were still going, so these rows have no outcome
-yet.
+their testbenches waits for a slot of the shared machine. M003, M005, M014,
+M015, M017, M023, M024, M025 and M027 were killed. M011 survived the seven qae_cmd tests it ran
+against. Without the ``!align_fail_q`` term a second misaligned column in a
+later beat overwrites the captured column, so the error detail names the
+last misaligned column rather than the lowest, as the interface
+specification requires. A column table with misaligned columns in two beats
+should kill it, and that test is still to be written. M008 had not
+finished, so it has no outcome yet. M030 (qae_hash) was
+killed by the tests of ``tb_hash_smoke``.
 
 M029 sets the default position of a page header event in qae_pagedec_parse
 to all ones. The position reaches only qae_pagedec_check, which registers
