@@ -1052,12 +1052,20 @@ When the table fills and ``scratch_lines`` is not zero, the join continues as
 a grace join, and its result is that of a table without a capacity limit. The
 build side and then the probe table are split into 64 partitions by hash bits
 [31:26] and written to the scratch region in the format of Spilled partitions
-above. Every pair of partitions with the same number is then joined in the
-table, so the results of a grace join come in partition order and not in
-probe order. A build partition that fills the table again is split once more
-into 64 partitions by hash bits [25:20]. A build partition that still does not
-fit at that second level ends the job with ``ERR_TABLE_FULL`` and the row ID
-of the row that did not fit as its detail.
+above. Pairs of partitions with the same number are then joined in the table,
+several neighbouring pairs at a time when their build rows fit together, so the
+results of a grace join come in partition order and not in probe order. A
+build partition that fills the table on its own is split once more into 64
+partitions by hash bits [25:20]. A build partition that still does not fit at
+that second level is joined in chunks. Each chunk is the next run of its build
+rows that fills the table, and each chunk is joined with the whole probe
+partition. Results are those of the whole partition: every matching pair once,
+an unmatched build row once from the scan of its chunk, and a semi, anti,
+NOT IN or unmatched outer probe row once. The chunked join keeps one match bit
+per probe row for up to 32,768 probe rows of the partition. Under left outer,
+full outer, semi, anti and NOT IN joins, a larger probe partition ends the job
+with ``ERR_TABLE_FULL`` and the row ID of the first build row that did not fit
+in the first chunk as its detail.
 
 Null-key rows and probe rows rejected by the Bloom filter are never written to
 scratch memory. A null-key build row from the boundary onward is emitted under

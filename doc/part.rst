@@ -342,45 +342,45 @@ Driving a grace join
 
 The job sequencer's grace states (``qae_cmd_grace``) drive the unit for a
 join whose build side does not fit in the table. The key streams are routed
-in qae_top by ``qae_grace_route``, which feeds qae_part from the table dump of
-qae_hash, from the table read path after the Bloom filter or from the spill
-decoder, and qae_hash from the table read path or the spill decoder. Every
-one of those inputs passes a two-entry FIFO, so the muxes end in registers.
+in qae_top by ``qae_grace_route``, which feeds qae_part from the table read
+path after the Bloom filter or from the spill decoder, and qae_hash from the
+table read path or the spill decoder. Every one of those inputs passes a
+two-entry FIFO, so the muxes end in registers.
 
 Build side
 ~~~~~~~~~~
 
 The build phase inserts rows until qae_hash reports the table full at row F,
 the first row that did not fit. Every row before F is in the table and no row
-from F on is, so the build side now consists of the table contents and the
-build table from row F. We partition both into side 0 at level 0:
+from F on is, so the table holds exactly the rows before F that have a key and
+pass the predicates. We therefore clear the table at once and partition the
+whole build table, read again, into side 0 at level 0. This costs a read of
+the rows before F instead of a table dump, which at full size takes about
+4,100 cycles even for a nearly empty table.
 
 1. Clear with level 0 and side 0.
-2. A histogram pass over the table dump (qae_hash ``PhaseDump``, which emits
-   every row of every key with its hashes computed again), then a histogram
-   pass over the build table read again, where the skip stage
-   (``qae_grace_skip``) drops every row before F.
+2. A histogram pass over the build table.
 3. Allocate with ``region_base`` at ``scratch_base`` and ``region_limit`` at
    ``scratch_base`` + 64 ``scratch_lines``. ``ErrScratchOverflow`` ends the
    job.
-4. A scatter pass over the dump and a scatter pass over the build table from
-   row F, then Flush. The table is cleared afterwards.
+4. A scatter pass over the build table, then Flush.
 
 Null-key build rows from row F on are emitted under right and full outer
 joins in the scatter pass only, by ``qae_grace_emit``, which sits beside the
 unit on a copy of the stream and replaces the result stream of qae_hash
-while the pass runs. Null-key rows before F were emitted by the build itself.
-The first build read has already set the Bloom filter for every row, because
-the filter sits in front of the table, so the second reads set the same bits
-again and change nothing. A NOT IN join that finds a null build key after F
-in the histogram pass stops there, so nothing is written.
+while the pass runs. Null-key rows before F were emitted by the build itself,
+so the emitter compares row IDs with F. The first build read has already set
+the Bloom filter for every row, because the filter sits in front of the table,
+so the second reads set the same bits again and change nothing. A NOT IN join
+that finds a null build key in the histogram pass stops there, so nothing is
+written.
 
 Probe side
 ~~~~~~~~~~
 
 The probe table is partitioned into side 1 at level 0 in the same way: Clear,
-one histogram pass, Allocate from ``alloc_end_o`` of the build side, one
-scatter pass and Flush. Null-key probe rows and, with the Bloom filter on,
+a histogram pass, Allocate from ``alloc_end_o`` of the build side, a scatter
+pass and Flush. Null-key probe rows and, with the Bloom filter on,
 Bloom misses are dropped by the unit. The emitter writes them as unmatched
 (left outer, full outer, anti, and Bloom misses under NOT IN) in the scatter
 pass. Before any region is read back, the sequencer waits until
@@ -389,37 +389,86 @@ pass. Before any region is read back, the sequencer waits until
 Partition pairs
 ~~~~~~~~~~~~~~~
 
-For each partition p, the sequencer reads the directory entries of
-(level 0, side 0, p) and (level 0, side 1, p) and hands them to qae_spill_dec
-as ``spill_src_t``. The build partition is reloaded into the empty table as a
-build phase, the probe partition is streamed against it as a probe phase, and
-right and full outer joins then run the unmatched scan. The table is cleared
-before the next pair. Reloaded records carry recomputed hashes and their
-original row IDs and payloads, so results need no translation.
+The pairs are joined in batches of neighbouring partitions. The sequencer
+reads the directory entries of (level, side 0, p) and (level, side 1, p) for
+p = first, first + 1 and so on, and adds a pair to the batch while the build
+rows of the batch surely fit in the table. A key with n rows takes at most
+1.6 n entries (five rows take a key entry and stripes of one, two and four),
+so a build partition of r records is counted as r + ceil(r / 2) + ceil(r / 8)
+entries, and the batch takes pairs while the sum stays within the table
+capacity. The first pair of a batch is always taken, so a batch of one pair can
+still fill the table, while a batch of two or more never does. For example, at
+a capacity of 256 and build partitions of 8 records (13 entries counted), a
+batch holds 19 pairs.
 
-A pair is skipped when it cannot give a result: both partitions empty, an
-empty probe partition unless the join scans for unmatched build rows, or an
-empty build partition under inner, semi and right outer joins. An empty build
-partition under the other joins still streams its probe partition, whose rows
+The build partitions of a batch are reloaded into the empty table back to back
+as one build phase, and its probe partitions are then streamed against it as
+one probe phase. ``qae_grace_route`` removes the eos of every reload except the
+last one of a phase, so qae_hash sees a single stream. Right and full outer
+joins then run the unmatched scan, and the table is cleared while the next
+batch is planned. A partition without records is not reloaded unless it is the
+last of its batch, because the last reload carries the eos. Because every key
+lies in exactly one partition, the join of a batch equals the union of the joins
+of its pairs. Reloaded records carry recomputed hashes and their original row
+IDs and payloads, so results need no translation.
+
+Phases follow each other as soon as qae_hash is done. The sequencer does not
+wait for qae_out between phases, because results need no order and the job
+sequencer waits for every phase's results before the completion.
+
+A batch is skipped when it cannot give a result: no build and no probe
+records, no probe records unless the join scans for unmatched build rows, or
+no build records under inner, semi and right outer joins. A batch without build
+records under the other joins still streams its probe partitions, whose rows
 are then all unmatched. NOT IN needs no special case here, because a build
 side with a null key never reaches the probe side.
 
 Second level
 ~~~~~~~~~~~~
 
-When the reload of build partition p fills the table, the table is cleared
-and p is partitioned again at level 1 (hash bits [25:20]) into the level-1
-directories, which leaves the level-0 directories intact for the partitions
-after p. The sequencer runs Clear with level 1 and side 0, a histogram pass
-over the reload of build partition p, Allocate from the current
+When the reload of a single build partition p fills the table, the table is
+cleared and p is partitioned again at level 1 (hash bits [25:20]) into the
+level-1 directories, which leaves the level-0 directories intact for the
+partitions after p. The sequencer runs Clear with level 1 and side 0, a
+histogram pass over the reload of build partition p, Allocate from the current
 ``alloc_end_o``, a scatter pass over the same reload and Flush. The probe
-partition p follows as side 1 at level 1. The 64 level-1 pairs are then
-joined as above, and the walk continues with partition p + 1 at level 0.
+partition p follows as side 1 at level 1. The 64 level-1 pairs are then joined
+in batches as above, and the walk continues with partition p + 1 at level 0.
 Scratch space is never reused within a job, so level-1 regions lie after
 everything placed before them.
 
-A level-1 build partition that still does not fit ends the job with
-``ERR_TABLE_FULL`` and the row ID of the row that did not fit. This happens
-when one key has more rows than the table has entries, because a hot key keeps
-its hash at every level. The chunked join with a probe-side match bitmap that
-would cover this case is not built.
+Chunked join
+~~~~~~~~~~~~
+
+A level-1 build partition that still fills the table is joined in chunks. This
+happens when one key has more rows than the table has entries, because a hot
+key keeps its hash at every level. The first chunk is what the failed build
+left in the table, which is exactly the records before the row that did not fit
+(row F). Every chunk is joined with the whole probe partition, the table is
+cleared, and the next chunk is built from the same reload, in which the route
+drops every record before the one with row ID F. Row IDs are unique within a
+partition, so this finds the cut exactly. The last chunk is the one whose build
+does not fill the table.
+
+Inner, left, right and full outer joins first run a match pass per chunk, a
+probe with the join's own table configuration minus the unmatched probe rows.
+Right and full outer joins then scan the chunk for unmatched build rows, as a
+batch does. Left outer, full outer, semi, anti and NOT IN joins also run a
+bitmap pass per chunk, a probe with ``first_match_only`` and
+``emit_unmatched_probe`` set, which gives exactly one result per probe row in
+probe order. ``qae_grace_chunk`` counts these results, so result n belongs to
+probe row n of the partition, and keeps one match bit per probe row in four
+one-bit RAM banks (bank n mod 4). A bit records a match in any chunk so far. In
+the bitmap pass a semi join emits a matched row whose bit was clear, and after
+the last chunk the other joins emit an unmatched row whose bit is still clear,
+so every probe row is emitted at most once. The first chunk ignores the bits it
+reads, so the bitmap needs no clear.
+
+For example, a probe row of a left outer join that matches in chunk 2 of 4 gets
+its pairs from the match pass of chunk 2 and nothing from the bitmap passes,
+and a probe row that matches in no chunk gets (probe, null) from the bitmap
+pass of chunk 4.
+
+The bitmap holds 32,768 probe rows. A chunked pair whose probe partition has
+more rows ends the job with ``ERR_TABLE_FULL`` under the joins that need the
+bitmap. Inner and right outer joins have no such limit.

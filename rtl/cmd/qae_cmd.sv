@@ -97,17 +97,26 @@ module qae_cmd
     input  logic                            dir_valid_i,
     input  spill_src_t                      dir_src_i,
     output logic                            reload_start_o,
+    output logic                            reload_add_o,
+    output logic                            reload_more_o,
     output spill_src_t                      reload_src_o,
+    input  logic                            reload_add_ready_i,
     input  logic                            reload_done_i,
     input  logic                            reload_busy_i,
     input  logic                            reload_err_i,
     output logic         [             1:0] route_part_source_o,
     output logic                            route_hash_reload_o,
+    output logic                            route_seek_o,
     output logic                            route_emit_o,
     output logic                            route_side_o,
     output logic                            route_skip_o,
     output row_id_t                         route_skip_row_o,
-    input  logic                            null_seen_i
+    input  logic                            null_seen_i,
+    output logic                            chunk_bitmap_o,
+    output logic                            chunk_first_o,
+    output logic                            chunk_last_o,
+    output logic                            chunk_emit_match_o,
+    output logic                            chunk_emit_unmatched_o
 );
 
   `include "qae_assert.svh"
@@ -209,6 +218,7 @@ module qae_cmd
   logic                              seq_flush;
   logic                              seq_cnt_clear;
   logic                              out_idle;
+  hash_cfg_t                         seq_hash_cfg;
 
   qae_cmd_axil u_axil (
       .clk_i           (clk_i),
@@ -425,7 +435,7 @@ module qae_cmd
       .hash_ready_i     (hash_ready_i),
       .hash_start_o     (seq_hash_start),
       .hash_phase_o     (seq_hash_phase),
-      .hash_cfg_o       (hash_cfg_o),
+      .hash_cfg_o       (seq_hash_cfg),
       .hash_done_i      (hash_done_i),
       .hash_full_i      (hash_full_i),
       .hash_full_row_i  (hash_full_row_i),
@@ -467,6 +477,8 @@ module qae_cmd
       .opcode_i           (opcode_e'(tbl_desc.opcode)),
       .scratch_base_i     (tbl_desc.scratch_base),
       .scratch_lines_i    (tbl_desc.scratch_lines),
+      .hash_cfg_i         (seq_hash_cfg),
+      .hash_cfg_o         (hash_cfg_o),
       .out_idle_i         (out_idle),
       .done_o             (grace_done),
       .err_valid_o        (grace_err_valid),
@@ -498,16 +510,25 @@ module qae_cmd
       .dir_src_i          (dir_src_i),
       .part_wr_idle_i     (wr_idle_i[WrPart]),
       .reload_start_o     (reload_start_o),
+      .reload_add_o       (reload_add_o),
+      .reload_more_o      (reload_more_o),
       .reload_src_o       (reload_src_o),
+      .reload_add_ready_i (reload_add_ready_i),
       .reload_done_i      (reload_done_i),
       .reload_busy_i      (reload_busy_i),
       .reload_err_i       (reload_err_i),
       .route_part_source_o(route_part_source_o),
       .route_hash_reload_o(route_hash_reload_o),
+      .route_seek_o       (route_seek_o),
       .route_emit_o       (route_emit_o),
       .route_skip_o       (route_skip_o),
       .route_skip_row_o   (route_skip_row_o),
-      .null_seen_i        (null_seen_i)
+      .null_seen_i        (null_seen_i),
+      .chunk_bitmap_o     (chunk_bitmap_o),
+      .chunk_first_o      (chunk_first_o),
+      .chunk_last_o       (chunk_last_o),
+      .chunk_emit_match_o (chunk_emit_match_o),
+      .chunk_emit_unmatched_o(chunk_emit_unmatched_o)
   );
 
   // Both sequencers' registers meet here. The grace sequencer drives qae_hash

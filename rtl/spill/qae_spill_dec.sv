@@ -1,4 +1,7 @@
-// Spill decoder: reloads one partition region as key records, four per beat.
+// Spill decoder: reloads partition regions as key records, four per beat.
+// A reload starts with one region, and more regions can be added while it
+// runs. Their records form one stream whose eos follows the region that came
+// without more_i.
 // The reader streams the region's lines, the parser splits each group into
 // its four blocks, and four page decoder lanes decode the blocks side by side
 // into value stores indexed by quad. A beat is formed when all four fields of
@@ -16,6 +19,9 @@ module qae_spill_dec
     input  logic       rst_ni,
     input  logic       flush_i,
     input  logic       start_i,
+    input  logic       add_i,
+    output logic       add_ready_o,
+    input  logic       more_i,
     input  spill_src_t src_i,
     // Read client
     output logic       rd_req_valid_o,
@@ -46,6 +52,9 @@ module qae_spill_dec
   logic [AxiDataW-1:0] line;
   logic fetch_err;
   logic fetch_idle;
+  logic fetch_add_ready;
+  logic parse_add_ready;
+  logic more_q;
 
   qae_spill_fetch #(
       .BufferLines(BufferLines)
@@ -54,6 +63,8 @@ module qae_spill_dec
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
       .start_i        (start_i),
+      .add_i          (add_i),
+      .add_ready_o    (fetch_add_ready),
       .addr_i         (src_i.addr),
       .lines_i        (src_i.lines),
       .rd_req_valid_o (rd_req_valid_o),
@@ -86,6 +97,8 @@ module qae_spill_dec
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .start_i     (start_i),
+      .add_i       (add_i),
+      .add_ready_o (parse_add_ready),
       .records_i   (src_i.records),
       .lines_i     (src_i.lines),
       .line_valid_i(line_valid),
@@ -193,11 +206,11 @@ module qae_spill_dec
       a_d.valid[l] = 3'(l) < count;
     end
     if (failed || !quad_ready) a_d.valid = '0;
-    a_d.eos = failed || !quad_ready || (emitted_q + 32'(count) == records_q);
+    a_d.eos = failed || !quad_ready || (!more_q && emitted_q + 32'(count) == records_q);
   end
 
   assign a_load = en && running_q && !eos_sent_q &&
-                  (failed || quad_ready || records_q == emitted_q);
+                  (failed || quad_ready || (!more_q && records_q == emitted_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,6 +219,7 @@ module qae_spill_dec
       quad_used_q <= '0;
       filled_q    <= '0;
       records_q   <= '0;
+      more_q      <= 1'b0;
       emitted_q   <= '0;
       eos_sent_q  <= 1'b0;
       running_q   <= 1'b0;
@@ -217,6 +231,7 @@ module qae_spill_dec
       quad_used_q <= '0;
       filled_q    <= '0;
       records_q   <= src_i.records;
+      more_q      <= more_i;
       emitted_q   <= '0;
       eos_sent_q  <= 1'b0;
       running_q   <= start_i && !flush_i;
@@ -238,6 +253,10 @@ module qae_spill_dec
         emitted_q <= emitted_q + 32'(store_count_q[quad_rd_q]);
       end
       if (a_load && a_d.eos) eos_sent_q <= 1'b1;
+      if (add_i) begin
+        records_q <= records_q + src_i.records;
+        more_q    <= more_i;
+      end
       if (en) begin
         a_valid_q <= a_load;
         b_valid_q <= a_valid_q;
@@ -282,6 +301,7 @@ module qae_spill_dec
   assign out_valid_o = b_valid_q;
   assign done_o = out_valid_o && out_ready_i && out_o.eos;
   assign busy_o = running_q || !fetch_idle || !parse_idle;
+  assign add_ready_o = running_q && more_q && fetch_add_ready && parse_add_ready;
   assign err_o = failed;
 
   // Assertions
@@ -292,6 +312,7 @@ module qae_spill_dec
   `QAE_ASSERT(EosCountsAll, (done_o && !failed) |-> emitted_q == records_q)
   `QAE_ASSERT(LanesPacked, out_valid_o |-> ((out_o.valid + 1'b1) & out_o.valid) == '0)
   `QAE_ASSERT(StartWhenIdle, start_i |-> !busy_o)
+  `QAE_ASSERT(AddWhenReady, add_i |-> add_ready_o)
   for (genvar f = 0; f < SpillFields; f++) begin : g_checks
     `QAE_ASSERT(StoreFree, wr_valid[f] |-> !filled_q[f][wr[f].quad])
     `QAE_ASSERT(

@@ -1,8 +1,10 @@
-// Reload reader: line requests of one partition region and the line buffer.
-// A request of up to four lines is issued only when the buffer has room for
-// all of them, counting lines in flight, so returning data never waits and
-// the reorder buffer of qae_axi always drains. Lines leave in address order
-// through a short FIFO that hides the RAM read latency.
+// Reload reader: line requests of one or more partition regions and the line
+// buffer. A request of up to four lines is issued only when the buffer has
+// room for all of them, counting lines in flight, so returning data never
+// waits and the reorder buffer of qae_axi always drains. Regions added while
+// a reload runs wait in a queue and are requested right after the previous
+// one. Lines leave in request order through a short FIFO that hides the RAM
+// read latency.
 `include "qae_assert.svh"
 
 module qae_spill_fetch
@@ -14,6 +16,8 @@ module qae_spill_fetch
     input  logic                    rst_ni,
     input  logic                    flush_i,
     input  logic                    start_i,
+    input  logic                    add_i,
+    output logic                    add_ready_o,
     input  logic     [AxiAddrW-1:0] addr_i,
     input  logic     [        31:0] lines_i,
     // Read client
@@ -34,6 +38,7 @@ module qae_spill_fetch
   localparam int unsigned BufAddrW = $clog2(BufferLines);
   localparam int unsigned CountW = BufAddrW + 1;
   localparam int unsigned OutDepth = 3;
+  localparam int unsigned QueueDepth = 8;
 
   typedef logic [CountW-1:0] count_t;
 
@@ -43,6 +48,39 @@ module qae_spill_fetch
   logic [31:0] data_left_q;
   count_t reserved_q;
   logic err_q;
+
+  // ---------------------------------------------------------------------------
+  // Regions waiting for their requests
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [AxiAddrW-1:0] addr;
+    logic [31:0]         lines;
+  } region_t;
+
+  logic    queue_valid;
+  logic    queue_pop;
+  region_t queue_head;
+
+  qae_fifo #(
+      .T    (region_t),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i || start_i),
+      .in_valid_i (add_i),
+      .in_ready_o (add_ready_o),
+      .in_data_i  ('{addr: addr_i, lines: lines_i}),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign queue_pop = queue_valid && req_left_q == '0;
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -91,11 +129,12 @@ module qae_spill_fetch
       if (req_fire) begin
         addr_q     <= addr_q + AxiAddrW'({burst, 6'd0});
         req_left_q <= req_left_q - 32'(burst);
+      end else if (queue_pop) begin
+        addr_q     <= queue_head.addr;
+        req_left_q <= queue_head.lines;
       end
-      if (data_take) begin
-        data_left_q <= data_left_q - 32'd1;
-        if (rd_data_i.err) err_q <= 1'b1;
-      end
+      data_left_q <= data_left_q + (add_i ? lines_i : 32'd0) - 32'(data_take);
+      if (data_take && rd_data_i.err) err_q <= 1'b1;
       reserved_q <= reserved_q + (req_fire ? count_t'(burst) : '0) - count_t'(line_pop);
     end
   end
@@ -169,7 +208,7 @@ module qae_spill_fetch
   assign line_pop = line_valid_o && line_ready_i;
   assign err_o = err_q;
   assign idle_o = req_left_q == '0 && data_left_q == '0 && stored_q == '0 && !read_pending_q &&
-                  !line_valid_o;
+                  !line_valid_o && !queue_valid;
 
   // Assertions
   `QAE_ASSERT_KNOWN(ReqValidKnown, rd_req_valid_o)
@@ -179,6 +218,7 @@ module qae_spill_fetch
   `QAE_ASSERT(StoredWithinReserved, stored_q <= reserved_q)
   `QAE_ASSERT(LineNeverLost, read_pending_q |-> out_push_ready)
   `QAE_ASSERT(NoStartWhileBusy, start_i |-> (req_left_q == '0 && data_left_q == '0))
+  `QAE_ASSERT(AddHasRoom, add_i |-> (add_ready_o && !start_i))
   `QAE_COVER(BufferFull, reserved_q == count_t'(BufferLines))
 
 endmodule

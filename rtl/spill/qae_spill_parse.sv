@@ -3,6 +3,8 @@
 // the group's quads in the value stores. Every line the group touches is then
 // pushed, one line per cycle, to the lanes whose blocks overlap it. A line
 // that ends one group and starts the next is handled once for each group.
+// Regions added while a reload runs are parsed one after the other, each
+// from its first line.
 `include "qae_assert.svh"
 
 module qae_spill_parse
@@ -14,6 +16,8 @@ module qae_spill_parse
     input  logic                         rst_ni,
     input  logic                         flush_i,
     input  logic                         start_i,
+    input  logic                         add_i,
+    output logic                         add_ready_o,
     input  logic       [           31:0] records_i,
     input  logic       [           31:0] lines_i,
     // Lines in order
@@ -35,6 +39,7 @@ module qae_spill_parse
 );
 
   localparam int unsigned RelW = 8;
+  localparam int unsigned QueueDepth = 8;
 
   typedef logic [RelW-1:0] rel_t;
 
@@ -47,6 +52,40 @@ module qae_spill_parse
   rel_t [SpillFields-1:0] hi_q;
   rel_t end_q;
   logic err_q;
+
+  // ---------------------------------------------------------------------------
+  // Regions waiting for the parser
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [31:0] records;
+    logic [31:0] lines;
+  } region_t;
+
+  logic    queue_valid;
+  logic    queue_pop;
+  region_t queue_head;
+
+  qae_fifo #(
+      .T    (region_t),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i || start_i),
+      .in_valid_i (add_i),
+      .in_ready_o (add_ready_o),
+      .in_data_i  ('{records: records_i, lines: lines_i}),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The next region starts once every line of this one has been taken
+  assign queue_pop = queue_valid && lines_left_q == '0 && !in_group_q && !err_q;
 
   // ---------------------------------------------------------------------------
   // Header of the group that starts at word_q
@@ -172,6 +211,11 @@ module qae_spill_parse
       in_group_q     <= 1'b0;
       word_q         <= '0;
       err_q          <= 1'b0;
+    end else if (queue_pop) begin
+      records_left_q <= queue_head.records;
+      lines_left_q   <= queue_head.lines;
+      word_q         <= '0;
+      if (records_left_q != '0) err_q <= 1'b1;
     end else begin
       if (line_ready_o) lines_left_q <= lines_left_q - 32'd1;
       if (active && header_cycle && bad_hdr) err_q <= 1'b1;
@@ -191,7 +235,7 @@ module qae_spill_parse
   end
 
   assign err_o  = err_q;
-  assign idle_o = lines_left_q == '0 && !in_group_q;
+  assign idle_o = lines_left_q == '0 && !in_group_q && !queue_valid;
 
   // Assertions
   `QAE_ASSERT_KNOWN(LineValidKnown, line_valid_i)

@@ -1,7 +1,8 @@
 `include "qae_assert.svh"
 
 // Results of the rows that a grace scatter pass keeps out of the partitions.
-// Null-key build rows leave as (null, row, payload) and null-key or
+// Null-key build rows leave as (null, row, payload), only from the overflow
+// row on because the build emitted the earlier ones, and null-key or
 // Bloom-rejected probe rows as (probe, null, 0), each when the hash
 // configuration of the join would have emitted them, packed from lane 0. The
 // pass's eos goes out as an empty beat, so qae_out counts the pass as a phase.
@@ -14,6 +15,8 @@ module qae_grace_emit
     input  logic      flush_i,
     input  logic      select_i,
     input  logic      probe_side_i,
+    input  logic      from_row_en_i,
+    input  row_id_t   from_row_i,
     input  logic      emit_null_build_i,
     input  logic      keep_null_probe_i,
     input  logic      emit_unmatched_probe_i,
@@ -40,7 +43,8 @@ module qae_grace_emit
                                         : (key_i.rec[l].bloom_miss && emit_unmatched_probe_i);
         row_res[l] = '{probe_row: key_i.rec[l].row_id, build_row: NullRowId, payload: '0};
       end else begin
-        pick[l] = key_i.rec[l].key_null && emit_null_build_i;
+        pick[l] = key_i.rec[l].key_null && emit_null_build_i &&
+            (!from_row_en_i || key_i.rec[l].row_id >= from_row_i);
         row_res[l] = '{
             probe_row: NullRowId,
             build_row: key_i.rec[l].row_id,

@@ -1,11 +1,12 @@
 `include "qae_assert.svh"
 
 // Key stream routing of a grace join. The table key stream (out of the Bloom
-// filter) goes either to qae_hash or, through the skip stage, to qae_part with
+// filter) goes either to qae_hash or, through the null check, to qae_part with
 // a copy for the result emitter. qae_part can also take the table dump of
 // qae_hash or a reloaded partition, and qae_hash takes a reloaded partition
 // during the partition pairs. Every sink is fed through a two-entry FIFO, so
-// the muxes end in registers and no ready crosses a mux.
+// the muxes end in registers and no ready crosses a mux. On the way into
+// qae_hash a chunk reload can drop every record before a given row.
 module qae_grace_route
   import qae_pkg::*;
 (
@@ -14,9 +15,10 @@ module qae_grace_route
     input  logic            flush_i,
     input  logic      [1:0] part_source_i,
     input  logic            hash_reload_i,
+    input  logic            reload_start_i,
+    input  logic            seek_i,
     input  logic            emit_en_i,
-    input  logic            skip_en_i,
-    input  row_id_t         skip_row_i,
+    input  row_id_t         seek_row_i,
     input  logic            key_valid_i,
     output logic            key_ready_o,
     input  key_beat_t       key_i,
@@ -60,9 +62,56 @@ module qae_grace_route
 
   assign table_to_part = part_source_i == FromTable;
 
+  // Reloaded rows into qae_hash. While seeking, every record before the one
+  // with row ID seek_row_i is dropped and the rest is shifted down to lane 0.
+  // Row IDs are unique within a partition, so the match is exact.
+  logic                  seek_found_q;
+  logic      [Lanes-1:0] seek_hit;
+  logic                  seek_any;
+  logic      [      1:0] seek_shift;
+  key_beat_t             reload_kept;
+  logic                  reload_push;
+
+  always_comb begin
+    seek_any   = 1'b0;
+    seek_shift = '0;
+    for (int l = Lanes - 1; l >= 0; l--) begin
+      seek_hit[l] = reload_i.valid[l] && reload_i.rec[l].row_id == seek_row_i;
+      if (seek_hit[l]) begin
+        seek_any   = 1'b1;
+        seek_shift = 2'(l);
+      end
+    end
+
+    reload_kept = reload_i;
+    if (seek_i && !seek_found_q) begin
+      reload_kept.valid = '0;
+      if (seek_any) begin
+        for (int l = 0; l < Lanes; l++) begin
+          if (l + int'(seek_shift) < Lanes) begin
+            reload_kept.rec[l]   = reload_i.rec[l+int'(seek_shift)];
+            reload_kept.valid[l] = reload_i.valid[l+int'(seek_shift)];
+          end
+        end
+      end
+    end
+  end
+
+  assign reload_push = reload_valid_i && (reload_kept.valid != '0 || reload_kept.eos);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seek_found_q <= 1'b0;
+    end else if (flush_i || reload_start_i) begin
+      seek_found_q <= 1'b0;
+    end else if (hash_reload_i && reload_valid_i && reload_ready_o && seek_any) begin
+      seek_found_q <= 1'b1;
+    end
+  end
+
   // Into qae_hash
-  assign hash_in_valid = hash_reload_i ? reload_valid_i : (key_valid_i && !table_to_part);
-  assign hash_in = hash_reload_i ? reload_i : key_i;
+  assign hash_in_valid = hash_reload_i ? reload_push : (key_valid_i && !table_to_part);
+  assign hash_in = hash_reload_i ? reload_kept : key_i;
 
   qae_fifo #(
       .T    (key_beat_t),
@@ -90,8 +139,6 @@ module qae_grace_route
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .skip_en_i  (skip_en_i),
-      .skip_row_i (skip_row_i),
       .in_valid_i (skip_in_valid),
       .in_ready_o (skip_in_ready),
       .in_i       (key_i),

@@ -1,4 +1,4 @@
-// Drop of build rows before the overflow row on a grace re-read
+// Table rows towards qae_part, with the null build key check of NOT IN
 `include "qae_assert.svh"
 
 module qae_grace_skip
@@ -7,8 +7,6 @@ module qae_grace_skip
     input  logic      clk_i,
     input  logic      rst_ni,
     input  logic      flush_i,
-    input  logic      skip_en_i,
-    input  row_id_t   skip_row_i,
     input  logic      in_valid_i,
     output logic      in_ready_o,
     input  key_beat_t in_i,
@@ -18,24 +16,16 @@ module qae_grace_skip
     output logic      null_seen_o
 );
 
-  key_beat_t             kept;
-  logic      [Lanes-1:0] keep;
-  logic      [Lanes-1:0] null_lane;
-  logic                  push;
-  logic                  fifo_ready;
+  logic [Lanes-1:0] null_lane;
+  logic             push;
+  logic             fifo_ready;
 
-  // Row IDs rise through a table, so one compare per lane finds the cut
   always_comb begin
-    kept = in_i;
-    for (int l = 0; l < Lanes; l++) begin
-      keep[l] = in_i.valid[l] && (!skip_en_i || in_i.rec[l].row_id >= skip_row_i);
-      null_lane[l] = keep[l] && in_i.rec[l].key_null;
-    end
-    kept.valid = keep;
+    for (int l = 0; l < Lanes; l++) null_lane[l] = in_i.valid[l] && in_i.rec[l].key_null;
   end
 
-  // A beat left with no record and no eos is dropped here
-  assign push = in_valid_i && (keep != '0 || in_i.eos);
+  // A beat with no record and no eos is dropped here
+  assign push = in_valid_i && (in_i.valid != '0 || in_i.eos);
   assign in_ready_o = fifo_ready;
 
   qae_fifo #(
@@ -47,7 +37,7 @@ module qae_grace_skip
       .flush_i    (flush_i),
       .in_valid_i (push),
       .in_ready_o (fifo_ready),
-      .in_data_i  (kept),
+      .in_data_i  (in_i),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_data_o (out_o),

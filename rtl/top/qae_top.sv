@@ -145,6 +145,15 @@ module qae_top
   logic                  reload_err;
   logic [1:0]            route_part_source;
   logic                  route_hash_reload;
+  logic                  reload_add;
+  logic                  reload_add_ready;
+  logic                  reload_more;
+  logic                  route_seek;
+  logic                  chunk_bitmap;
+  logic                  chunk_first;
+  logic                  chunk_last;
+  logic                  chunk_emit_match;
+  logic                  chunk_emit_unmatched;
   logic                  route_emit;
   logic                  route_side;
   logic                  route_skip;
@@ -182,6 +191,9 @@ module qae_top
   logic      hash_res_valid;
   logic      hash_res_ready;
   res_beat_t hash_res;
+  logic      chunk_res_valid;
+  logic      chunk_res_ready;
+  res_beat_t chunk_res;
   logic      res_valid;
   logic      res_ready;
   res_beat_t res;
@@ -301,17 +313,26 @@ module qae_top
     .dir_valid_i      (dir_valid),
     .dir_src_i        (dir_src),
     .reload_start_o   (reload_start),
+    .reload_add_o     (reload_add),
+    .reload_more_o    (reload_more),
     .reload_src_o     (reload_src),
+    .reload_add_ready_i(reload_add_ready),
     .reload_done_i    (reload_done),
     .reload_busy_i    (reload_busy),
     .reload_err_i     (reload_err),
     .route_part_source_o(route_part_source),
     .route_hash_reload_o(route_hash_reload),
+    .route_seek_o     (route_seek),
     .route_emit_o     (route_emit),
     .route_side_o     (route_side),
     .route_skip_o     (route_skip),
     .route_skip_row_o (route_skip_row),
-    .null_seen_i      (null_seen)
+    .null_seen_i      (null_seen),
+    .chunk_bitmap_o   (chunk_bitmap),
+    .chunk_first_o    (chunk_first),
+    .chunk_last_o     (chunk_last),
+    .chunk_emit_match_o(chunk_emit_match),
+    .chunk_emit_unmatched_o(chunk_emit_unmatched)
   );
 
   // Sort jobs take the key records past the Bloom filter and the hash table
@@ -447,9 +468,10 @@ module qae_top
     .flush_i       (flush),
     .part_source_i (route_part_source),
     .hash_reload_i (route_hash_reload),
+    .reload_start_i(reload_start),
+    .seek_i        (route_seek),
     .emit_en_i     (route_emit),
-    .skip_en_i     (route_skip),
-    .skip_row_i    (route_skip_row),
+    .seek_row_i    (route_skip_row),
     .key_valid_i   (key_valid),
     .key_ready_o   (key_ready),
     .key_i         (key),
@@ -496,21 +518,40 @@ module qae_top
     .build_null_o(hash_build_null)
   );
 
+  qae_grace_chunk u_chunk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .flush_i         (flush),
+    .bitmap_i        (chunk_bitmap),
+    .first_i         (chunk_first),
+    .last_i          (chunk_last),
+    .emit_match_i    (chunk_emit_match),
+    .emit_unmatched_i(chunk_emit_unmatched),
+    .in_valid_i      (hash_res_valid),
+    .in_ready_o      (hash_res_ready),
+    .in_i            (hash_res),
+    .out_valid_o     (chunk_res_valid),
+    .out_ready_i     (chunk_res_ready),
+    .out_o           (chunk_res)
+  );
+
   qae_grace_emit u_emit (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
     .flush_i       (flush),
     .select_i      (route_emit),
     .probe_side_i  (route_side),
+    .from_row_en_i (route_skip),
+    .from_row_i    (route_skip_row),
     .emit_null_build_i     (hash_cfg.emit_null_build),
     .keep_null_probe_i     (hash_cfg.keep_null_probe),
     .emit_unmatched_probe_i(hash_cfg.emit_unmatched_probe),
     .key_valid_i   (emit_valid),
     .key_ready_o   (emit_ready),
     .key_i         (emit),
-    .hash_valid_i  (hash_res_valid),
-    .hash_ready_o  (hash_res_ready),
-    .hash_i        (hash_res),
+    .hash_valid_i  (chunk_res_valid),
+    .hash_ready_o  (chunk_res_ready),
+    .hash_i        (chunk_res),
     .res_valid_o   (res_valid),
     .res_ready_i   (res_ready),
     .res_o         (res),
@@ -570,6 +611,9 @@ module qae_top
     .code_o         (code),
     .enc_idle_o     (enc_idle),
     .start_i        (reload_start),
+    .add_i          (reload_add),
+    .add_ready_o    (reload_add_ready),
+    .more_i         (reload_more),
     .src_i          (reload_src),
     .rd_req_valid_o (rd_req_valid[RdSpill]),
     .rd_req_ready_i (rd_req_ready[RdSpill]),

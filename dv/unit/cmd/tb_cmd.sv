@@ -190,17 +190,26 @@ module tb_cmd;
       .dir_valid_i        (1'b0),
       .dir_src_i          ('0),
       .reload_start_o     (),
+      .reload_add_o       (),
+      .reload_more_o      (),
       .reload_src_o       (),
+      .reload_add_ready_i (1'b0),
       .reload_done_i      (1'b0),
       .reload_busy_i      (1'b0),
       .reload_err_i       (1'b0),
       .route_part_source_o(),
       .route_hash_reload_o(),
+      .route_seek_o       (),
       .route_emit_o       (),
       .route_side_o       (),
       .route_skip_o       (),
       .route_skip_row_o   (),
-      .null_seen_i        (1'b0)
+      .null_seen_i        (1'b0),
+      .chunk_bitmap_o     (),
+      .chunk_first_o      (),
+      .chunk_last_o       (),
+      .chunk_emit_match_o (),
+      .chunk_emit_unmatched_o()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 

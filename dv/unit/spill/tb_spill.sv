@@ -50,6 +50,12 @@ module tb_spill;
       .code_o         (code),
       .enc_idle_o     (enc_idle),
       .start_i        (start),
+      // One region per reload
+      .add_i          (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_ready_o    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .more_i         (1'b0),
       .src_i          (src),
       .rd_req_valid_o (rd_req_valid),
       .rd_req_ready_i (rd_req_ready),
