@@ -6,8 +6,11 @@ scratch memory and decodes them again on reload. On the way out it takes
 staging groups of up to 16 records of one partition, four records per beat,
 codes every field of the group as one block of the page block coding, and
 hands out dense 64-bit words, up to one 512-bit beat per cycle. On reload it
-reads one partition region, decodes the four fields of each group side by
-side and returns key records with their hashes, four per beat. The group
+reads one or more partition regions back to back, decodes the four fields of
+each group side by side and returns key records with their hashes, four per
+beat. Regions added while a reload runs are requested as soon as the previous
+region's requests are out, so a batch of small partitions pays the memory
+latency once. The group
 format is in the interface specification (Block coding and Spilled
 partitions). DPCM followed by Rice coding follows "An Efficient VLSI
 Architecture of Parallel Bit Plane Encoder Based on CCSDS IDC" (section 3.1,
@@ -105,11 +108,19 @@ Ports
    * - ``flush_i``
      - in
      - Drops everything. Read data still in flight is dropped by its tag.
-   * - ``start_i``, ``src_i``
+   * - ``start_i``, ``src_i``, ``more_i``
      - in
-     - Start pulse and the region (``spill_src_t``). ``start_i`` is only
-       allowed while ``busy_o`` is low, and ``src_i`` must stay stable until
-       ``done_o``.
+     - Start pulse and the first region (``spill_src_t``). ``start_i`` is
+       only allowed while ``busy_o`` is low. The region is taken with the
+       pulse. With ``more_i`` set, further regions follow through ``add_i``.
+   * - ``add_i``, ``add_ready_o``
+     - in/out
+     - Adds a region, with ``src_i`` and ``more_i``, to the running reload.
+       ``add_i`` is only allowed while ``add_ready_o`` is high, which needs a
+       reload whose last region so far had ``more_i`` set and room in the two
+       eight-entry region queues. The records of all regions leave as one
+       stream in the order given, and the eos follows the first region given
+       without ``more_i``.
    * - ``rd_req_*``, ``rd_data_*``
      - out/in
      - Read client (RdSpill), one to four lines per request, tag is the
@@ -117,7 +128,7 @@ Ports
    * - ``out_valid_o``, ``out_ready_i``, ``out_o``
      - out/in/out
      - Key records (``key_beat_t``) in region order, ``key_null`` and
-       ``bloom_miss`` clear, eos on the last beat. A region of zero records
+       ``bloom_miss`` clear, eos on the last beat. A reload of zero records
        gives one eos beat with no valid lane.
    * - ``done_o``
      - out

@@ -57,9 +57,11 @@ below say which features have not yet been seen to pass at the top level.
   valid-bit packer and the reload decoder (qae_spill), and the histogram,
   region allocation, 64-way scatter and write-combining buffers of grace
   partitioning (qae_part). When the table fills, the grace sequencer in
-  qae_cmd partitions the table dump, the rest of the build table and the
-  probe table into 64 pairs and joins them pair by pair, with a second level
-  for a build partition that overflows again (doc/part.rst).
+  qae_cmd clears the table, partitions the build table and the probe table
+  into 64 pairs and joins runs of pairs that fit together as one batch, with
+  a second level for a build partition that overflows again and a chunked
+  join with a probe match bitmap for one that still does not fit
+  (doc/part.rst).
 - Sorts: qae_rungen sorts blocks of 16 with a bitonic network and merges
   them into runs in scratch memory, and qae_sort merges up to 64 runs per
   pass with qae_merge, runs extra passes through scratch memory when there
@@ -172,7 +174,7 @@ the architecture notes.
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The long tests (`join_grace_large`, `sort_large`) have not been run. | they take hours in simulation |
-| The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd` and `grace_route` and `grace_emit`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
+| The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd`, `grace_route`, `grace_emit` and `grace_chunk`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
 | `.ci/run` from a clean clone took 43 minutes on 8 cores with no other builds running, far above the ten-minute aim. Each of the five top-level builds compiles about 170 MB of C++ (15 to 23 minutes), and `sys_spill_err` alone runs for about 14 minutes. In that run `sys_spill_err` timed out at 900 s, so its timeout is now 1,800 s, and the run with that change has not been repeated. | the RTL model is compiled again in every build, hierarchical verilation fails on loops through the top-level glue, and the simulation of the whole engine runs at about 1,000 cycles per second |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
