@@ -20,6 +20,9 @@ module tb_spill;
 
   logic start;
   spill_src_t src;
+  logic add;
+  logic add_ready;
+  logic more;
   logic rd_req_valid;
   logic rd_req_ready;
   rd_req_t rd_req;
@@ -50,12 +53,9 @@ module tb_spill;
       .code_o         (code),
       .enc_idle_o     (enc_idle),
       .start_i        (start),
-      // One region per reload
-      .add_i          (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .add_ready_o    (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .more_i         (1'b0),
+      .add_i          (add),
+      .add_ready_o    (add_ready),
+      .more_i         (more),
       .src_i          (src),
       .rd_req_valid_o (rd_req_valid),
       .rd_req_ready_i (rd_req_ready),
@@ -435,6 +435,45 @@ module tb_spill;
     if (err && !may_fail) fail("decoder reported an error");
   endtask
 
+  // Reloads runs of partitions as one stream each: the first region starts
+  // the decoder and the others are added while it runs, empty ones included
+  task automatic reload_batches();
+    int first;
+    first = 0;
+    while (first < PartFanout) begin
+      int last;
+      rec_q_t all;
+      last = first + $urandom_range(0, 12);
+      if (last > PartFanout - 1) last = PartFanout - 1;
+      for (int p = first; p <= last; p++) all = {all, part_recs[p]};
+      while (busy) @(posedge clk);
+      exp_keys = all;
+      reload_done = 1'b0;
+      allow_err = 1'b0;
+      region_lo = RegionBase + first * RegionStride;
+      region_hi = RegionBase + (last + 1) * RegionStride;
+      for (int p = first; p <= last; p++) begin
+        int lines;
+        lines = store_region(RegionBase + p * RegionStride, exp_stream[p]);
+        if (p != first) begin
+          repeat ($urandom_range(0, 40)) @(posedge clk);
+          while (!add_ready) @(posedge clk);
+        end
+        src   <= '{addr: AxiAddrW'(RegionBase + p * RegionStride), lines: 32'(lines),
+                   records: 32'(part_recs[p].size())};
+        more  <= p != last;
+        start <= p == first;
+        add   <= p != first;
+        @(posedge clk);
+        start <= 1'b0;
+        add   <= 1'b0;
+      end
+      while (!reload_done) @(posedge clk);
+      if (err) fail("decoder reported an error");
+      first = last + 1;
+    end
+  endtask
+
   // Reloads every partition the encoder wrote, and one empty region
   task automatic reload_partitions();
     for (int p = 0; p < PartFanout; p++) begin
@@ -634,6 +673,8 @@ module tb_spill;
     rst_n <= 1'b0;
     flush <= 1'b0;
     start <= 1'b0;
+    add   <= 1'b0;
+    more  <= 1'b0;
     src   <= '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -877,6 +918,10 @@ module tb_spill;
         check_option_coverage();
       end
       "spill_roundtrip": test_roundtrip(1500);
+      "spill_reload_regions": begin
+        test_enc_random(1500);
+        reload_batches();
+      end
       "spill_roundtrip_short": begin
         for (int g = 0; g < 800; g++)
         queue_group($urandom_range(0, 3), random_group($urandom_range(1, 4)));
