@@ -289,6 +289,10 @@ latency, and every ready the testbench drives is randomly deasserted.
      - 1,500 random groups through encoder, memory and decoder
    * - ``spill_roundtrip_short``
      - 800 groups of one to four records over four partitions
+   * - ``spill_reload_regions``
+     - 1,500 random groups, reloaded as runs of 1 to 13 neighbouring
+       partitions (empty ones included), each run one start and adds at
+       random gaps while the decoder runs
    * - ``spill_dec_options``
      - the decoder alone on groups coded by the model with forced options:
        every bit-packed width from 0 to W and every Rice k from 0 to W - 1
