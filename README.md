@@ -161,9 +161,9 @@ the architecture notes.
 
 | Issue | Reason |
 | --- | --- |
-| The grace tests `join_grace_2x`, `join_grace_10x`, `join_grace_bloom` and `join_grace_scratch` do not finish within their 300 s timeout in simulation, and `join_grace_edges` and `join_gracecase` stopped on a start-up assertion of the RAM wrapper that has since been fixed. All six are listed as known failures. In runs outside CI, `join_grace_scratch` passed all six jobs in about 25 minutes, and `join_grace_2x` passed its inner and left outer jobs (113,000 cycles each) but its right outer job had not finished after 30 minutes when it was stopped, which may be a hang and has not been traced. A grace job of 1,000 rows takes 110,000 to 375,000 cycles, because every partition pair runs one phase at a time and waits for qae_out to finish. | the pair sequencing is not overlapped, and the right outer case has not been traced |
-| A second-level build partition that still does not fit in the table ends the job with `ERR_TABLE_FULL`. This happens when one key has more rows than the table has entries (`join_grace_hot`). | the chunked join with a probe-side match bitmap is not built |
-| A table dump and the outer-join scan read every directory row, so an empty table still takes about 4,100 cycles at the full size, once per partition pair for right and full outer joins. | the directory reads of the scan are not overlapped |
+| The grace tests `join_grace_10x`, `join_grace_bloom`, `join_grace_scratch`, `join_grace_edges`, `join_gracecase` and `join_grace_hot` are listed as known failures. Since the pairs are joined in batches, `join_grace_2x` passes all seven jobs in 13,000 to 30,000 cycles each (before, 113,000 cycles for an inner job and about 375,000 for a right outer job, which was slow and not hung: its trace reached pair 52 of 64 at 302,000 cycles with no stalled state). `join_grace_boundary` and hot-key cases of 320 build rows at a capacity of 32, which take the chunked join for every join type, pass as well. The other tests were not run to the end after the change. A right or full outer batch still pays a table scan of about 4,100 cycles and every batch a clear of 1,024 cycles at the full directory size, so a full outer job of 640 rows at a capacity of 64 takes about 118,000 cycles. | the scan and the clear read the whole directory |
+| The chunked join keeps match bits for at most 32,768 probe rows of the partition. A larger probe partition under left outer, full outer, semi, anti and NOT IN joins ends the job with `ERR_TABLE_FULL`. | the bitmap RAM is sized for one table of rows |
+| The outer-join scan reads every directory row, so it takes about 4,100 cycles at the full size even for a batch of a few rows, once per batch of a grace right or full outer join. Grace joins no longer dump the table. | the directory reads of the scan are not overlapped |
 | The 64-way merge through qae_axi reaches 1.707 records per cycle (`perf_merge_rate`), below 1.8. | the qae_axi read of 64 streams delivers 0.918 of a line per cycle, and the merge setup is not overlapped with the previous pass |
 | qae_rungen reaches 1.409 records per cycle (`perf_rungen`), below 2. Its level buffers take 4.2 Mbit, against about 2 Mbit in the plan, and it keeps about 45 Kbit of bitonic stage registers and an 8 Kbit intake ring in flops. | each level keeps two sequence buffers, and its two merge nodes leave gaps between pairs |
 | The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
