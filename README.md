@@ -161,7 +161,7 @@ the architecture notes.
 
 | Issue | Reason |
 | --- | --- |
-| The grace tests `join_grace_10x`, `join_grace_bloom`, `join_grace_scratch`, `join_grace_edges`, `join_gracecase` and `join_grace_hot` are listed as known failures. Since the pairs are joined in batches, `join_grace_2x` passes all seven jobs in 13,000 to 30,000 cycles each (before, 113,000 cycles for an inner job and about 375,000 for a right outer job, which was slow and not hung: its trace reached pair 52 of 64 at 302,000 cycles with no stalled state). `join_grace_boundary` and hot-key cases of 320 build rows at a capacity of 32, which take the chunked join for every join type, pass as well. `join_grace_edges` passes 10 of its 11 jobs, and in the eleventh a NOT IN join with a null build key after the overflow row writes no scratch, as the partitioning design note says, while the reference model expects scratch bytes. `join_grace_10x`, `join_grace_bloom`, `join_grace_scratch`, `join_gracecase` and `join_grace_hot` were not run to the end after the change. A right or full outer batch still pays a table scan of about 4,100 cycles and every batch a clear of 1,024 cycles at the full directory size, so a full outer job of 640 rows at a capacity of 64 takes about 118,000 cycles. | the scan and the clear read the whole directory |
+| The grace tests `join_grace_10x`, `join_grace_bloom`, `join_grace_scratch`, `join_grace_edges`, `join_gracecase` and `join_grace_hot` are listed as known failures. Since the pairs are joined in batches, `join_grace_2x` passes all seven jobs in 13,000 to 30,000 cycles each (before, 113,000 cycles for an inner job and about 375,000 for a right outer job, which was slow and not hung: its trace reached pair 52 of 64 at 302,000 cycles with no stalled state). `join_grace_boundary` and hot-key cases of 320 build rows at a capacity of 32, which take the chunked join for every join type, pass as well. `join_grace_edges` passes 10 of its 11 jobs, and in the eleventh a NOT IN join with a null build key after the overflow row writes no scratch, as the partitioning design note says, while the reference model expects scratch bytes. `join_gracecase` passes all eight cases in 444,096 cycles, above its timeout. `join_grace_hot` passed its first two jobs (32,768 rows of one key at a capacity of 8,192, inner in 148,177 cycles and full outer in 170,595) before the run was stopped. `join_grace_10x`, `join_grace_bloom` and `join_grace_scratch` were not run after the change. A right or full outer batch still pays a table scan of about 4,100 cycles and every batch a clear of 1,024 cycles at the full directory size, so a full outer job of 640 rows at a capacity of 64 takes about 118,000 cycles. | the scan and the clear read the whole directory |
 | The chunked join keeps match bits for at most 32,768 probe rows of the partition. A larger probe partition under left outer, full outer, semi, anti and NOT IN joins ends the job with `ERR_TABLE_FULL`. | the bitmap RAM is sized for one table of rows |
 | The outer-join scan reads every directory row, so it takes about 4,100 cycles at the full size even for a batch of a few rows, once per batch of a grace right or full outer join. Grace joins no longer dump the table. | the directory reads of the scan are not overlapped |
 | The 64-way merge through qae_axi reaches 1.707 records per cycle (`perf_merge_rate`), below 1.8. | the qae_axi read of 64 streams delivers 0.918 of a line per cycle, and the merge setup is not overlapped with the previous pass |
