@@ -57,9 +57,11 @@ below say which features have not yet been seen to pass at the top level.
   valid-bit packer and the reload decoder (qae_spill), and the histogram,
   region allocation, 64-way scatter and write-combining buffers of grace
   partitioning (qae_part). When the table fills, the grace sequencer in
-  qae_cmd partitions the table dump, the rest of the build table and the
-  probe table into 64 pairs and joins them pair by pair, with a second level
-  for a build partition that overflows again (doc/part.rst).
+  qae_cmd clears the table, partitions the build table and the probe table
+  into 64 pairs and joins runs of pairs that fit together as one batch, with
+  a second level for a build partition that overflows again and a chunked
+  join with a probe match bitmap for one that still does not fit
+  (doc/part.rst).
 - Sorts: qae_rungen sorts blocks of 16 with a bitonic network and merges
   them into runs in scratch memory, and qae_sort merges up to 64 runs per
   pass with qae_merge, runs extra passes through scratch memory when there
@@ -164,9 +166,8 @@ the architecture notes.
 
 | Issue | Reason |
 | --- | --- |
-| The grace tests `join_grace_2x`, `join_grace_10x`, `join_grace_bloom` and `join_grace_scratch` do not finish within their 300 s timeout in simulation, and `join_grace_edges` and `join_gracecase` stopped on a start-up assertion of the RAM wrapper that has since been fixed. All six are listed as known failures. In runs outside CI, `join_grace_scratch` passed all six jobs in about 25 minutes, and `join_grace_2x` passed its inner and left outer jobs (113,000 cycles each) but its right outer job had not finished after 30 minutes when it was stopped, which may be a hang and has not been traced. A grace job of 1,000 rows takes 110,000 to 375,000 cycles, because every partition pair runs one phase at a time and waits for qae_out to finish. | the pair sequencing is not overlapped, and the right outer case has not been traced |
-| A second-level build partition that still does not fit in the table ends the job with `ERR_TABLE_FULL`. This happens when one key has more rows than the table has entries (`join_grace_hot`). | the chunked join with a probe-side match bitmap is not built |
-| A table dump and the outer-join scan read every directory row, so an empty table still takes about 4,100 cycles at the full size, once per partition pair for right and full outer joins. | the directory reads of the scan are not overlapped |
+| The grace tests `join_grace_10x`, `join_grace_bloom`, `join_grace_scratch`, `join_grace_edges`, `join_gracecase` and `join_grace_hot` are listed as known failures. Since the pairs are joined in batches, `join_grace_2x` passes all seven jobs in 13,000 to 30,000 cycles each (before, 113,000 cycles for an inner job and about 375,000 for a right outer job, which was slow and not hung: its trace reached pair 52 of 64 at 302,000 cycles with no stalled state). `join_grace_boundary` and hot-key cases of 320 build rows at a capacity of 32, which take the chunked join for every join type, pass as well. `join_grace_edges` passes 10 of its 11 jobs, and in the eleventh a NOT IN join with a null build key after the overflow row writes no scratch, as the partitioning design note says, while the reference model expects scratch bytes. `join_gracecase` passes all eight cases in 444,096 cycles, above its timeout. `join_grace_hot` passed its first two jobs (32,768 rows of one key at a capacity of 8,192, inner in 148,177 cycles and full outer in 170,595) before the run was stopped. `join_grace_10x`, `join_grace_bloom` and `join_grace_scratch` were not run after the change. A right or full outer batch still pays a table scan of about 4,100 cycles and every batch a clear of 1,024 cycles at the full directory size, so a full outer job of 640 rows at a capacity of 64 takes about 118,000 cycles. | the scan and the clear read the whole directory |
+| The chunked join keeps match bits for at most 32,768 probe rows of the partition. A larger probe partition under left outer, full outer, semi, anti and NOT IN joins ends the job with `ERR_TABLE_FULL`. | the bitmap RAM is sized for one table of rows |
 | The 64-way merge through qae_axi reaches 1.797 to 1.799 records per cycle (`perf_merge_axi`), below 1.8, and the engine figure (`perf_merge_rate`, 1.707 before this release) has not been measured on this release. | the memory model of both tests offers RVALID on 90% of cycles, which allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
 | qae_rungen reaches 1.409 records per cycle (`perf_rungen`), below 2. Its level buffers take 4.2 Mbit, against about 2 Mbit in the plan, and it keeps about 45 Kbit of bitonic stage registers and an 8 Kbit intake ring in flops. | each level keeps two sequence buffers, and its two merge nodes leave gaps between pairs |
 | The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
@@ -177,7 +178,7 @@ the architecture notes.
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The long tests (`join_grace_large`, `sort_large`) have not been run. | they take hours in simulation |
-| The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd` and `grace_route` and `grace_emit`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
+| The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd`, `grace_route`, `grace_emit` and `grace_chunk`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
 | `.ci/run` from a clean clone took 43 minutes on 8 cores with no other builds running, far above the ten-minute aim. Each of the five top-level builds compiles about 170 MB of C++ (15 to 23 minutes), and `sys_spill_err` alone runs for about 14 minutes. In that run `sys_spill_err` timed out at 900 s, so its timeout is now 1,800 s, and the run with that change has not been repeated. | the RTL model is compiled again in every build, hierarchical verilation fails on loops through the top-level glue, and the simulation of the whole engine runs at about 1,000 cycles per second |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
