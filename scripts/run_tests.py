@@ -209,6 +209,25 @@ def demote_coroutines(directory, prefix):
     return heavy
 
 
+def objects_by_size(directory, prefix):
+    """Objects of the generated classes, largest source first, so that the long compile
+    jobs of a build start first and the short ones fill in behind them."""
+    names = []
+    listing = None
+    with open(os.path.join(directory, prefix + "_classes.mk")) as handle:
+        for line in handle:
+            if line.startswith("VM_") and line.rstrip().endswith("+= \\"):
+                listing = line.split()[0]
+            elif listing and line.strip() and line.strip() != "\\":
+                if listing.startswith(("VM_CLASSES_", "VM_SUPPORT_")):
+                    names.append(line.strip().rstrip("\\").strip())
+            else:
+                listing = None
+    sized = [(os.path.getsize(os.path.join(directory, name + ".cpp")), name) for name in names
+             if os.path.isfile(os.path.join(directory, name + ".cpp"))]
+    return [name + ".o" for _, name in sorted(sized, reverse=True)]
+
+
 def cpp_bytes(directory):
     return sum(os.path.getsize(path) for path in glob.glob(os.path.join(directory, "*.cpp")))
 
@@ -252,9 +271,11 @@ def build(key, directory, jobserver):
         heavy = demote_coroutines(directory, prefix)
         figures["slow"] = sum(os.path.getsize(os.path.join(directory, name + ".cpp"))
                               for name in heavy)
-        # The large coroutine files are named first so that they start first
+        # The large coroutine files, then the others by size, so that they start first
         command = ["make", "-C", directory, "-f", prefix + ".mk"]
-        command += [name + ".o" for name in heavy] + [prefix]
+        objects = [name + ".o" for name in heavy]
+        objects += [name for name in objects_by_size(directory, prefix) if name not in objects]
+        command += objects + [prefix]
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
         env = dict(os.environ, MAKEFLAGS=jobserver.makeflags(),

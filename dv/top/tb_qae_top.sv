@@ -262,23 +262,32 @@ module tb_qae_top;
     rst_n = 1'b1;
   endtask
 
-  // A build can leave out groups of tests, one bit of QAE_TEST_GROUPS for each.
-  // The tests that are compiled in all land in one C++ coroutine, which g++
-  // needs minutes per megabyte to compile, so CI builds the groups apart and
-  // in parallel. Groups 5 to 8 hold the join, performance, feature and sort
-  // tests, group 9 the system tests of the settled interface rules, and
-  // group 10 the predicate and Bloom filter smoke tests.
+  // A build can leave out groups of tests, one bit of QAE_TEST_GROUPS for each,
+  // and CI builds them all. Groups 5 to 8 hold the join, performance, feature
+  // and sort tests, group 9 the system tests of the settled interface rules,
+  // and group 10 the predicate and Bloom filter smoke tests.
 `ifdef QAE_TEST_GROUPS
   localparam bit [10:0] TestGroups = `QAE_TEST_GROUPS;
 `else
   localparam bit [10:0] TestGroups = '1;
 `endif
 
-  `include "qae_sys_tests.svh"
 `ifdef QAE_JOIN_TESTS
-  `include "qae_join_tests.svh"
-  `include "qae_filter_tests.svh"
+  `include "qae_join_monitor.svh"
 `endif
+
+  // The tests are methods of a class, because Verilator emits every class
+  // method as a C++ function of its own, while it inlines module tasks into
+  // their caller. Every test then fits one build and one compile.
+  class tb_tests;
+    `include "qae_sys_tests.svh"
+`ifdef QAE_JOIN_TESTS
+    `include "qae_join_tests.svh"
+    `include "qae_filter_tests.svh"
+`endif
+  endclass
+
+  tb_tests tests;
 
   initial begin
     bit known;
@@ -296,6 +305,7 @@ module tb_qae_top;
     u_mem.store = mem;
     fw = new(u_axil, mem);
     fw.verbose = verbose;
+    tests = new();
     // A falling edge of rst_ni, so the asynchronous reset takes hold before
     // the first clock edge
     rst_n = 1'b1;
@@ -308,12 +318,12 @@ module tb_qae_top;
 
     known = 1'b0;
     if (test_name.substr(0, 3) == "sys_") begin
-      run_sys_test(test_name, known);
+      tests.run_sys_test(test_name, known);
     end else if (test_name.substr(0, 10) == "filter_top_" ||
                  test_name == "perf_probe_uniform_bloom") begin
 `ifdef QAE_JOIN_TESTS
       if (TestGroups[10]) begin
-        run_filter_test(test_name);
+        tests.run_filter_test(test_name);
         known = 1'b1;
       end
 `else
@@ -322,7 +332,7 @@ module tb_qae_top;
     end else if (test_name.substr(0, 4) == "join_" || test_name.substr(0, 4) == "perf_" ||
                  test_name.substr(0, 4) == "sort_") begin
 `ifdef QAE_JOIN_TESTS
-      run_join_test(test_name, fw, mem, known);
+      tests.run_join_test(test_name, fw, mem, known);
 `else
       qae_fail("join tests are not compiled in (QAE_JOIN_TESTS)");
 `endif

@@ -1,2 +1,2 @@
-// Built with group 0
--f dv/top/tb_qae_top_group0.f
+// Every group is compiled into the one build of tb_qae_top
+-f dv/top/tb_qae_top.f

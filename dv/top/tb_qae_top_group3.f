@@ -1,2 +1,2 @@
+// Every group is compiled into the one build of tb_qae_top
 -f dv/top/tb_qae_top.f
-+define+QAE_TEST_GROUPS=536

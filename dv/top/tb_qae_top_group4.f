@@ -1,2 +1,2 @@
-// Built with group 3
--f dv/top/tb_qae_top_group3.f
+// Every group is compiled into the one build of tb_qae_top
+-f dv/top/tb_qae_top.f

@@ -1,2 +1,2 @@
-// Built with group 5
--f dv/top/tb_qae_top_group5.f
+// Every group is compiled into the one build of tb_qae_top
+-f dv/top/tb_qae_top.f
