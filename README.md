@@ -92,25 +92,29 @@ with lint and elab beside the test builds. The 100,000-row grace join and
 the 500,000-row sort run only under `make test-long`, on a developer
 machine, because each takes longer than the whole CI budget.
 
-Verilator inlines every test task into the initial block that calls it, so
-each testbench ends in one C++ coroutine of several megabytes, and g++ time
-grows faster than its size. `scripts/run_tests.py` therefore compiles a
-generated file holding more than 256 KB of coroutine at -O0, as Verilator
-does its slow-path files, while the RTL logic stays at -Os. The Verilator
-runs, every compile job and the test runs share the cores through one make
-jobserver, long tests start first, and the Verilator run-time library is
-built once through ccache, which `.ci/run` installs.
+Verilator inlines a module task into the initial block that calls it, so a
+testbench with many tests ends in one C++ coroutine of several megabytes, and
+g++ time grows faster than its size. The tests of `tb_qae_top` are therefore
+methods of one class in the testbench, which Verilator emits as C++ functions
+of their own, and all of them fit one build: about 1.3 MB of test code beside
+about 150 MB of generated RTL model. `scripts/run_tests.py` still compiles a
+generated file holding more than 256 KB of coroutine at -O0, as Verilator does
+its slow-path files, while the RTL logic stays at -Os.
 
-The large testbenches (`tb_qae_top`, `tb_cmd` and `tb_qae_axi`) are still
-built per group of tests, because a single build of all `tb_qae_top` tests
-has a 31 MB coroutine. A group is one bit of the `QAE_TEST_GROUPS` define,
-and `tests.txt` names the list of each test's group (for example
-`dv/top/tb_qae_top_group3.f`). A group list may include another list, and
-lists with the same contents share one build, so the eleven groups of
-`tb_qae_top` are built as five: groups 0, 1, 2 and 10, groups 3, 4 and 9,
-groups 5 and 6, group 7, and group 8. A test whose group is not compiled in
-fails. `build/test/builds.tsv` gives the verilate time, C++ size and compile
-time of every build.
+The Verilator runs, every compile job and the test runs share the cores
+through one make jobserver. The largest build compiles its biggest files
+first, and it takes each jobserver slot that comes free until its compile
+ends, because the longest tests wait for it. Long tests start first, and the
+Verilator run-time library is built once through ccache, which `.ci/run`
+installs.
+
+`tb_cmd` and `tb_qae_axi` are still built per group of tests. A group is one
+bit of the `QAE_TEST_GROUPS` define, and `tests.txt` names the list of each
+test's group (for example `dv/unit/cmd/tb_cmd_group1.f`). Lists with the same
+contents share one build, so every group list of `tb_qae_top`, which names the
+full list, leads to the same single build. A test whose group is not compiled
+in fails. `build/test/builds.tsv` gives the verilate time, C++ size and
+compile time of every build.
 
 `make synth` (full size, or one unit with `SYNTH_TOP`) and `make pnr`
 (reduced size) need the OpenROAD flow in `FLOW_HOME` and run outside CI.
