@@ -7,6 +7,7 @@ import glob
 import heapq
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -469,6 +470,7 @@ def main():
                    key=lambda item: (-source_bytes(item[0][0]), -len(tests_of[item[1]])))
     durations = last_durations()
     cpus = os.cpu_count() or 1
+    started = time.monotonic()
     jobserver = Jobserver(max(1, args.jobs))
     ready = ReadyTests()
     build_table = []
@@ -530,6 +532,10 @@ def main():
     known_failed = sum(test.status == "KNOWN-FAIL" for test in tests)
     failed = len(tests) - passed - known_failed
     unexpected = [test for test in tests if test.status in ("FAIL", "BUILD-ERROR")]
+    # CPU time of every build and test, to compare runs on a shared machine
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{time.monotonic() - started:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU "
+          f"on {cpus} cores, load average {os.getloadavg()[0]:.1f} at the end")
     if known_failed:
         print(f"{known_failed} known failures, listed above")
     print(f"{passed} passed, {failed} failed")
