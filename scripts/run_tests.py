@@ -7,6 +7,7 @@ import glob
 import heapq
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -163,6 +164,67 @@ class Jobserver:
         return f"-j{self.slots} --jobserver-auth=fifo:{self.path}"
 
 
+class PriorityPool:
+    """A private jobserver fifo for the compile of the largest build, which is on the
+    critical path because the longest tests wait for it.
+
+    A feeder thread moves every slot that comes free in the shared jobserver into the
+    private fifo, up to one less than the slot count, so the other builds and the test
+    runs get what is left over. When the compile ends, the slots go back."""
+
+    def __init__(self, jobserver, name):
+        self.jobserver = jobserver
+        self.limit = max(0, jobserver.slots - 1)
+        self.path = os.path.abspath(os.path.join(TEST_DIR, name + ".fifo"))
+        if os.path.exists(self.path):
+            os.unlink(self.path)
+        os.mkfifo(self.path)
+        self.handle = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
+        # A read end of its own that never blocks, so the feeder can stop at any time
+        self.shared = os.open(jobserver.path, os.O_RDONLY | os.O_NONBLOCK)
+        self.held = 0
+        self.done = threading.Event()
+        self.feeder = threading.Thread(target=self.feed, daemon=True)
+        self.feeder.start()
+
+    def feed(self):
+        while not self.done.is_set():
+            if self.held >= self.limit:
+                self.done.wait(0.5)
+                continue
+            try:
+                token = os.read(self.shared, 1)
+            except BlockingIOError:
+                token = b""
+            if not token:
+                self.done.wait(0.2)
+                continue
+            os.write(self.handle, token)
+            self.held += 1
+
+    def makeflags(self):
+        return f"-j{self.limit + 1} --jobserver-auth=fifo:{self.path}"
+
+    def close(self):
+        """Returns the slots once make has ended, which has then put back all it took."""
+        self.done.set()
+        self.feeder.join()
+        returned = 0
+        while returned < self.held:
+            try:
+                token = os.read(self.handle, 1)
+            except BlockingIOError:
+                break
+            self.jobserver.release(token)
+            returned += 1
+        # make returns every slot it takes, so none should be missing
+        for _ in range(self.held - returned):
+            self.jobserver.release(b"+")
+        os.close(self.shared)
+        os.close(self.handle)
+        os.unlink(self.path)
+
+
 def coroutine_bytes(path):
     """Bytes of the coroutine bodies that a generated C++ file defines."""
     total = 0
@@ -209,11 +271,30 @@ def demote_coroutines(directory, prefix):
     return heavy
 
 
+def objects_by_size(directory, prefix):
+    """Objects of the generated classes, largest source first, so that the long compile
+    jobs of a build start first and the short ones fill in behind them."""
+    names = []
+    listing = None
+    with open(os.path.join(directory, prefix + "_classes.mk")) as handle:
+        for line in handle:
+            if line.startswith("VM_") and line.rstrip().endswith("+= \\"):
+                listing = line.split()[0]
+            elif listing and line.strip() and line.strip() != "\\":
+                if listing.startswith(("VM_CLASSES_", "VM_SUPPORT_")):
+                    names.append(line.strip().rstrip("\\").strip())
+            else:
+                listing = None
+    sized = [(os.path.getsize(os.path.join(directory, name + ".cpp")), name) for name in names
+             if os.path.isfile(os.path.join(directory, name + ".cpp"))]
+    return [name + ".o" for _, name in sorted(sized, reverse=True)]
+
+
 def cpp_bytes(directory):
     return sum(os.path.getsize(path) for path in glob.glob(os.path.join(directory, "*.cpp")))
 
 
-def build(key, directory, jobserver):
+def build(key, directory, jobserver, first=False):
     """Verilates one build and compiles it in the shared slots.
 
     Returns (key, error, figures) with the verilate and compile wall times and the size of
@@ -252,19 +333,24 @@ def build(key, directory, jobserver):
         heavy = demote_coroutines(directory, prefix)
         figures["slow"] = sum(os.path.getsize(os.path.join(directory, name + ".cpp"))
                               for name in heavy)
-        # The large coroutine files are named first so that they start first
+        # The large coroutine files, then the others by size, so that they start first
         command = ["make", "-C", directory, "-f", prefix + ".mk"]
-        command += [name + ".o" for name in heavy] + [prefix]
+        objects = [name + ".o" for name in heavy]
+        objects += [name for name in objects_by_size(directory, prefix) if name not in objects]
+        command += objects + [prefix]
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
-        env = dict(os.environ, MAKEFLAGS=jobserver.makeflags(),
-                   CCACHE_DIR=os.path.abspath(os.path.join("build", "ccache")))
         token = jobserver.acquire()
+        pool = PriorityPool(jobserver, os.path.basename(directory)) if first else None
+        env = dict(os.environ, MAKEFLAGS=(pool or jobserver).makeflags(),
+                   CCACHE_DIR=os.path.abspath(os.path.join("build", "ccache")))
         start = time.monotonic()
         try:
             result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
                                     stdin=subprocess.DEVNULL, env=env)
         finally:
+            if pool:
+                pool.close()
             jobserver.release(token)
         figures["compile"] = time.monotonic() - start
     if result.returncode != 0:
@@ -384,12 +470,14 @@ def main():
                    key=lambda item: (-source_bytes(item[0][0]), -len(tests_of[item[1]])))
     durations = last_durations()
     cpus = os.cpu_count() or 1
+    started = time.monotonic()
     jobserver = Jobserver(max(1, args.jobs))
     ready = ReadyTests()
     build_table = []
     with concurrent.futures.ThreadPoolExecutor(max(1, min(len(keys_of), cpus // 2))) as builders, \
             concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as runners:
-        builds = [builders.submit(build, *item, jobserver) for item in order]
+        builds = [builders.submit(build, *item, jobserver, index == 0)
+                  for index, item in enumerate(order)]
         runs = []
         for done in concurrent.futures.as_completed(builds):
             key, error, figures = done.result()
@@ -444,6 +532,10 @@ def main():
     known_failed = sum(test.status == "KNOWN-FAIL" for test in tests)
     failed = len(tests) - passed - known_failed
     unexpected = [test for test in tests if test.status in ("FAIL", "BUILD-ERROR")]
+    # CPU time of every build and test, to compare runs on a shared machine
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{time.monotonic() - started:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU "
+          f"on {cpus} cores, load average {os.getloadavg()[0]:.1f} at the end")
     if known_failed:
         print(f"{known_failed} known failures, listed above")
     print(f"{passed} passed, {failed} failed")

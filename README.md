@@ -98,8 +98,11 @@ grows faster than its size. `scripts/run_tests.py` therefore compiles a
 generated file holding more than 256 KB of coroutine at -O0, as Verilator
 does its slow-path files, while the RTL logic stays at -Os. The Verilator
 runs, every compile job and the test runs share the cores through one make
-jobserver, long tests start first, and the Verilator run-time library is
-built once through ccache, which `.ci/run` installs.
+jobserver. The largest build compiles its biggest files first, and it takes
+each jobserver slot that comes free until its compile ends, because the
+longest tests wait for it. Long tests start first, and the Verilator run-time
+library is built once through ccache, which `.ci/run` installs. The runner
+ends with the wall and CPU time of the run.
 
 The large testbenches (`tb_qae_top`, `tb_cmd` and `tb_qae_axi`) are still
 built per group of tests, because a single build of all `tb_qae_top` tests
