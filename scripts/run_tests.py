@@ -346,6 +346,14 @@ def build(key, directory, jobserver, first=False):
                    CCACHE_DIR=os.path.abspath(os.path.join("build", "ccache")))
         start = time.monotonic()
         try:
+            # The precompiled headers come first. Otherwise make starts every slow-path
+            # file while the fast header compiles, and the largest files start last.
+            with open(os.path.join(directory, prefix + "_classes.mk")) as handle:
+                if "VM_PARALLEL_BUILDS = 1" in handle.read():
+                    subprocess.run(["make", "-C", directory, "-f", prefix + ".mk",
+                                    prefix + "__pch.h.fast.gch", prefix + "__pch.h.slow.gch"],
+                                   stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=env)
             result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
                                     stdin=subprocess.DEVNULL, env=env)
         finally:
