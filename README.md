@@ -177,7 +177,7 @@ the architecture notes.
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The long tests (`join_grace_large`, `sort_large`) have not been run. | they take hours in simulation |
 | The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd` and `grace_route` and `grace_emit`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
-| `.ci/run` from a clean clone took 43 minutes on 8 cores with no other builds running, far above the ten-minute aim, while `tb_qae_top` was five builds of about 170 MB of C++ each. `tb_qae_top` is now one build of 153 MB, of which 1.3 MB is test code. The compile of one earlier group build took 28 CPU-minutes of g++. A clean-clone run of the single build on a machine shared with other builds (load average 31 to 35 on 8 cores) spent 13 minutes verilating `tb_qae_top` and TOPCOMPILE compiling it, and had not ended when this row was written, so no new CI time is claimed. qae_rungen, the merge tree of qae_sort and the spill decoder and encoder take about 80 MB of the 96 MB of generated fast-path C++, and every rising clock edge evaluates all of it, so the engine simulates at about 1,000 cycles per second and `sys_spill_err` alone runs for about 14 minutes. | the RTL model is large and is evaluated in full every cycle, and the test builds share the machine with other work |
+| `.ci/run` from a clean clone took 43 minutes on 8 cores with no other builds running, far above the ten-minute aim, while `tb_qae_top` was five builds of about 170 MB of C++ each. `tb_qae_top` is now one build of 153 MB, of which 1.3 MB is test code. The compile of one earlier group build took 28 CPU-minutes of g++. A clean-clone run of the single build on a machine shared with other builds (load average 31 to 35 on 8 cores) verilated `tb_qae_top` in 781 s and compiled it in 3,306 s, and had not ended when this row was written, so no new CI time is claimed. The last file of that compile held one 3.2 MB function of the RTL model at -Os, and it started late because make began every slow-path file while the fast precompiled header was built, which the runner now builds first. qae_rungen, the merge tree of qae_sort and the spill decoder and encoder take about 80 MB of the 96 MB of generated fast-path C++, and every rising clock edge evaluates all of it, so the engine simulates at about 1,000 cycles per second and `sys_spill_err` alone runs for about 14 minutes. | the RTL model is large and is evaluated in full every cycle, and the test builds share the machine with other work |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
 | `make mutants` and `make mutants-ci` are not in CI. M035 (qae_filter) is taken as equivalent on a proof of its changed line only, not of the whole module, and M018 (qae_keynorm) is waived because no legal descriptor reaches it (`doc/mutants.rst`). The qae_bloom row and the rows of qae_cmd, qae_axi, qae_pagedec, qae_hash, qae_rungen and qae_sort have not been run, so `make mutants-ci` has never run to its end. | the runs did not fit beside the test builds |
