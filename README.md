@@ -94,25 +94,29 @@ with lint and elab beside the test builds. The 100,000-row grace join and
 the 500,000-row sort run only under `make test-long`, on a developer
 machine, because each takes longer than the whole CI budget.
 
-Verilator inlines every test task into the initial block that calls it, so
-each testbench ends in one C++ coroutine of several megabytes, and g++ time
-grows faster than its size. `scripts/run_tests.py` therefore compiles a
-generated file holding more than 256 KB of coroutine at -O0, as Verilator
-does its slow-path files, while the RTL logic stays at -Os. The Verilator
-runs, every compile job and the test runs share the cores through one make
-jobserver, long tests start first, and the Verilator run-time library is
-built once through ccache, which `.ci/run` installs.
+Verilator inlines a module task into the initial block that calls it, so a
+testbench with many tests ends in one C++ coroutine of several megabytes, and
+g++ time grows faster than its size. The tests of `tb_qae_top` are therefore
+methods of one class in the testbench, which Verilator emits as C++ functions
+of their own, and all of them fit one build: about 1.3 MB of test code beside
+about 150 MB of generated RTL model. `scripts/run_tests.py` still compiles a
+generated file holding more than 256 KB of coroutine at -O0, as Verilator does
+its slow-path files, while the RTL logic stays at -Os.
 
-The large testbenches (`tb_qae_top`, `tb_cmd` and `tb_qae_axi`) are still
-built per group of tests, because a single build of all `tb_qae_top` tests
-has a 31 MB coroutine. A group is one bit of the `QAE_TEST_GROUPS` define,
-and `tests.txt` names the list of each test's group (for example
-`dv/top/tb_qae_top_group3.f`). A group list may include another list, and
-lists with the same contents share one build, so the eleven groups of
-`tb_qae_top` are built as five: groups 0, 1, 2 and 10, groups 3, 4 and 9,
-groups 5 and 6, group 7, and group 8. A test whose group is not compiled in
-fails. `build/test/builds.tsv` gives the verilate time, C++ size and compile
-time of every build.
+The Verilator runs, every compile job and the test runs share the cores
+through one make jobserver. The largest build compiles its biggest files
+first, and it takes each jobserver slot that comes free until its compile
+ends, because the longest tests wait for it. Long tests start first, and the
+Verilator run-time library is built once through ccache, which `.ci/run`
+installs.
+
+`tb_cmd` and `tb_qae_axi` are still built per group of tests. A group is one
+bit of the `QAE_TEST_GROUPS` define, and `tests.txt` names the list of each
+test's group (for example `dv/unit/cmd/tb_cmd_group1.f`). Lists with the same
+contents share one build, so every group list of `tb_qae_top`, which names the
+full list, leads to the same single build. A test whose group is not compiled
+in fails. `build/test/builds.tsv` gives the verilate time, C++ size and
+compile time of every build.
 
 `make synth` (full size, or one unit with `SYNTH_TOP`) and `make pnr`
 (reduced size) need the OpenROAD flow in `FLOW_HOME` and run outside CI.
@@ -178,8 +182,8 @@ the architecture notes.
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The long tests (`join_grace_large`, `sort_large`) have not been run. | they take hours in simulation |
-| The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd`, `grace_route`, `grace_emit` and `grace_chunk`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
-| `.ci/run` from a clean clone took 43 minutes on 8 cores with no other builds running, far above the ten-minute aim. Each of the five top-level builds compiles about 170 MB of C++ (15 to 23 minutes), and `sys_spill_err` alone runs for about 14 minutes. In that run `sys_spill_err` timed out at 900 s, so its timeout is now 1,800 s, and the run with that change has not been repeated. | the RTL model is compiled again in every build, hierarchical verilation fails on loops through the top-level glue, and the simulation of the whole engine runs at about 1,000 cycles per second |
+| The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd` and `grace_route` and `grace_emit`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
+| `.ci/run` from a clean clone took 43 minutes on 8 cores with no other builds running, far above the ten-minute aim, while `tb_qae_top` was five builds of about 170 MB of C++ each. `tb_qae_top` is now one build of 153 MB, of which 1.3 MB is test code. The compile of one earlier group build took 28 CPU-minutes of g++. A clean-clone run of the single build on a machine shared with other builds (load average 31 to 35 on 8 cores) verilated `tb_qae_top` in 781 s and compiled it in 3,306 s, and had not ended when this row was written, so no new CI time is claimed. The last file of that compile held one 3.2 MB function of the RTL model at -Os, and it started late because make began every slow-path file while the fast precompiled header was built, which the runner now builds first. qae_rungen, the merge tree of qae_sort and the spill decoder and encoder take about 80 MB of the 96 MB of generated fast-path C++, and every rising clock edge evaluates all of it, so the engine simulates at about 1,000 cycles per second and `sys_spill_err` alone runs for about 14 minutes. | the RTL model is large and is evaluated in full every cycle, and the test builds share the machine with other work |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
 | `make mutants-ci` runs in CI for qae_filter, qae_keynorm, qae_bloom and qae_out only. qae_hash, qae_axi, qae_part, qae_spill and qae_merge are being rewritten, and the qae_cmd and qae_axi rows need the shared slots of the large builds. M029 (qae_pagedec) and M011 (qae_cmd) survive and are neither killed nor proved equivalent yet, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only (`doc/mutants.rst`). The table has no rows of qae_rungen and qae_sort. | time, and the rewrites of those units |
