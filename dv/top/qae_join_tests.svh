@@ -1588,6 +1588,10 @@ task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, outp
         perf_missed = measured && probe_rate < 0.90;
       end
       "perf_merge_rate": begin
+        // The merge target is stated for 10% ready deassertion alone. Gaps in
+        // RVALID on top of it would cap the read side at exactly 0.9 lines,
+        // or 1.8 records, per cycle, so this test offers RVALID every cycle.
+        mem.set_timing(200, 90, 100);
         join_perf_merge(probe_rate, measured);
         if (measured) join_perf_print("perf_merge_rate", probe_rate, ">=", 1.8);
         else join_test_error("perf_merge_rate: no figure, the sort did not finish correctly");
