@@ -4,10 +4,11 @@ Marias-QAE architecture
 The engine runs one job at a time through a single streaming data path on one
 clock. qae_cmd fetches descriptors from eight rings, sequences the phases of a
 job and writes its completion. qae_axi carries every memory access of the
-block. Rows flow from qae_pagedec through qae_keynorm into qae_hash, and join
-results leave through qae_out. The units for filtering, Bloom filtering,
-partitioning, spilling and sorting have their places in this flow and are not
-built yet.
+block. Rows flow from qae_pagedec through qae_filter, qae_keynorm and
+qae_bloom into qae_hash, and join results leave through qae_out. A build side
+that does not fit is partitioned by qae_part and qae_spill into scratch
+memory and joined partition by partition, and a sort goes from qae_keynorm
+into qae_sort, which holds qae_rungen and qae_merge.
 
 .. code-block:: text
 
@@ -54,9 +55,26 @@ Units
    * - qae_hash
      - table, inserts, probes, reorder buffer, match bits, table scan
      - 2 inserts or 4 probes
+   * - qae_filter
+     - up to four column predicates, compaction into full beats
+     - 4 rows
+   * - qae_bloom
+     - 256 Kbit blocked Bloom filter, set at build, tested before probe
+     - 4 rows
+   * - qae_part
+     - histogram, region allocation, 64-way scatter, write-combining buffers
+     - 4 records
+   * - qae_spill
+     - spill encoder with exact option choice, valid-bit packer, reload
+       decoder
+     - 4 records
+   * - qae_sort
+     - qae_rungen (bitonic blocks of 16, runs of 8,192), qae_merge (64-way
+       tree), pass sequencer and writer of extra merge passes
+     - 2 records
    * - qae_out
-     - join results to 256-byte write bursts
-     - 4 results
+     - join results and sorted records to 256-byte write bursts
+     - 4 results or 2 records
 
 Streams between units are valid/ready with four lanes per beat, packed from
 lane 0, and an end-of-stream marker on the last beat of a phase. The types sit
@@ -129,6 +147,37 @@ Links to four older stripes
    four results per cycle. The insert path carries the three older links of
    a key with its stripe state, and an insert walk that finds a key with
    stripes takes one more step to read them.
+
+Build side read again at the boundary
+   When the table fills at row F, the table holds exactly the build rows
+   before F, so we clear it and partition the whole build table read again,
+   instead of scanning the table contents into the partitions. The second
+   read costs the page reads of the rows before F, while a scan of the table
+   contents needs its own route into qae_part and, before the directory had
+   occupancy bits, read every directory row. No row is lost, because the
+   table and the second read hold the same rows (doc/part.rst).
+
+Partition pairs in batches
+   Neighbouring partition pairs whose build rows surely fit the table are
+   reloaded and joined as one batch. Every key lies in exactly one partition,
+   so the join of a batch is the union of the joins of its pairs, and the
+   memory latency and the phase changes are paid once per batch instead of
+   once per pair.
+
+Chunk match bitmap on chip
+   The probe-side match bitmap of a chunked join is a 32,768-bit RAM in
+   qae_grace_chunk rather than a region of scratch memory, so a bitmap pass
+   needs no extra reads and writes. A probe partition of more than 32,768
+   rows under a join type that needs the bitmap therefore ends the job with
+   ``ERR_TABLE_FULL`` (doc/interface.rst, table capacity).
+
+Merge reads in completion order
+   qae_axi releases the read bursts of qae_merge whole and in the order they
+   complete, while every other client still gets its data in request order.
+   With one release order for all 64 IDs, bursts that had their data waited
+   behind an older one, and the read channel idled on about 5% of the cycles
+   the memory offered. The merge prefetch buffers tag each burst with its run
+   and block, so they take bursts in any order (doc/axi.rst, doc/sort.rst).
 
 References
 ----------
