@@ -50,7 +50,9 @@ below say which features have not yet been seen to pass at the top level.
 - The hash table with duplicate stripes, two inserts or four probes per
   cycle, an exact capacity boundary, a probe reorder buffer, match bits, the
   scan for outer joins, and stripes that link to the four before them so a
-  long chain streams four results per cycle (qae_hash).
+  long chain streams four results per cycle. An occupancy bit per directory
+  row lets the clear, the scan and the dump visit only rows that can hold a
+  key, so an empty table clears in 2 cycles and scans in 4 (qae_hash).
 - Join result records in all three formats, and sorted records in all three
   sort formats (qae_out).
 - The spill encoder with exact option choice over each group of 16, the
@@ -173,16 +175,17 @@ the architecture notes.
 | The grace tests `join_grace_10x`, `join_grace_bloom`, `join_grace_scratch`, `join_grace_edges`, `join_gracecase` and `join_grace_hot` are listed as known failures. Since the pairs are joined in batches, `join_grace_2x` passes all seven jobs in 13,000 to 30,000 cycles each (before, 113,000 cycles for an inner job and about 375,000 for a right outer job, which was slow and not hung: its trace reached pair 52 of 64 at 302,000 cycles with no stalled state). `join_grace_boundary` and hot-key cases of 320 build rows at a capacity of 32, which take the chunked join for every join type, pass as well. `join_grace_edges` passes 10 of its 11 jobs, and in the eleventh a NOT IN join with a null build key after the overflow row writes no scratch, as the partitioning design note says, while the reference model expects scratch bytes. `join_gracecase` passes all eight cases in 444,096 cycles, above its timeout. `join_grace_hot` passed its first two jobs (32,768 rows of one key at a capacity of 8,192, inner in 148,177 cycles and full outer in 170,595) before the run was stopped. `join_grace_10x`, `join_grace_bloom` and `join_grace_scratch` were not run after the change. A right or full outer batch still pays a table scan of about 4,100 cycles and every batch a clear of 1,024 cycles at the full directory size, so a full outer job of 640 rows at a capacity of 64 takes about 118,000 cycles. | the scan and the clear read the whole directory |
 | The chunked join keeps match bits for at most 32,768 probe rows of the partition. A larger probe partition under left outer, full outer, semi, anti and NOT IN joins ends the job with `ERR_TABLE_FULL`. | the bitmap RAM is sized for one table of rows |
 | The 64-way merge through qae_axi reaches 1.797 to 1.799 records per cycle (`perf_merge_axi`), below 1.8, and the engine figure (`perf_merge_rate`, 1.707 before this release) has not been measured on this release. | the memory model of both tests offers RVALID on 90% of cycles, which allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
-| qae_rungen reaches 1.409 records per cycle (`perf_rungen`), below 2. Its level buffers take 4.2 Mbit, against about 2 Mbit in the plan, and it keeps about 45 Kbit of bitonic stage registers and an 8 Kbit intake ring in flops. | each level keeps two sequence buffers, and its two merge nodes leave gaps between pairs |
+| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.461 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages), and its 18 merge nodes keep 147 Kbit of candidate windows in flops. qae_rungen has not been synthesized. | the scratchpad holds a spare page per level, and the node windows are read at several positions per cycle |
 | The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
 | `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). In that run qae_hash, qae_spill, qae_merge and qae_rungen are still black boxes, so the paths into, out of and inside them are not timed. The qae_hash run was stopped when the machine ran short of memory, the flow refuses qae_spill because its 15,540-bit beat FIFO is not behind the RAM wrapper, qae_merge spent 25 minutes in the Yosys check pass without going further, and qae_rungen was not started. The timed part misses 2,780 ps by 230 ps before placement, at 343 endpoints inside the decode lanes of qae_pagedec: the lane's context select `old_q` reached the Rice steps through a chain of 27 buffers, and the one-hot decode of the quotient sum was mapped as a chain of OR gates. The lane now has its own copy of `old_q` for the tap select and an OR tree for the decode, and the lane alone went from -231.9 ps to +991.3 ps, but qae_pagedec and the engine have not been synthesized again with it. The other nine units meet the clock alone with 560 ps or more to spare, and every path between timed units has at least 350 ps. The figures come before placement and are mapped with the ABC area script, or without choice computation for the largest units. | the full-size runs take hours and several GB each on this machine beside the test builds, and qae_pagedec has not been synthesized again since its lane change |
-| The write sets of qae_hash take a new set only when a place is free or the older set's writes use different banks, so their ready comes from registers, and insert walks run in the lane of their window slot. The 2,004 ps figure in `doc/hash.rst` is from an earlier trial of the same rule. The commit records, the window fetch reads and the reorder-buffer slot state of qae_hash are still flop arrays read and written at several indices per cycle, and a full-size synthesis of qae_hash has not finished. | these arrays must move to banked RAMs or narrower structures |
-| Several units keep large state in flops: the 63 merge nodes' candidate windows, the 64-entry insert window of qae_hash (with the stripe links), its per-lane dump key FIFOs (about 8 Kbit), the bit windows of the page decode lanes and the spill queues. The Bloom beat window moved into a RAM, which the wrapper tiles into 26 small register-file macros of about the same area. | not yet moved behind the RAM wrapper |
+| The window rows, walk results and commit key records of qae_hash moved into small RAMs, and `make synth SYNTH_TOP=qae_hash_commit` mapped the commit in about 20 minutes with +226 ps on its worst register-to-register path, before the rule that takes two rows at once only while 24 window entries are free, which was not synthesized again. Its outputs to the rest of qae_hash miss the 834 ps output budget of a unit run by up to 37 ps. A full-size synthesis of qae_hash has not finished. The reorder-buffer result counts and done bits (256 entries with up to 12 write ports), the window compare keys and the per-lane dump key FIFOs stay in flops. | the remaining arrays are written at many indices per cycle |
+| Several units keep large state in flops: the candidate windows of the 63 merge nodes of qae_merge (about 200 Kbit) and of the 18 nodes of qae_rungen (147 Kbit), the compare keys and stripe links of the 64-entry insert window of qae_hash, its per-lane dump key FIFOs, the bit windows of the page decode lanes and the spill queues. The encoder beat FIFO of qae_spill (15 entries of 1,036 bits, 15,540 bits) is over the 4,096-bit limit of flop arrays and not behind the RAM wrapper, so the flow refuses qae_spill. | the windows are read at several positions per cycle, and the spill FIFO has not been moved yet |
+| The table dump of qae_hash (`PhaseDump`) and the dump route of `qae_grace_route` are no longer used by the grace sequencer, which reads the build table again instead, but they are still in the RTL and tested by the qae_hash unit tests. | to be removed with their tests |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at 3.6 results per cycle, and it measures 3.594. | the engine figure `perf_probe_chain` (4.000) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The long tests (`join_grace_large`, `sort_large`) have not been run. | they take hours in simulation |
-| The flattened Yosys check of qae_rungen ran for over 55 minutes without finishing, so the elaboration of qae_rungen and of the engine (`full`, `reduced`), which holds it, runs only under `make elab-long`, outside CI, and has not finished there either. CI elaborates the other units, including the new builds `cmd` and `grace_route` and `grace_emit`, and lint still covers every build. | the bitonic network and the merge nodes of qae_rungen make a netlist of about 280 MB before flattening |
+| The elaboration of the engine (`full`, `reduced`) runs only under `make elab-long`, outside CI, and has not been run to its end. qae_rungen now elaborates in CI (its flattened Yosys check takes about a minute of CPU, against more than 55 minutes before), and CI elaborates every other unit, including `cmd`, `grace_route`, `grace_emit` and `grace_chunk`. Lint covers every build. | the 63 nodes of qae_merge keep unpacked window arrays, which Yosys turns into memories with hundreds of ports |
 | `.ci/run` from a clean clone took 43 minutes on 8 cores with no other builds running, far above the ten-minute aim, while `tb_qae_top` was five builds of about 170 MB of C++ each. `tb_qae_top` is now one build of 153 MB, of which 1.3 MB is test code. The compile of one earlier group build took 28 CPU-minutes of g++. A clean-clone run of the single build on a machine shared with other builds (load average 31 to 35 on 8 cores) verilated `tb_qae_top` in 781 s and compiled it in 3,306 s, and had not ended when this row was written, so no new CI time is claimed. The last file of that compile held one 3.2 MB function of the RTL model at -Os, and it started late because make began every slow-path file while the fast precompiled header was built, which the runner now builds first. qae_rungen, the merge tree of qae_sort and the spill decoder and encoder take about 80 MB of the 96 MB of generated fast-path C++, and every rising clock edge evaluates all of it, so the engine simulates at about 1,000 cycles per second and `sys_spill_err` alone runs for about 14 minutes. | the RTL model is large and is evaluated in full every cycle, and the test builds share the machine with other work |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
