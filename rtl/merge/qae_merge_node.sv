@@ -1,16 +1,22 @@
 `include "qae_assert.svh"
 
-// Two-way merge node of the sort merge tree. The node compares candidates
-// along anti-diagonals of the merge path: the diagonal launched at depth k
-// holds the comparisons (A[d], B[k-d]) for every way the next k picks can
-// split between the inputs. Comparisons run through three 64-bit slices, so a
-// diagonal is launched that many picks ahead, and a pick only selects the
-// finished bit that matches the picks taken since its launch.
+// Two-way merge node of the sort merge tree and of the run generator levels.
+// The node compares candidates along anti-diagonals of the merge path: the
+// diagonal launched at depth k holds the comparisons (A[d], B[k-d]) for every
+// way the next k picks can split between the inputs. Comparisons run through
+// three 64-bit slices, so a diagonal is launched that many picks ahead, and a
+// pick only selects the finished bit that matches the picks taken since its
+// launch.
+//
+// Windows and slice registers are packed arrays, because Yosys turns
+// unpacked ones into memories with hundreds of ports and then takes hours
+// over the flattened check.
 module qae_merge_node
   import qae_pkg::*;
   import qae_merge_pkg::*;
 #(
-    parameter int unsigned Picks = 1
+    parameter int unsigned Picks = 1,
+    parameter int unsigned Room  = 2
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -21,13 +27,13 @@ module qae_merge_node
     input  logic        [SpaceW-1:0] out_space_i
 );
 
-  // One model per node kind rather than 63 inlined copies, which Verilator
+  // One model per node kind rather than inlined copies, which Verilator
   // would otherwise compile into a single very large function
   /* verilator no_inline_module */
 
   localparam int unsigned CmpLanes = Picks * (CmpStages + 1);
   localparam int unsigned Slots = CmpLanes;
-  localparam int unsigned Window = CmpLanes + 2 * Picks;
+  localparam int unsigned Window = CmpLanes + Room * Picks;
   localparam int unsigned LaneW = $clog2(CmpLanes);
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned OutW = $clog2(Slots + 1);
@@ -43,14 +49,14 @@ module qae_merge_node
   // Input windows
   // ---------------------------------------------------------------------------
 
-  sort_rec_t win_q[2][Window];
+  sort_rec_t [1:0][Window-1:0] win_q;
   logic [1:0][CntW-1:0] cnt_q;
   logic [1:0] end_q;
   logic [1:0][PickW-1:0] taken;
 
   for (genvar s = 0; s < 2; s++) begin : g_side
     logic [CntW-1:0] rest;
-    sort_rec_t win_d[Window];
+    sort_rec_t [Window-1:0] win_d;
 
     assign rest = cnt_q[s] - CntW'(taken[s]);
     assign space_o[s] = SpaceW'(Window) - SpaceW'(cnt_q[s]);
@@ -171,8 +177,8 @@ module qae_merge_node
   logic [Picks-1:0][SlotW-1:0] st1_slot_q;
   logic [Picks-1:0][CmpLanes-1:0] st1_lt_q;
   logic [Picks-1:0][CmpLanes-1:0] st1_eq_q;
-  logic [LowW-1:0] st1_a_q[Picks][CmpLanes];
-  logic [LowW-1:0] st1_b_q[Picks][CmpLanes];
+  logic [Picks-1:0][CmpLanes-1:0][LowW-1:0] st1_a_q;
+  logic [Picks-1:0][CmpLanes-1:0][LowW-1:0] st1_b_q;
 
   always_comb begin
     logic [OutW:0] depth;
@@ -225,8 +231,8 @@ module qae_merge_node
   logic [Picks-1:0][SlotW-1:0] st2_slot_q;
   logic [Picks-1:0][CmpLanes-1:0] st2_lt_q;
   logic [Picks-1:0][CmpLanes-1:0] st2_eq_q;
-  logic [31:0] st2_a_q[Picks][CmpLanes];
-  logic [31:0] st2_b_q[Picks][CmpLanes];
+  logic [Picks-1:0][CmpLanes-1:0][31:0] st2_a_q;
+  logic [Picks-1:0][CmpLanes-1:0][31:0] st2_b_q;
   logic [Picks-1:0][CmpLanes-1:0] result;
 
   always_ff @(posedge clk_i) begin

@@ -393,8 +393,14 @@ module qae_rungen_level
       end
     end
 
-    qae_rungen_node #(
-        .Picks(2)
+    // A level's reader feeds one side per cycle, and its word arrives two
+    // cycles after the choice, so the node keeps eight records of room per
+    // side beyond the look-ahead, where the merge tree's nodes keep four.
+    // With four the look-ahead ran short whenever the draw swung from one
+    // input to the other.
+    qae_merge_node #(
+        .Picks(2),
+        .Room (4)
     ) u_node (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -1,5 +1,4 @@
 -f rtl/rungen/rungen.f
-rtl/merge/qae_merge_node.sv
 rtl/merge/qae_merge_fetch.sv
 rtl/merge/qae_merge.sv
 rtl/sort/qae_sort_pkg.sv
