@@ -44,21 +44,17 @@ Structure
      - One merge level, with a buffer of pages shared by sides A and B, the
        page and sequence lists, one reader, two merge nodes that take pairs
        in turn, and the output packer.
-   * - ``qae_rungen_node``
-     - The two-way merge node of the merge tree (``qae_merge_node``) with
-       windows of 16 records, held like its slice registers in packed
-       arrays.
    * - ``qae_rungen_write``
      - Top-K, line addresses, burst forming and the request and data queues.
    * - ``qae_rungen_pkg``
      - Sizes, the word and descriptor types, the page size and the bitonic
        stage tables.
 
-The record order is ``qae_merge_pkg::order_of``. ``qae_rungen_node`` works
-like ``qae_merge_node`` with two picks per cycle, with wider windows (see
-Merge levels). We keep our own copy also because Yosys turns the unpacked
-windows of ``qae_merge_node`` into memories with hundreds of ports, and the
-flattened check of a single node with two picks then takes about seven
+The record order is ``qae_merge_pkg::order_of``, and the levels use the merge
+tree's node (``qae_merge_node``) with two picks per cycle and wider windows
+(see Merge levels). Its windows and slice registers are packed arrays,
+because Yosys turns unpacked ones into memories with hundreds of ports, and
+the flattened check of a single node with two picks then takes about seven
 minutes, against 3 s with packed arrays.
 
 Ports
@@ -203,10 +199,10 @@ into room the node has left after the word arriving in this cycle. The pair
 whose output is due goes first, and of two candidates the side with more room
 is read.
 
-The node is ``qae_rungen_node`` with two picks per cycle, which compares
-eight candidates ahead on each input in three-cycle slice pipelines. Its
-windows hold 16 records per side, eight more than the look-ahead, where the
-merge tree's node holds 12. The reader feeds one side per cycle and its word
+The node is ``qae_merge_node`` with two picks per cycle and ``Room`` set to
+4, which compares eight candidates ahead on each input in three-cycle slice
+pipelines. Its windows hold 16 records per side, eight more than the
+look-ahead, where the merge tree's nodes hold 12. The reader feeds one side per cycle and its word
 reaches the node two cycles after the choice, so with 12 the look-ahead ran
 short whenever the draw swung from one input to the other, and the level lost
 about one cycle in 30. A node starts empty for every pair and needs about six
