@@ -175,10 +175,9 @@ run has to be timed again on an idle machine.
 
 The other units stay out of CI for now:
 
-* qae_hash, qae_axi, qae_part, qae_spill and qae_merge are being rewritten,
-  so their rows will have to follow their lines first. Their rows also need
-  the larger unit builds (the hash rows three of them), which do not fit in
-  three minutes from a clean clone.
+* The rows of qae_hash, qae_axi, qae_part, qae_spill and qae_merge need the
+  larger unit builds (the hash rows three of them), which do not fit in three
+  minutes from a clean clone.
 * The qae_cmd and qae_axi testbenches are large builds that must share the
   machine slots of the top-level builds.
 * qae_pagedec still has an open survivor (M029), and so has qae_cmd (M011).
@@ -196,6 +195,13 @@ first run. The qae_cmd rows were run against ``cmd_regs``, ``cmd_errors``, ``cmd
 ``cmd_cpl_full``, ``cmd_jobs``, ``cmd_cpl_order`` and ``cmd_prefetch``, and
 the qae_axi rows against ``axi_wr_err``, ``perf_axi_wr`` and ``axi_abort``,
 because each of their builds needs a slot of the shared machine.
+
+After the rework of qae_hash (occupancy bits, window RAMs, the pair rule) and
+the new lane copy of qae_pagedec, the rows of both units were run again
+against their catching tests with ``make mutants MUTANT_UNITS=hash,pagedec``
+outside CI. Every hash row was killed by the test named below, M010 and M016
+were killed by ``pagedec_err_mode3``, and M022, M026 and M029 kept their
+outcomes.
 
 ====== ========= ================= ================ ==========================
 Row    Unit      Operator          Outcome          Catching test
