@@ -198,7 +198,8 @@ because each of their builds needs a slot of the shared machine.
 
 After the rework of qae_hash (occupancy bits, window RAMs, the pair rule) and
 the new lane copy of qae_pagedec, the rows of both units were run again
-against their catching tests with ``make mutants MUTANT_UNITS=hash,pagedec``
+against their catching tests with
+``scripts/run_mutants.py --units hash,pagedec --unit-only``
 outside CI. Every hash row was killed by the test named below, M010 and M016
 were killed by ``pagedec_err_mode3``, and M022, M026 and M029 kept their
 outcomes.
