@@ -97,9 +97,10 @@ make elab-long # elaboration of the builds too large for CI (rtl/elab_long.txt)
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
 Python 3 with NumPy. `.ci/run` runs lint, elab, the unit mutant rows (`make mutants-ci`) and
 test from a fresh clone, with lint, elab and the mutants beside the test
-builds. The 100,000-row grace join and
-the 500,000-row sort run only under `make test-long`, on a developer
-machine, because each takes longer than the whole CI budget.
+builds. The 500,000-row sort runs only under
+`make test-long`, on a developer machine, because it takes about 11 minutes
+(`sort_large` passed in 668 s, 563,448 cycles). The 100,000-row grace join
+(`join_grace_large`, 249 s) runs in CI.
 
 Verilator inlines a module task into the initial block that calls it, so a
 testbench with many tests ends in one C++ coroutine of several megabytes, and
@@ -190,7 +191,6 @@ path, as the architecture notes.
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.603 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
-| The long tests (`join_grace_large`, `sort_large`) have not been run. | they take hours in simulation |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
 | `.ci/run` from a clean clone took 30 minutes 20 seconds on 8 cores (test run 1,764 s wall, 9,674 s CPU, load average about 10 from the run itself), against the ten-minute aim, with 334 tests passed, 0 failed and 3 known failures. `tb_qae_top` is now one build (146.6 MB of C++, verilated in 175 s and compiled in 535 s), and the top-level tests run in seconds to a few minutes each, so the run is spent in the builds of 23 testbenches and in the longest top-level tests (`join_grace_hot` 784,569 cycles, `perf_merge_rate` 778 s). | the RTL model is compiled into several large unit testbenches as well as the top level, and every rising edge evaluates the whole model |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
