@@ -202,7 +202,11 @@ against their catching tests with
 ``scripts/run_mutants.py --units hash,pagedec --unit-only``
 outside CI. Every hash row was killed by the test named below, M010 and M016
 were killed by ``pagedec_err_mode3``, and M022, M026 and M029 kept their
-outcomes.
+outcomes. After the merge node became the one node of qae_merge and
+qae_rungen, and after the grace rework of the spill decoder, the rows of
+qae_merge, qae_part and qae_spill were run again the same way
+(``--units part,spill`` and ``--ids M033,M038``), and each was killed by the
+test named below.
 
 ====== ========= ================= ================ ==========================
 Row    Unit      Operator          Outcome          Catching test

@@ -195,4 +195,4 @@ path, as the architecture notes.
 | `.ci/run` from a clean clone took 30 minutes 20 seconds on 8 cores (test run 1,764 s wall, 9,674 s CPU, load average about 10 from the run itself), against the ten-minute aim, with 334 tests passed, 0 failed and 3 known failures. `tb_qae_top` is now one build (146.6 MB of C++, verilated in 175 s and compiled in 535 s), and the top-level tests run in seconds to a few minutes each, so the run is spent in the builds of 23 testbenches and in the longest top-level tests (`join_grace_hot` 784,569 cycles, `perf_merge_rate` 778 s). | the RTL model is compiled into several large unit testbenches as well as the top level, and every rising edge evaluates the whole model |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
-| `make mutants-ci` runs in CI for the rows of qae_filter, qae_keynorm, qae_bloom and qae_out (152 s in the last clean-clone run). The rows of qae_hash, qae_pagedec, qae_cmd, qae_axi, qae_part, qae_spill and qae_merge were run with `make mutants` outside CI, and every hash row is killed on the current qae_hash by its unit tests. M029 (qae_pagedec) and M011 (qae_cmd) survive and are neither killed nor proved equivalent yet, M008 (qae_cmd) has not finished a run, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only (`doc/mutants.rst`). The table has no rows of qae_rungen and qae_sort. | the survivors need a new qae_cmd test and a proof across two qae_pagedec modules, and the cmd and axi testbenches are large builds |
+| `make mutants-ci` runs in CI for the rows of qae_filter, qae_keynorm, qae_bloom and qae_out (152 s in the last clean-clone run). The rows of qae_hash, qae_pagedec, qae_cmd, qae_axi, qae_part, qae_spill and qae_merge were run with `make mutants` outside CI, and the rows of qae_hash, qae_merge, qae_part and qae_spill were run again after this release's rework of those units, each killed by its unit test. M029 (qae_pagedec) and M011 (qae_cmd) survive and are neither killed nor proved equivalent yet, M008 (qae_cmd) has not finished a run, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only (`doc/mutants.rst`). The table has no rows of qae_rungen and qae_sort. | the survivors need a new qae_cmd test and a proof across two qae_pagedec modules, and the cmd and axi testbenches are large builds |
