@@ -192,7 +192,7 @@ path, as the architecture notes.
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone took 30 minutes 20 seconds on 8 cores (test run 1,764 s wall, 9,674 s CPU, load average about 10 from the run itself), against the ten-minute aim, with 334 tests passed, 0 failed and 3 known failures. `tb_qae_top` is now one build (146.6 MB of C++, verilated in 175 s and compiled in 535 s), and the top-level tests run in seconds to a few minutes each, so the run is spent in the builds of 23 testbenches and in the longest top-level tests (`join_grace_hot` 784,569 cycles, `perf_merge_rate` 778 s). | the RTL model is compiled into several large unit testbenches as well as the top level, and every rising edge evaluates the whole model |
+| `.ci/run` from a clean clone took 23 minutes 48 seconds on 8 cores with nothing else running (test run 1,414 s wall, 9,954 s CPU), against the ten-minute aim, with lint (21 builds), elab (20 builds) and the CI mutant rows clean and 335 tests passed, 0 failed and 3 known failures. `tb_qae_top` is now one build (143.2 MB of C++, verilated in 145 s and compiled in 402 s), and most top-level tests run in seconds to a few minutes, so the run is spent in the builds of 23 testbenches and in the longest tests (`join_grace_hot` 714 s, `perf_merge_rate` 551 s, `join_grace_large` 274 s). | the RTL model is compiled into several large unit testbenches as well as the top level, and the engine simulates at about 800 to 1,100 cycles per second because every rising edge evaluates the whole model |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
 | `make mutants-ci` runs in CI for the rows of qae_filter, qae_keynorm, qae_bloom and qae_out (152 s in the last clean-clone run). The rows of qae_hash, qae_pagedec, qae_cmd, qae_axi, qae_part, qae_spill and qae_merge were run with `make mutants` outside CI, and the rows of qae_hash, qae_merge, qae_part and qae_spill were run again after this release's rework of those units, each killed by its unit test. M029 (qae_pagedec) and M011 (qae_cmd) survive and are neither killed nor proved equivalent yet, M008 (qae_cmd) has not finished a run, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only (`doc/mutants.rst`). The table has no rows of qae_rungen and qae_sort. | the survivors need a new qae_cmd test and a proof across two qae_pagedec modules, and the cmd and axi testbenches are large builds |
