@@ -65,8 +65,6 @@ Source files
      - reorder buffer and the stream buffer of the oldest slot
    * - qae_hash_scan.sv
      - directory scan
-   * - qae_hash_dump.sv
-     - packing and hashing of dumped rows
 
 Ports
 -----
@@ -94,7 +92,7 @@ Ports
      - the clear sweep has finished and no phase runs
    * - start_i, phase_i, cfg_i
      - in
-     - start of a build, probe, scan or dump phase, with phase_i and cfg_i
+     - start of a build, probe or scan phase, with phase_i and cfg_i
        stable until done_o
    * - key_valid_i, key_ready_o, key_i
      - in/out
@@ -102,11 +100,6 @@ Ports
    * - res_valid_o, res_ready_i, res_o
      - out/in
      - results, four lanes per beat, one beat with eos ends every phase
-       except a dump
-   * - dump_valid_o, dump_ready_i, dump_o
-     - out/in
-     - key records of a dump, four lanes per beat, one beat with eos and no
-       lanes ends it
    * - done_o
      - out
      - pulse when the eos beat of the phase is taken
@@ -416,34 +409,6 @@ lane as a walk with its own slot. The walk visits every key of the chain and,
 when the key's match bit is clear or scan_unmatched_only is not set, emits
 (null, row, payload) for the key entry and every stripe.
 
-Table dump
-~~~~~~~~~~
-
-A dump (phase PhaseDump) empties the table into a key stream when a build
-does not fit, so that the rows already inserted can be partitioned with the
-rest. It runs the scan above with a fourth walk kind, WalkDump, which emits
-every key and every stripe whatever the match bits say. Dump walks take no
-reorder-buffer slot, since the order of a dump is free. Their groups carry
-the key (from the key entry, or for a stripe from the walk context, which
-keeps the key of the key entry it last read) and go to qae_hash_dump instead
-of the reorder buffer. A dump walk may keep up to four stripes in flight, as
-the walk of the oldest probe slot does, because nothing limits its room.
-
-Every cycle qae_hash_dump takes whole groups from the lanes in round-robin
-order while their records fit in one beat of four, stopping at the first one
-that does not, so a full stripe is not passed over. The beat is packed from
-lane 0, and its keys go through the same two-stage qae_keynorm_crc as in
-qae_keynorm, so hash and hash2 are exactly what qae_keynorm gave the row.
-Every record has key_null and bloom_miss clear. The three stages stall
-together on dump_ready_i. When the scan has finished and every lane is idle,
-a beat with eos and no lanes follows, and done_o pulses when it is taken.
-The table is not changed, so a probe or another dump can follow.
-
-A dump costs one read of an occupied directory row every four cycles or the
-time of its walks, whichever is longer. An empty table dumps in 6 cycles and
-scans in 4. A table near 50% load dumps at 2.7 records per cycle, and a table
-full of one key, whose rows sit in one bucket, at 4.0.
-
 Sizes and why
 -------------
 
@@ -564,10 +529,8 @@ Phases, flush and clear
 
 start_i begins a phase when the unit is idle. A build ends when its eos beat has
 been taken, every row has committed and every write set has gone out. A probe
-or scan ends when every slot has been released, and a dump when the scan has
-finished and every lane is idle. The unit then sends one beat with eos and no
-lanes (on dump_o for a dump, on res_o otherwise), and done_o pulses when that
-beat is taken.
+or scan ends when every slot has been released. The unit then sends one beat
+with eos and no lanes on res_o, and done_o pulses when that beat is taken.
 
 flush_i clears every control register, so walks, slots, windows and write sets
 are dropped, and the unit is idle in the cycle after flush_i falls. RAM contents
@@ -616,27 +579,19 @@ port count from the first result beat to the last.
    * - 32,768 rows of one key
      - 1.999 rows per cycle
      - hash_v_full_one_key
-   * - dump of 16,384 distinct keys, dump port ready
-     - 2.70 records per cycle
-     - hash_dump_uniform
-   * - dump of 32,768 rows of one key, dump port ready
-     - 3.98 records per cycle
-     - hash_dump_one_key_full
-   * - dump and scan of an empty table
-     - 6 and 4 cycles
+   * - scan of an empty table
+     - 4 cycles
      - hash_clear_empty
-   * - dump and scan of 12 keys
-     - 47 and 38 cycles
+   * - scan of 12 keys
+     - 38 cycles
      - hash_clear_sparse
    * - clear after reset, of an empty table, of 12 keys, of 3,000 keys
-     - 1,026, 2, 9 and 935 cycles until ready_o
+     - 1,026, 2, 9 and 926 cycles until ready_o
      - hash_clear_empty (first and second), hash_clear_sparse,
        hash_clear_loaded
 
-Before the occupancy bits, an empty table took 4,101 cycles to dump and
-4,099 to scan, the dump of hash_dump (540 records) took 4,107 cycles against
-577 now, the scan of hash_stream_scan 4,099 against 1,000, and the dump of one
-key 12,301 cycles (2.66 records per cycle), while every clear took 1,024
+Before the occupancy bits, an empty table took 4,099 cycles to scan, the
+scan of hash_stream_scan 4,099 against 1,000, and every clear took 1,024
 cycles.
 
 The setups with the result port ready in 90% of cycles for the uniform and

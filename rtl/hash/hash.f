@@ -8,5 +8,4 @@ rtl/hash/qae_hash_commit.sv
 rtl/hash/qae_hash_ins.sv
 rtl/hash/qae_hash_scan.sv
 rtl/hash/qae_hash_rob.sv
-rtl/hash/qae_hash_dump.sv
 rtl/hash/qae_hash.sv

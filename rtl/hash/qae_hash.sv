@@ -26,9 +26,6 @@ module qae_hash
     output logic             res_valid_o,
     input  logic             res_ready_i,
     output res_beat_t        res_o,
-    output logic             dump_valid_o,
-    input  logic             dump_ready_i,
-    output key_beat_t        dump_o,
     output logic             done_o,
     output logic             full_o,
     output row_id_t          full_row_o,
@@ -52,12 +49,10 @@ module qae_hash
   logic   build_phase;
   logic   probe_phase;
   logic   scan_phase;
-  logic   dump_phase;
 
   assign build_phase = (state_q == StRun) && (phase_q == PhaseBuild);
   assign probe_phase = (state_q == StRun) && (phase_q == PhaseProbe);
   assign scan_phase  = (state_q == StRun) && (phase_q == PhaseScan);
-  assign dump_phase  = (state_q == StRun) && (phase_q == PhaseDump);
 
   // ---------------------------------------------------------------------------
   // Submodule wiring
@@ -87,9 +82,6 @@ module qae_hash
   logic       [         WalkLanes-1:0]                group_valid;
   logic       [         WalkLanes-1:0]                group_ready;
   rob_group_t [         WalkLanes-1:0]                group;
-  logic       [         WalkLanes-1:0][     KeyW-1:0] group_key;
-  logic       [         WalkLanes-1:0]                rob_group_ready;
-  logic       [         WalkLanes-1:0]                dump_group_ready;
   logic       [         WalkLanes-1:0]                wres_valid;
   logic       [         WalkLanes-1:0][ InsSlotW-1:0] wres_slot;
   ins_walk_t  [         WalkLanes-1:0]                wres_walk;
@@ -238,10 +230,6 @@ module qae_hash
       walk_valid = scan_walk_valid;
       walk = scan_walk;
       for (int unsigned i = 0; i < 4; i++) walk[i].slot = rob_tail + SlotW'(i);
-    end else if (dump_phase) begin
-      walk_valid = scan_walk_valid;
-      walk = scan_walk;
-      for (int unsigned i = 0; i < 4; i++) walk[i].kind = WalkDump;
     end
   end
 
@@ -317,7 +305,6 @@ module qae_hash
         .group_valid_o (group_valid[l]),
         .group_ready_i (group_ready[l]),
         .group_o       (group[l]),
-        .group_key_o   (group_key[l]),
         .ins_valid_o   (wres_valid[l]),
         .ins_slot_o    (wres_slot[l]),
         .ins_walk_o    (wres_walk[l]),
@@ -441,14 +428,14 @@ module qae_hash
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
-      .start_i      (start_i && phase_i inside {PhaseScan, PhaseDump} && state_q == StIdle),
+      .start_i      (start_i && phase_i == PhaseScan && state_q == StIdle),
       .occ_i        (dir_occ),
       .dir_req_o    (scan_dir_req),
       .dir_row_o    (scan_dir_row),
       .dir_gnt_i    (scan_dir_gnt),
       .dir_data_i   (dir_data),
       .lanes_ready_i(lanes_ready),
-      .rob_free_i   (dump_phase ? (SlotW + 1)'(RobSlots) : rob_free),
+      .rob_free_i   (rob_free),
       .walk_valid_o (scan_walk_valid),
       .walk_o       (scan_walk),
       .done_o       (scan_done)
@@ -466,8 +453,8 @@ module qae_hash
       .alloc_synth_i(rob_alloc_synth),
       .tail_o       (rob_tail),
       .free_o       (rob_free),
-      .group_valid_i((phase_q == PhaseDump) ? '0 : group_valid),
-      .group_ready_o(rob_group_ready),
+      .group_valid_i(group_valid),
+      .group_ready_o(group_ready),
       .group_i      (group),
       .side_we_o    (rob_side_we),
       .side_row_o   (rob_side_row),
@@ -481,28 +468,6 @@ module qae_hash
       .beat_o       (rob_beat)
   );
 
-  logic dump_eos_taken;
-  logic dump_empty;
-
-  qae_hash_dump u_dump (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .active_i     (phase_q == PhaseDump && state_q inside {StRun, StEos}),
-      .group_valid_i(group_valid),
-      .group_ready_o(dump_group_ready),
-      .group_i      (group),
-      .group_key_i  (group_key),
-      .eos_i        (state_q == StEos && phase_q == PhaseDump),
-      .eos_taken_o  (dump_eos_taken),
-      .empty_o      (dump_empty),
-      .dump_valid_o (dump_valid_o),
-      .dump_ready_i (dump_ready_i),
-      .dump_o       (dump_o)
-  );
-
-  assign group_ready = (phase_q == PhaseDump) ? dump_group_ready : rob_group_ready;
-
   // ---------------------------------------------------------------------------
   // Phase control
   // ---------------------------------------------------------------------------
@@ -514,12 +479,11 @@ module qae_hash
     unique case (phase_q)
       PhaseBuild: drained = ins_input_done && ins_idle && lanes_idle;
       PhaseProbe: drained = probe_eos_q && rob_empty && lanes_idle;
-      PhaseDump:  drained = scan_done && lanes_idle;
       default:    drained = scan_done && rob_empty && lanes_idle;
     endcase
   end
 
-  assign eos_push = (state_q == StEos) && (phase_q != PhaseDump) && out_in_ready && !rob_beat_valid;
+  assign eos_push = (state_q == StEos) && out_in_ready && !rob_beat_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -533,7 +497,7 @@ module qae_hash
     end else begin
       unique case (state_q)
         StIdle: begin
-          if (start_i && phase_i inside {PhaseBuild, PhaseProbe, PhaseScan, PhaseDump}) begin
+          if (start_i && phase_i inside {PhaseBuild, PhaseProbe, PhaseScan}) begin
             state_q     <= StRun;
             phase_q     <= phase_i;
             probe_eos_q <= 1'b0;
@@ -544,7 +508,7 @@ module qae_hash
           if (drained) state_q <= StEos;
         end
         StEos: begin
-          if (eos_push || dump_eos_taken) state_q <= StWait;
+          if (eos_push) state_q <= StWait;
         end
         default: begin
           if (done_o) state_q <= StIdle;
@@ -589,8 +553,7 @@ module qae_hash
   );
 
   assign res_valid_o = out_valid && !flush_i;
-  assign done_o = (res_valid_o && res_ready_i && res_o.eos)
-                || (dump_valid_o && dump_ready_i && dump_o.eos);
+  assign done_o = res_valid_o && res_ready_i && res_o.eos;
   assign ready_o = !dir_busy && (state_q == StIdle);
 
   always_comb begin
@@ -628,9 +591,5 @@ module qae_hash
   `QAE_COVER(FourProbes, probe_take && probe_walks == 3'd4)
   `QAE_COVER(RejectedProbe, probe_take && (key_i.valid & probe_rejected) != '0)
   `QAE_COVER(FlushMidPhase, flush_i && state_q == StRun)
-  `QAE_COVER(DumpPhase, dump_phase)
-  `QAE_ASSERT(DumpDrained, (state_q == StEos && phase_q == PhaseDump) |-> lanes_idle)
-  `QAE_ASSERT(DumpOnlyInDump, dump_valid_o |-> (phase_q == PhaseDump))
-  `QAE_ASSERT(DumpWaitsForEos, (state_q == StWait && phase_q == PhaseDump) |-> !dump_empty)
 
 endmodule

@@ -103,8 +103,7 @@ package qae_hash_pkg;
   typedef enum logic [1:0] {
     WalkProbe  = 2'd0,
     WalkInsert = 2'd1,
-    WalkScan   = 2'd2,
-    WalkDump   = 2'd3
+    WalkScan   = 2'd2
   } walk_kind_e;
 
   typedef struct packed {

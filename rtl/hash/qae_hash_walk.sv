@@ -42,7 +42,6 @@ module qae_hash_walk
     output logic                                      group_valid_o,
     input  logic                                      group_ready_i,
     output rob_group_t                                group_o,
-    output logic       [     KeyW-1:0]                group_key_o,
     output logic                                      ins_valid_o,
     output logic       [ InsSlotW-1:0]                ins_slot_o,
     output ins_walk_t                                 ins_walk_o,
@@ -166,7 +165,6 @@ module qae_hash_walk
   link_t               queue_head  [WalkCtx];
   logic  [        3:0] queue_mask  [WalkCtx];
   logic  [WalkCtx-1:0] at_head;
-  logic  [WalkCtx-1:0] free_run;
   logic  [  StreamW:0] stream_room;
 
   assign stream_room = stream_free_i - stream_pend_q;
@@ -175,8 +173,7 @@ module qae_hash_walk
     for (int unsigned c = 0; c < WalkCtx; c++) begin
       queue_head[c] = queue_q[c][queue_rd_q[c]];
       queue_mask[c] = fill_mask(queue_head[c].size_m1);
-      at_head[c] = (slot_q[c] == rob_head_i) && (kind_q[c] != WalkDump);
-      free_run[c] = at_head[c] || (kind_q[c] == WalkDump);
+      at_head[c] = slot_q[c] == rob_head_i;
     end
   end
 
@@ -194,9 +191,7 @@ module qae_hash_walk
         CtxEnd:    need = (kind_q[c] == WalkInsert) ? 3'd0 : 3'd1;
         default:   need = 3'd0;
       endcase
-      if (kind_q[c] == WalkDump) begin
-        stripe_ok = 1'b1;
-      end else if (at_head[c]) begin
+      if (at_head[c]) begin
         stripe_ok = stream_room >= (StreamW + 1)'(need);
       end else begin
         stripe_ok = (pend_q[c] == '0) && (RobPosW'(RobCols) - occupied >= RobPosW'(need));
@@ -205,11 +200,11 @@ module qae_hash_walk
       // A head walk may follow its own request in the cycle that request
       // is granted in full
       if (state_q[c] == CtxStripe) begin
-        ent_cand[c] = (!issuing_q[c] || (free_run[c] && ent_finished && ent_ctx_q == CtxW'(c)))
+        ent_cand[c] = (!issuing_q[c] || (at_head[c] && ent_finished && ent_ctx_q == CtxW'(c)))
                     && (queue_count_q[c] != '0) && stripe_ok;
       end else begin
         ent_cand[c] = (state_q[c] inside {CtxKey, CtxEnd, CtxLinks}) && !issuing_q[c]
-                    && ((kind_q[c] inside {WalkInsert, WalkDump})
+                    && ((kind_q[c] == WalkInsert)
                         || (RobPosW'(RobCols) - occupied >= RobPosW'(need)));
       end
     end
@@ -619,7 +614,7 @@ module qae_hash_walk
             end
           end
           default: begin
-            emit = (kind == WalkDump) || !cfg_i.scan_unmatched_only || !p3_side_q.match;
+            emit = !cfg_i.scan_unmatched_only || !p3_side_q.match;
             dec_count = 3'(emit);
             if (emit && has_stripe) begin
               dec_state = CtxStripe;
@@ -656,7 +651,7 @@ module qae_hash_walk
                      && !(p3_gnt_q[0] && (newest_q[p3_ctx_q] ? (links_valid != '0)
                                                              : p3_head_dup.link[StripeLinks-1].valid));
         if (stripes_over) begin
-          if (kind inside {WalkScan, WalkDump} && scan_more_q[p3_ctx_q]) begin
+          if (kind == WalkScan && scan_more_q[p3_ctx_q]) begin
             dec_state = CtxKey;
             dec_addr  = scan_next_q[p3_ctx_q];
           end else begin
@@ -735,11 +730,8 @@ module qae_hash_walk
     occupied = wpos_q[p3_ctx_q] + (p3_stream_q ? '0 : RobPosW'(dec_count))
              - (at_head[p3_ctx_q] ? rob_head_rel_i : '0);
     need = popcount4(fill_mask(dec_push[0].size_m1));
-    dec_credit = (kind_q[p3_ctx_q] inside {WalkInsert, WalkDump})
-               || (RobPosW'(RobCols) - occupied >= RobPosW'(1));
-    if (kind_q[p3_ctx_q] == WalkDump) begin
-      dec_stripe_credit = 1'b1;
-    end else if (at_head[p3_ctx_q]) begin
+    dec_credit = (kind_q[p3_ctx_q] == WalkInsert) || (RobPosW'(RobCols) - occupied >= RobPosW'(1));
+    if (at_head[p3_ctx_q]) begin
       dec_stripe_credit = stream_room >= (StreamW + 1)'(need);
     end else begin
       dec_stripe_credit = (p3_pend_after == '0) && !p3_issuing_after
@@ -850,7 +842,6 @@ module qae_hash_walk
 
     if (dec_valid) begin
       addr_q[p3_ctx_q] <= dec_addr;
-      if (p3_op_q == ReqKey && kind_q[p3_ctx_q] == WalkDump) key_q[p3_ctx_q] <= p3_key.key;
       if (dec_set_scan) begin
         scan_more_q[p3_ctx_q] <= p3_key.next != addr_q[p3_ctx_q];
         scan_next_q[p3_ctx_q] <= p3_key.next;
@@ -905,35 +896,6 @@ module qae_hash_walk
       ins_final_o = 1'b1;
     end
   end
-
-  // Dump groups carry their key, from the key entry itself or from the
-  // context for stripes
-  logic [KeyW-1:0] dec_key;
-  logic key_in_ready;
-  logic key_out_valid;
-  logic [GroupCountW-1:0] key_count;
-
-  assign dec_key = (p3_op_q == ReqKey) ? p3_key.key : key_q[p3_ctx_q];
-
-  qae_fifo #(
-      .T    (logic [KeyW-1:0]),
-      .Depth(GroupDepth)
-  ) u_group_keys (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (dec_valid && dec_group_valid),
-      .in_ready_o (key_in_ready),
-      .in_data_i  (dec_key),
-      .out_valid_o(key_out_valid),
-      .out_ready_i(group_ready_i),
-      .out_data_o (group_key_o),
-      .count_o    (key_count)
-  );
-
-  `QAE_ASSERT(
-      KeysBesideGroups,
-      key_count == group_count && key_out_valid == group_valid_o && key_in_ready == group_in_ready)
 
   assign idle_o = (idle_vec == '1) && !group_valid_o && !dir_valid_q && !ent_valid_q
                 && !d1_valid_q && !d2_valid_q && !p1_valid_q && !p2_valid_q && !p3_valid_q;

@@ -152,8 +152,7 @@ package qae_pkg;
     PhaseIdle  = 3'd0,
     PhaseBuild = 3'd1,
     PhaseProbe = 3'd2,
-    PhaseScan  = 3'd3,
-    PhaseDump  = 3'd4
+    PhaseScan  = 3'd3
   } phase_e;
 
   // AXI clients

@@ -2,9 +2,8 @@
 
 // Key stream routing of a grace join. The table key stream (out of the Bloom
 // filter) goes either to qae_hash or, through the null check, to qae_part with
-// a copy for the result emitter. qae_part can also take the table dump of
-// qae_hash or a reloaded partition, and qae_hash takes a reloaded partition
-// during the partition pairs. Every sink is fed through a two-entry FIFO, so
+// a copy for the result emitter. qae_part can also take a reloaded partition,
+// and qae_hash takes a reloaded partition during the partition pairs. Every sink is fed through a two-entry FIFO, so
 // the muxes end in registers and no ready crosses a mux. On the way into
 // qae_hash a chunk reload can drop every record before a given row.
 module qae_grace_route
@@ -22,9 +21,6 @@ module qae_grace_route
     input  logic            key_valid_i,
     output logic            key_ready_o,
     input  key_beat_t       key_i,
-    input  logic            dump_valid_i,
-    output logic            dump_ready_o,
-    input  key_beat_t       dump_i,
     input  logic            reload_valid_i,
     output logic            reload_ready_o,
     input  key_beat_t       reload_i,
@@ -42,7 +38,6 @@ module qae_grace_route
 
   localparam logic [1:0] FromNone = 2'd0;
   localparam logic [1:0] FromTable = 2'd1;
-  localparam logic [1:0] FromDump = 2'd2;
   localparam logic [1:0] FromReload = 2'd3;
 
   logic      table_to_part;
@@ -158,10 +153,6 @@ module qae_grace_route
     part_in = skip_out;
     unique case (part_source_i)
       FromTable: part_in_valid = skip_valid && (emit_in_ready || !emit_en_i);
-      FromDump: begin
-        part_in_valid = dump_valid_i;
-        part_in = dump_i;
-      end
       FromReload: begin
         part_in_valid = reload_valid_i && !hash_reload_i;
         part_in = reload_i;
@@ -170,7 +161,6 @@ module qae_grace_route
     endcase
   end
 
-  assign dump_ready_o = (part_source_i == FromDump) && part_in_ready;
   assign reload_ready_o = hash_reload_i ? hash_in_ready
                                         : ((part_source_i == FromReload) && part_in_ready);
 

@@ -176,9 +176,6 @@ module qae_top
   logic      hash_key_valid;
   logic      hash_key_ready;
   key_beat_t hash_key;
-  logic      dump_valid;
-  logic      dump_ready;
-  key_beat_t dump;
   logic      reload_valid;
   logic      reload_ready;
   key_beat_t reload;
@@ -475,9 +472,6 @@ module qae_top
     .key_valid_i   (key_valid),
     .key_ready_o   (key_ready),
     .key_i         (key),
-    .dump_valid_i  (dump_valid),
-    .dump_ready_o  (dump_ready),
-    .dump_i        (dump),
     .reload_valid_i(reload_valid),
     .reload_ready_o(reload_ready),
     .reload_i      (reload),
@@ -508,9 +502,6 @@ module qae_top
     .res_valid_o (hash_res_valid),
     .res_ready_i (hash_res_ready),
     .res_o       (hash_res),
-    .dump_valid_o(dump_valid),
-    .dump_ready_i(dump_ready),
-    .dump_o      (dump),
     .done_o      (hash_done),
     .full_o      (hash_full),
     .full_row_o  (hash_full_row),

@@ -7,8 +7,6 @@ rtl/lib/qae_ram_1p.sv
 rtl/lib/qae_ram_1r1w.sv
 rtl/lib/qae_fifo.sv
 rtl/lib/qae_rr_arb.sv
-rtl/keynorm/qae_keynorm_pkg.sv
-rtl/keynorm/qae_keynorm_crc.sv
 rtl/hash/qae_hash_pkg.sv
 rtl/hash/qae_hash_alloc.sv
 rtl/hash/qae_hash_wset.sv
@@ -19,6 +17,5 @@ rtl/hash/qae_hash_commit.sv
 rtl/hash/qae_hash_ins.sv
 rtl/hash/qae_hash_scan.sv
 rtl/hash/qae_hash_rob.sv
-rtl/hash/qae_hash_dump.sv
 rtl/hash/qae_hash.sv
 dv/unit/hash/tb_hash_smoke.sv

@@ -58,9 +58,6 @@ module tb_hash_smoke;
   logic               res_valid;
   logic               res_ready;
   res_beat_t          res;
-  logic               dump_valid;
-  logic               dump_ready;
-  key_beat_t          dump;
   logic               done;
   logic               full;
   row_id_t            full_row;
@@ -82,9 +79,6 @@ module tb_hash_smoke;
       .res_valid_o (res_valid),
       .res_ready_i (res_ready),
       .res_o       (res),
-      .dump_valid_o(dump_valid),
-      .dump_ready_i(dump_ready),
-      .dump_o      (dump),
       .done_o      (done),
       .full_o      (full),
       .full_row_o  (full_row),
@@ -445,43 +439,8 @@ module tb_hash_smoke;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Table dump
+  // Clear
   // ---------------------------------------------------------------------------
-
-  // Reflected CRC-32C, key byte 15 (the most significant) first
-  function automatic bit [31:0] key_crc(bit [127:0] k, bit [31:0] seed);
-    bit [31:0] crc;
-    crc = seed;
-    for (int i = 15; i >= 0; i--) begin
-      crc ^= 32'(k[8*i+:8]);
-      for (int unsigned b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
-    end
-    return ~crc;
-  endfunction
-
-  key_rec_t    dump_q     [$];
-  bit          dump_eos;
-  int unsigned dump_dones;
-
-  always @(posedge clk) begin
-    if (rst_n && dump_valid && dump_ready && !flush) begin
-      if (dump_eos) fail("dump beat after eos");
-      for (int unsigned i = 0; i < Lanes; i++) begin
-        if (dump.valid[i]) dump_q.push_back(dump.rec[i]);
-      end
-      if (dump.eos) dump_eos = 1'b1;
-    end
-    if (rst_n && done && phase == PhaseDump) begin
-      if (!(dump_valid && dump_ready && dump.eos)) fail("dump: done without the eos beat");
-      dump_dones++;
-    end
-    if (rst_n && res_valid && phase == PhaseDump) fail("result beat during a dump");
-    if (rst_n && dump_valid && phase != PhaseDump) fail("dump beat outside a dump");
-  end
-
-  always @(negedge clk) begin
-    dump_ready <= ($urandom_range(99) < ready_pct);
-  end
 
   // Clear and wait until the unit is ready again
   task automatic run_clear(string what);
@@ -495,34 +454,14 @@ module tb_hash_smoke;
     $display("%s: ready after %0d cycles", what, cycle - t0);
   endtask
 
-  // After a clear, a dump and a scan of every key find nothing, each within
-  // max_empty cycles when that is given
+  // After a clear, a scan of every key finds nothing, within max_empty
+  // cycles when that is given
   task automatic run_empty_checks();
     int unsigned     max_empty;
-    longint unsigned t0;
     longint unsigned cycles;
     row_t            none      [$];
     if (!$value$plusargs("max_empty=%d", max_empty)) max_empty = 0;
     run_clear("clear of the built table");
-
-    dump_q.delete();
-    dump_eos   = 0;
-    dump_dones = 0;
-    @(negedge clk);
-    phase = PhaseDump;
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
-    t0 = cycle;
-    while (!dump_eos) @(negedge clk);
-    cycles = cycle - t0;
-    repeat (2) @(negedge clk);
-    $display("dump of the cleared table: %0d records in %0d cycles", dump_q.size(), cycles);
-    if (dump_q.size() != 0) fail("dump of the cleared table returned records");
-    if (dump_dones != 1) fail($sformatf("empty dump: done pulsed %0d times", dump_dones));
-    if (max_empty != 0 && cycles > max_empty) begin
-      fail($sformatf("empty dump took %0d cycles, limit %0d", cycles, max_empty));
-    end
 
     cfg.scan_unmatched_only = 1'b0;
     run_phase(PhaseScan, none, cycles);
@@ -530,87 +469,6 @@ module tb_hash_smoke;
     if (got_q.size() != 0) fail("scan of the cleared table returned results");
     if (max_empty != 0 && cycles > max_empty) begin
       fail($sformatf("empty scan took %0d cycles, limit %0d", cycles, max_empty));
-    end
-  endtask
-
-  // The dump must hold every committed row exactly once
-  task automatic run_dump(int unsigned min_rate_x100);
-    int unsigned     want   [string];
-    int unsigned     seen   [string];
-    longint unsigned t0;
-    longint unsigned cycles;
-    dump_q.delete();
-    dump_eos = 0;
-    @(negedge clk);
-    phase = PhaseDump;
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
-    t0 = cycle;
-    dump_dones = 0;
-    while (!dump_eos) @(negedge clk);
-    cycles = cycle - t0;
-    repeat (2) @(negedge clk);
-    if (dump_dones != 1) fail($sformatf("dump: done pulsed %0d times", dump_dones));
-    begin
-      int unsigned max_dump;
-      if ($value$plusargs("max_dump=%d", max_dump) && cycles > max_dump) begin
-        fail($sformatf("dump took %0d cycles, limit %0d", cycles, max_dump));
-      end
-    end
-    if (!ready) fail("dump: unit not ready after done");
-
-    foreach (key_rows[k]) begin
-      foreach (key_rows[k][j]) begin
-        row_t  b;
-        string id;
-        b  = build_q[key_rows[k][j]];
-        id = $sformatf("%032x %08x %016x", b.key, b.row, b.payload);
-        if (want.exists(id)) want[id]++;
-        else want[id] = 1;
-      end
-    end
-    foreach (dump_q[i]) begin
-      key_rec_t r;
-      string    id;
-      r = dump_q[i];
-      if (r.key_null || r.bloom_miss) fail($sformatf("dump record %0d has a flag set", i));
-      if (r.hash != key_crc(r.key, HashSeed) || r.hash2 != key_crc(r.key, Hash2Seed)) begin
-        fail($sformatf(
-             "dump record %0d: hashes %08x %08x, expected %08x %08x",
-             i,
-             r.hash,
-             r.hash2,
-             key_crc(
-                 r.key, HashSeed
-             ),
-             key_crc(
-                 r.key, Hash2Seed
-             )
-             ));
-      end
-      id = $sformatf("%032x %08x %016x", r.key, r.row_id, r.payload);
-      if (seen.exists(id)) seen[id]++;
-      else seen[id] = 1;
-    end
-    foreach (want[id]) begin
-      if (!seen.exists(id) || seen[id] != want[id]) begin
-        fail($sformatf(
-             "dump: %s expected %0d times, got %0d", id, want[id], seen.exists(id) ? seen[id] : 0));
-      end
-    end
-    foreach (seen[id]) begin
-      if (!want.exists(id)) fail($sformatf("dump: unexpected record %s", id));
-    end
-    $display("dump: %0d records in %0d cycles (%0d.%02d per cycle)", dump_q.size(), cycles,
-             (dump_q.size() * 100 / cycles) / 100, (dump_q.size() * 100 / cycles) % 100);
-    if (min_rate_x100 != 0) begin
-      $display("PERF %s_dump_records_per_cycle %0d.%02d target >= %0d.%02d", test_name,
-               (dump_q.size() * 100 / cycles) / 100, (dump_q.size() * 100 / cycles) % 100,
-               min_rate_x100 / 100, min_rate_x100 % 100);
-      if (dump_q.size() * 100 < min_rate_x100 * cycles) begin
-        fail($sformatf("dump rate below %0d/100 records per cycle", min_rate_x100));
-      end
     end
   endtask
 
@@ -880,14 +738,6 @@ module tb_hash_smoke;
     end
     if (build_rate_x100 != 0 && build_q.size() * 100 < build_rate_x100 * cycles) begin
       fail($sformatf("build rate below %0d/100 rows per cycle", build_rate_x100));
-    end
-
-    // Dump, after which the table must still answer probes and scans
-    if ($test$plusargs("dump")) begin
-      int unsigned dump_rate_x100;
-      if (!$value$plusargs("min_dump_rate=%d", dump_rate_x100)) dump_rate_x100 = 0;
-      run_dump(dump_rate_x100);
-      if ($test$plusargs("dump_twice")) run_dump(0);
     end
 
     // Probe

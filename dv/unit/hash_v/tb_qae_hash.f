@@ -1,7 +1,5 @@
 +define+QAE_REDUCED
 -f rtl/lib.f
-rtl/keynorm/qae_keynorm_pkg.sv
-rtl/keynorm/qae_keynorm_crc.sv
 -f rtl/hash/hash.f
 dv/unit/hash_v/qae_hash_model_pkg.sv
 dv/unit/hash_v/tb_qae_hash_if.sv

@@ -160,7 +160,6 @@ The unit figures come from unit testbenches, the engine figures from
 | sort input taken by qae_rungen alone, run write ready held high | 2.000 records per cycle | 2 | `perf_rungen` (`make perf`) |
 | spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
 | spill reload, random 8-byte keys | 3.893 records per cycle | at least 3.6 | `perf_spill_reload` (`make perf`) |
-| table dump of 16,384 keys, qae_hash alone | 2.70 records per cycle | at least 2 | `hash_dump_uniform` (`make test`) |
 | worst slack at 2,780 ps, ASAP7 slow corner, before placement, engine without qae_hash, qae_spill, qae_merge and qae_rungen | -230.2 ps (343 endpoints in the qae_pagedec lanes, measured before the lane change of `doc/timing.rst`) | at least 0 (missed) | `make -j2 synth SYNTH_SKIP="qae_hash qae_spill qae_merge qae_rungen"` (outside CI) |
 
 The AXI, page decode, filter, result writer, unit partition, qae_merge,
