@@ -50,7 +50,7 @@ Units
        to nine columns
      - two lanes of 4 values
    * - qae_keynorm
-     - order-preserving normalization to 16 bytes, two CRC-32C hashes
+     - order-preserving normalization to 16 bytes, CRC-32C hash
      - 4 rows
    * - qae_hash
      - table, inserts, probes, reorder buffer, match bits, table scan
@@ -156,6 +156,14 @@ Build side read again at the boundary
    contents needs its own route into qae_part and, before the directory had
    occupancy bits, read every directory row. No row is lost, because the
    table and the second read hold the same rows (doc/part.rst).
+
+One hash for the Bloom filter
+   The first plan gave the Bloom filter a second CRC-32C of the key with
+   another seed. Over the same 16 bytes that is the first CRC XOR a constant,
+   so it adds no independent bits, and the key record carries only the one
+   hash. The filter takes the word and its three bit positions from disjoint
+   fields of that hash, as the interface specification gives them (Bloom
+   filter).
 
 Partition pairs in batches
    Neighbouring partition pairs whose build rows surely fit the table are

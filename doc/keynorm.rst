@@ -21,8 +21,8 @@ Structure
      - Layout registers, normalization of the four lanes, payload selection,
        stage registers and flow control.
    * - ``qae_keynorm_crc``
-     - CRC-32C of a fixed number of bytes with two seeds in two stages. One
-       instance per lane.
+     - CRC-32C of a fixed number of bytes in two stages. One instance per
+       lane.
    * - ``qae_keynorm_pkg``
      - Layout and record types, and the constant functions that build the
        CRC matrices.
@@ -98,10 +98,9 @@ each four-byte chunk of the key through a constant 32 x 32 matrix to the
 register value that chunk would leave from a zero register. The second stage
 moves chunk j past the 12 - 4j key bytes that follow it with another constant
 matrix (the effect of that many zero bytes), XORs the four results and adds
-the seed moved past 16 zero bytes and the final XOR. ``hash`` and ``hash2``
-differ only in that constant. An output bit of the first stage is the XOR of
-at most 32 key bits, and one of the second stage of at most 96 register bits,
-which is five and seven XOR levels. The matrices are built during elaboration
+the seed moved past 16 zero bytes and the final XOR. An output bit of the
+first stage is the XOR of at most 32 key bits, and one of the second stage of
+at most 96 register bits, which is five and seven XOR levels. The matrices are built during elaboration
 by constant functions that run the bitwise CRC on unit vectors, so the RTL has
 no generated table.
 
@@ -171,7 +170,7 @@ at random.
      - The model against the check value 0xE3069283 of "123456789" and the
        32-byte vectors of the iSCSI specification (RFC 3720, B.4). The CRC
        pipeline at 9, 16 and 32 bytes against the same values, every single
-       bit of a 16-byte key and random keys, both seeds.
+       bit of a 16-byte key and random keys.
    * - ``keynorm_directed``
      - Every type alone with its special values (both zeros, both
        infinities, quiet, signalling and negative NaNs, NaN with a full

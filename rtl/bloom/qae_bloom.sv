@@ -57,10 +57,9 @@ module qae_bloom
     $error("qae_bloom needs a power of two of at least two slots");
   end
 
-  // A CRC-32C with another seed over the same 16 bytes is the first CRC
-  // XOR a constant, so hash2 adds no independent bits. We take the word
-  // from the top bits of hash and the three bit positions from three
-  // disjoint 6-bit fields at its bottom.
+  // All three bits come from the one CRC. We take the word from the top
+  // bits of hash and the three bit positions from three disjoint 6-bit
+  // fields at its bottom.
   function automatic probe_t probe_of(logic [31:0] hash);
     probe_t probe;
     probe.bank = hash[32-RowW-BankW+:BankW];

@@ -234,7 +234,6 @@ module qae_keynorm
   logic chunk_eos_q;
   logic out_eos_q;
   logic [Lanes-1:0][31:0] hash;
-  logic [Lanes-1:0][31:0] hash2;
 
   always_ff @(posedge clk_i) begin
     if (norm_load) begin
@@ -257,22 +256,19 @@ module qae_keynorm
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     qae_keynorm_crc #(
         .Bytes(KeyBytes),
-        .Seed (HashSeed),
-        .Seed2(Hash2Seed)
+        .Seed (HashSeed)
     ) u_crc (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .chunk_en_i(chunk_load),
         .sum_en_i  (out_load),
         .data_i    (norm_q[l].key),
-        .hash_o    (hash[l]),
-        .hash2_o   (hash2[l])
+        .hash_o    (hash[l])
     );
 
     assign key_o.rec[l].key        = out_q[l].key;
     assign key_o.rec[l].key_null   = out_q[l].key_null;
     assign key_o.rec[l].hash       = hash[l];
-    assign key_o.rec[l].hash2      = hash2[l];
     assign key_o.rec[l].bloom_miss = 1'b0;
     assign key_o.rec[l].row_id     = out_q[l].row_id;
     assign key_o.rec[l].payload    = out_q[l].payload;

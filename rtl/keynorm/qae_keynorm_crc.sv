@@ -1,36 +1,32 @@
 `include "qae_assert.svh"
 
-// CRC-32C of a fixed number of bytes with two seeds, in two pipeline stages.
-// The first stage takes each four-byte chunk into a CRC register from zero,
-// and the second moves every chunk result past the bytes that follow it and
-// adds the seed terms. Both steps are constant XOR matrices, so each output
+// CRC-32C of a fixed number of bytes, in two pipeline stages. The first
+// stage takes each four-byte chunk into a CRC register from zero, and the
+// second moves every chunk result past the bytes that follow it and adds the
+// seed term. Both steps are constant XOR matrices, so each output
 // bit is a balanced XOR tree of at most 32 or about 100 inputs.
 module qae_keynorm_crc
   import qae_pkg::*;
   import qae_keynorm_pkg::*;
 #(
     parameter int unsigned Bytes = KeyBytes,
-    parameter logic [31:0] Seed = HashSeed,
-    parameter logic [31:0] Seed2 = Hash2Seed
+    parameter logic [31:0] Seed = HashSeed
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               chunk_en_i,
     input  logic               sum_en_i,
     input  logic [8*Bytes-1:0] data_i,
-    output logic [       31:0] hash_o,
-    output logic [       31:0] hash2_o
+    output logic [       31:0] hash_o
 );
 
   localparam int unsigned Chunks = (Bytes + ChunkBytes - 1) / ChunkBytes;
   localparam logic [31:0] SeedTerm = crc_zeros(Seed, Bytes) ^ CrcXorOut;
-  localparam logic [31:0] Seed2Term = crc_zeros(Seed2, Bytes) ^ CrcXorOut;
 
   logic [Chunks-1:0][31:0] part_q;
   logic [Chunks-1:0][31:0] moved;
   logic [31:0] sum;
   logic [31:0] hash_q;
-  logic [31:0] hash2_q;
 
   for (genvar c = 0; c < Chunks; c++) begin : g_chunk
     localparam int unsigned Len = (Bytes - ChunkBytes * c) < ChunkBytes ?
@@ -68,13 +64,11 @@ module qae_keynorm_crc
 
   always_ff @(posedge clk_i) begin
     if (sum_en_i) begin
-      hash_q  <= sum ^ SeedTerm;
-      hash2_q <= sum ^ Seed2Term;
+      hash_q <= sum ^ SeedTerm;
     end
   end
 
-  assign hash_o  = hash_q;
-  assign hash2_o = hash2_q;
+  assign hash_o = hash_q;
 
   `QAE_ASSERT_KNOWN(ChunkEnKnown, chunk_en_i)
   `QAE_ASSERT_KNOWN(SumEnKnown, sum_en_i)

@@ -61,9 +61,8 @@ package qae_pkg;
   typedef logic [31:0] row_id_t;
   localparam row_id_t NullRowId = 32'hFFFF_FFFF;
 
-  // Hash seeds (CRC-32C initial register values, final XOR all ones)
+  // Hash seed (CRC-32C initial register value, final XOR all ones)
   localparam logic [31:0] HashSeed = 32'hFFFF_FFFF;
-  localparam logic [31:0] Hash2Seed = 32'h9E37_79B9;
 
   // ---------------------------------------------------------------------------
   // Enums
@@ -320,7 +319,6 @@ package qae_pkg;
     logic [KeyW-1:0]     key;
     logic                key_null;
     logic [31:0]         hash;
-    logic [31:0]         hash2;
     logic                bloom_miss;
     row_id_t             row_id;
     logic [PayloadW-1:0] payload;

@@ -182,7 +182,6 @@ module qae_spill_dec
   logic a_valid_q, b_valid_q;
   key_beat_t a_d, a_q, b_q;
   logic [Lanes-1:0][31:0] hash;
-  logic [Lanes-1:0][31:0] hash2;
 
   assign failed = fetch_err || parse_err || lane_err != '0;
   assign quad_room = (QuadW + 1)'(StoreQuads) - quad_used_q;
@@ -275,16 +274,14 @@ module qae_spill_dec
   for (genvar l = 0; l < Lanes; l++) begin : g_hash
     qae_keynorm_crc #(
         .Bytes(KeyBytes),
-        .Seed (HashSeed),
-        .Seed2(Hash2Seed)
+        .Seed (HashSeed)
     ) u_crc (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .chunk_en_i(en),
         .sum_en_i  (en),
         .data_i    (a_d.rec[l].key),
-        .hash_o    (hash[l]),
-        .hash2_o   (hash2[l])
+        .hash_o    (hash[l])
     );
   end
 
@@ -292,7 +289,6 @@ module qae_spill_dec
     out_o = b_q;
     for (int l = 0; l < Lanes; l++) begin
       out_o.rec[l].hash = hash[l];
-      out_o.rec[l].hash2 = hash2[l];
       out_o.rec[l].key_null = 1'b0;
       out_o.rec[l].bloom_miss = 1'b0;
     end

@@ -135,8 +135,6 @@ module tb_qae_ref;
     push_text(data, "123456789");
     repeat (7) data.push_back(8'h00);
     check(key_hash(key) == crc32c(data), "key byte order");
-    check(key_hash(key, Hash2Seed) == crc32c(data, Hash2Seed), "second seed");
-    check(key_hash(key) != key_hash(key, Hash2Seed), "seeds differ");
   endtask
 
   // Normalization
@@ -625,7 +623,7 @@ module tb_qae_ref;
       int     ncols;
       string  text;
       bit [KeyW-1:0] want_join, want_sort, key;
-      bit [31:0] want_hash, want_hash2;
+      bit [31:0] want_hash, second_hash;
       bit want_null, key_null;
       void'($fscanf(fd, "%d", ncols));
       job.key_cols = ncols;
@@ -652,22 +650,14 @@ module tb_qae_ref;
       want_null = (text == "-");
       want_join = '0;
       if (!want_null) void'($sscanf(text, "%h", want_join));
-      void'($fscanf(fd, "%h %h %h", want_sort, want_hash, want_hash2));
+      // A vector line still ends with the CRC under a second seed, which no
+      // unit uses any more, so it is read and dropped
+      void'($fscanf(fd, "%h %h %h", want_sort, want_hash, second_hash));
       join_key(job, 1'b0, 0, key, key_null);
       check(key == want_join && key_null == want_null, $sformatf(
             "vector %0d join key %h, python %h", count, key, want_join));
-      check(key_hash(key) == want_hash && key_hash(key, Hash2Seed) == want_hash2, $sformatf(
-            "vector %0d hashes %h %h, python %h %h",
-            count,
-            key_hash(
-                key
-            ),
-            key_hash(
-                key, Hash2Seed
-            ),
-            want_hash,
-            want_hash2
-            ));
+      check(key_hash(key) == want_hash, $sformatf(
+            "vector %0d hash %h, python %h", count, key_hash(key), want_hash));
       key_null = sort_key(job, 0, key);
       check(key_null && key == want_sort, $sformatf(
             "vector %0d sort key %h, python %h", count, key, want_sort));

@@ -108,7 +108,6 @@ module tb_bloom;
     r.key = key_null ? '0 : key;
     r.key_null = key_null;
     r.hash = crc32c(r.key, HashSeed);
-    r.hash2 = crc32c(r.key, Hash2Seed);
     r.bloom_miss = 1'b0;
     r.row_id = row_id;
     r.payload = {$urandom(), $urandom()};

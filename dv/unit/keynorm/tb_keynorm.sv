@@ -45,9 +45,9 @@ module tb_keynorm;
   logic [8*9-1:0] crc9_data;
   logic [8*16-1:0] crc16_data;
   logic [8*32-1:0] crc32_data;
-  logic [31:0] crc9_hash, crc9_hash2;
-  logic [31:0] crc16_hash, crc16_hash2;
-  logic [31:0] crc32_hash, crc32_hash2;
+  logic [31:0] crc9_hash;
+  logic [31:0] crc16_hash;
+  logic [31:0] crc32_hash;
 
   qae_keynorm_crc #(
       .Bytes(9)
@@ -57,8 +57,7 @@ module tb_keynorm;
       .chunk_en_i(crc_chunk_en),
       .sum_en_i  (crc_sum_en),
       .data_i    (crc9_data),
-      .hash_o    (crc9_hash),
-      .hash2_o   (crc9_hash2)
+      .hash_o    (crc9_hash)
   );
 
   qae_keynorm_crc #(
@@ -69,8 +68,7 @@ module tb_keynorm;
       .chunk_en_i(crc_chunk_en),
       .sum_en_i  (crc_sum_en),
       .data_i    (crc16_data),
-      .hash_o    (crc16_hash),
-      .hash2_o   (crc16_hash2)
+      .hash_o    (crc16_hash)
   );
 
   qae_keynorm_crc #(
@@ -81,8 +79,7 @@ module tb_keynorm;
       .chunk_en_i(crc_chunk_en),
       .sum_en_i  (crc_sum_en),
       .data_i    (crc32_data),
-      .hash_o    (crc32_hash),
-      .hash2_o   (crc32_hash2)
+      .hash_o    (crc32_hash)
   );
 
   // ---------------------------------------------------------------------------
@@ -128,7 +125,6 @@ module tb_keynorm;
       result.rec[l].key = norm.key;
       result.rec[l].key_null = norm.key_null;
       result.rec[l].hash = crc32c(key_bytes(norm.key), HashSeed);
-      result.rec[l].hash2 = crc32c(key_bytes(norm.key), Hash2Seed);
       result.rec[l].row_id = beat.row[l].row_id;
       result.rec[l].payload = norm.payload;
     end
@@ -188,7 +184,6 @@ module tb_keynorm;
           $display("  key      %h / %h", got.rec[l].key, want.rec[l].key);
           $display("  key_null %b / %b", got.rec[l].key_null, want.rec[l].key_null);
           $display("  hash     %h / %h", got.rec[l].hash, want.rec[l].hash);
-          $display("  hash2    %h / %h", got.rec[l].hash2, want.rec[l].hash2);
           $display("  row_id   %h / %h", got.rec[l].row_id, want.rec[l].row_id);
           $display("  payload  %h / %h", got.rec[l].payload, want.rec[l].payload);
           fail("record differs from the model");
@@ -465,7 +460,6 @@ module tb_keynorm;
     foreach (data[i]) crc9_data[8*(8-i)+:8] = data[i];
     crc_run();
     check_crc("rtl 123456789", crc9_hash, 32'hE3069283);
-    check_crc("rtl 123456789 second seed", crc9_hash2, crc32c(data, Hash2Seed));
 
     data.delete();
     for (int i = 0; i < 32; i++) data.push_back(8'h00);
@@ -484,9 +478,8 @@ module tb_keynorm;
     crc32_data = pack32(data);
     crc_run();
     check_crc("rtl descending", crc32_hash, 32'h113FDB5C);
-    check_crc("rtl descending second seed", crc32_hash2, crc32c(data, Hash2Seed));
 
-    // Random 16-byte keys, single bits and both seeds
+    // Random 16-byte keys and single bits
     for (int n = 0; n < 400; n++) begin
       data.delete();
       if (n < 128) begin
@@ -498,7 +491,6 @@ module tb_keynorm;
       foreach (data[i]) crc16_data[8*(15-i)+:8] = data[i];
       crc_run();
       check_crc("rtl 16 bytes", crc16_hash, crc32c(data, HashSeed));
-      check_crc("rtl 16 bytes second seed", crc16_hash2, crc32c(data, Hash2Seed));
     end
   endtask
 

@@ -437,7 +437,6 @@ module tb_part;
                 key: r.key,
                 key_null: r.key_null,
                 hash: r.hash,
-                hash2: ~r.hash,
                 bloom_miss: r.bloom_miss,
                 row_id: r.row_id,
                 payload: r.payload

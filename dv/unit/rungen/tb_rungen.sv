@@ -167,7 +167,6 @@ module tb_rungen;
       b.rec[l].row_id = o[31:0];
       b.rec[l].payload = payload_of(o[31:0]);
       b.rec[l].hash = $urandom();
-      b.rec[l].hash2 = $urandom();
     end
     b.eos = lanes == left && !(extra_eos && lanes != 0);
     beat_lanes = lanes;

@@ -401,13 +401,8 @@ module tb_spill;
                    ));
             end
           end
-          if (key.rec[l].hash !== crc32c(
-                  key.rec[l].key, HashSeed
-              ) || key.rec[l].hash2 !== crc32c(
-                  key.rec[l].key, Hash2Seed
-              )) begin
-            fail($sformatf(
-                 "record %0d: hashes %h %h", keys_out - 1, key.rec[l].hash, key.rec[l].hash2));
+          if (key.rec[l].hash !== crc32c(key.rec[l].key, HashSeed)) begin
+            fail($sformatf("record %0d: hash %h", keys_out - 1, key.rec[l].hash));
           end
           if (key.rec[l].key_null || key.rec[l].bloom_miss) fail("null or miss flag set");
         end

@@ -189,7 +189,6 @@ path, as the architecture notes.
 | The table dump of qae_hash (`PhaseDump`) and the dump route of `qae_grace_route` are no longer used by the grace sequencer, which reads the build table again instead, but they are still in the RTL and tested by the qae_hash unit tests. | to be removed with their tests |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.603 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
-| `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
 | `.ci/run` from a clean clone took 23 minutes 48 seconds on 8 cores with nothing else running (test run 1,414 s wall, 9,954 s CPU), against the ten-minute aim, with lint (21 builds), elab (20 builds) and the CI mutant rows clean and 335 tests passed, 0 failed and 3 known failures. `tb_qae_top` is now one build (143.2 MB of C++, verilated in 145 s and compiled in 402 s), and most top-level tests run in seconds to a few minutes, so the run is spent in the builds of 23 testbenches and in the longest tests (`join_grace_hot` 714 s, `perf_merge_rate` 551 s, `join_grace_large` 274 s). | the RTL model is compiled into several large unit testbenches as well as the top level, and the engine simulates at about 800 to 1,100 cycles per second because every rising edge evaluates the whole model |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
