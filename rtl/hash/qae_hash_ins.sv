@@ -74,6 +74,9 @@ module qae_hash_ins
   // Window storage
   // ---------------------------------------------------------------------------
 
+  // The compare keys stay in flops (64 x 128 bits, 8 Kbit), over the RAM
+  // limit, because both new rows compare against all 64 of them in every
+  // cycle, which no RAM port can serve.
   logic     [InsWindow-1:0][KeyW-1:0] hist_key_q;
   bucket_t  [InsWindow-1:0]           hist_bucket_q;
   logic     [InsWindow-1:0]           hist_valid_q;
