@@ -46,7 +46,13 @@ Source files
    * - qae_hash.sv
      - phase control, probe dispatch, lane dispatch, output FIFO, wiring
    * - qae_hash_walk.sv
-     - one walk lane with its contexts, request registers and decision stage
+     - one walk lane with its contexts, context selection and request
+       registers
+   * - qae_hash_walk_pipe.sv
+     - response pipelines of a lane and the key compare
+   * - qae_hash_walk_dec.sv
+     - decision of a lane on an entry response (next step, stripe links,
+       result group, insert walk result)
    * - qae_hash_bank.sv
      - one entry bank and its side RAM, with the lane arbiter
    * - qae_hash_dir.sv

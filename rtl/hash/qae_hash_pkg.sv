@@ -115,6 +115,25 @@ package qae_hash_pkg;
     entry_idx_t       head;
   } walk_new_t;
 
+  // Step of a walk held in a lane context
+  typedef enum logic [2:0] {
+    CtxIdle   = 3'd0,
+    CtxDir    = 3'd1,
+    CtxKey    = 3'd2,
+    CtxStripe = 3'd3,
+    CtxEnd    = 3'd4,
+    CtxWait   = 3'd5,
+    CtxLinks  = 3'd6
+  } ctx_state_e;
+
+  // Stripes queued per walk, and entry requests a walk may have in flight
+  // (parts of up to four stripes, four parts each)
+  localparam int unsigned StripeQueue = StripeLinks;
+  localparam int unsigned StripeQueueW = $clog2(StripeQueue);
+  localparam int unsigned PendW = 5;
+
+  localparam int unsigned GroupCountW = $clog2(GroupDepth + 1);
+
   typedef enum logic [1:0] {
     ReqKey    = 2'd0,
     ReqStripe = 2'd1,
@@ -204,6 +223,10 @@ package qae_hash_pkg;
     if (!has_stripe) return 2'd0;
     if (size_m1 == 2'd0) return 2'd1;
     return 2'd3;
+  endfunction
+
+  function automatic logic [2:0] popcount4(logic [3:0] bits);
+    return 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
   endfunction
 
   function automatic logic [3:0] fill_mask(logic [1:0] count_m1);

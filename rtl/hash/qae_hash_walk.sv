@@ -4,14 +4,11 @@
 //
 // A lane keeps several walks (probes, insert lookups, scan buckets) in
 // contexts and issues at most one directory read and one entry request per
-// cycle on their behalf. Responses come back at a fixed latency, are compared
-// against the context key one stage later, and then move the walk along its
-// key chain and duplicate stripes. Results leave in groups through a FIFO
-// toward the reorder buffer, and an entry request is only issued when that
-// FIFO and the walk's reorder-buffer columns have room for what it can return.
-// Stripes to read wait in a small queue per walk. The walk of the oldest slot
-// fills the stream buffer and may keep up to four stripes in flight, fed by
-// the links each stripe holds to the four before it.
+// cycle on their behalf. Responses come back through qae_hash_walk_pipe, and
+// qae_hash_walk_dec moves each walk along its key chain and stripes. An entry
+// request is only issued when the group FIFO and the walk's reorder-buffer
+// columns have room for what it can return, and the walk of the oldest slot
+// may keep up to four stripes in flight into the stream buffer.
 module qae_hash_walk
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -19,10 +16,7 @@ module qae_hash_walk
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic                                      flush_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // A lane reads only the probe and scan flags of the configuration
     input  hash_cfg_t                                 cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      new_valid_i,
     input  walk_new_t                                 new_i,
     output logic                                      new_ready_o,
@@ -51,22 +45,6 @@ module qae_hash_walk
     output logic                                      ins_final_o,
     input  logic       [    StreamW:0]                stream_free_i
 );
-
-  typedef enum logic [2:0] {
-    CtxIdle   = 3'd0,
-    CtxDir    = 3'd1,
-    CtxKey    = 3'd2,
-    CtxStripe = 3'd3,
-    CtxEnd    = 3'd4,
-    CtxWait   = 3'd5,
-    CtxLinks  = 3'd6
-  } ctx_state_e;
-
-  localparam int unsigned StripeQueue = StripeLinks;
-  localparam int unsigned StripeQueueW = $clog2(StripeQueue);
-  localparam int unsigned PendW = 5;  // parts of up to four stripes, four parts each
-
-  localparam int unsigned GroupCountW = $clog2(GroupDepth + 1);
 
   // Contexts
   ctx_state_e                    state_q        [WalkCtx];
@@ -99,37 +77,23 @@ module qae_hash_walk
   logic                          ent_stream_q;
   logic       [       StreamW:0] stream_pend_q;
 
-  // Response pipelines
-  logic                          d1_valid_q;
-  logic       [        CtxW-1:0] d1_ctx_q;
-  logic       [    BankSelW-1:0] d1_bank_q;
-  logic                          d2_valid_q;
-  logic       [        CtxW-1:0] d2_ctx_q;
-  logic       [    BankSelW-1:0] d2_bank_q;
+  // Responses
+  logic                          d2_valid;
+  logic       [        CtxW-1:0] d2_ctx;
+  dir_entry_t                    d2_head;
+  logic       [        CtxW-1:0] p2_ctx;
+  logic                          p3_valid;
+  ent_op_e                       p3_op;
+  logic       [        CtxW-1:0] p3_ctx;
+  logic       [             3:0] p3_gnt;
+  logic                          p3_stream;
+  logic                          p3_eq;
+  logic       [   EntryBits-1:0] p3_first;
+  side_t                         p3_side;
+  build_res_t [             3:0] p3_dup;
+  logic       [ GroupCountW-1:0] inflight;
+  logic                          pipe_busy;
 
-  logic                          p1_valid_q;
-  ent_op_e                       p1_op_q;
-  logic       [        CtxW-1:0] p1_ctx_q;
-  logic       [    BankSelW-1:0] p1_bank_q;
-  logic       [             3:0] p1_gnt_q;
-  logic                          p1_stream_q;
-  logic                          p2_valid_q;
-  ent_op_e                       p2_op_q;
-  logic       [        CtxW-1:0] p2_ctx_q;
-  logic       [    BankSelW-1:0] p2_bank_q;
-  logic       [             3:0] p2_gnt_q;
-  logic                          p2_stream_q;
-  logic                          p3_valid_q;
-  ent_op_e                       p3_op_q;
-  logic       [        CtxW-1:0] p3_ctx_q;
-  logic       [             3:0] p3_gnt_q;
-  logic                          p3_stream_q;
-  logic                          p3_eq_q;
-  logic       [   EntryBits-1:0] p3_first_q;
-  side_t                         p3_side_q;
-  build_res_t [             3:0] p3_dup_q;
-
-  logic       [ GroupCountW-1:0] inflight_q;
   logic       [ GroupCountW-1:0] group_count;
   logic                          group_in_ready;
   logic                          allow_ent;
@@ -148,10 +112,6 @@ module qae_hash_walk
   logic       [     WalkCtx-1:0] dir_cand;
   logic       [     WalkCtx-1:0] ent_cand;
   logic       [        CtxW-1:0] new_ctx;
-
-  function automatic logic [2:0] popcount4(logic [3:0] bits);
-    return 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
-  endfunction
 
   always_comb begin
     new_ctx = '0;
@@ -244,11 +204,6 @@ module qae_hash_walk
       .gnt_idx_o(ent_pick_idx)
   );
 
-  // Two views of the first entry word, each reading its own fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  key_entry_t                   p3_key;
-  dup_entry_t                   p3_head_dup;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                         dec_valid;
   ctx_state_e                   dec_state;
   entry_idx_t                   dec_addr;
@@ -258,8 +213,9 @@ module qae_hash_walk
   logic       [ StripeQueueW:0] dec_push_count;
   logic                         dec_ins_key;
   logic                         dec_ins_final;
-  logic                         dec_done;
   rob_group_t                   dec_group;
+  entry_idx_t                   dec_next;
+  older_t                       dec_older;
   logic                         dec_group_valid;
   logic                         dec_ins_valid;
   ins_walk_t                    dec_ins_walk;
@@ -271,10 +227,6 @@ module qae_hash_walk
   logic                         dec_credit;
   logic                         dec_stripe_credit;
   logic       [            2:0] dec_count;
-  logic                         dec_synth;
-  logic                         dec_match_we;
-  build_res_t [   GroupRes-1:0] stripe_res;
-  logic       [            2:0] stripe_count;
 
 
   // ---------------------------------------------------------------------------
@@ -282,25 +234,22 @@ module qae_hash_walk
   // ---------------------------------------------------------------------------
 
 
-  assign allow_ent = (32'(group_count) + 32'(inflight_q)) < GroupDepth;
+  assign allow_ent = (32'(group_count) + 32'(inflight)) < GroupDepth;
 
-  dir_entry_t d2_head;
-  logic       d2_ins_done;
-  logic       dir_free;
-  logic       dir_fast;
-  logic       ent_free;
-  logic       ent_fast_dec;
-  logic       ent_fast_key;
-  logic       ent_fast_stripe;
-  logic       load_stream;
-  logic       ent_fast_dir;
-  logic       ent_fast_new;
-
-  assign d2_head = dir_data_i[d2_bank_q];
+  logic d2_ins_done;
+  logic dir_free;
+  logic dir_fast;
+  logic ent_free;
+  logic ent_fast_dec;
+  logic ent_fast_key;
+  logic ent_fast_stripe;
+  logic load_stream;
+  logic ent_fast_dir;
+  logic ent_fast_new;
 
   // An insert that finds its bucket empty is finished by the directory
   // response itself when the entry response leaves the result port free.
-  assign d2_ins_done = d2_valid_q && !d2_head.valid && (kind_q[d2_ctx_q] == WalkInsert)
+  assign d2_ins_done = d2_valid && !d2_head.valid && (kind_q[d2_ctx] == WalkInsert)
                      && !(dec_valid && dec_ins_valid);
 
   assign dir_req_o = dir_valid_q;
@@ -327,11 +276,11 @@ module qae_hash_walk
   // issued at once, which is what keeps four stripes in flight.
   assign ent_fast_key = ent_free && dec_valid && dec_continues && dec_credit;
   assign ent_fast_stripe = ent_free && dec_valid && !dec_continues && (dec_push_count != '0)
-                         && (queue_count_q[p3_ctx_q] == '0) && dec_stripe_credit;
+                         && (queue_count_q[p3_ctx] == '0) && dec_stripe_credit;
   assign ent_fast_dec = ent_fast_key || ent_fast_stripe;
-  assign load_stream = (ent_fast_stripe && at_head[p3_ctx_q])
+  assign load_stream = (ent_fast_stripe && at_head[p3_ctx])
                      || (ent_load && state_q[ent_pick_idx] == CtxStripe && at_head[ent_pick_idx]);
-  assign ent_fast_dir = ent_free && !ent_fast_dec && d2_valid_q && d2_head.valid;
+  assign ent_fast_dir = ent_free && !ent_fast_dec && d2_valid && d2_head.valid;
   assign ent_fast_new = ent_free && !ent_fast_dec && !ent_fast_dir && (ent_cand == '0)
                       && new_valid_i && new_ready_o && new_i.at_key;
   assign ent_load = ent_free && !ent_fast_dec && !ent_fast_dir && (ent_cand != '0);
@@ -365,21 +314,21 @@ module qae_hash_walk
 
       if (ent_fast_stripe) begin
         ent_valid_q  <= 1'b1;
-        ent_ctx_q    <= p3_ctx_q;
+        ent_ctx_q    <= p3_ctx;
         ent_base_q   <= dec_push[0].idx;
         ent_op_q     <= ReqStripe;
         ent_mask_q   <= fill_mask(dec_push[0].size_m1);
-        ent_stream_q <= at_head[p3_ctx_q];
+        ent_stream_q <= at_head[p3_ctx];
       end else if (ent_fast_key) begin
         ent_valid_q  <= 1'b1;
-        ent_ctx_q    <= p3_ctx_q;
+        ent_ctx_q    <= p3_ctx;
         ent_base_q   <= dec_addr;
         ent_op_q     <= (dec_state == CtxLinks) ? ReqLinks : ReqKey;
         ent_mask_q   <= 4'b0001;
         ent_stream_q <= 1'b0;
       end else if (ent_fast_dir) begin
         ent_valid_q  <= 1'b1;
-        ent_ctx_q    <= d2_ctx_q;
+        ent_ctx_q    <= d2_ctx;
         ent_base_q   <= d2_head.head;
         ent_op_q     <= ReqKey;
         ent_mask_q   <= 4'b0001;
@@ -425,319 +374,112 @@ module qae_hash_walk
   end
 
   // ---------------------------------------------------------------------------
-  // Response pipelines
+  // Responses and decision
   // ---------------------------------------------------------------------------
 
+  // Stream buffer room is taken when a request is loaded and given back when
+  // its results reach the reorder buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d1_valid_q <= 1'b0;
-      d2_valid_q <= 1'b0;
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      inflight_q <= '0;
       stream_pend_q <= '0;
     end else if (flush_i) begin
-      d1_valid_q <= 1'b0;
-      d2_valid_q <= 1'b0;
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      inflight_q <= '0;
       stream_pend_q <= '0;
     end else begin
-      // Stream buffer room is taken when a request is loaded and given
-      // back when its results reach the reorder buffer
-      stream_pend_q <= stream_pend_q + (load_stream ? (StreamW + 1)'(popcount4(
-          ent_fast_stripe ? fill_mask(dec_push[0].size_m1) : queue_mask[ent_pick_idx]
-      )) : '0) -
+      stream_pend_q <= stream_pend_q +
+          (load_stream ? (StreamW + 1)'(popcount4(ent_fast_stripe ? fill_mask(dec_push[0].size_m1) :
+                                                  queue_mask[ent_pick_idx])) : '0) -
           ((group_valid_o && group_ready_i && group_o.stream) ? (StreamW + 1)'(group_o.count) : '0);
-      d1_valid_q <= dir_taken;
-      d2_valid_q <= d1_valid_q;
-      p1_valid_q <= ent_any_gnt;
-      p2_valid_q <= p1_valid_q;
-      p3_valid_q <= p2_valid_q;
-      inflight_q <= inflight_q + GroupCountW'(ent_any_gnt) - GroupCountW'(p3_valid_q);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    d1_ctx_q <= dir_ctx_q;
-    d1_bank_q <= dir_bucket_q[BankSelW-1:0];
-    d2_ctx_q <= d1_ctx_q;
-    d2_bank_q <= d1_bank_q;
-    p1_op_q <= ent_op_q;
-    p1_ctx_q <= ent_ctx_q;
-    p1_bank_q <= ent_base_q[BankSelW-1:0];
-    p1_gnt_q <= ent_gnt;
-    p1_stream_q <= ent_stream_q;
-    p2_op_q <= p1_op_q;
-    p2_ctx_q <= p1_ctx_q;
-    p2_bank_q <= p1_bank_q;
-    p2_gnt_q <= p1_gnt_q;
-    p2_stream_q <= p1_stream_q;
-  end
+  qae_hash_walk_pipe u_pipe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .dir_taken_i  (dir_taken),
+      .dir_ctx_i    (dir_ctx_q),
+      .dir_bank_i   (dir_bucket_q[BankSelW-1:0]),
+      .dir_data_i   (dir_data_i),
+      .ent_any_gnt_i(ent_any_gnt),
+      .ent_op_i     (ent_op_q),
+      .ent_ctx_i    (ent_ctx_q),
+      .ent_bank_i   (ent_base_q[BankSelW-1:0]),
+      .ent_gnt_i    (ent_gnt),
+      .ent_stream_i (ent_stream_q),
+      .ent_data_i   (ent_data_i),
+      .ent_side_i   (ent_side_i),
+      .p2_ctx_o     (p2_ctx),
+      .p2_key_i     (key_q[p2_ctx]),
+      .d2_valid_o   (d2_valid),
+      .d2_ctx_o     (d2_ctx),
+      .d2_head_o    (d2_head),
+      .p3_valid_o   (p3_valid),
+      .p3_op_o      (p3_op),
+      .p3_ctx_o     (p3_ctx),
+      .p3_gnt_o     (p3_gnt),
+      .p3_stream_o  (p3_stream),
+      .p3_eq_o      (p3_eq),
+      .p3_first_o   (p3_first),
+      .p3_side_o    (p3_side),
+      .p3_dup_o     (p3_dup),
+      .inflight_o   (inflight),
+      .busy_o       (pipe_busy)
+  );
 
-  // Entry data of each stripe position, then the key compare
-  logic  [3:0][EntryBits-1:0] p2_entry;
-  side_t                      p2_side;
-
-  always_comb begin
-    for (int unsigned j = 0; j < 4; j++) begin
-      logic [BankSelW-1:0] bank;
-      bank = p2_bank_q + BankSelW'(j);
-      p2_entry[j] = ent_data_i[bank];
-    end
-    p2_side = ent_side_i[p2_bank_q];
-  end
-
-  always_ff @(posedge clk_i) begin
-    p3_op_q    <= p2_op_q;
-    p3_ctx_q   <= p2_ctx_q;
-    p3_gnt_q   <= p2_gnt_q;
-    p3_stream_q <= p2_stream_q;
-    p3_eq_q    <= p2_entry[0][KeyW-1:0] == key_q[p2_ctx_q];
-    p3_first_q <= p2_entry[0];
-    p3_side_q  <= p2_side;
-    for (int unsigned j = 0; j < 4; j++) begin
-      p3_dup_q[j] <= build_res_t'({p2_entry[j][31:0], p2_entry[j][32+:PayloadW]});
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Decision on an entry response
-  // ---------------------------------------------------------------------------
-
-  assign p3_key = key_entry_t'(p3_first_q);
-  assign p3_head_dup = dup_entry_t'(p3_first_q);
-  assign dec_valid = p3_valid_q;
+  assign dec_valid = p3_valid;
 
   // Outstanding parts of the context after this cycle
-  assign p3_pend_after = pend_q[p3_ctx_q] - 1'b1
-                       + PendW'((ent_any_gnt && ent_ctx_q == p3_ctx_q) ? 1 : 0);
-  assign p3_issuing_after = issuing_q[p3_ctx_q] && !(ent_finished && ent_ctx_q == p3_ctx_q);
+  assign p3_pend_after = pend_q[p3_ctx] - 1'b1
+                       + PendW'((ent_any_gnt && ent_ctx_q == p3_ctx) ? 1 : 0);
+  assign p3_issuing_after = issuing_q[p3_ctx] && !(ent_finished && ent_ctx_q == p3_ctx);
 
-  always_comb begin
-    logic                        has_stripe;
-    logic                        last_key;
-    logic                        emit;
-    logic                        stripes_over;
-    logic       [StripeQueueW:0] links_valid;
-    walk_kind_e                  kind;
-    entry_idx_t                  addr;
-
-    kind = kind_q[p3_ctx_q];
-    emit = 1'b0;
-    stripes_over = 1'b0;
-    links_valid = '0;
-    for (int unsigned j = 0; j < StripeLinks; j++) begin
-      links_valid = links_valid + (StripeQueueW + 1)'(p3_head_dup.link[j].valid);
-    end
-    addr = addr_q[p3_ctx_q];
-    has_stripe = p3_key.stripe != addr;
-    last_key = p3_key.next == addr;
-
-    dec_state = CtxWait;
-    dec_addr = addr;
-    dec_set_scan = 1'b0;
-    dec_newest = 1'b0;
-    dec_push = '0;
-    dec_push_count = '0;
-    dec_ins_key = 1'b0;
-    dec_ins_final = 1'b0;
-    dec_done = 1'b0;
-    dec_group_valid = 1'b0;
-    dec_ins_valid = 1'b0;
-
-    dec_count = '0;
-    dec_synth = 1'b0;
-    dec_match_we = 1'b0;
-
-    dec_ins_walk = '0;
-    dec_ins_walk.kidx = addr;
-    dec_ins_walk.stripe = p3_key.stripe;
-    dec_ins_walk.side = p3_side_q;
-    dec_ins_walk.head_valid = head_valid_q[p3_ctx_q];
-    dec_ins_walk.head = head_q[p3_ctx_q];
-    dec_ins_body = '{next: p3_key.next, payload: p3_key.payload, row: p3_key.row};
-
-    unique case (p3_op_q)
-      ReqKey: begin
-        unique case (kind)
-          WalkInsert: begin
-            // A key with stripes also needs the links of its newest stripe
-            if (p3_eq_q && has_stripe) begin
-              dec_ins_valid = 1'b1;
-              dec_ins_key = 1'b1;
-              dec_ins_walk.found = 1'b1;
-              dec_state = CtxLinks;
-              dec_addr = p3_key.stripe;
-            end else if (p3_eq_q || last_key) begin
-              dec_ins_valid = 1'b1;
-              dec_ins_key = 1'b1;
-              dec_ins_final = 1'b1;
-              dec_ins_walk.found = p3_eq_q;
-              dec_done = 1'b1;
-            end else begin
-              dec_state = CtxKey;
-              dec_addr  = p3_key.next;
-            end
-          end
-          WalkProbe: begin
-            if (p3_eq_q) begin
-              dec_group_valid = 1'b1;
-              dec_match_we = cfg_i.set_match_bits && !p3_side_q.match;
-              if (cfg_i.first_match_only) begin
-                dec_count = 3'd1;
-                dec_done  = 1'b1;
-              end else if (cfg_i.emit_match) begin
-                dec_count = 3'd1;
-                if (has_stripe) begin
-                  dec_state = CtxStripe;
-                  dec_newest = 1'b1;
-                  dec_push[0] = '{valid: 1'b1, size_m1: p3_side_q.fill_m1, idx: p3_key.stripe};
-                  dec_push_count = 1;
-                end else begin
-                  dec_done = 1'b1;
-                end
-              end else begin
-                dec_done = 1'b1;
-              end
-            end else if (last_key) begin
-              dec_group_valid = 1'b1;
-              dec_count = 3'(cfg_i.emit_unmatched_probe);
-              dec_synth = cfg_i.emit_unmatched_probe;
-              dec_done = 1'b1;
-            end else begin
-              dec_state = CtxKey;
-              dec_addr  = p3_key.next;
-            end
-          end
-          default: begin
-            emit = !cfg_i.scan_unmatched_only || !p3_side_q.match;
-            dec_count = 3'(emit);
-            if (emit && has_stripe) begin
-              dec_state = CtxStripe;
-              dec_newest = 1'b1;
-              dec_push[0] = '{valid: 1'b1, size_m1: p3_side_q.fill_m1, idx: p3_key.stripe};
-              dec_push_count = 1;
-              dec_set_scan = 1'b1;
-            end else if (!last_key) begin
-              dec_state = CtxKey;
-              dec_addr  = p3_key.next;
-            end else begin
-              dec_done = 1'b1;
-            end
-            dec_group_valid = emit || dec_done;
-          end
-        endcase
-      end
-
-      // The newest stripe queues all its links, every later one the link
-      // four stripes back, so each stripe is queued exactly once.
-      ReqStripe: begin
-        dec_count = stripe_count;
-        dec_state = CtxStripe;
-        // Valid links always come first, older stripes after newer ones
-        if (p3_gnt_q[0] && newest_q[p3_ctx_q]) begin
-          dec_push = p3_head_dup.link;
-          dec_push_count = links_valid;
-        end else if (p3_gnt_q[0] && p3_head_dup.link[StripeLinks-1].valid) begin
-          dec_push[0] = p3_head_dup.link[StripeLinks-1];
-          dec_push_count = 1;
-        end
-        stripes_over = (p3_pend_after == '0) && !p3_issuing_after
-                     && (queue_count_q[p3_ctx_q] == '0)
-                     && !(p3_gnt_q[0] && (newest_q[p3_ctx_q] ? (links_valid != '0)
-                                                             : p3_head_dup.link[StripeLinks-1].valid));
-        if (stripes_over) begin
-          if (kind == WalkScan && scan_more_q[p3_ctx_q]) begin
-            dec_state = CtxKey;
-            dec_addr  = scan_next_q[p3_ctx_q];
-          end else begin
-            dec_done = 1'b1;
-          end
-        end
-        dec_group_valid = (stripe_count != '0) || dec_done;
-      end
-
-      ReqLinks: begin
-        dec_ins_valid = 1'b1;
-        dec_ins_final = 1'b1;
-        dec_done = 1'b1;
-      end
-
-      default: begin
-        if (kind == WalkInsert) begin
-          dec_ins_valid = 1'b1;
-          dec_ins_key   = 1'b1;
-          dec_ins_final = 1'b1;
-        end else begin
-          dec_group_valid = 1'b1;
-          dec_count = 3'(kind == WalkProbe && cfg_i.emit_unmatched_probe);
-          dec_synth = kind == WalkProbe && cfg_i.emit_unmatched_probe;
-        end
-        dec_done = 1'b1;
-      end
-    endcase
-
-    if (dec_done) dec_state = CtxIdle;
-  end
-
-  // The group leaving with this response
-  always_comb begin
-    dec_group = '0;
-    dec_group.slot = slot_q[p3_ctx_q];
-    dec_group.stream = p3_stream_q;
-    dec_group.pos = wpos_q[p3_ctx_q];
-    dec_group.count = dec_count;
-    if (p3_op_q == ReqStripe) begin
-      dec_group.res = stripe_res;
-    end else begin
-      dec_group.res[0] = '{row: p3_key.row, payload: p3_key.payload};
-    end
-    dec_group.synth = dec_synth;
-    dec_group.done = dec_done;
-    dec_group.match_we = dec_match_we;
-    dec_group.match_idx = addr_q[p3_ctx_q];
-    dec_group.match_side = '{
-        match: 1'b1,
-        size_m1: p3_side_q.size_m1,
-        fill_m1: p3_side_q.fill_m1
-    };
-  end
-
-  // Granted stripe entries packed from result 0
-  always_comb begin
-    stripe_res   = '0;
-    stripe_count = popcount4(p3_gnt_q);
-    for (int unsigned o = 0; o < GroupRes; o++) begin
-      for (int unsigned j = 0; j < 4; j++) begin
-        logic [2:0] ahead;
-        ahead = '0;
-        for (int unsigned i = 0; i < j; i++) ahead = ahead + 3'(p3_gnt_q[i]);
-        if (p3_gnt_q[j] && ahead == 3'(o)) stripe_res[o] = p3_dup_q[j];
-      end
-    end
-  end
-
-  assign dec_continues = dec_state inside {CtxKey, CtxLinks};
-
-  // Room for the next step of the walk just decided
-  always_comb begin
-    logic [RobPosW-1:0] occupied;
-    logic [2:0] need;
-    occupied = wpos_q[p3_ctx_q] + (p3_stream_q ? '0 : RobPosW'(dec_count))
-             - (at_head[p3_ctx_q] ? rob_head_rel_i : '0);
-    need = popcount4(fill_mask(dec_push[0].size_m1));
-    dec_credit = (kind_q[p3_ctx_q] == WalkInsert) || (RobPosW'(RobCols) - occupied >= RobPosW'(1));
-    if (at_head[p3_ctx_q]) begin
-      dec_stripe_credit = stream_room >= (StreamW + 1)'(need);
-    end else begin
-      dec_stripe_credit = (p3_pend_after == '0) && !p3_issuing_after
-                        && (RobPosW'(RobCols) - occupied >= RobPosW'(need));
-    end
-  end
+  qae_hash_walk_dec u_dec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .valid_i        (p3_valid),
+      .op_i           (p3_op),
+      .gnt_i          (p3_gnt),
+      .stream_i       (p3_stream),
+      .eq_i           (p3_eq),
+      .first_i        (p3_first),
+      .side_i         (p3_side),
+      .dup_i          (p3_dup),
+      .kind_i         (kind_q[p3_ctx]),
+      .addr_i         (addr_q[p3_ctx]),
+      .slot_i         (slot_q[p3_ctx]),
+      .wpos_i         (wpos_q[p3_ctx]),
+      .at_head_i      (at_head[p3_ctx]),
+      .newest_i       (newest_q[p3_ctx]),
+      .scan_more_i    (scan_more_q[p3_ctx]),
+      .scan_next_i    (scan_next_q[p3_ctx]),
+      .head_valid_i   (head_valid_q[p3_ctx]),
+      .head_i         (head_q[p3_ctx]),
+      .queue_count_i  (queue_count_q[p3_ctx]),
+      .pend_after_i   (p3_pend_after),
+      .issuing_after_i(p3_issuing_after),
+      .rob_head_rel_i (rob_head_rel_i),
+      .stream_room_i  (stream_room),
+      .state_o        (dec_state),
+      .addr_o         (dec_addr),
+      .continues_o    (dec_continues),
+      .credit_o       (dec_credit),
+      .stripe_credit_o(dec_stripe_credit),
+      .set_scan_o     (dec_set_scan),
+      .next_o         (dec_next),
+      .newest_o       (dec_newest),
+      .push_o         (dec_push),
+      .push_count_o   (dec_push_count),
+      .count_o        (dec_count),
+      .group_valid_o  (dec_group_valid),
+      .group_o        (dec_group),
+      .ins_valid_o    (dec_ins_valid),
+      .ins_key_o      (dec_ins_key),
+      .ins_final_o    (dec_ins_final),
+      .ins_walk_o     (dec_ins_walk),
+      .ins_body_o     (dec_ins_body),
+      .ins_older_o    (dec_older)
+  );
 
   // ---------------------------------------------------------------------------
   // Context updates
@@ -780,7 +522,7 @@ module qae_hash_walk
         logic [StripeQueueW:0] pushed;
         pop = ent_load && (ent_pick_idx == CtxW'(c)) && (state_q[c] == CtxStripe);
         pushed = '0;
-        if (dec_valid && p3_ctx_q == CtxW'(c)) begin
+        if (dec_valid && p3_ctx == CtxW'(c)) begin
           pushed = dec_push_count - (StripeQueueW + 1)'(ent_fast_stripe);
         end
         if (pop) queue_rd_q[c] <= queue_rd_q[c] + 1'b1;
@@ -799,25 +541,25 @@ module qae_hash_walk
       end
       if (dir_load) issuing_q[dir_pick_idx] <= 1'b1;
       if (ent_load) issuing_q[ent_pick_idx] <= 1'b1;
-      if (ent_fast_dir) issuing_q[d2_ctx_q] <= 1'b1;
-      if (ent_any_gnt && !(p3_valid_q && p3_ctx_q == ent_ctx_q)) begin
+      if (ent_fast_dir) issuing_q[d2_ctx] <= 1'b1;
+      if (ent_any_gnt && !(p3_valid && p3_ctx == ent_ctx_q)) begin
         pend_q[ent_ctx_q] <= pend_q[ent_ctx_q] + 1'b1;
       end
 
       // Directory response
-      if (d2_valid_q) begin
-        if (d2_head.valid) state_q[d2_ctx_q] <= CtxKey;
-        else state_q[d2_ctx_q] <= d2_ins_done ? CtxIdle : CtxEnd;
+      if (d2_valid) begin
+        if (d2_head.valid) state_q[d2_ctx] <= CtxKey;
+        else state_q[d2_ctx] <= d2_ins_done ? CtxIdle : CtxEnd;
       end
 
       // Entry response
       if (dec_valid) begin
-        pend_q[p3_ctx_q] <= p3_pend_after;
-        if (!p3_stream_q) wpos_q[p3_ctx_q] <= wpos_q[p3_ctx_q] + RobPosW'(dec_count);
-        state_q[p3_ctx_q] <= dec_state;
-        if (ent_fast_dec) issuing_q[p3_ctx_q] <= 1'b1;
-        if (dec_newest) newest_q[p3_ctx_q] <= 1'b1;
-        else if (p3_op_q == ReqStripe && p3_gnt_q[0]) newest_q[p3_ctx_q] <= 1'b0;
+        pend_q[p3_ctx] <= p3_pend_after;
+        if (!p3_stream) wpos_q[p3_ctx] <= wpos_q[p3_ctx] + RobPosW'(dec_count);
+        state_q[p3_ctx] <= dec_state;
+        if (ent_fast_dec) issuing_q[p3_ctx] <= 1'b1;
+        if (dec_newest) newest_q[p3_ctx] <= 1'b1;
+        else if (p3_op == ReqStripe && p3_gnt[0]) newest_q[p3_ctx] <= 1'b0;
       end
     end
   end
@@ -834,17 +576,17 @@ module qae_hash_walk
       head_valid_q[new_ctx] <= 1'b0;
     end
 
-    if (d2_valid_q) begin
-      addr_q[d2_ctx_q]       <= d2_head.head;
-      head_valid_q[d2_ctx_q] <= d2_head.valid;
-      head_q[d2_ctx_q]       <= d2_head.head;
+    if (d2_valid) begin
+      addr_q[d2_ctx]       <= d2_head.head;
+      head_valid_q[d2_ctx] <= d2_head.valid;
+      head_q[d2_ctx]       <= d2_head.head;
     end
 
     if (dec_valid) begin
-      addr_q[p3_ctx_q] <= dec_addr;
+      addr_q[p3_ctx] <= dec_addr;
       if (dec_set_scan) begin
-        scan_more_q[p3_ctx_q] <= p3_key.next != addr_q[p3_ctx_q];
-        scan_next_q[p3_ctx_q] <= p3_key.next;
+        scan_more_q[p3_ctx] <= dec_next != addr_q[p3_ctx];
+        scan_next_q[p3_ctx] <= dec_next;
       end
     end
 
@@ -854,8 +596,8 @@ module qae_hash_walk
         logic [  StripeQueueW:0] from;
         logic [StripeQueueW-1:0] at;
         from = (StripeQueueW + 1)'(j) + (StripeQueueW + 1)'(ent_fast_stripe);
-        at   = queue_rd_q[p3_ctx_q] + queue_count_q[p3_ctx_q][StripeQueueW-1:0] + StripeQueueW'(j);
-        if (from < dec_push_count) queue_q[p3_ctx_q][at] <= dec_push[from[StripeQueueW-1:0]];
+        at   = queue_rd_q[p3_ctx] + queue_count_q[p3_ctx][StripeQueueW-1:0] + StripeQueueW'(j);
+        if (from < dec_push_count) queue_q[p3_ctx][at] <= dec_push[from[StripeQueueW-1:0]];
       end
     end
   end
@@ -882,14 +624,14 @@ module qae_hash_walk
 
   always_comb begin
     ins_valid_o = (dec_valid && dec_ins_valid) || d2_ins_done;
-    ins_slot_o  = slot_q[p3_ctx_q][InsSlotW-1:0];
+    ins_slot_o  = slot_q[p3_ctx][InsSlotW-1:0];
     ins_walk_o  = dec_ins_walk;
     ins_body_o  = dec_ins_body;
-    ins_older_o = (p3_op_q == ReqLinks) ? older_t'(p3_head_dup.link[StripeLinks-2:0]) : '0;
+    ins_older_o = dec_older;
     ins_key_o   = dec_ins_key;
     ins_final_o = dec_ins_final;
     if (d2_ins_done) begin
-      ins_slot_o  = slot_q[d2_ctx_q][InsSlotW-1:0];
+      ins_slot_o  = slot_q[d2_ctx][InsSlotW-1:0];
       ins_walk_o  = '0;
       ins_older_o = '0;
       ins_key_o   = 1'b1;
@@ -897,19 +639,15 @@ module qae_hash_walk
     end
   end
 
-  assign idle_o = (idle_vec == '1) && !group_valid_o && !dir_valid_q && !ent_valid_q
-                && !d1_valid_q && !d2_valid_q && !p1_valid_q && !p2_valid_q && !p3_valid_q;
+  assign idle_o = (idle_vec == '1) && !group_valid_o && !dir_valid_q && !ent_valid_q && !pipe_busy;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
   `QAE_ASSERT(GroupFits, (dec_valid && dec_group_valid) |-> group_in_ready)
-  `QAE_ASSERT(OneResponsePerContext, !(d2_valid_q && p3_valid_q && d2_ctx_q == p3_ctx_q))
-  `QAE_ASSERT(ResponseToWaitingContext, d2_valid_q |-> (state_q[d2_ctx_q] == CtxWait))
-  `QAE_ASSERT(NewWalkNotRunning, !(new_valid_i && new_ready_o && d2_valid_q && d2_ctx_q == new_ctx))
-  `QAE_ASSERT(GroupCount, (dec_valid && dec_group_valid) |-> (dec_group.count <= 3'd4))
-  `QAE_ASSERT(InflightBound, 32'(inflight_q) <= GroupDepth)
+  `QAE_ASSERT(ResponseToWaitingContext, d2_valid |-> (state_q[d2_ctx] == CtxWait))
+  `QAE_ASSERT(NewWalkNotRunning, !(new_valid_i && new_ready_o && d2_valid && d2_ctx == new_ctx))
   // Handshake, with a flush allowed to drop the group
   `QAE_ASSERT(
       GroupOutStable,
@@ -921,10 +659,7 @@ module qae_hash_walk
   `QAE_COVER(CreditStall, ent_valid_q && !allow_ent)
   `QAE_ASSERT(StreamOnlyAtHead, (ent_valid_q && ent_stream_q) |-> at_head[ent_ctx_q])
   `QAE_ASSERT(StreamRoomKept, stream_pend_q <= stream_free_i)
-  `QAE_ASSERT(
-      LinksInOrder,
-      (dec_valid && p3_op_q == ReqStripe && p3_gnt_q[0]) |-> (!p3_head_dup.link[1].valid || p3_head_dup.link[0].valid) && (!p3_head_dup.link[2].valid || p3_head_dup.link[1].valid) && (!p3_head_dup.link[3].valid || p3_head_dup.link[2].valid))
-  `QAE_ASSERT(FastStripeQueueEmpty, ent_fast_stripe |-> (queue_count_q[p3_ctx_q] == '0))
+  `QAE_ASSERT(FastStripeQueueEmpty, ent_fast_stripe |-> (queue_count_q[p3_ctx] == '0))
   for (genvar c = 0; c < WalkCtx; c++) begin : g_queue_checks
     `QAE_ASSERT(QueueBound, 32'(queue_count_q[c]) <= StripeQueue)
     `QAE_ASSERT(QueueOnlyForStripes, (queue_count_q[c] != '0) |-> (state_q[c] == CtxStripe))
