@@ -1071,9 +1071,18 @@ Null-key rows and probe rows rejected by the Bloom filter are never written to
 scratch memory. A null-key build row from the boundary onward is emitted under
 a right or full outer join when the build table is partitioned, and null-key
 and rejected probe rows are emitted as unmatched rows, as their join type
-says, when the probe table is partitioned. A NOT IN join with a null build key
-anywhere in the build table writes no result and does not read the probe
-table.
+says, when the probe table is partitioned.
+
+A NOT IN join with a null build key anywhere in the build table has no
+result rows, so the engine ends the job without an error as soon as it has
+seen the null key. It never reads the probe table and writes nothing, neither
+to the output region nor to scratch memory. A null-key row before the
+boundary row is seen by the build, and the job then ends when the build phase
+has read the whole build table. A null-key row from the boundary row onward
+is not inserted, so the engine starts to partition the build side and sees
+the null key in the histogram pass, which reads the whole build table once
+more. The job then ends at the end of that pass, before any partition region
+is placed.
 
 The regions of one side take at most 28 bytes per record plus 12 bytes for
 every started group of 16 records of a partition, each partition rounded up to
@@ -1248,6 +1257,13 @@ scratch share is not given exactly: ``bytes_written`` minus ``rows_out`` times
 the record size is a positive multiple of 64 and at most 64 *
 ``scratch_lines``, and ``bytes_read`` is at least the figure of the same join
 without a capacity limit.
+
+A NOT IN join that ends at a null build key has exact counters, even when
+its table filled. ``rows_in`` is the row count of the build table, and
+``rows_out``, ``parts_spilled`` and ``bytes_written`` are zero. ``bytes_read``
+is the build table's lines by the rule above, counted once when the build
+phase saw the null key and twice when the histogram pass saw it, because that
+pass reads the same column uses again.
 
 A sort counts its scratch traffic as well. ``rows_in`` is the row count of
 the input table, before predicates. ``bytes_written`` is the output bytes plus

@@ -530,6 +530,7 @@ package qae_ref_pkg;
       int unsigned            build_rows = job.build.rows();
       int unsigned            probe_rows = (job.probe == null) ? 0 : job.probe.rows();
       bit                     build_null = 1'b0;
+      bit                     null_in_table = 1'b0;
       bit                     probe_read;
       int unsigned            bmap                          [bit [KeyW-1:0]] [$];
       bit                     matched                       [bit [KeyW-1:0]];
@@ -568,6 +569,7 @@ package qae_ref_pkg;
         join_key(job, 1'b0, r, key, key_null);
         if (key_null) begin
           build_null = 1'b1;
+          if (!res.grace) null_in_table = 1'b1;
           continue;
         end
         if (!bmap.exists(key)) need = 1;
@@ -650,7 +652,16 @@ package qae_ref_pkg;
         end
       end
       res.bytes_written = res.rows_out * record_bytes(job);
-      if (res.grace) grace_counters(job, res, capacity, build_null, probe_read);
+
+      // NOT IN with a null build key stops once the null is seen. A null
+      // from the full row on is not inserted, so the engine sees it only in
+      // the histogram pass, which reads the build table a second time.
+      if (res.grace && job.op == OpJoinNotIn && build_null) begin
+        res.grace = 1'b0;
+        if (!null_in_table) res.bytes_read += column_lines_bytes(job.build, build_cols);
+        return res;
+      end
+      if (res.grace) grace_counters(job, res, capacity, probe_read);
       return res;
     endfunction
 
@@ -679,7 +690,7 @@ package qae_ref_pkg;
     // whole stripes fit. In between it depends on the reload order, which
     // the specification leaves free, so parts_spilled becomes a range.
     function void grace_counters(qae_job job, qae_result res, int unsigned capacity,
-                                 bit build_null, bit probe_read);
+                                 bit probe_read);
       longint unsigned rows_of     [int unsigned];
       longint unsigned entries_of  [int unsigned];
       int unsigned     digits_of   [int unsigned];
@@ -725,15 +736,12 @@ package qae_ref_pkg;
           may_overflow = 1'b1;
         end
       end
-      // NOT IN stops at a null build key wherever the build side holds it
-      if (job.op == OpJoinNotIn && build_null) res.parts_least = 0;
 
       // Level-0 regions of both sides. The build side's must always fit, and
       // both sides make the whole need when nothing goes to level 1 and no
       // probe row is left out by the Bloom filter.
       res.read_at_least   = 1'b1;
       res.scratch_written = 1'b1;
-      if (job.op == OpJoinNotIn && build_null) return;
       foreach (rows_of[p]) need += region_bytes(rows_of[p]);
       if (64 * 64'(job.scratch_lines) < need) begin
         res.status = ErrScratchOverflow;

@@ -571,6 +571,34 @@ module tb_qae_ref;
     check(res.rows_in == 5 && res.bytes_read == 128 && res.rows_out == 0, $sformatf(
           "not in skips the probe side %0d %0d", res.rows_in, res.bytes_read));
 
+    // NOT IN at capacity 2: key 3 on row 2 finds the table full. A null on
+    // row 3 is seen in the histogram pass, which reads the build key again,
+    // and a null on row 1 is seen by the build itself.
+    model.grace_built = 1'b1;
+    job.capacity = 2;
+    job.scratch_lines = 64;
+    res = model.run(job);
+    check(res.status == ErrNone && res.rows_in == 5 && res.rows_out == 0 &&
+              res.bytes_read == 256 && res.bytes_written == 0 && res.parts_spilled == 0 &&
+              res.parts_least == 0 && !res.grace && !res.read_at_least && !res.scratch_written,
+          $sformatf("not in, null after the full row: in %0d out %0d read %0d written %0d parts %0d",
+                    res.rows_in, res.rows_out, res.bytes_read, res.bytes_written,
+                    res.parts_spilled));
+    job.build.cols[0].is_null[3] = 1'b0;
+    job.build.cols[0].is_null[1] = 1'b1;
+    res = model.run(job);
+    check(res.status == ErrNone && res.rows_in == 5 && res.rows_out == 0 &&
+              res.bytes_read == 128 && res.bytes_written == 0 && res.parts_spilled == 0 &&
+              !res.grace && !res.scratch_written,
+          $sformatf("not in, null before the full row: in %0d read %0d written %0d parts %0d",
+                    res.rows_in, res.bytes_read, res.bytes_written, res.parts_spilled));
+    job.build.cols[0].is_null[1] = 1'b0;
+    res = model.run(job);
+    check(res.status == ErrNone && res.grace && res.rows_in == 10 && res.rows_out == 3,
+          $sformatf("not in without a null goes to grace: grace %0d in %0d out %0d", res.grace,
+                    res.rows_in, res.rows_out));
+    model.grace_built = 1'b0;
+
     // Output region: as many whole records as fit
     job = one_key_job(
         OpJoinInner,
@@ -900,7 +928,8 @@ module tb_qae_ref;
       model.sort_built = 1'b1;
       model.topk_built = 1'b1;
       model.pred_built = 1'b1;
-      model.grace_built = (name.len() > 10 && name.substr(0, 9) == "gracecase_");
+      model.grace_built = (name.len() > 6 && name.substr(0, 4) == "grace") ||
+          (name.len() > 8 && name.substr(0, 7) == "segcase_");
       // Scratch as the top-level tests give a grace join
       if (model.grace_built)
         job.scratch_lines = 2 * (job.build.rows() + job.probe.rows()) + 2 * PartFanout * PartFanout * 4;
