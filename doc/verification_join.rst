@@ -68,8 +68,11 @@ is cut at the top of the table. The flush order is the design's own, so in
 that case ``parts_spilled`` is checked as a range, from the count without the
 partition's level-1 split to the count with it. For example, three rows of
 one key fit capacity 3 only when the third row's stripe of two is cut to one.
-Under NOT IN with a null build key the count may be anything up to the full
-figure.
+A NOT IN join with a null build key spills nothing, and its counters are
+exact. ``parts_spilled`` and ``bytes_written`` are zero, and ``bytes_read``
+is the build table once when the null key comes before the row that fills
+the table and twice when it comes after, because the engine then sees it only
+in the histogram pass.
 
 The scratch region must hold the level-0 regions, each 28 bytes per record
 plus 12 per group of 16 rounded up to 256 bytes, first for the build side and
@@ -84,6 +87,7 @@ scratch line the memory model saw read. The scratch share of
 ``bytes_written`` (the figure less the result records) must be positive, a
 multiple of 64, at most the scratch region, and equal to the bytes the memory
 model saw strobed into the scratch region.
+A join that spills nothing must strobe no byte into its scratch region.
 
 Sorts
 ~~~~~
@@ -141,6 +145,19 @@ a recipe: table sizes, seed, duplicate distribution (``unique``, ``each:N``,
 ``uniform``, ``single`` or ``hot:F``), null ratio, probe match ratio, special
 doubles and page layout. A case may carry a hand-worked expectation, which
 both oracles must reproduce.
+
+A specification with a list of ``ops`` gives one case per join type, named
+after the file and the type, and ``per_op`` overrides fields for single
+types (semi, anti and NOT IN take format 0, and NOT IN drops its build
+nulls). The probe recipe ``segment`` serves the chunked join. It finds the
+build side's most frequent key and two more keys with the same hash bits
+[31:20] (one also given ``twin_rows`` build rows, one absent from the build),
+so all three share one partition at both levels. The probe side then holds
+exactly ``segments`` times the bitmap size plus ``extra`` rows in that
+partition, with hot-key rows on both sides of every segment boundary, and
+``other_rows`` rows of other partitions and ``null_rows`` null keys mixed
+in. The bitmap size is the ``--bitmap-rows`` option of the generator (32,768
+by default), and the tests take the same figure as ``+bitmap_rows``.
 
 ``dv/oracle/gen_cases.py`` writes for each case into ``build/cases/<case>``
 the tables (``case.txt``) and the two expected results
@@ -266,7 +283,16 @@ built yet" and must pass once the feature is right.
    * - ``join_grace_edges``
      - overflow on the last insert for every join type, three null-key build
        rows right after the overflow row under right and full outer, NOT IN
-       with a null build key in the spilled part and without one
+       with a null build key after the full row, before it, and without one
+   * - ``join_grace_f64``
+     - every join type at capacity 32 on double keys with -0.0, +0.0, NaNs
+       of several bit patterns and infinities, through both oracles, so the
+       special values go through spill coding and the rehash on reload
+   * - ``join_segcase_at``, ``join_segcase_past``, ``join_segcase_many``
+     - chunked joins of every join type at capacity 64 whose hot probe
+       partition holds exactly the bitmap size, one row more, and more than
+       two bitmaps of rows (three segments), through both oracles. A case
+       whose partition does not hold that count for ``+bitmap_rows`` fails.
    * - ``join_grace_hot``
      - 32,768 build rows of one key at capacity 8,192 (one partition at each
        level, then chunks) under inner, full outer, semi and anti joins, and

@@ -164,6 +164,82 @@ def probe_side_keys(rng, pool, build_keys, side):
     return keys
 
 
+def hash_prefix(key_types, raws):
+    """Hash bits [31:20], which name a key's partitions at levels 0 and 1."""
+    return crc32c(join_key(key_types, raws)) >> 20
+
+
+def twin_key(pool, key_types, prefix):
+    """A new key of the pool whose hash bits [31:20] equal prefix."""
+    for _ in range(1 << 20):
+        raws = pool.any_key()
+        key = join_key(key_types, raws)
+        if key not in pool.seen and hash_prefix(key_types, raws) == prefix:
+            pool.seen.add(key)
+            pool.keys.append(raws)
+            return raws
+    raise RuntimeError("no twin key found")
+
+
+def segment_keys(rng, pool, key_types, base_build, build, probe, bitmap_rows):
+    """Probe keys whose level-1 partition of the hot build key holds exactly
+    segments * bitmap_rows + extra rows.
+
+    The partition rows are hot_rows of the hot key, twin_rows of a second
+    build key of the same partition, and rows of a third key of the same
+    partition that is not in the build table. Hot rows sit on both sides of
+    every segment boundary. other_rows rows of keys from other partitions and
+    null_rows null keys are mixed in between. Returns (build, probe) raws,
+    with None for a null probe key.
+    """
+    counts = {}
+    for raws in base_build:
+        counts[raws] = counts.get(raws, 0) + 1
+    hot = max(counts, key=counts.get)
+    prefix = hash_prefix(key_types, hot)
+    matched_twin = twin_key(pool, key_types, prefix)
+    missing_twin = twin_key(pool, key_types, prefix)
+
+    # Build side gets twin rows at random places
+    base_build = list(base_build)
+    for _ in range(build.get("twin_rows", 0)):
+        base_build.insert(rng.randrange(len(base_build) + 1), matched_twin)
+
+    size = probe["segments"] * bitmap_rows + probe.get("extra", 0)
+    part = [missing_twin] * size
+    edges = {0, size - 1}
+    for k in range(1, probe["segments"] + 1):
+        edges |= {k * bitmap_rows - 1, k * bitmap_rows}
+    edges = sorted(r for r in edges if 0 <= r < size)
+    free = [r for r in range(size) if r not in edges]
+    extra_hot = max(0, probe.get("hot_rows", 0) - len(edges))
+    picked = rng.sample(free, extra_hot + probe.get("twin_rows", 0))
+    for r in edges + picked[:extra_hot]:
+        part[r] = hot
+    for r in picked[extra_hot:]:
+        part[r] = matched_twin
+
+    elsewhere = [k for k in dict.fromkeys(base_build) if hash_prefix(key_types, k) != prefix]
+    others = []
+    for _ in range(probe.get("other_rows", 0)):
+        if elsewhere and rng.random() < probe.get("match", 0.5):
+            others.append(rng.choice(elsewhere))
+            continue
+        raws = pool.draw()
+        while hash_prefix(key_types, raws) == prefix:
+            raws = pool.draw()
+        others.append(raws)
+    others += [None] * probe.get("null_rows", 0)
+    rng.shuffle(others)
+
+    total = size + len(others)
+    spots = set(rng.sample(range(total), len(others)))
+    keys, inside, outside = [], iter(part), iter(others)
+    for r in range(total):
+        keys.append(next(outside) if r in spots else next(inside))
+    return base_build, keys
+
+
 def apply_nulls(rng, keys, ratio, ncols):
     out = []
     for raws in keys:
@@ -276,7 +352,7 @@ def make_sort_case(name, spec):
     }
 
 
-def make_case(name, spec, table_entries):
+def make_case(name, spec, table_entries, bitmap_rows=32768):
     if spec["op"] == "sort":
         return make_sort_case(name, spec)
     rng = random.Random(spec.get("seed", 1))
@@ -301,9 +377,13 @@ def make_case(name, spec, table_entries):
         build = spec["build"]
         probe = spec["probe"]
         base_build = build_side_keys(rng, pool, build) if build["rows"] else []
-        base_probe = probe_side_keys(rng, pool, base_build, probe)
+        if probe.get("dist") == "segment":
+            base_build, base_probe = segment_keys(rng, pool, key_types, base_build, build, probe,
+                                                  bitmap_rows)
+        else:
+            base_probe = probe_side_keys(rng, pool, base_build, probe)
         build_keys = [pool.emit(k) for k in base_build]
-        probe_keys = [pool.emit(k) for k in base_probe]
+        probe_keys = [(None,) * ncols if k is None else pool.emit(k) for k in base_probe]
         build_keys = apply_nulls(rng, build_keys, build.get("null_ratio", 0.0), ncols)
         probe_keys = apply_nulls(rng, probe_keys, probe.get("null_ratio", 0.0), ncols)
         build_payload = []
@@ -560,6 +640,8 @@ def main():
     parser.add_argument("--cases", default="dv/tests/cases")
     parser.add_argument("--out", default="build/cases")
     parser.add_argument("--table-entries", type=int, default=32768)
+    parser.add_argument("--bitmap-rows", type=int, default=32768,
+                        help="probe rows of one segment of a chunked join")
     parser.add_argument("--only", nargs="*", default=None)
     args = parser.parse_args()
 
@@ -568,13 +650,24 @@ def main():
     write_vectors(out_root / "vectors.txt")
     failures = 0
     names = []
+    specs = []
     for spec_path in sorted(pathlib.Path(args.cases).glob("*.json")):
-        name = spec_path.stem
+        spec = json.loads(spec_path.read_text())
+        # A spec with a list of ops gives one case per op, named <file>_<op>
+        if "ops" not in spec:
+            specs.append((spec_path.stem, spec))
+            continue
+        for op in spec["ops"]:
+            one = {k: v for k, v in spec.items() if k not in ("ops", "per_op")}
+            one["op"] = op
+            for field, value in spec.get("per_op", {}).get(op, {}).items():
+                one[field] = dict(one[field], **value) if isinstance(value, dict) else value
+            specs.append((f"{spec_path.stem}_{op}", one))
+    for name, spec in specs:
         if args.only and name not in args.only:
             continue
-        spec = json.loads(spec_path.read_text())
         try:
-            case = make_case(name, spec, args.table_entries)
+            case = make_case(name, spec, args.table_entries, args.bitmap_rows)
         except (RuntimeError, ValueError) as error:
             print(f"FAIL {name}: {error}")
             failures += 1
