@@ -289,7 +289,7 @@ built yet" and must pass once the feature is right.
        of several bit patterns and infinities, through both oracles, so the
        special values go through spill coding and the rehash on reload
    * - ``join_segcase_at``, ``join_segcase_past``, ``join_segcase_many``
-     - chunked joins of every join type at capacity 64 whose hot probe
+     - chunked joins of every join type at capacity 128 whose hot probe
        partition holds exactly the bitmap size, one row more, and more than
        two bitmaps of rows (three segments), through both oracles. A case
        whose partition does not hold that count for ``+bitmap_rows`` fails.
