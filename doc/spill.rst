@@ -24,7 +24,7 @@ Structure
 
 .. code-block:: text
 
-   spill_in_beat_t --> input register --+--> beat FIFO (16) -----------------+
+   spill_in_beat_t --> input register --+--> beat queue (16) ----------------+
                                         |                                     v
                                         +--> qae_spill_cost x 4 --> header --> qae_spill_code
                                                                     FIFO (16)     |
@@ -45,8 +45,10 @@ Structure
    * - ``qae_spill``
      - The encoder and the decoder side by side. They share only the flush.
    * - ``qae_spill_enc``
-     - Input register, beat FIFO, the four cost pipelines, the header FIFO,
+     - Input register, beat queue, the four cost pipelines, the header FIFO,
        the code stage and the packer.
+   * - ``qae_spill_beat_queue``
+     - The beat RAM with its read pointer and the two-beat output FIFO.
    * - ``qae_spill_cost``
      - Running quotient sums of one field, the payload length of every
        option and the minimum tree.
@@ -87,7 +89,7 @@ Ports
      - Staging groups (``spill_in_beat_t``). A group is one to four beats,
        lanes packed from lane 0, only the beat with ``last`` may be partly
        filled, and every beat of a group has the same ``part``.
-       ``in_ready_o`` depends only on the fill level of the beat FIFO.
+       ``in_ready_o`` depends only on the fill level of the beat queue.
    * - ``out_valid_o``, ``out_ready_i``, ``out_o``
      - out/in/out
      - Coded words (``spill_out_beat_t``), ``word[count-1:0]`` valid, all of
@@ -169,16 +171,26 @@ is 66 options for a 64-bit field and 34 for the row ID.
 Because each beat only adds four 5-bit numbers per option, no adder in the
 choice is wider than 11 bits, and a group can start every cycle. The header
 of a group is ready eight cycles after its last beat. Until then the beats
-wait in the beat FIFO, whose 16 entries cover the pipeline at full rate.
+wait in the beat queue, whose 16 entries cover the pipeline at full rate.
 The header FIFO never fills, because each header in it still has a beat in
-the beat FIFO.
+the beat queue.
+
+A queued beat is 908 bits (the four records, lane valid bits, partition,
+first and last), so 16 of them are too large for flops and sit in a
+one-read, one-write RAM. The RAM answers a cycle after the read, so the
+queue reads ahead into a two-beat output FIFO whenever that FIFO has room
+for the beat in flight, and the code stage still takes a beat every cycle.
+The fill level that ``in_ready_o`` looks at counts the RAM, the read in
+flight and the output FIFO together, which keeps the RAM from overflowing.
+A beat now reaches the code stage three cycles after the input register
+instead of one, which is still well ahead of its group header.
 
 Code stage and packer
 ---------------------
 
 The code stage takes a beat when the header of its group is at the head of
 the header FIFO. It forms the differences again rather than storing them,
-which halves the beat FIFO. Each lane gets its code word (the value itself
+which halves the beat queue. Each lane gets its code word (the value itself
 for bit-packed and for the first value, q zero bits, a one and k bits of m
 for Rice) and its length, at most 80 bits. The four code words of a field
 are then shifted to their running offsets and ORed into one chunk of up to
@@ -190,7 +202,7 @@ group pads the held bits to a word.
 The packer has to emit the header and then the four blocks in order, while
 the code stage fills all four queues at once. Its serializer takes up to 12
 words per cycle from the current group in stream order, so a group of 35
-words takes three cycles, and puts them in a 64-word output queue. The
+words takes three cycles, and puts them in a 48-word output queue. The
 output register takes up to eight words from the queue, stopping where the
 partition changes. The serializer claims words one cycle before it reads
 them, and a queue frees them only when they are read, so the code stage never

@@ -1,9 +1,9 @@
 // Spill encoder: groups of up to 16 records of one partition in, dense coded
-// words out, four records per cycle. Each beat goes both into the beat FIFO
+// words out, four records per cycle. Each beat goes both into the beat queue
 // and into the four field cost pipelines. When a group's options are known,
 // its header joins the header FIFO, and the code stage takes the group's
-// beats back out of the beat FIFO, codes them and hands the words to the
-// packer. The beat FIFO holds every beat whose group is still being costed.
+// beats back out of the beat queue, codes them and hands the words to the
+// packer. The beat queue holds every beat whose group is still being costed.
 `include "qae_assert.svh"
 
 module qae_spill_enc
@@ -34,7 +34,7 @@ module qae_spill_enc
   logic in_fire;
   logic first_q;
   logic s0_valid_q;
-  enc_beat_t s0_q;
+  enc_stored_beat_t s0_q;
   logic [BeatCountW-1:0] beat_count;
 
   assign in_ready_o = (beat_count + BeatCountW'(s0_valid_q)) < BeatCountW'(BeatDepth);
@@ -55,7 +55,7 @@ module qae_spill_enc
 
   always_ff @(posedge clk_i) begin
     if (in_fire) begin
-      for (int f = 0; f < SpillFields; f++) s0_q.value[f] <= split_field(in_i.rec, f);
+      s0_q.rec   <= in_i.rec;
       s0_q.valid <= in_i.valid;
       s0_q.part  <= in_i.part;
       s0_q.first <= first_q;
@@ -64,29 +64,29 @@ module qae_spill_enc
   end
 
   // ---------------------------------------------------------------------------
-  // Beat FIFO and cost pipelines
+  // Beat queue and cost pipelines
   // ---------------------------------------------------------------------------
 
   logic beat_valid;
   logic beat_ready;
+  enc_stored_beat_t beat_stored;
   enc_beat_t beat_head;
-  logic beat_push_ready;
 
-  qae_fifo #(
-      .T    (enc_beat_t),
+  qae_spill_beat_queue #(
       .Depth(BeatDepth)
-  ) u_beat_fifo (
+  ) u_beat_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (s0_valid_q),
-      .in_ready_o (beat_push_ready),
-      .in_data_i  (s0_q),
+      .push_i     (s0_valid_q),
+      .push_beat_i(s0_q),
       .out_valid_o(beat_valid),
       .out_ready_i(beat_ready),
-      .out_data_o (beat_head),
+      .out_beat_o (beat_stored),
       .count_o    (beat_count)
   );
+
+  assign beat_head = expand_beat(beat_stored);
 
   logic [SpillFields-1:0] blk_valid;
   spill_blk_t [SpillFields-1:0] blk;
@@ -103,7 +103,7 @@ module qae_spill_enc
         .first_i     (s0_q.first),
         .last_i      (s0_q.last),
         .lane_valid_i(s0_q.valid),
-        .value_i     (s0_q.value[f]),
+        .value_i     (split_field(s0_q.rec, f)),
         .blk_valid_o (blk_valid[f]),
         .blk_o       (blk[f]),
         .count_o     (blk_count[f])
@@ -139,7 +139,7 @@ module qae_spill_enc
       .out_valid_o(hdr_valid),
       .out_ready_i(hdr_ready),
       .out_data_o (hdr_head),
-      // Never full: every header in it has a beat still in the beat FIFO
+      // Never full: every header in it has a beat still in the beat queue
       /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -248,7 +248,7 @@ module qae_spill_enc
   `QAE_ASSERT(LanesPacked,
               in_valid_i |-> (in_i.valid != '0 && ((in_i.valid + 1'b1) & in_i.valid) == '0))
   `QAE_ASSERT(OnlyLastPartial, (in_valid_i && !in_i.last) |-> in_i.valid == '1)
-  `QAE_ASSERT(BeatNeverLost, s0_valid_q |-> beat_push_ready)
+  `QAE_ASSERT(BeatNeverLost, s0_valid_q |-> beat_count < BeatCountW'(BeatDepth))
   `QAE_ASSERT(HeaderNeverLost, blk_valid[0] |-> hdr_push_ready)
   `QAE_ASSERT(FieldsTogether, blk_valid == '0 || blk_valid == '1)
   `QAE_ASSERT(

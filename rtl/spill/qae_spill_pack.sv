@@ -34,7 +34,7 @@ module qae_spill_pack
   localparam int unsigned Gather = 12;
   localparam int unsigned GatherW = $clog2(Gather + 1);
   localparam int unsigned Sources = SpillFields + 1;
-  localparam int unsigned OutDepth = 64;
+  localparam int unsigned OutDepth = 48;
   localparam int unsigned OPtrW = $clog2(OutDepth);
   localparam int unsigned OCountW = OPtrW + 1;
 
@@ -231,6 +231,16 @@ module qae_spill_pack
   optr_t out_wr_q, out_rd_q;
   out_word_t [Gather-1:0] gathered;
 
+  // The output queue has 48 words, which keeps it within the flop array limit
+  // and still covers the two-cycle loop of the room check at eight words per
+  // cycle, so its positions wrap by a compare and subtract
+  function automatic optr_t out_index(optr_t ptr, logic [GatherW-1:0] step);
+    logic [OPtrW:0] sum;
+    sum = (OPtrW + 1)'(ptr) + (OPtrW + 1)'(step);
+    if (sum >= (OPtrW + 1)'(OutDepth)) sum = sum - (OPtrW + 1)'(OutDepth);
+    return optr_t'(sum);
+  endfunction
+
   always_comb begin
     logic [GatherW-1:0] offset;
     offset = '0;
@@ -251,7 +261,7 @@ module qae_spill_pack
   always_ff @(posedge clk_i) begin
     if (g2_valid_q) begin
       for (int j = 0; j < Gather; j++) begin
-        if (GatherW'(j) < g2_total_q) out_queue_q[out_wr_q+optr_t'(j)] <= gathered[j];
+        if (GatherW'(j) < g2_total_q) out_queue_q[out_index(out_wr_q, GatherW'(j))] <= gathered[j];
       end
     end
   end
@@ -276,7 +286,7 @@ module qae_spill_pack
     stop = 1'b0;
     out_d.part = out_queue_q[out_rd_q].part;
     for (int j = 0; j < SpillWords; j++) begin
-      head = out_queue_q[out_rd_q+optr_t'(j)];
+      head = out_queue_q[out_index(out_rd_q, GatherW'(j))];
       if (!stop && ocount_t'(j) < out_count_q && head.part == out_d.part) begin
         out_d.word[j] = head.word;
         out_d.last = head.group_end;
@@ -305,8 +315,8 @@ module qae_spill_pack
       end else if (out_ready_i) begin
         out_valid_q <= 1'b0;
       end
-      if (g2_valid_q) out_wr_q <= out_wr_q + optr_t'(g2_total_q);
-      if (out_load) out_rd_q <= out_rd_q + optr_t'(out_take);
+      if (g2_valid_q) out_wr_q <= out_index(out_wr_q, g2_total_q);
+      if (out_load) out_rd_q <= out_index(out_rd_q, GatherW'(out_take));
       out_count_q <= out_count_q + (g2_valid_q ? ocount_t'(g2_total_q) : '0) -
                      (out_load ? ocount_t'(out_take) : '0);
     end
@@ -328,6 +338,7 @@ module qae_spill_pack
               out_valid_o |-> (out_o.count != '0 && out_o.count <= SpillCountW'(SpillWords)))
   `QAE_ASSERT(InfoRoom, info_valid_i |-> info_ready)
   `QAE_ASSERT(OutQueueBound, out_count_q <= ocount_t'(OutDepth))
+  `QAE_ASSERT(OutPointersInRange, out_wr_q < optr_t'(OutDepth) && out_rd_q < optr_t'(OutDepth))
   `QAE_ASSERT(PartitionsApart, out_load |-> out_d.part == out_queue_q[out_rd_q].part)
   for (genvar f = 0; f < SpillFields; f++) begin : g_queue_checks
     `QAE_ASSERT(QueueBound, queue_count_q[f] <= qcount_t'(QueueDepth))

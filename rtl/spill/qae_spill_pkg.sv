@@ -60,6 +60,15 @@ package qae_spill_pkg;
     logic                          last;
   } enc_beat_t;
 
+  // A beat as it waits in the beat queue, 908 bits
+  typedef struct packed {
+    spill_rec_t [Lanes-1:0] rec;
+    logic [Lanes-1:0]       valid;
+    logic [PartDigitW-1:0]  part;
+    logic                   first;
+    logic                   last;
+  } enc_stored_beat_t;
+
   // What the packer needs of a group before its words
   typedef struct packed {
     spill_hdr_t                              hdr;
@@ -78,6 +87,16 @@ package qae_spill_pkg;
       endcase
     end
     return vals;
+  endfunction
+
+  function automatic enc_beat_t expand_beat(enc_stored_beat_t stored);
+    enc_beat_t beat;
+    for (int f = 0; f < SpillFields; f++) beat.value[f] = split_field(stored.rec, f);
+    beat.valid = stored.valid;
+    beat.part  = stored.part;
+    beat.first = stored.first;
+    beat.last  = stored.last;
+    return beat;
   endfunction
 
   // Zigzag map of a W-bit difference, zero-extended
