@@ -235,6 +235,80 @@ When the reader or the parser finds an error, or a lane reports one, the next
 beat carries eos at once with no further records, and ``err_o`` is set. The
 sequencer then flushes the unit as for any job error.
 
+Storage
+-------
+
+Arrays over 4,096 bits sit in RAMs behind the wrapper, which maps them to
+macros in synthesis. The other arrays of the unit are flops. Most of them are
+small FIFOs, and the larger ones are read or written at several positions in
+one cycle, which a RAM port cannot do. Sizes are in bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 14 38
+
+   * - Array
+     - Module
+     - Size
+     - Kept as
+   * - beat queue
+     - ``qae_spill_beat_queue``
+     - 16 x 908
+     - RAM (14,528 bits)
+   * - line buffer
+     - ``qae_spill_fetch``
+     - 256 x 512
+     - RAM (131,072 bits)
+   * - beat read-ahead FIFO
+     - ``qae_spill_beat_queue``
+     - 2 x 908
+     - flops, holds the RAM output
+   * - header FIFO
+     - ``qae_spill_enc``
+     - 16 x 64
+     - flops, small FIFO
+   * - group info FIFO
+     - ``qae_spill_pack``
+     - 8 x 90
+     - flops, small FIFO
+   * - field word queues
+     - ``qae_spill_pack``
+     - 4 of 32 x 64
+     - flops, each written at up to six and read at up to twelve words per
+       cycle
+   * - output queue
+     - ``qae_spill_pack``
+     - 48 x 71
+     - flops, written at up to twelve and read at up to eight words per cycle
+   * - value stores
+     - ``qae_spill_dec``
+     - 4 of 16 x 256
+     - flops, each at the 4,096-bit limit (the row ID store uses 2,048 of
+       them), written by its lane at any quad and read by quad for every beat
+   * - fill bits and quad counts
+     - ``qae_spill_dec``
+     - 64 and 16 x 3
+     - flops, all read every cycle
+   * - region queues
+     - ``qae_spill_fetch``, ``qae_spill_parse``
+     - 8 x 80, 8 x 64
+     - flops, small FIFOs
+   * - line FIFO
+     - ``qae_spill_fetch``
+     - 3 x 512
+     - flops, holds the RAM output
+   * - lane line FIFOs
+     - ``qae_pagedec_lane`` (four)
+     - 8 x 512 each
+     - flops, at the limit and read at two contexts' positions (see the page
+       decoder note)
+
+The output queue was 64 words. It holds 48 now, which brings it under the
+limit, and its pointers wrap at 48 with a compare and subtract. The
+serializer still checks room for a whole gather of 12 words, and 48 words
+cover the two cycles between that check and the write at eight words per
+cycle out. With 32 words ``perf_spill_pack`` fell to 3.546 records per cycle.
+
 Measured rates
 --------------
 
@@ -253,25 +327,22 @@ Measured rates
        zero), random payloads, consecutive row IDs, 64 groups per partition
        in a row, output always ready
    * - ``perf_spill_pack_scatter``
-     - 3.201 records per cycle
+     - 3.204 records per cycle
      - at least 3.6
      - as above, with a random partition for every group (known issue)
    * - ``perf_spill_reload``
-     - 3.132 records per cycle
+     - 3.893 records per cycle
      - at least 3.6
      - 2,000 groups of random 8-byte keys, consecutive row IDs and 16-bit
        payloads, 200-cycle memory latency, 10% of read request readies
-       deasserted, output always ready (known issue)
+       deasserted, output always ready
 
 Such a group of random keys and payloads codes to 35 words, so at eight words
 per cycle it cannot go faster than 3.66 records per cycle. When every group
 belongs to another partition its last beat holds three words, and a group
 takes five beats. Holding the tail words of each partition until its next
 group (64 tails of up to seven words) would remove this, and it has not been
-built. Reload is limited by the value stores. A group holds its quads from
-dispatch until its last field is decoded, the lanes index only 16 quads, and
-the parser waits for quad space in about a quarter of its cycles. Wider
-quad indices in the shared lane would lift this limit.
+built.
 
 Verification
 ------------
@@ -314,6 +385,14 @@ latency, and every ready the testbench drives is randomly deasserted.
    * - ``spill_dec_bad``
      - a header with mode 3 gives ``err_o`` and an early eos, and the next
        reload is correct
+
+``spill_reload_regions`` is a known failure. At some read timings the first
+group of a later region in a multi-region reload comes out with field values
+of another group, although the group before it is correct and no error is
+flagged. Seed 14 shows it with the current encoder timing, and seeds 16 and
+19 show it with the encoder timing before the beat queue, so the fault is in
+the reload path and not in the encoder. Reloads of one region
+(``spill_roundtrip`` with seeds 21 to 26) did not show it.
 
 Reset in mid-traffic, SLVERR on reload reads and formal proofs were not run
 on this unit.
