@@ -389,10 +389,9 @@ latency, and every ready the testbench drives is randomly deasserted.
 ``spill_reload_regions`` is a known failure. At some read timings the first
 group of a later region in a multi-region reload comes out with field values
 of another group, although the group before it is correct and no error is
-flagged. Seed 14 shows it with the current encoder timing, and seeds 16 and
-19 show it with the encoder timing before the beat queue, so the fault is in
-the reload path and not in the encoder. Reloads of one region
-(``spill_roundtrip`` with seeds 21 to 26) did not show it.
+flagged. Every coded word had matched the model before the reload, so the
+fault is in the reload path. The failure moves with the read timing (seeds
+14 and 17 fail, 15 and 16 pass), and reloads of one region did not show it.
 
 Reset in mid-traffic, SLVERR on reload reads and formal proofs were not run
 on this unit.
