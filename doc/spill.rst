@@ -24,7 +24,7 @@ Structure
 
 .. code-block:: text
 
-   spill_in_beat_t --> input register --+--> beat FIFO (16) -----------------+
+   spill_in_beat_t --> input register --+--> beat queue (16) ----------------+
                                         |                                     v
                                         +--> qae_spill_cost x 4 --> header --> qae_spill_code
                                                                     FIFO (16)     |
@@ -45,8 +45,10 @@ Structure
    * - ``qae_spill``
      - The encoder and the decoder side by side. They share only the flush.
    * - ``qae_spill_enc``
-     - Input register, beat FIFO, the four cost pipelines, the header FIFO,
+     - Input register, beat queue, the four cost pipelines, the header FIFO,
        the code stage and the packer.
+   * - ``qae_spill_beat_queue``
+     - The beat RAM with its read pointer and the two-beat output FIFO.
    * - ``qae_spill_cost``
      - Running quotient sums of one field, the payload length of every
        option and the minimum tree.
@@ -87,7 +89,7 @@ Ports
      - Staging groups (``spill_in_beat_t``). A group is one to four beats,
        lanes packed from lane 0, only the beat with ``last`` may be partly
        filled, and every beat of a group has the same ``part``.
-       ``in_ready_o`` depends only on the fill level of the beat FIFO.
+       ``in_ready_o`` depends only on the fill level of the beat queue.
    * - ``out_valid_o``, ``out_ready_i``, ``out_o``
      - out/in/out
      - Coded words (``spill_out_beat_t``), ``word[count-1:0]`` valid, all of
@@ -169,16 +171,26 @@ is 66 options for a 64-bit field and 34 for the row ID.
 Because each beat only adds four 5-bit numbers per option, no adder in the
 choice is wider than 11 bits, and a group can start every cycle. The header
 of a group is ready eight cycles after its last beat. Until then the beats
-wait in the beat FIFO, whose 16 entries cover the pipeline at full rate.
+wait in the beat queue, whose 16 entries cover the pipeline at full rate.
 The header FIFO never fills, because each header in it still has a beat in
-the beat FIFO.
+the beat queue.
+
+A queued beat is 908 bits (the four records, lane valid bits, partition,
+first and last), so 16 of them are too large for flops and sit in a
+one-read, one-write RAM. The RAM answers a cycle after the read, so the
+queue reads ahead into a two-beat output FIFO whenever that FIFO has room
+for the beat in flight, and the code stage still takes a beat every cycle.
+The fill level that ``in_ready_o`` looks at counts the RAM, the read in
+flight and the output FIFO together, which keeps the RAM from overflowing.
+A beat now reaches the code stage three cycles after the input register
+instead of one, which is still well ahead of its group header.
 
 Code stage and packer
 ---------------------
 
 The code stage takes a beat when the header of its group is at the head of
 the header FIFO. It forms the differences again rather than storing them,
-which halves the beat FIFO. Each lane gets its code word (the value itself
+which halves the beat queue. Each lane gets its code word (the value itself
 for bit-packed and for the first value, q zero bits, a one and k bits of m
 for Rice) and its length, at most 80 bits. The four code words of a field
 are then shifted to their running offsets and ORed into one chunk of up to
@@ -190,7 +202,7 @@ group pads the held bits to a word.
 The packer has to emit the header and then the four blocks in order, while
 the code stage fills all four queues at once. Its serializer takes up to 12
 words per cycle from the current group in stream order, so a group of 35
-words takes three cycles, and puts them in a 64-word output queue. The
+words takes three cycles, and puts them in a 48-word output queue. The
 output register takes up to eight words from the queue, stopping where the
 partition changes. The serializer claims words one cycle before it reads
 them, and a queue frees them only when they are read, so the code stage never
@@ -223,6 +235,80 @@ When the reader or the parser finds an error, or a lane reports one, the next
 beat carries eos at once with no further records, and ``err_o`` is set. The
 sequencer then flushes the unit as for any job error.
 
+Storage
+-------
+
+Arrays over 4,096 bits sit in RAMs behind the wrapper, which maps them to
+macros in synthesis. The other arrays of the unit are flops. Most of them are
+small FIFOs, and the larger ones are read or written at several positions in
+one cycle, which a RAM port cannot do. Sizes are in bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 14 38
+
+   * - Array
+     - Module
+     - Size
+     - Kept as
+   * - beat queue
+     - ``qae_spill_beat_queue``
+     - 16 x 908
+     - RAM (14,528 bits)
+   * - line buffer
+     - ``qae_spill_fetch``
+     - 256 x 512
+     - RAM (131,072 bits)
+   * - beat read-ahead FIFO
+     - ``qae_spill_beat_queue``
+     - 2 x 908
+     - flops, holds the RAM output
+   * - header FIFO
+     - ``qae_spill_enc``
+     - 16 x 64
+     - flops, small FIFO
+   * - group info FIFO
+     - ``qae_spill_pack``
+     - 8 x 90
+     - flops, small FIFO
+   * - field word queues
+     - ``qae_spill_pack``
+     - 4 of 32 x 64
+     - flops, each written at up to six and read at up to twelve words per
+       cycle
+   * - output queue
+     - ``qae_spill_pack``
+     - 48 x 71
+     - flops, written at up to twelve and read at up to eight words per cycle
+   * - value stores
+     - ``qae_spill_dec``
+     - 4 of 16 x 256
+     - flops, each at the 4,096-bit limit (the row ID store uses 2,048 of
+       them), written by its lane at any quad and read by quad for every beat
+   * - fill bits and quad counts
+     - ``qae_spill_dec``
+     - 64 and 16 x 3
+     - flops, all read every cycle
+   * - region queues
+     - ``qae_spill_fetch``, ``qae_spill_parse``
+     - 8 x 80, 8 x 64
+     - flops, small FIFOs
+   * - line FIFO
+     - ``qae_spill_fetch``
+     - 3 x 512
+     - flops, holds the RAM output
+   * - lane line FIFOs
+     - ``qae_pagedec_lane`` (four)
+     - 8 x 512 each
+     - flops, at the limit and read at two contexts' positions (see the page
+       decoder note)
+
+The output queue was 64 words. It holds 48 now, which brings it under the
+limit, and its pointers wrap at 48 with a compare and subtract. The
+serializer still checks room for a whole gather of 12 words, and 48 words
+cover the two cycles between that check and the write at eight words per
+cycle out. With 32 words ``perf_spill_pack`` fell to 3.546 records per cycle.
+
 Measured rates
 --------------
 
@@ -241,25 +327,22 @@ Measured rates
        zero), random payloads, consecutive row IDs, 64 groups per partition
        in a row, output always ready
    * - ``perf_spill_pack_scatter``
-     - 3.201 records per cycle
+     - 3.204 records per cycle
      - at least 3.6
      - as above, with a random partition for every group (known issue)
    * - ``perf_spill_reload``
-     - 3.132 records per cycle
+     - 3.893 records per cycle
      - at least 3.6
      - 2,000 groups of random 8-byte keys, consecutive row IDs and 16-bit
        payloads, 200-cycle memory latency, 10% of read request readies
-       deasserted, output always ready (known issue)
+       deasserted, output always ready
 
 Such a group of random keys and payloads codes to 35 words, so at eight words
 per cycle it cannot go faster than 3.66 records per cycle. When every group
 belongs to another partition its last beat holds three words, and a group
 takes five beats. Holding the tail words of each partition until its next
 group (64 tails of up to seven words) would remove this, and it has not been
-built. Reload is limited by the value stores. A group holds its quads from
-dispatch until its last field is decoded, the lanes index only 16 quads, and
-the parser waits for quad space in about a quarter of its cycles. Wider
-quad indices in the shared lane would lift this limit.
+built.
 
 Verification
 ------------
@@ -302,6 +385,13 @@ latency, and every ready the testbench drives is randomly deasserted.
    * - ``spill_dec_bad``
      - a header with mode 3 gives ``err_o`` and an early eos, and the next
        reload is correct
+
+``spill_reload_regions`` is a known failure. At some read timings the first
+group of a later region in a multi-region reload comes out with field values
+of another group, although the group before it is correct and no error is
+flagged. Every coded word had matched the model before the reload, so the
+fault is in the reload path. The failure moves with the read timing (seeds
+14 and 17 fail, 15 and 16 pass), and reloads of one region did not show it.
 
 Reset in mid-traffic, SLVERR on reload reads and formal proofs were not run
 on this unit.
