@@ -352,15 +352,20 @@ each switch is what keeps the rate below 4.
 Timing
 ------
 
-The unit has not been through synthesis on its own, so the following is our
-count of logic levels, not a timing report. The Rice issue loop runs from
-the taps of the older context through the four one-hot steps (a lowest-one
-search of 17 bits, then three AND-OR planes of up to 17 terms) to the
-one-hot select of the next taps, about 24 levels of two-input logic. The
-data of that select (window shifted by the fixed group length and then by
-the pending bits) comes from registers and is ready before the sum. The
-window and fill updates depend only on registers. The parser's one-cycle
-item step is unchanged.
+The unit meets 2,780 ps at the ASAP7 slow corner after synthesis alone at
+the full size (``make synth SYNTH_TOP=qae_pagedec``), with 131.3 ps of slack
+before placement. The worst path runs from ``free_slot_o[0]`` of the parser
+to the write pointer of the null bitmap buffer, and most of its delay is a
+chain of 26 buffers on the fanout of that flop. The worst path that starts
+in a lane has 448.1 ps. The figures and the history of the lane's Rice
+issue loop are in the Unit results section of the Timing document.
+
+The Rice issue loop runs from the taps of the older context through the
+four one-hot steps (a lowest-one search of 17 bits, then three AND-OR planes
+of up to 17 terms) to the one-hot select of the next taps. The data of that
+select (window shifted by the fixed group length and then by the pending
+bits) comes from registers and is ready before the sum. The window and fill
+updates depend only on registers.
 
 Verification
 ------------

@@ -89,11 +89,11 @@ paths that end at an output port.
      - ``make synth SYNTH_TOP=qae_axi``
    * - ``qae_pagedec``
      - -315.2
-     - -230.2
-     - -230.2
-     - ``g_lane[0].u_lane/old_q`` to ``g_lane[0].u_lane/ctx_q[159]`` (the
-       pending quotient bits), 64 cells. 343 endpoints fail, all in the
-       lanes.
+     - 131.3
+     - 131.3
+     - ``u_parse/free_slot_o[0]`` to ``u_nullbuf/wr_q[13]``, 43 cells, of
+       which 26 are the buffer chain that ABC built for the loads of
+       ``free_slot_o[0]``. The repair resized 142 cells and added no buffer.
      - ``make synth SYNTH_TOP=qae_pagedec``
    * - ``qae_filter``
      - 561.7
@@ -141,22 +141,22 @@ paths that end at an output port.
      - ``start_i`` to ``sort_ready_o``, 4 cells
      - ``make synth SYNTH_TOP=qae_out``
 
-In qae_pagedec every failing path starts at ``old_q`` of a lane, which
-selects the older context and drives several thousand loads. ABC buffered
-that net as a chain of 27 buffers (1,330 ps), and the path then runs through
-the tap select and the three Rice steps (800 ps). The 24 ``pend`` endpoints
-of ``ctx_q`` then take the one-hot to binary decode of the quotient sum,
-which was mapped as a chain of eight OR gates (500 ps), and the 319
-``taps_q`` endpoints take the one-hot select of the next taps.
+Before the lane change below, qae_pagedec missed the clock by 230.2 ps at
+343 endpoints, all in the lanes. Every failing path started at ``old_q`` of
+a lane, which selects the older context and drives several thousand loads.
+ABC buffered that net as a chain of 27 buffers (1,330 ps), and the path then
+ran through the tap select and the three Rice steps (800 ps). The 24
+``pend`` endpoints of ``ctx_q`` then took the one-hot to binary decode of
+the quotient sum, which was mapped as a chain of eight OR gates (500 ps),
+and the 319 ``taps_q`` endpoints took the one-hot select of the next taps.
 
-The lane has since been changed in two places, with the same behaviour in
-every cycle. The Rice tap select and the first-group flag take their own
-copy of ``old_q``, kept inverted so that synthesis does not merge it back,
-and the one-hot to binary decode is written as one OR tree per result bit.
-The unit tests of qae_pagedec and qae_spill (which holds four lanes) pass
-with the same rates as before. The lane alone was synthesized before and
-after the change, and the qae_pagedec and engine figures on this page are
-still those of the lane before it:
+The lane was changed in two places, with the same behaviour in every cycle.
+The Rice tap select and the first-group flag take their own copy of
+``old_q``, kept inverted so that synthesis does not merge it back, and the
+one-hot to binary decode is written as one OR tree per result bit. The unit
+tests of qae_pagedec and qae_spill (which holds four lanes) pass with the
+same rates as before. The lane alone was synthesized before and after the
+change:
 
 .. list-table::
    :header-rows: 1
@@ -174,6 +174,14 @@ still those of the lane before it:
      - +991.3
      - 0
      - ``old_q`` to ``win_q``, 60 cells
+
+Then qae_pagedec was synthesized again, which gives its row above. Its
+worst path now leaves the lanes, and the worst endpoint that starts in a
+lane has 448.1 ps. The unit has 1,222,155 instances in 142,884.5 µm², of
+which 134 are RAM macros (26 ``fakeregfile_128x64`` and 108
+``fakeregfile_32x46``, 18,334.9 µm²). That leaves 1,222,021 standard cells
+in 124,549.6 µm², and 47,675 of them are flops. The engine figures below
+are still those of the lane before the change.
 
 The engine
 ----------
