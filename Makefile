@@ -17,7 +17,7 @@ FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=
             QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 FLOW = $(SYNTH_WRAP) $(FLOW_MAKE)
 
-.PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-one synth-check synth-stat pnr \
+.PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-one synth-check synth-stat pnr pnr-one gate-reset \
         mutants mutants-all mutants-prove clean
 
 lint:
@@ -151,9 +151,36 @@ synth-stat:
 	  hierarchy -top qae_top; blackbox fakeram* fakeregfile* ICGx1*; proc; opt_clean; \
 	  tee -q -o build/synth/stat.txt stat -width"
 
+# Layout at the reduced size, outside CI. The reduced engine is past the
+# 40,000 cells up to which a block is placed whole, so every unit of PNR_TOP is
+# taken alone through the flow with syn/config_reduced.mk and the one SDC, one
+# after another, and syn/check_pnr.py fails a unit that is not routed clean
+# or has negative slack at either corner. Results go to build/pnr/<unit>.
+PNR_TOP ?= $(SYNTH_PARTS_qae_top)
+NUM_CORES ?= 2
+PNR_WORK = $(CURDIR)/build/pnr/$(PNR_TOP)
+
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	$(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config_reduced.mk WORK_HOME=$(CURDIR)/build/pnr
+	@status=0; for unit in $(PNR_TOP); do \
+	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$unit || status=1; \
+	done; exit $$status
+
+pnr-one:
+	$(SYNTH_WRAP) $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(PNR_TOP) \
+	  SYNTH_FLIST=$(call synth_flist,$(PNR_TOP)) QAE_ROOT=$(CURDIR) TMPDIR=/tmp \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config_reduced.mk WORK_HOME=$(PNR_WORK) \
+	  NUM_CORES=$(NUM_CORES) finish
+	$(PYTHON) syn/check_pnr.py $(PNR_WORK)
+
+# Reset of a unit's routed netlist in Icarus from unknown state, after make pnr
+GATE_TOP ?= qae_grace_emit
+GATE_NETLIST ?= build/pnr/$(GATE_TOP)/results/asap7/qae_reduced/base/6_final.v
+
+gate-reset:
+	@test -n "$(FLOW_HOME)" || { echo "gate-reset: FLOW_HOME is not set"; exit 1; }
+	$(PYTHON) syn/gate_reset.py --top $(GATE_TOP) --netlist $(GATE_NETLIST) \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --work build/gate/$(GATE_TOP)
 
 clean:
 	rm -rf build
