@@ -332,3 +332,87 @@ about four fifths of it. The reasons are in the RTL:
    * - ``qae_filter_pack``
      - Row-wide compaction multiplexers and three carried rows of a full
        row each (about 13 Kbit of flops).
+
+Layout
+------
+
+``make pnr`` takes the engine through the OpenROAD flow (floorplan,
+placement, clock tree, global and detailed routing) at the reduced table
+and run-buffer sizes. The reduced engine is far past the 40,000 cells up to
+which we place a block whole (qae_keynorm alone maps to 44,816 cells at
+the reduced size with the flow's speed script), so it is placed unit by
+unit. Every unit comes from the same config (``syn/config_reduced.mk``) and
+the same SDC:
+
+.. code-block:: text
+
+   make pnr FLOW_HOME=<flow>                            # every unit of qae_top, one after another
+   make pnr PNR_TOP=qae_grace_emit FLOW_HOME=<flow>     # one unit
+
+Each unit is mapped with the area script, like the full size, and placed at
+40% core utilization with a placement density of 0.55. Setup and hold are
+checked at two corners, the slow one (``WC``) and the fast one (``BC``).
+Every port except the clock has a maximum delay of 30% of the period
+(834 ps) and a minimum delay of 5% (139 ps), so hold is checked against a
+neighbour that launches early. After the flow's final report, which extracts parasitics from the routed
+wires, ``syn/pnr_report.tcl`` writes the cell counts, the unrouted signal
+nets and the worst setup and hold slack of each corner into
+``6_signoff.rpt``. ``syn/check_pnr.py`` then fails the unit if that report
+or one of its lines is missing, if a signal net has no wire, if the router
+left a DRC violation, or if the worst setup or hold slack is negative at
+either corner. It also prints the run time summed over the stage logs.
+
+Results go to ``build/pnr/<unit>``.
+
+No unit has been through the whole layout yet, so ``make pnr`` has not
+passed. qae_grace_emit, the smallest unit, was run first on two cores of a
+machine shared with other builds, and the figures below are what it reached.
+The slack there is the flow's worst over both corners, with parasitics
+estimated from the global routes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - qae_grace_emit
+     - Value
+   * - Cells after synthesis
+     - 14,296 (1,860 µm²)
+   * - Standard cells after the clock tree, with 217 hold buffers
+     - 16,128 (2,023.1 µm²)
+   * - Worst setup slack after global routing
+     - 723.9 ps
+   * - Worst hold slack after global routing
+     - 14.7 ps
+   * - Global routing
+     - 16,220 nets routed, no antenna violation
+   * - Detailed routing
+     - not finished
+
+The stages up to global routing took 27 minutes, 16.5 of them in the
+global routing step, whose routing itself took 6 seconds. The first detailed routing run was ended by the
+machine running out of memory, at 4.5 GB and 90% of its first pass with
+1,019 violations still open, which later passes would work on. A second run
+was still in its first pass when these figures were taken. qae_keynorm was
+started once and stopped after its floorplan. It mapped to 44,816 cells with
+the flow's default (speed) script, before the area script was chosen for
+layout. qae_filter, qae_out, qae_bloom and the larger units have not been
+placed.
+
+Reset of the gate netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-reset GATE_TOP=<unit> FLOW_HOME=<flow>`` simulates the routed
+netlist of a unit (``6_final.v`` of its layout run, or the netlist named by
+``GATE_NETLIST``) in Icarus with the platform's cell models, starting with
+every flop unknown. Reset is asserted for four cycles with every input low
+and then released between two clock edges. Every control output (a port
+named with valid, ready, done, busy, idle or irq) must be known in the last
+cycle of reset and in each of the 16 cycles after it. With reset held
+inactive from the start, the same bench reports every control output of
+qae_grace_emit as unknown, which shows that the check can fail.
+
+The routed netlist of qae_grace_emit does not exist yet, so the check was
+run on its synthesized netlist of the layout run (``GATE_NETLIST`` set to
+``1_2_yosys.v``). It passed, with ``key_ready_o``, ``hash_ready_o``,
+``res_valid_o`` and ``idle_o`` known from the last cycle of reset on.
