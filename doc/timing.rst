@@ -354,10 +354,10 @@ Each unit is mapped with the area script, like the full size, and placed at
 checked at two corners, the slow one (``WC``) and the fast one (``BC``).
 Every port except the clock has a maximum delay of 30% of the period
 (834 ps) and a minimum delay of 5% (139 ps), so hold is checked against a
-neighbour that launches early. After the flow's final report, which extracts parasitics from the routed
-wires, ``syn/pnr_report.tcl`` writes the cell counts, the unrouted signal
-nets and the worst setup and hold slack of each corner into
-``6_signoff.rpt``. ``syn/check_pnr.py`` then fails the unit if that report
+neighbour that launches early. After the flow's final report, which
+extracts parasitics from the routed wires, ``syn/pnr_report.tcl`` writes the
+cell counts, the unrouted signal nets and the worst setup and hold slack of
+each corner into ``6_signoff.rpt``. ``syn/check_pnr.py`` then fails the unit if that report
 or one of its lines is missing, if a signal net has no wire, if the router
 left a DRC violation, or if the worst setup or hold slack is negative at
 either corner. It also prints the run time summed over the stage logs.
