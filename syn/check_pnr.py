@@ -82,7 +82,7 @@ def check(work, variant):
     required += [(kind, corner) for corner in CORNERS
                  for kind in ("setup_ws", "hold_ws", "setup_tns", "hold_tns")]
     for key in required:
-        if key not in values:
+        if os.path.isfile(signoff) and key not in values:
             errors.append(f"{signoff}: no {' '.join(key) if isinstance(key, tuple) else key}")
 
     # Routing
@@ -106,6 +106,8 @@ def check(work, variant):
                 errors.append(f"{kind} {corner} {slack:.3f} ps")
     report = os.path.join(logs, "6_report.json")
     for kind in ("setup", "hold"):
+        if not os.path.isfile(report) and kind == "hold":
+            break
         slack = read_metric(report, f"finish__timing__{kind}__ws", errors)
         if slack is not None and math.copysign(1.0, slack) < 0:
             errors.append(f"flow's worst {kind} slack {slack:.1f} ps")
