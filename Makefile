@@ -17,7 +17,7 @@ FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=
             QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 FLOW = $(SYNTH_WRAP) $(FLOW_MAKE)
 
-.PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-one synth-check synth-stat pnr \
+.PHONY: lint elab elab-long cases test test-long perf coverage formal formal-faults synth synth-one synth-check synth-stat pnr \
         mutants mutants-all mutants-prove clean
 
 lint:
@@ -43,6 +43,11 @@ test-long: cases
 
 perf: cases
 	$(PYTHON) scripts/run_tests.py --filter '^perf_'
+
+# The tests again in builds with line, branch and cover point coverage, merged
+# into build/coverage/summary.txt per RTL unit
+coverage: cases
+	$(PYTHON) scripts/run_tests.py --coverage $(if $(TESTS),--filter '$(TESTS)')
 
 # SymbiYosys proofs at small sizes, and each proof against its planted fault
 formal:

@@ -11,6 +11,7 @@ import resource
 import shutil
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 import zlib
@@ -19,15 +20,19 @@ import flist
 
 TEST_DIR = "build/test"
 LOG_DIR = os.path.join(TEST_DIR, "logs")
+COVERAGE_DIR = "build/coverage"
+COVERAGE = False
 DEFAULT_TIMEOUT = 300
 VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--x-assign", "unique",
              "--x-initial", "unique", "--timescale", "1ns/1ps"]
 # A generated file whose coroutines are larger than this is compiled without optimization
 COROUTINE_LIMIT = 256 * 1024
 COROUTINE_START = re.compile(r"^VlCoroutine \S+\(.*\{$")
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 WAIVERS = ["rtl/lint_waivers.vlt", "dv/tb_waivers.vlt"]
 PERF_LINE = re.compile(r"^PERF\s+(\S+)\s+(\S+)\s+target\s+(>=|<=|>|<|==)\s+(\S+)\s*$")
 SIMULATOR_LINE = re.compile(r"^- (\S+:\d+: Verilog \$finish|S i m u l a t i o n|Verilator:)")
+CYCLES_LINE = re.compile(r"^\S+: (\d+) cycles\b")
 
 
 class Test:
@@ -42,6 +47,8 @@ class Test:
         self.status = None
         self.detail = ""
         self.seconds = 0.0
+        self.cpu = 0.0
+        self.cycles = 0
         self.perf = []
 
 
@@ -92,7 +99,8 @@ def build_dirs(tests):
     """One build per top and file list contents, so lists that say the same share a build.
 
     Returns the build directory of every (file list, top) pair of the tests. A build is
-    named by its top, and also by its first file list where a top has several builds.
+    named by its top. Where a top has several builds, the one with the shortest list keeps
+    that name and the others add the name of their first file list.
     """
     contents = {}
     for test in tests:
@@ -103,13 +111,13 @@ def build_dirs(tests):
     first = {}
     for key in sorted(contents, key=natural_key):
         first.setdefault(contents[key], key)
-    builds_of_top = {}
-    for filelist, top in first.values():
-        builds_of_top[top] = builds_of_top.get(top, 0) + 1
+    plain = {}
+    for content in sorted(first, key=lambda content: len(content[1])):
+        plain.setdefault(content[0], content)
     dirs = {}
     for key, content in contents.items():
         filelist, top = first[content]
-        if builds_of_top[top] == 1:
+        if plain[top] == content:
             dirs[key] = os.path.join(TEST_DIR, top)
         else:
             stem = os.path.splitext(os.path.basename(filelist))[0]
@@ -225,6 +233,32 @@ class PriorityPool:
         os.unlink(self.path)
 
 
+def run_timed(command, stdout, stderr, timeout=None, env=None):
+    """Runs a command to its end and returns (exit code or None on a time-out, CPU seconds).
+
+    The CPU time is that of the command and every process it waited for, so a make run
+    counts its compile jobs. The output goes to open files, because a pipe read by
+    communicate() would reap the process before its usage can be read.
+    """
+    process = subprocess.Popen(command, stdout=stdout, stderr=stderr, stdin=subprocess.DEVNULL,
+                               env=env)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    code = None if expired.is_set() else process.returncode
+    return code, usage.ru_utime + usage.ru_stime
+
+
 def coroutine_bytes(path):
     """Bytes of the coroutine bodies that a generated C++ file defines."""
     total = 0
@@ -263,8 +297,9 @@ def demote_coroutines(directory, prefix):
         lines += [f"VM_CLASSES_FAST := $(filter-out {names},$(VM_CLASSES_FAST))",
                   f"VM_CLASSES_SLOW := {names} $(VM_CLASSES_SLOW)"]
     if shutil.which("ccache"):
-        # The run-time library is the same in every build, so only it goes through ccache
-        lines.append("$(addsuffix .o,$(VM_GLOBAL_FAST) $(VM_GLOBAL_SLOW)): OBJCACHE = ccache")
+        # The run-time library is the same in every build, and a model whose sources did
+        # not change comes out of Verilator the same, so both are taken from the cache
+        lines.append("OBJCACHE = ccache")
     if lines:
         with open(os.path.join(directory, prefix + "_classes.mk"), "a") as handle:
             handle.write("\n# Added by scripts/run_tests.py\n" + "\n".join(lines) + "\n")
@@ -294,16 +329,16 @@ def cpp_bytes(directory):
     return sum(os.path.getsize(path) for path in glob.glob(os.path.join(directory, "*.cpp")))
 
 
-def build(key, directory, jobserver, first=False):
+def build(key, directory, jobserver, options, first=False):
     """Verilates one build and compiles it in the shared slots.
 
-    Returns (key, error, figures) with the verilate and compile wall times and the size of
-    the generated C++.
+    Returns (key, error, figures) with the verilate and compile wall times, the CPU time
+    of both and the size of the generated C++.
     """
     filelist, top = key
     prefix = "V" + top
     log_path = os.path.join(LOG_DIR, "build_" + os.path.basename(directory) + ".log")
-    figures = {"verilate": 0.0, "compile": 0.0, "cpp": 0, "slow": 0}
+    figures = {"verilate": 0.0, "compile": 0.0, "cpu": 0.0, "cpp": 0, "slow": 0}
     _, _, _, missing = flist.parse(filelist)
     if missing:
         with open(log_path, "w") as log:
@@ -312,22 +347,23 @@ def build(key, directory, jobserver, first=False):
     # With a job count, Verilator would also merge the C++ files into that many
     # groups, which serializes the compile, so grouping is turned off.
     # Verilator runs a few of its passes in threads, and takes one slot for them all
-    verilate_jobs = max(1, (os.cpu_count() or 1) // 2)
-    command = VERILATOR + ["-j", str(verilate_jobs), "--output-groups", "0", "--top-module", top,
-                           "-Mdir", directory] + WAIVERS + ["-f", filelist]
+    verilate_jobs = max(1, cpu_count() // 2)
+    command = VERILATOR + options + ["-j", str(verilate_jobs), "--output-groups", "0",
+                                     "--top-module", top, "-Mdir", directory]
+    command += WAIVERS + ["-f", filelist]
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
         token = jobserver.acquire()
         start = time.monotonic()
         try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL)
+            code, cpu = run_timed(command, log, subprocess.STDOUT)
         finally:
             jobserver.release(token)
         figures["verilate"] = time.monotonic() - start
-        if result.returncode != 0:
-            return key, f"verilator exit {result.returncode}, see {log_path}", figures
+        figures["cpu"] += cpu
+        if code != 0:
+            return key, f"verilator exit {code}, see {log_path}", figures
         figures["cpp"] = cpp_bytes(directory)
 
         heavy = demote_coroutines(directory, prefix)
@@ -350,19 +386,19 @@ def build(key, directory, jobserver, first=False):
             # file while the fast header compiles, and the largest files start last.
             with open(os.path.join(directory, prefix + "_classes.mk")) as handle:
                 if "VM_PARALLEL_BUILDS = 1" in handle.read():
-                    subprocess.run(["make", "-C", directory, "-f", prefix + ".mk",
-                                    prefix + "__pch.h.fast.gch", prefix + "__pch.h.slow.gch"],
-                                   stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, env=env)
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, env=env)
+                    _, cpu = run_timed(["make", "-C", directory, "-f", prefix + ".mk",
+                                        prefix + "__pch.h.fast.gch", prefix + "__pch.h.slow.gch"],
+                                       log, subprocess.STDOUT, env=env)
+                    figures["cpu"] += cpu
+            code, cpu = run_timed(command, log, subprocess.STDOUT, env=env)
+            figures["cpu"] += cpu
         finally:
             if pool:
                 pool.close()
             jobserver.release(token)
         figures["compile"] = time.monotonic() - start
-    if result.returncode != 0:
-        return key, f"make exit {result.returncode}, see {log_path}", figures
+    if code != 0:
+        return key, f"make exit {code}, see {log_path}", figures
     return key, None, figures
 
 
@@ -399,24 +435,25 @@ def run_next(ready, jobserver):
 def run(test, executable):
     command = [executable, "+verilator+rand+reset+2", f"+verilator+seed+{seed_of(test.name)}"]
     command += test.plusargs
+    if COVERAGE:
+        command.append(f"+verilator+coverage+file+{coverage_file(test)}")
+    log_path = os.path.join(LOG_DIR, test.name + ".log")
     start = time.monotonic()
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE,
-                                stdin=subprocess.DEVNULL, text=True, errors="replace",
-                                timeout=test.timeout)
-        stdout, stderr, code = result.stdout, result.stderr, result.returncode
-        timed_out = False
-    except subprocess.TimeoutExpired as expired:
-        stdout = expired.stdout.decode(errors="replace") if expired.stdout else ""
-        stderr = expired.stderr.decode(errors="replace") if expired.stderr else ""
-        code = None
-        timed_out = True
+    with tempfile.TemporaryFile("w+", errors="replace") as out, \
+            tempfile.TemporaryFile("w+", errors="replace") as err:
+        code, test.cpu = run_timed(command, out, err, timeout=test.timeout)
+        out.seek(0)
+        err.seek(0)
+        stdout, stderr = out.read(), err.read()
+    timed_out = code is None
     test.seconds = time.monotonic() - start
-    with open(os.path.join(LOG_DIR, test.name + ".log"), "w") as log:
+    with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n" + stdout + stderr)
 
     lines = [line.rstrip() for line in stdout.splitlines() if line.strip()]
     test.perf = [match.groups() for match in map(PERF_LINE.match, lines) if match]
+    cycles = [int(match.group(1)) for match in map(CYCLES_LINE.match, lines) if match]
+    test.cycles = cycles[-1] if cycles else 0
     lines = [line for line in lines if not SIMULATOR_LINE.match(line)]
     failures = [line for line in lines if line.startswith("TEST FAILED")]
     failures += [line.strip() for line in stderr.splitlines() + lines
@@ -436,6 +473,112 @@ def run(test, executable):
     return test
 
 
+def cpu_count():
+    """Cores this process may run on, which taskset can make fewer than the machine has."""
+    return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 1
+
+
+def coverage_file(test):
+    return os.path.join(COVERAGE_DIR, "data", test.name + ".dat")
+
+
+def coverage_info(data_files, kind, path):
+    """Writes the lcov file of one coverage type of the merged data, or returns an error."""
+    command = ["verilator_coverage", "--filter-type", kind, "--write-info", path] + data_files
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0 or not os.path.isfile(path):
+        return f"verilator_coverage --filter-type {kind} exit {result.returncode}: " + \
+            result.stdout.strip()[-300:]
+    return None
+
+
+def read_info(path):
+    """Per source file, the set of lines with their hit state and the branches likewise."""
+    lines, branches = {}, {}
+    source = None
+    with open(path) as handle:
+        for raw in handle:
+            record, _, value = raw.strip().partition(":")
+            if record == "SF":
+                source = os.path.relpath(value) if os.path.isabs(value) else value
+                lines.setdefault(source, {})
+                branches.setdefault(source, {})
+            elif record == "DA" and source:
+                number, count = value.split(",")[:2]
+                lines[source][number] = lines[source].get(number, False) or int(count) > 0
+            elif record == "BRDA" and source:
+                number, block, branch, count = value.split(",")[:4]
+                hit = count not in ("-", "0")
+                key = (number, block, branch)
+                branches[source][key] = branches[source].get(key, False) or hit
+    return lines, branches
+
+
+def unit_of(source):
+    """The RTL unit of a source file (rtl/hash/x.sv is hash), or None outside rtl/."""
+    parts = source.split(os.sep)
+    if parts[0] != "rtl" or len(parts) < 2:
+        return None
+    return parts[1] if len(parts) > 2 else "top-level files"
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:5.1f}%" if total else "    -"
+
+
+def coverage_summary(tests):
+    """Merges the data of the tests that ran and writes the table of every RTL unit."""
+    data_files = sorted(path for path in (coverage_file(test) for test in tests)
+                        if os.path.isfile(path))
+    missing = [test.name for test in tests if not os.path.isfile(coverage_file(test))]
+    summary_path = os.path.join(COVERAGE_DIR, "summary.txt")
+    if not data_files:
+        return "no coverage data was written"
+    merged = os.path.join(COVERAGE_DIR, "merged.dat")
+    result = subprocess.run(["verilator_coverage", "--write", merged] + data_files,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0:
+        return f"verilator_coverage --write exit {result.returncode}: {result.stdout[-300:]}"
+    infos = {}
+    for kind in ("line", "branch", "user"):
+        path = os.path.join(COVERAGE_DIR, kind + ".info")
+        error = coverage_info([merged], kind, path)
+        if error:
+            return error
+        infos[kind] = read_info(path)
+
+    # A line counts once and a branch or cover point once per source line and name, so
+    # a point is covered when any instance of its module reaches it
+    table = {}
+    for kind, (lines, branches) in infos.items():
+        points = lines if kind == "line" else branches
+        for source, hits in points.items():
+            unit = unit_of(source)
+            if unit is None:
+                continue
+            row = table.setdefault(unit, {"line": [0, 0], "branch": [0, 0], "user": [0, 0]})
+            row[kind][0] += sum(hits.values())
+            row[kind][1] += len(hits)
+    if not table:
+        return "the coverage data holds no point in an RTL file"
+    total = {kind: [sum(row[kind][i] for row in table.values()) for i in (0, 1)]
+             for kind in ("line", "branch", "user")}
+    report = [f"{len(data_files)} tests merged, {len(missing)} without coverage data "
+              "(a test that fails or times out writes none)",
+              "",
+              f"{'unit':18} {'lines':>20} {'branches':>20} {'cover points':>20}"]
+    for unit, row in sorted(table.items()) + [("all RTL", total)]:
+        cells = [f"{percent(*row[kind])} {row[kind][0]:6}/{row[kind][1]:<6}"
+                 for kind in ("line", "branch", "user")]
+        report.append(f"{unit:18} " + " ".join(f"{cell:>20}" for cell in cells))
+    if missing:
+        report += ["", "without coverage data: " + " ".join(missing)]
+    with open(summary_path, "w") as handle:
+        handle.write("\n".join(report) + "\n")
+    print("\n".join(report))
+    return None
+
+
 def meets(value, operator, target):
     value, target = float(value), float(target)
     return {">=": value >= target, "<=": value <= target, ">": value > target,
@@ -448,8 +591,20 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--long", action="store_true",
                         help="run the long tests of dv/**/long_tests.txt, which CI does not run")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover point coverage in build/coverage "
+                             "and write its summary per RTL unit")
+    parser.add_argument("--jobs", type=int, default=cpu_count())
     args = parser.parse_args()
+    global TEST_DIR, LOG_DIR, COVERAGE
+    COVERAGE = args.coverage
+    options = []
+    if COVERAGE:
+        TEST_DIR = os.path.join(COVERAGE_DIR, "test")
+        LOG_DIR = os.path.join(TEST_DIR, "logs")
+        options = COVERAGE_OPTIONS
+        shutil.rmtree(os.path.join(COVERAGE_DIR, "data"), ignore_errors=True)
+        os.makedirs(os.path.join(COVERAGE_DIR, "data"))
 
     tests = discover("long_tests.txt" if args.long else "tests.txt")
     if args.filter:
@@ -468,23 +623,31 @@ def main():
     # Builds, largest first, and each build's tests as soon as it is done, longest
     # first. Verilator runs, compile jobs and test runs all take their slot from one
     # jobserver, so the CPU count holds across builds.
-    dirs = build_dirs(tests)
+    # Directories are named from every listed test, so a filtered run never puts one
+    # build into the directory of another
+    named = build_dirs(discover("tests.txt") + discover("long_tests.txt"))
+    dirs = {(test.filelist, test.top): named[(test.filelist, test.top)] for test in tests}
     keys_of = {}
     for key in sorted(dirs, key=natural_key):
         keys_of.setdefault(dirs[key], []).append(key)
     tests_of = {directory: [test for test in tests if dirs[(test.filelist, test.top)] == directory]
                 for directory in keys_of}
-    order = sorted(((keys_of[directory][0], directory) for directory in keys_of),
-                   key=lambda item: (-source_bytes(item[0][0]), -len(tests_of[item[1]])))
     durations = last_durations()
-    cpus = os.cpu_count() or 1
+
+    def longest(directory):
+        return max(durations.get(test.name, test.timeout) for test in tests_of[directory])
+
+    order = sorted(((keys_of[directory][0], directory) for directory in keys_of),
+                   key=lambda item: (-source_bytes(item[0][0]), -longest(item[1]),
+                                     -len(tests_of[item[1]])))
+    cpus = cpu_count()
     started = time.monotonic()
     jobserver = Jobserver(max(1, args.jobs))
     ready = ReadyTests()
     build_table = []
     with concurrent.futures.ThreadPoolExecutor(max(1, min(len(keys_of), cpus // 2))) as builders, \
             concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as runners:
-        builds = [builders.submit(build, *item, jobserver, index == 0)
+        builds = [builders.submit(build, *item, jobserver, options, index == 0)
                   for index, item in enumerate(order)]
         runs = []
         for done in concurrent.futures.as_completed(builds):
@@ -500,7 +663,7 @@ def main():
                 continue
             print(f"BUILT {key[1]} ({key[0]}): verilated in {figures['verilate']:.0f} s, "
                   f"{figures['cpp'] / 1e6:.1f} MB of C++ ({figures['slow'] / 1e6:.1f} MB at -O0) "
-                  f"compiled in {figures['compile']:.0f} s", flush=True)
+                  f"compiled in {figures['compile']:.0f} s, {figures['cpu']:.0f} s CPU", flush=True)
             executable = os.path.join(dirs[key], "V" + key[1])
             for test in mine:
                 ready.add(test, executable, durations.get(test.name, test.timeout))
@@ -508,13 +671,16 @@ def main():
         for future in concurrent.futures.as_completed(runs):
             test = future.result()
             detail = f": {test.detail}" if test.detail else ""
-            print(f"{test.status:15} {test.name} ({test.seconds:.1f} s){detail}", flush=True)
+            speed = f", {test.cycles / test.cpu:.0f} cycles/s" if test.cycles and test.cpu else ""
+            print(f"{test.status:15} {test.name} ({test.seconds:.1f} s{speed}){detail}", flush=True)
 
     with open(os.path.join(TEST_DIR, "builds.tsv"), "w") as handle:
-        handle.write("top\tfile list\tverilate s\tC++ bytes\tC++ bytes at -O0\tcompile s\terror\n")
+        handle.write("top\tfile list\tverilate s\tC++ bytes\tC++ bytes at -O0\tcompile s\t"
+                     "CPU s\terror\n")
         for (filelist, top), error, figures in build_table:
             handle.write(f"{top}\t{filelist}\t{figures['verilate']:.1f}\t{figures['cpp']}\t"
-                         f"{figures['slow']}\t{figures['compile']:.1f}\t{error or ''}\n")
+                         f"{figures['slow']}\t{figures['compile']:.1f}\t{figures['cpu']:.0f}\t"
+                         f"{error or ''}\n")
 
     # Figures
     figures = [(test.name, perf) for test in tests for perf in test.perf]
@@ -528,7 +694,8 @@ def main():
 
     with open(os.path.join(TEST_DIR, "results.tsv"), "w") as handle:
         for test in tests:
-            handle.write(f"{test.name}\t{test.status}\t{test.seconds:.1f}\t{test.detail}\n")
+            handle.write(f"{test.name}\t{test.status}\t{test.seconds:.1f}\t{test.detail}\t"
+                         f"{test.cpu:.1f}\t{test.cycles}\t{test.filelist}\n")
 
     known = [test for test in tests if test.status in ("KNOWN-FAIL", "UNEXPECTED-PASS")]
     if known:
@@ -542,8 +709,16 @@ def main():
     unexpected = [test for test in tests if test.status in ("FAIL", "BUILD-ERROR")]
     # CPU time of every build and test, to compare runs on a shared machine
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    build_cpu = sum(figures["cpu"] for _, _, figures in build_table)
+    test_cpu = sum(test.cpu for test in tests)
     print(f"{time.monotonic() - started:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU "
+          f"({build_cpu:.0f} s in builds, {test_cpu:.0f} s in tests) with {args.jobs} jobs "
           f"on {cpus} cores, load average {os.getloadavg()[0]:.1f} at the end")
+    if COVERAGE:
+        error = coverage_summary(tests)
+        if error:
+            print(f"coverage: {error}")
+            unexpected.append(error)
     if known_failed:
         print(f"{known_failed} known failures, listed above")
     print(f"{passed} passed, {failed} failed")
