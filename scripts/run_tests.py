@@ -28,7 +28,11 @@ VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--x-assign
 # A generated file whose coroutines are larger than this is compiled without optimization
 COROUTINE_LIMIT = 256 * 1024
 COROUTINE_START = re.compile(r"^VlCoroutine \S+\(.*\{$")
-COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+# Coverage counters give functions a side effect and split combinational blocks, so
+# two warnings appear that the plain builds do not raise. SIDEEFFECT is on the functions
+# inside $stable() of the memory model's handshake assertions, where a counter may count
+# twice, and UNOPTFLAT on the page decode lane sums, which only evaluate more slowly.
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user", "-Wno-SIDEEFFECT", "-Wno-UNOPTFLAT"]
 WAIVERS = ["rtl/lint_waivers.vlt", "dv/tb_waivers.vlt"]
 PERF_LINE = re.compile(r"^PERF\s+(\S+)\s+(\S+)\s+target\s+(>=|<=|>|<|==)\s+(\S+)\s*$")
 SIMULATOR_LINE = re.compile(r"^- (\S+:\d+: Verilog \$finish|S i m u l a t i o n|Verilator:)")
@@ -637,9 +641,11 @@ def main():
     def longest(directory):
         return max(durations.get(test.name, test.timeout) for test in tests_of[directory])
 
+    # Of two builds with the same sources and equally long tests, the one with fewer
+    # tests goes first, because it exists for its long tests (the full-size engine)
     order = sorted(((keys_of[directory][0], directory) for directory in keys_of),
                    key=lambda item: (-source_bytes(item[0][0]), -longest(item[1]),
-                                     -len(tests_of[item[1]])))
+                                     len(tests_of[item[1]])))
     cpus = cpu_count()
     started = time.monotonic()
     jobserver = Jobserver(max(1, args.jobs))
