@@ -90,17 +90,34 @@ make test      # every self-checking test, with assertions on
 make lint      # Verilator -Wall and slang on each shipped build
 make elab      # Yosys elaboration: latches, loops, undriven and multiply driven nets
 make perf      # the performance tests alone
+make coverage  # the tests again with line, branch and cover point coverage (not in CI)
 make test-long # tests too long for CI (dv/top/long/long_tests.txt)
 make elab-long # elaboration of the builds too large for CI (rtl/elab_long.txt)
 ```
 
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
-Python 3 with NumPy. `.ci/run` runs lint, elab, the unit mutant rows (`make mutants-ci`) and
-test from a fresh clone, with lint, elab and the mutants beside the test
-builds. The 500,000-row sort runs only under
-`make test-long`, on a developer machine, because it takes about 11 minutes
-(`sort_large` passed in 668 s, 563,448 cycles). The 100,000-row grace join
-(`join_grace_large`, 249 s) runs in CI.
+Python 3 with NumPy. `.ci/run` runs elab, lint, the unit mutant rows
+(`make mutants-ci`) and test from a fresh clone. Elab, lint and the mutant
+rows run one after another beside the test builds, because each of them is
+parallel inside and running them at once only raises the memory peak. The
+500,000-row sort runs only under `make test-long`, on a developer machine,
+because it takes about 11 minutes (`sort_large` passed in 668 s, 563,448
+cycles). The 100,000-row grace join (`join_grace_large`, 249 s) runs in CI.
+
+`dv/top/tb_qae_top_reduced.f` builds the engine testbench at the reduced
+sizes of `qae_pkg` (2,048 table entries, 1,024-record runs, an 8-way merge
+tree, a 16 Kbit Bloom filter and 16 read slots). No test list names it yet,
+because no top-level test has been run on it so far. A test moves there by
+naming that list in place of its group list. All top-level tests fit those
+sizes except the performance tests, `join_single_key_chain`,
+`join_every_key_twice_full`, `join_last_insert_full`, `join_grace_hot`
+(32,768 rows of one key), `join_grace_large`, `join_random_large` and
+`join_long_bitmap` (build sides larger than the reduced table), `sort_fan_in`
+(the 64-way tree) and `sort_large`. The reduced model is still 115 MB of C++
+against 143 MB for the full one, because the spill coder, qae_rungen and the
+page decoder do not shrink with the size set. It therefore pays off only if
+the tests moved there save more simulation time together than it takes to
+compile.
 
 Verilator inlines a module task into the initial block that calls it, so a
 testbench with many tests ends in one C++ coroutine of several megabytes, and
@@ -112,19 +129,56 @@ generated file holding more than 256 KB of coroutine at -O0, as Verilator does
 its slow-path files, while the RTL logic stays at -Os.
 
 The Verilator runs, every compile job and the test runs share the cores
-through one make jobserver. The largest build compiles its biggest files
-first, and it takes each jobserver slot that comes free until its compile
-ends, because the longest tests wait for it. Long tests start first, and the
-Verilator run-time library is built once through ccache, which `.ci/run`
-installs.
+through one make jobserver with one slot per core that the run may use, so
+`taskset -c 0,1 make test` runs two jobs. The largest build compiles its
+biggest files first, and it takes each jobserver slot that comes free until
+its compile ends, because the longest tests wait for it. Long tests start
+first. All objects go through ccache (which `.ci/run` installs) in
+`build/ccache`, so a second run over unchanged sources compiles nothing.
+`build/test/builds.tsv` gives the verilate time, C++ size, compile time and
+CPU time of each build, and `build/test/results.tsv` the wall and CPU time,
+cycles and build of each test. The run ends with its wall time and its CPU
+time in builds and in tests.
 
 `tb_cmd` and `tb_qae_axi` are still built per group of tests. A group is one
 bit of the `QAE_TEST_GROUPS` define, and `tests.txt` names the list of each
 test's group (for example `dv/unit/cmd/tb_cmd_group1.f`). Lists with the same
 contents share one build, so every group list of `tb_qae_top`, which names the
-full list, leads to the same single build. A test whose group is not compiled
-in fails. `build/test/builds.tsv` gives the verilate time, C++ size and
-compile time of every build.
+full list, leads to the same full build. A test whose group is not compiled
+in fails.
+
+`make coverage` builds the test builds again in `build/coverage` with
+Verilator's line coverage (`--coverage-line`, which also gives the branch
+points of each `if` and `case`) and the cover points of the RTL and the
+testbench (`--coverage-user`), runs the tests, merges their data with
+`verilator_coverage` and writes the line, branch and cover point figures of
+each RTL unit (the folders of `rtl/`, testbench files left out) to
+`build/coverage/summary.txt`. A line counts once, and a branch or cover point
+once per source line and name, so a point in a module with many instances is
+covered when any instance reaches it. A test that fails writes no data and is
+named in the summary. `TESTS` selects tests as for `make test`.
+
+`make coverage` is not in CI yet. It has been run only over the unit tests of
+the library and of four small units, with the figures below, and never over
+the whole suite, so it is not yet known whether the RTL meets 90% of lines and
+branches. Verilator counts one line per statement block, so the totals are
+small.
+
+| Unit | Lines | Branches | Cover points |
+| --- | --- | --- | --- |
+| rtl/lib | 100.0% (67 of 67) | 100.0% (44 of 44) | 100.0% (5 of 5) |
+| qae_bloom | 100.0% (89 of 89) | 100.0% (26 of 26) | none in the RTL |
+| qae_filter | 94.6% (140 of 148) | 100.0% (36 of 36) | none in the RTL |
+| qae_keynorm | 100.0% (81 of 81) | 100.0% (44 of 44) | none in the RTL |
+| qae_out | 95.9% (139 of 145) | 98.2% (56 of 57) | none in the RTL |
+
+The coverage builds are a second set of builds, and the engine builds alone
+already take most of the CI time. On the library testbench the counters made
+the C++ 40% larger (4.1 to 5.8 MB) and the tests 11% slower, so once coverage
+joins CI it is cheaper to collect it from the test builds themselves than to
+build everything twice. The engine has not been built with coverage yet. Its
+first attempt stopped on two warnings that only the counters raise, which the
+coverage builds now waive (see `scripts/run_tests.py`).
 
 `make synth` (full size, or one unit with `SYNTH_TOP`) and `make pnr`
 (reduced size) need the OpenROAD flow in `FLOW_HOME` and run outside CI.
@@ -192,7 +246,7 @@ path, as the architecture notes.
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | `hash2` of the key record is a CRC-32C of the same bytes with another seed, which is the first hash XOR a constant and adds no independent bits. The Bloom filter does not use it. | not yet replaced by an independent hash |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone took 23 minutes 48 seconds on 8 cores with nothing else running (test run 1,414 s wall, 9,954 s CPU), against the ten-minute aim, with lint (21 builds), elab (20 builds) and the CI mutant rows clean and 335 tests passed, 0 failed and 3 known failures. `tb_qae_top` is now one build (143.2 MB of C++, verilated in 145 s and compiled in 402 s), and most top-level tests run in seconds to a few minutes, so the run is spent in the builds of 23 testbenches and in the longest tests (`join_grace_hot` 714 s, `perf_merge_rate` 551 s, `join_grace_large` 274 s). | the RTL model is compiled into several large unit testbenches as well as the top level, and the engine simulates at about 800 to 1,100 cycles per second because every rising edge evaluates the whole model |
+| `.ci/run` from a clean clone took 23 minutes 48 seconds on 8 cores with nothing else running (test run 1,414 s wall, 9,954 s CPU), against the ten-minute aim, with lint (21 builds), elab (20 builds) and the CI mutant rows clean and 335 tests passed, 0 failed and 3 known failures. `tb_qae_top` is now one build (143.2 MB of C++, verilated in 145 s and compiled in 402 s), and most top-level tests run in seconds to a few minutes, so the run is spent in the builds of 23 testbenches and in the longest tests (`join_grace_hot` 714 s, `perf_merge_rate` 551 s, `join_grace_large` 274 s). The engine simulates at 740 to 880 cycles per second (`sort_runs` 739, `join_random_1` 869, `sys_wrr` 877). A profile of `join_grace_2x` puts 28% of the simulation time in the 63 merge nodes and 16% more in qae_rungen and the rest of the sort pass, although the sort path is idle during a join, and 12% in the spill decoder. At -Os, g++ spent more than 780 s of CPU on one generated function of 2.6 MB, which -O1 compiled in 37 s and which `--output-split-cfuncs 3000` cut into pieces that compiled at -Os in 34 s. Neither option has been tried on a whole build. A clean-clone run of this version on four cores beside other jobs (load average 20 to 30) did not finish in the time available. | the RTL model is compiled into several large unit testbenches as well as the top level, every rising edge evaluates the whole model including idle units, and g++ at -Os is very slow on a few of the largest generated functions |
 | `make pnr` has not been run on `qae_top`. | synthesis comes first |
 | Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
 | `make mutants-ci` runs in CI for the rows of qae_filter, qae_keynorm, qae_bloom and qae_out (152 s in the last clean-clone run). The rows of qae_hash, qae_pagedec, qae_cmd, qae_axi, qae_part, qae_spill and qae_merge were run with `make mutants` outside CI, and the rows of qae_hash, qae_merge, qae_part and qae_spill were run again after this release's rework of those units, each killed by its unit test. M029 (qae_pagedec) and M011 (qae_cmd) survive and are neither killed nor proved equivalent yet, M008 (qae_cmd) has not finished a run, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only (`doc/mutants.rst`). The table has no rows of qae_rungen and qae_sort. | the survivors need a new qae_cmd test and a proof across two qae_pagedec modules, and the cmd and axi testbenches are large builds |
