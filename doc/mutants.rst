@@ -51,7 +51,9 @@ swapped, ``&&`` and ``||`` swapped, ``+`` and ``-`` swapped, ``<`` made ``<=``,
 (``x_q <= x_d`` made ``x_q <= x_q``). The script keeps the operators that
 change the line and chooses one of them with the same seed.
 
-The script only appends rows. It writes ``-`` as the catching test, which is
+The units to draw from are given with ``--units`` and the number of rows with
+``--count``, and ``--files`` narrows a draw to some files of those units. The
+script only appends rows. It writes ``-`` as the catching test, which is
 filled in from the first run of the row against every unit test of its unit.
 
 Running
@@ -134,7 +136,11 @@ Rules
 
 * The first draw holds 30 rows, and half of them are in control logic. A
   second draw of ten rows covers qae_filter, qae_bloom, qae_spill, qae_part
-  and qae_merge, which were built after the first. Row M004 has left the
+  and qae_merge, which were built after the first. A third draw of six rows
+  (M041 to M046) covers qae_rungen, qae_sort and the grace emitter
+  (``rtl/top/qae_grace_emit.sv``), which came later still. It left out the
+  level buffer of qae_rungen, whose lines were about to move with the merge
+  window rework, and shuf picked no line of the grace emitter. Row M004 has left the
   table because the line of qae_out it named was rewritten when qae_out
   gained its sort port, and row M019 left it because its copy of qae_out
   does not build.

@@ -164,6 +164,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30, help="rows to add, half in control logic")
     parser.add_argument("--units", help="comma-separated units to draw from (default: all)")
+    parser.add_argument("--files", help="comma-separated RTL files to keep within the units")
     parser.add_argument("--seed", help="seed text (default: derived from the table size)")
     args = parser.parse_args()
 
@@ -187,9 +188,10 @@ def main():
     # Candidate lines of each kind that some operator can change
     pool = {True: [], False: []}
     text_of = {}
+    kept_files = set(args.files.split(",")) if args.files else None
     for unit in chosen_units:
         for path, number, text, is_control in candidates(unit):
-            if (path, str(number)) in taken:
+            if (path, str(number)) in taken or (kept_files and path not in kept_files):
                 continue
             if any(operator(text) not in (None, text) for _, operator in OPERATORS):
                 key = f"{path}:{number}"
