@@ -17,7 +17,7 @@ FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=
             QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 FLOW = $(SYNTH_WRAP) $(FLOW_MAKE)
 
-.PHONY: lint elab elab-long cases test test-long perf formal formal-faults synth synth-one synth-check synth-stat pnr \
+.PHONY: lint elab elab-long cases test test-long perf formal formal-long formal-faults synth synth-one synth-check synth-stat pnr \
         mutants mutants-all mutants-prove clean
 
 lint:
@@ -46,10 +46,14 @@ perf: cases
 
 # SymbiYosys proofs at small sizes, and each proof against its planted fault
 formal:
-	$(PYTHON) scripts/formal.py
+	$(PYTHON) scripts/formal.py --jobs 2
+
+# Proofs too slow for CI
+formal-long:
+	$(PYTHON) scripts/formal.py --long --jobs 2
 
 formal-faults:
-	$(PYTHON) scripts/formal.py --faults
+	$(PYTHON) scripts/formal.py --faults --jobs 2
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --jobs 4 $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))

@@ -1,27 +1,33 @@
 Formal proofs
 =============
 
-The two reorder buffers are proved with SymbiYosys at the reduced size, where
-simulation is weakest: ordering, slot ownership and nothing lost or
-duplicated. Each harness in ``formal/`` plays the neighbours of one buffer and
-follows a single tracked burst or probe, picked freely by the solver when it is
-allocated. Every other beat carries in its data whether it is older or younger
-than the tracked one, so the order of all traffic is checked against one
+The two reorder buffers and the partition buffers of qae_part are proved with
+SymbiYosys where simulation is weakest: ordering, slot and buffer ownership,
+nothing lost or duplicated, and the flush. Each harness in ``formal/`` plays
+the neighbours of one block and follows a single tracked burst, probe, word or
+record, picked freely by the solver when it enters. Every other item carries
+in its data whether it is older or younger than the tracked one, or carries no
+mark at all, so the order and the place of all traffic is checked against one
 reference point without a model of every slot. Data words are cut to a few
-bits (``QAE_FV_KEEP_BITS``) because the properties only compare markers.
+bits (``QAE_FV_KEEP_BITS``, per record with ``QAE_FV_KEEP_STRIDE``) because the
+properties only compare markers.
 
 Yosys proves immediate assertions only, so the harness macros in
 ``formal/qae_fv.svh`` spell each implication out as a check of the current
 state under ``FORMAL``. The same harnesses run in Verilator as concurrent SVA,
 driven at random by ``dv/formal/tb_qae_fv.sv`` with a reference model of each
-buffer (tests ``fv_sim_axi_rob`` and ``fv_sim_hash_rob``).
+buffer (tests ``fv_sim_axi_rob``, ``fv_sim_hash_rob``, ``fv_sim_part_wcb`` and
+``fv_sim_part_stage``).
 
 Proofs
 ------
 
-``make formal`` runs every proof. A proof either passes or fails, and a time
-out or an undecided induction fails. The rows marked as known issues carry the
-reason in the first line of their ``.sby`` file and do not fail the run.
+``make formal`` runs every proof except those marked ``LONG`` in a comment
+at the top of their ``.sby`` file, which ``make formal-long`` runs. A proof
+either passes or fails, and a time out or an undecided induction fails. The
+rows marked as known issues carry the reason in a ``KNOWN`` comment at the top
+of their ``.sby`` file and do not fail the run. A bounded proof holds for every input sequence
+of its depth from reset and says nothing beyond it.
 
 .. list-table::
    :header-rows: 1
@@ -55,31 +61,148 @@ reason in the first line of their ``.sby`` file and do not fail the run.
      - Results leave in probe order, the tracked probe's results in order and
        each once, beats packed from lane 0
      - smtbmc yices, k-induction, k = 1
-     - known issue, undecided within 900 s
+     - known issue, undecided within 900 s (``make formal-long``)
    * - ``hash_rob_slots``
      - Slot and ring invariants that the order proof assumes
      - smtbmc yices, k-induction, k = 1
-     - known issue, undecided within 900 s
+     - known issue, undecided within 900 s (``make formal-long``)
    * - ``hash_rob_progress``
      - The head probe's results leave in the cycle after the decision
      - smtbmc yices, k-induction, k = 1
      - known issue, the invariant ``InvLastAge`` is not inductive yet
+       (``make formal-long``)
    * - ``hash_rob_cover``
      - A tracked probe streaming past its eight columns, a full beat that
        ends one probe and starts the next, and a synthetic result are
        reachable
      - smtbmc yices, cover, depth 10
+     - reached (``make formal-long``)
+   * - ``part_stage_flush``
+     - After the flush walk no staging group holds a record
+     - smtbmc yices, k-induction, k = 1
+     - proved
+   * - ``part_stage_row``
+     - A record is written only to its own partition's staging row
+     - abc bmc3, bounded, depth 5
+     - passed to depth 5
+   * - ``part_stage_cover``
+     - The tracked record reaches the encoder in a group of 16 and in a
+       group that the flush sent
+     - smtbmc yices, cover, depth 14
+     - reached
+   * - ``part_wcb_flush``
+     - After the flush walk every buffer that holds words has been queued
+     - smtbmc yices, k-induction, k = 1
+     - proved
+   * - ``part_wcb_burst``
+     - Every burst starts on a 256-byte block, so with at most four beats it
+       never crosses 4 KB
+     - smtbmc yices, k-induction, k = 1
+     - proved
+   * - ``part_wcb_pool``
+     - Every buffer ID sits in exactly one place (a partition, the spare
+       pool, the queue register, the drain queue or the burst being read),
+       and the pool, queue and burst account for all 16 spares
+     - abc bmc3, bounded, depth 7
+     - passed to depth 7
+   * - ``part_wcb_place``
+     - The tracked word is written once, at its partition's base plus eight
+       bytes per coded word ahead of it, and each burst has as many W beats
+       as its request says
+     - abc bmc3, bounded, depth 9
+     - passed to depth 9
+   * - ``part_wcb_cover``
+     - The tracked word is written after a buffer swap and by a burst that
+       the flush walk queued
+     - smtbmc yices, cover, depth 14
      - reached
 
 Planted faults
 --------------
 
 ``make formal-faults`` applies each fault of ``formal/faults.txt`` to a copy of
-the RTL and runs its proof, which must then fail with a counterexample. These
-are deliberate test bugs and never enter the product. With the three faults of
-the read reorder buffer each proof stops passing, but only because the
-induction step no longer closes. The base case finds no counterexample within
-its depth, so the run reports all three as not caught. Deeper bounded runs
-would be needed to show each fault as a trace.
+the RTL and checks the properties of its proof as a bounded run from reset to
+the depth given in the file, which must then end in a counterexample trace. An
+undecided induction is not a catch, which is why the faults are not run in
+prove mode. These are deliberate test bugs and never enter the product.
 
-The merge tree and the partition buffers have no proofs yet.
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Fault
+     - Depth
+     - Result
+   * - ``axi_rob_order``
+     - the released beat may equal the received count
+     - 12
+     - caught (``SlotOwedBusy``)
+   * - ``axi_rob_slots``
+     - a dropped burst is skipped with the order queue empty
+     - 12
+     - caught (``SlotFreeBusy``)
+   * - ``axi_rob_drain``
+     - a slot counts as complete one beat late
+     - 12
+     - caught (``DrainStep``)
+   * - ``hash_rob_order``
+     - a slot releases before all its results are written
+     - 8
+     - not run, a bounded run of this harness took about six minutes to
+       prepare and did not get past depth 4 in two more
+   * - ``hash_rob_progress``
+     - the release stops one slot early
+     - 8
+     - not run, as above
+   * - ``part_stage_flush``
+     - the flush walk stops after partition 1
+     - 8
+     - caught (``FlushEmpties``)
+   * - ``part_stage_row``
+     - every bank write takes lane 0's partition
+     - 5
+     - caught (``StageOwnRow``)
+   * - ``part_wcb_flush``
+     - the flush walk stops after partition 1
+     - 8
+     - caught (``FlushQueues``)
+   * - ``part_wcb_burst``
+     - the burst address is one byte off its block
+     - 10
+     - caught (``BurstBlock``)
+   * - ``part_wcb_pool``
+     - a full buffer is queued but stays with its partition
+     - 7
+     - caught (``PoolOnce``)
+   * - ``part_wcb_place``
+     - a flush burst zeroes the last coded word of its final line
+     - 9
+     - PLACE_RESULT
+
+Partition buffers
+-----------------
+
+The harnesses of qae_part take the staging groups (``qae_part_stage``) and the
+write-combining buffers (``qae_part_wcb``) one at a time. The harness plays the
+key stream or the packer and the encoder or the write port, and it starts the
+flush the way the partition sequencer does, once the window is empty and with
+no input after it. ``clear_i`` is held low because it repeats the reset.
+Bounded runs assume that records fall into two partitions (``QAE_FV_PARTS``),
+while the proofs by induction take every partition.
+
+The staging banks and the buffer RAM keep one row in the proof model, which is
+the tracked partition's row or the tracked word's row, and everything else in
+them reads as free data. The tracked record and word carry a mark bit in their
+payload and every other one carries none, so a mark that appears where it
+should not comes from the design and not from the model.
+
+Three properties are only bounded. The ownership of buffer IDs
+(``PoolOnce``) and the row of a staged record (``StageOwnRow``) did not close
+by k-induction within five minutes, even with a shadow of the tracked ID's
+place and invariants on the window, and abc pdr ran out its 900 s on both the
+pool and ``StageOnce``. Bounded runs grow steeply past the depths above, so
+the pool is seen before it first runs dry and a staged record before its group
+leaves. ``StageOnce`` (the tracked record reaches the encoder once, in a group
+of its own partition) is therefore checked only in simulation
+(``fv_sim_part_stage``), as concurrent SVA beside a reference model of every
+record. The merge tree has no proofs yet.

@@ -1,3 +1,4 @@
+# LONG the proofs of the hash reorder buffer take minutes to prepare and do not fit the CI budget
 [options]
 mode cover
 depth 10

@@ -1,3 +1,4 @@
+# LONG the proofs of the hash reorder buffer take minutes to prepare and do not fit the CI budget
 # KNOWN undecided: induction fails on InvLastAge, the invariant set is not yet inductive
 [options]
 mode prove

@@ -1,3 +1,4 @@
+# LONG the proofs of the hash reorder buffer take minutes to prepare and do not fit the CI budget
 # KNOWN undecided: k-induction does not close within the 900 s limit
 [options]
 mode prove

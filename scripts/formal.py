@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Runs every SymbiYosys proof in formal/, or with --faults each proof on a copy
-of the RTL with its planted fault, which the proof must then fail."""
+"""Runs every SymbiYosys proof in formal/, or with --faults the properties of
+each proof on a copy of the RTL with its planted fault, as a bounded check that
+must then find a counterexample."""
 
 import argparse
 import concurrent.futures
@@ -37,11 +38,26 @@ def read_sby(path):
     return options.get("mode", "?"), options.get("depth", "20"), engine
 
 
-def known_reason(path):
-    """A proof whose first line is '# KNOWN reason' is reported but does not fail the run."""
+def header_reason(path, tag):
+    """Reason given on a line '# TAG reason' among the leading comment lines, or None."""
     with open(path) as handle:
-        first = handle.readline().strip()
-    return first[len("# KNOWN"):].strip() or "no reason given" if first.startswith("# KNOWN") else None
+        for line in handle:
+            line = line.strip()
+            if not line.startswith("#"):
+                break
+            if line.startswith("# " + tag):
+                return line[len("# " + tag):].strip() or "no reason given"
+    return None
+
+
+def known_reason(path):
+    """A proof headed '# KNOWN reason' is reported but does not fail the run."""
+    return header_reason(path, "KNOWN")
+
+
+def is_long(path):
+    """A proof headed '# LONG reason' runs only with --long."""
+    return header_reason(path, "LONG") is not None
 
 
 def describe(mode, depth, engine):
@@ -81,12 +97,14 @@ def run_sby(sby, workdir, cwd):
     return status, seconds
 
 
-def proofs():
-    return sorted(glob.glob(os.path.join(FORMAL_DIR, "*.sby")))
+def proofs(long_only):
+    return [path for path in sorted(glob.glob(os.path.join(FORMAL_DIR, "*.sby")))
+            if is_long(path) == long_only]
 
 
-def run_proofs(jobs):
-    table = proofs()
+def run_proofs(jobs, long_only, only):
+    table = [path for path in proofs(long_only)
+             if not only or os.path.splitext(os.path.basename(path))[0] in only]
     if not table:
         print("formal: no .sby files")
         print("0 passed, 1 failed")
@@ -122,24 +140,36 @@ def run_proofs(jobs):
 
 
 def read_faults():
-    """Lines of 'proof | file | old text | new text'."""
+    """Lines of 'proof | depth | file | old text | new text'."""
     faults = []
     with open(FAULTS) as handle:
         for number, line in enumerate(handle, 1):
             if not line.strip() or line.startswith("#"):
                 continue
             fields = [field.strip() for field in line.rstrip("\n").split(" | ")]
-            if len(fields) != 4:
-                sys.exit(f"{FAULTS}:{number}: needs 'proof | file | old | new'")
+            if len(fields) != 5 or not fields[1].isdigit():
+                sys.exit(f"{FAULTS}:{number}: needs 'proof | depth | file | old | new'")
             faults.append(fields)
     return faults
 
 
-def run_faults(jobs):
-    faults = read_faults()
+def bounded_copy(sby, depth):
+    """Rewrites a copied proof as a bounded check of the given depth, so that a
+    fault shows as a counterexample trace rather than an open induction."""
+    with open(sby) as handle:
+        text = handle.read()
+    text = re.sub(r"(?m)^mode \w+$", "mode bmc", text)
+    text = re.sub(r"(?m)^depth \d+$", f"depth {depth}", text)
+    text = re.sub(r"(?m)^abc pdr$", "smtbmc yices", text)
+    with open(sby, "w") as handle:
+        handle.write(text)
+
+
+def run_faults(jobs, only):
+    faults = [fault for fault in read_faults() if not only or fault[0] in only]
 
     def one(fault):
-        proof, path, old, new = fault
+        proof, depth, path, old, new = fault
         root = os.path.join(BUILD_DIR, "faults", proof)
         shutil.rmtree(root, ignore_errors=True)
         shutil.copytree("rtl", os.path.join(root, "rtl"))
@@ -152,19 +182,20 @@ def run_faults(jobs):
             return fault, f"old text found {text.count(old)} times", 0.0
         with open(target, "w") as handle:
             handle.write(text.replace(old, new))
+        bounded_copy(os.path.join(root, FORMAL_DIR, proof + ".sby"), depth)
         status, seconds = run_sby(os.path.join(FORMAL_DIR, proof + ".sby"), "work",
                                   os.path.join(root, FORMAL_DIR))
         return fault, status, seconds
 
     caught = missed = 0
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        for (proof, path, old, new), status, seconds in pool.map(one, faults):
+        for (proof, depth, path, old, new), status, seconds in pool.map(one, faults):
             ok = status.startswith("FAIL")
             caught += ok
             missed += not ok
             verdict = "caught" if ok else "NOT caught"
-            print(f"{proof:16} {path}: '{old}' -> '{new}'  {seconds:6.1f} s  {verdict} ({status})",
-                  flush=True)
+            print(f"{proof:16} bmc {depth:>2} {path}: '{old}' -> '{new}'  {seconds:6.1f} s  "
+                  f"{verdict} ({status})", flush=True)
     print(f"{caught} caught, {missed} missed")
     return 1 if missed else 0
 
@@ -172,13 +203,17 @@ def run_faults(jobs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--faults", action="store_true", help="run the planted faults instead")
+    parser.add_argument("--only", help="comma-separated proof names to run")
+    parser.add_argument("--long", action="store_true",
+                        help="run the proofs marked LONG, which are too slow for CI")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if not shutil.which("sby"):
         print("formal: sby not found")
         print("0 passed, 1 failed")
         sys.exit(1)
-    sys.exit(run_faults(args.jobs) if args.faults else run_proofs(args.jobs))
+    only = set(args.only.split(",")) if args.only else None
+    sys.exit(run_faults(args.jobs, only) if args.faults else run_proofs(args.jobs, args.long, only))
 
 
 if __name__ == "__main__":

@@ -508,6 +508,285 @@ module tb_qae_fv;
   endtask
 
   // ===========================================================================
+  // Write-combining buffers
+  // ===========================================================================
+
+  localparam int unsigned PartTestParts = 4;
+
+  logic                                       wcb_rst_n;
+  logic                                       wcb_base_valid;
+  logic            [PartDigitW-1:0]           wcb_base_part;
+  logic            [qae_part_pkg::BlockAddrW-1:0] wcb_base;
+  logic                                       wcb_pack_valid;
+  spill_out_beat_t                            wcb_pack;
+  logic                                       wcb_track;
+  logic            [qae_part_pkg::LineWordW-1:0] wcb_track_word;
+  logic                                       wcb_flush_start;
+  logic                                       wcb_req_ready;
+  logic                                       wcb_data_ready;
+  logic                                       wcb_pack_ready;
+  logic                                       wcb_idle;
+  logic                                       wcb_req_valid;
+  wr_req_t                                    wcb_req;
+  logic                                       wcb_data_valid;
+  wr_data_t                                   wcb_data;
+
+  qae_fv_part_wcb u_wcb (
+      .clk_i          (clk),
+      .rst_ni         (wcb_rst_n),
+      .base_valid_i   (wcb_base_valid),
+      .base_part_i    (wcb_base_part),
+      .base_i         (wcb_base),
+      .pack_valid_i   (wcb_pack_valid),
+      .pack_i         (wcb_pack),
+      .track_i        (wcb_track),
+      .track_word_i   (wcb_track_word),
+      .flush_start_i  (wcb_flush_start),
+      .wr_req_ready_i (wcb_req_ready),
+      .wr_data_ready_i(wcb_data_ready),
+      .pack_ready_o   (wcb_pack_ready),
+      .idle_o         (wcb_idle),
+      .wr_req_valid_o (wcb_req_valid),
+      .wr_req_o       (wcb_req),
+      .wr_data_valid_o(wcb_data_valid),
+      .wr_data_o      (wcb_data)
+  );
+
+  // Reference model: the word each scratch address must receive
+  logic [63:0] wcb_expect[longint unsigned];
+  longint unsigned wcb_words[PartTestParts];
+  longint unsigned wcb_base_of[PartTestParts];
+  wr_req_t wcb_reqs[$];
+  wr_data_t wcb_beats[$];
+  int unsigned wcb_beat_index;
+  longint unsigned wcb_checked;
+
+  // Match W beats with their requests in order
+  task automatic wcb_match();
+    while (wcb_reqs.size() != 0 && wcb_beats.size() != 0) begin
+      wr_data_t beat;
+      longint unsigned addr;
+      beat = wcb_beats.pop_front();
+      for (int unsigned w = 0; w < SpillWords; w++) begin
+        addr = longint'(wcb_reqs[0].addr) + 64 * wcb_beat_index + 8 * w;
+        if (wcb_expect.exists(addr)) begin
+          if (beat.data[64*w+:64] != wcb_expect[addr])
+            fail($sformatf("wcb: word at %0h is %0h, expected %0h", addr, beat.data[64*w+:64],
+                           wcb_expect[addr]));
+          wcb_expect.delete(addr);
+          wcb_checked++;
+        end else if (beat.data[64*w+:64] != '0 || wcb_beat_index != int'(wcb_reqs[0].len)) begin
+          fail($sformatf("wcb: word at %0h was never written", addr));
+        end
+      end
+      if (beat.last != (wcb_beat_index == int'(wcb_reqs[0].len))) fail("wcb: W last");
+      if (beat.last) begin
+        void'(wcb_reqs.pop_front());
+        wcb_beat_index = 0;
+      end else begin
+        wcb_beat_index++;
+      end
+    end
+  endtask
+
+  task automatic wcb_step(input bit scatter);
+    @(negedge clk);
+    if (wcb_pack_valid && wcb_pack_ready) begin
+      for (int unsigned w = 0; w < int'(wcb_pack.count); w++) begin
+        longint unsigned addr;
+        addr = (wcb_base_of[wcb_pack.part] << qae_part_pkg::BlockShift) + 8 * wcb_words[wcb_pack.part];
+        wcb_expect[addr] = u_wcb.pack.word[w];
+        wcb_words[wcb_pack.part]++;
+      end
+    end
+    if (wcb_req_valid && wcb_req_ready) wcb_reqs.push_back(wcb_req);
+    if (wcb_data_valid && wcb_data_ready) wcb_beats.push_back(wcb_data);
+    @(posedge clk);
+    #0.2;
+    wcb_match();
+    wcb_flush_start = 1'b0;
+    wcb_pack_valid = scatter && chance(70);
+    wcb_pack.part = PartDigitW'($urandom % PartTestParts);
+    wcb_pack.count = chance(80) ? SpillCountW'(SpillWords) : SpillCountW'(1 + $urandom % SpillWords);
+    wcb_pack.last = chance(20);
+    for (int unsigned w = 0; w < SpillWords; w++) wcb_pack.word[w] = {$urandom, $urandom};
+    wcb_track = chance(5);
+    wcb_track_word = qae_part_pkg::LineWordW'($urandom);
+    wcb_req_ready = chance(80);
+    wcb_data_ready = chance(80);
+  endtask
+
+  task automatic run_wcb(input int unsigned cycles);
+    int unsigned rounds;
+    rounds = 0;
+    wcb_checked = 0;
+    while (rounds * 2000 < cycles) begin
+      wcb_rst_n = 1'b0;
+      wcb_base_valid = 1'b0;
+      wcb_pack_valid = 1'b0;
+      wcb_flush_start = 1'b0;
+      wcb_track = 1'b0;
+      wcb_req_ready = 1'b0;
+      wcb_data_ready = 1'b0;
+      wcb_expect.delete();
+      wcb_reqs.delete();
+      wcb_beats.delete();
+      wcb_beat_index = 0;
+      repeat (2) @(posedge clk);
+      #0.2;
+      wcb_rst_n = 1'b1;
+
+      // Regions far enough apart for the words of one round
+      for (int unsigned p = 0; p < PartTestParts; p++) begin
+        wcb_words[p] = 0;
+        wcb_base_of[p] = (longint'(rounds) << 20) + (longint'(p) << 14) + 16 * ($urandom % 8);
+        wcb_base_valid = 1'b1;
+        wcb_base_part = PartDigitW'(p);
+        wcb_base = qae_part_pkg::BlockAddrW'(wcb_base_of[p]);
+        @(posedge clk);
+        #0.2;
+      end
+      wcb_base_valid = 1'b0;
+
+      for (int unsigned n = 0; n < 1500; n++) wcb_step(1'b1);
+      wcb_pack_valid = 1'b0;
+      wcb_step(1'b0);
+      wcb_pack_valid = 1'b0;
+      wcb_flush_start = 1'b1;
+      for (int unsigned n = 0; n < DrainCycles && !(n > 2 && wcb_idle && wcb_reqs.size() == 0);
+           n++) begin
+        wcb_step(1'b0);
+        wcb_req_ready = 1'b1;
+        wcb_data_ready = 1'b1;
+      end
+      if (wcb_expect.size() != 0) fail($sformatf("wcb: %0d words never written", wcb_expect.size()));
+      rounds++;
+    end
+    $display("part_wcb: %0d words written where their partitions place them", wcb_checked);
+  endtask
+
+  // ===========================================================================
+  // Staging groups
+  // ===========================================================================
+
+  logic                          stage_rst_n;
+  logic                          stage_level;
+  logic                          stage_scatter;
+  logic                          stage_in_valid;
+  key_rec_t [Lanes-1:0]          stage_in_rec;
+  logic     [Lanes-1:0]          stage_in_lanes;
+  logic                          stage_track;
+  logic     [$clog2(Lanes)-1:0]  stage_track_lane;
+  logic                          stage_flush_start;
+  logic                          stage_enc_ready;
+  logic                          stage_in_ready;
+  logic                          stage_enc_valid;
+  spill_in_beat_t                stage_enc;
+
+  qae_fv_part_stage u_stage (
+      .clk_i        (clk),
+      .rst_ni       (stage_rst_n),
+      .level_i      (stage_level),
+      .scatter_i    (stage_scatter),
+      .in_valid_i   (stage_in_valid),
+      .in_rec_i     (stage_in_rec),
+      .in_lanes_i   (stage_in_lanes),
+      .track_i      (stage_track),
+      .track_lane_i (stage_track_lane),
+      .flush_start_i(stage_flush_start),
+      .enc_ready_i  (stage_enc_ready),
+      .in_ready_o   (stage_in_ready),
+      .enc_valid_o  (stage_enc_valid),
+      .enc_o        (stage_enc)
+  );
+
+  // Reference model: the partition of every record not yet at the encoder
+  int unsigned stage_part_of[row_id_t];
+  row_id_t stage_next_row;
+  longint unsigned stage_records;
+
+  task automatic stage_step(input bit scatter, input bit more);
+    @(negedge clk);
+    if (stage_in_valid && stage_in_ready) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (stage_in_lanes[l] && !stage_in_rec[l].key_null && !stage_in_rec[l].bloom_miss) begin
+          stage_part_of[stage_in_rec[l].row_id] =
+              qae_part_pkg::part_digit(stage_in_rec[l].hash[31:20], stage_level);
+        end
+      end
+    end
+    if (stage_enc_valid && stage_enc_ready) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (stage_enc.valid[l]) begin
+          row_id_t row;
+          row = stage_enc.rec[l].row_id;
+          if (!stage_part_of.exists(row)) fail($sformatf("stage: row %0d not owed", row));
+          if (stage_part_of[row] != int'(stage_enc.part))
+            fail($sformatf("stage: row %0d in partition %0d, expected %0d", row, stage_enc.part,
+                           stage_part_of[row]));
+          stage_part_of.delete(row);
+          stage_records++;
+        end
+      end
+    end
+    @(posedge clk);
+    #0.2;
+    stage_flush_start = 1'b0;
+    stage_scatter = scatter;
+    if (!(stage_in_valid && !stage_in_ready)) begin
+      stage_in_valid = more && chance(70);
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        stage_in_lanes[l] = chance(85);
+        stage_in_rec[l] = '0;
+        stage_in_rec[l].key = {4{$urandom}};
+        stage_in_rec[l].key_null = chance(5);
+        stage_in_rec[l].bloom_miss = chance(5);
+        stage_in_rec[l].hash = $urandom;
+        // A few partitions, so that groups fill
+        stage_in_rec[l].hash[31:20] = 12'(($urandom % 3) * 12'h041);
+        stage_in_rec[l].row_id = stage_next_row;
+        stage_in_rec[l].payload = {$urandom, $urandom};
+        stage_next_row++;
+      end
+    end
+    stage_track = chance(5);
+    stage_track_lane = 2'($urandom);
+    stage_enc_ready = chance(75);
+  endtask
+
+  task automatic run_stage(input int unsigned cycles);
+    int unsigned rounds;
+    rounds = 0;
+    stage_records = 0;
+    while (rounds * 2000 < cycles) begin
+      stage_rst_n = 1'b0;
+      stage_in_valid = 1'b0;
+      stage_flush_start = 1'b0;
+      stage_scatter = 1'b0;
+      stage_track = 1'b0;
+      stage_enc_ready = 1'b0;
+      stage_level = rounds[0];
+      stage_part_of.delete();
+      stage_next_row = 0;
+      repeat (2) @(posedge clk);
+      #0.2;
+      stage_rst_n = 1'b1;
+      for (int unsigned n = 0; n < 1500; n++) stage_step(1'b1, 1'b1);
+      while (stage_in_valid) stage_step(1'b1, 1'b0);
+      for (int unsigned n = 0; n < 100 && !u_stage.idle; n++) stage_step(1'b0, 1'b0);
+      stage_flush_start = 1'b1;
+      for (int unsigned n = 0; n < DrainCycles && !(n > 2 && u_stage.drained); n++) begin
+        stage_step(1'b0, 1'b0);
+        stage_enc_ready = 1'b1;
+      end
+      if (stage_part_of.size() != 0)
+        fail($sformatf("stage: %0d records never reached the encoder", stage_part_of.size()));
+      rounds++;
+    end
+    $display("part_stage: %0d records reached the encoder in their partitions", stage_records);
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -525,10 +804,14 @@ module tb_qae_fv;
     hash_group_valid = '0;
     hash_alloc_valid = '0;
     hash_flush = 1'b0;
+    wcb_rst_n = 1'b0;
+    stage_rst_n = 1'b0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     case (test_name)
       "axi_rob": run_axi(cycles);
       "hash_rob": run_hash(cycles);
+      "part_wcb": run_wcb(cycles);
+      "part_stage": run_stage(cycles);
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
     $display("TEST PASSED");

@@ -2,8 +2,9 @@
 //
 // Read data is exact where the model keeps it and free everywhere else:
 // outside read cycles and on a read of the word written in the same cycle.
-// Two defines shrink the model further. QAE_FV_KEEP_BITS keeps only that many
-// low bits of every word, and QAE_FV_ONE_ROW_BITS keeps only one row, picked
+// Three defines shrink the model further. QAE_FV_KEEP_BITS keeps only that many
+// low bits of every word, or of every QAE_FV_KEEP_STRIDE bits of a word that
+// packs several records, and QAE_FV_ONE_ROW_BITS keeps only one row, picked
 // by the harness through track_q, of a RAM larger than that. Every bit that
 // is not kept reads as free data, so the model over-approximates the RAM and
 // a proof on it holds for the real one.
@@ -21,11 +22,19 @@ module qae_ram_1r1w #(
 );
 
   localparam int unsigned AddrW = $clog2(Depth);
-`ifdef QAE_FV_KEEP_BITS
-  localparam int unsigned Keep = (Width < `QAE_FV_KEEP_BITS) ? Width : `QAE_FV_KEEP_BITS;
+`ifdef QAE_FV_KEEP_STRIDE
+  localparam int unsigned Stride =
+      (Width % `QAE_FV_KEEP_STRIDE == 0) ? `QAE_FV_KEEP_STRIDE : Width;
 `else
-  localparam int unsigned Keep = Width;
+  localparam int unsigned Stride = Width;
 `endif
+  localparam int unsigned Slices = Width / Stride;
+`ifdef QAE_FV_KEEP_BITS
+  localparam int unsigned SliceKeep = (Stride < `QAE_FV_KEEP_BITS) ? Stride : `QAE_FV_KEEP_BITS;
+`else
+  localparam int unsigned SliceKeep = Stride;
+`endif
+  localparam int unsigned Keep = Slices * SliceKeep;
 `ifdef QAE_FV_ONE_ROW_BITS
   localparam bit OneRow = Width * Depth > `QAE_FV_ONE_ROW_BITS;
 `else
@@ -35,9 +44,14 @@ module qae_ram_1r1w #(
   // Left undriven on purpose: the proof flow turns it into a free input
   logic [Width-1:0] noise;
   logic [ Keep-1:0] rdata_q;
+  logic [ Keep-1:0] wkeep;
   logic             clash;
 
   assign clash = we_i && (waddr_i == raddr_i);
+
+  for (genvar k = 0; k < Slices; k++) begin : g_keep
+    assign wkeep[k*SliceKeep+:SliceKeep] = wdata_i[k*Stride+:SliceKeep];
+  end
 
   if (OneRow) begin : g_one_row
     logic [AddrW-1:0] track_q;
@@ -49,7 +63,7 @@ module qae_ram_1r1w #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (we_i && (waddr_i == track_q)) word_q <= wdata_i[Keep-1:0];
+      if (we_i && (waddr_i == track_q)) word_q <= wkeep;
     end
 
     always_ff @(posedge clk_i) begin
@@ -60,7 +74,7 @@ module qae_ram_1r1w #(
     logic [Keep-1:0] mem[Depth];
 
     always_ff @(posedge clk_i) begin
-      if (we_i) mem[waddr_i] <= wdata_i[Keep-1:0];
+      if (we_i) mem[waddr_i] <= wkeep;
     end
 
     always_ff @(posedge clk_i) begin
@@ -70,7 +84,12 @@ module qae_ram_1r1w #(
   end
 
   if (Keep < Width) begin : g_part
-    assign rdata_o = {noise[Width-1:Keep], rdata_q};
+    always_comb begin
+      rdata_o = noise;
+      for (int unsigned k = 0; k < Slices; k++) begin
+        rdata_o[k*Stride+:SliceKeep] = rdata_q[k*SliceKeep+:SliceKeep];
+      end
+    end
   end else begin : g_all
     assign rdata_o = rdata_q;
   end

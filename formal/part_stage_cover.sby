@@ -1,0 +1,35 @@
+[options]
+mode cover
+depth 14
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D QAE_FV_KEEP_BITS=1 -D QAE_FV_KEEP_STRIDE=224 -D QAE_FV_ONE_ROW_BITS=4096 -D QAE_FV_PARTS=2 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/part/qae_part_pkg.sv formal/model/qae_ram_1r1w.sv rtl/lib/qae_fifo.sv rtl/part/qae_part_stage.sv formal/qae_fv_part_stage.sv --top qae_fv_part_stage
+hierarchy -top qae_fv_part_stage
+proc
+delete -output o:*
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+wreduce -keepdc
+memory_collect
+opt_clean
+chformal -assert -remove
+memory_map
+opt -keepdc -fast
+async2sync
+techmap
+opt -keepdc -fast
+opt_clean
+
+[files]
+rtl/include/qae_assert.svh ../rtl/include/qae_assert.svh
+formal/qae_fv.svh qae_fv.svh
+rtl/pkg/qae_pkg.sv ../rtl/pkg/qae_pkg.sv
+rtl/part/qae_part_pkg.sv ../rtl/part/qae_part_pkg.sv
+rtl/lib/qae_fifo.sv ../rtl/lib/qae_fifo.sv
+rtl/part/qae_part_stage.sv ../rtl/part/qae_part_stage.sv
+formal/model/qae_ram_1r1w.sv model/qae_ram_1r1w.sv
+formal/qae_fv_part_stage.sv qae_fv_part_stage.sv
