@@ -1333,6 +1333,32 @@ module tb_cmd;
     run_one(5, d, ok_job(5, 0, 30, 10, 10), "good job after rejects");
   endtask
 
+  // Misaligned columns in two beats of one table descriptor (columns 2 and 5),
+  // where the detail must name the lowest. A wider table first runs a plain job.
+  task automatic test_align_lowest();
+    job_desc_t d;
+    table_desc_t t;
+    longint unsigned two_beats;
+    longint unsigned good;
+    fw_init();
+    good = make_table(10, 0);
+    d = make_desc(OpJoinInner, 39, make_table(10, 0, 4), good);
+    run_one(5, d, ok_job(5, 0, 39, 10, 10), "four-column build table");
+
+    two_beats = make_table(10, 0, 7);
+    for (int b = 0; b < 4; b++) t[512*b+:512] = mem[(two_beats>>6)+b];
+    t.col[2].addr[3] = 1'b1;
+    t.col[5].addr[4] = 1'b1;
+    for (int b = 0; b < 4; b++) mem[(two_beats>>6)+b] = t[512*b+:512];
+    d = make_desc(OpJoinInner, 40, two_beats, good);
+    reject_case(d, ErrTableDesc, 2, "build table misaligned in two beats");
+    d = make_desc(OpJoinInner, 41, good, two_beats);
+    reject_case(d, ErrTableDesc, 256 + 2, "probe table misaligned in two beats");
+
+    d = make_desc(OpJoinInner, 42, good, good);
+    run_one(5, d, ok_job(5, 0, 42, 10, 10), "good job after the rejects");
+  endtask
+
   // Errors of a running job
   task automatic test_errors();
     job_desc_t d;
@@ -1796,6 +1822,7 @@ module tb_cmd;
       "cmd_wrr": `TB_CMD_TEST(1, test_wrr())
       "cmd_jobs": `TB_CMD_TEST(2, test_jobs())
       "cmd_checks": `TB_CMD_TEST(1, test_checks())
+      "cmd_align_lowest": `TB_CMD_TEST(1, test_align_lowest())
       "cmd_errors": `TB_CMD_TEST(0, test_errors())
       "cmd_abort": `TB_CMD_TEST(3, test_abort())
       "cmd_fault": `TB_CMD_TEST(1, test_fault())
