@@ -1,9 +1,10 @@
 Formal proofs
 =============
 
-The two reorder buffers and the partition buffers of qae_part are proved with
-SymbiYosys where simulation is weakest: ordering, slot and buffer ownership,
-nothing lost or duplicated, and the flush. Each harness in ``formal/`` plays
+The two reorder buffers and the partition buffers of qae_part are checked
+with SymbiYosys where simulation is weakest: ordering, slot and buffer
+ownership, nothing lost or duplicated, and the flush. The table below says
+which properties are proved and which hold only to a bounded depth. Each harness in ``formal/`` plays
 the neighbours of one block and follows a single tracked burst, probe, word or
 record, picked freely by the solver when it enters. Every other item carries
 in its data whether it is older or younger than the tracked one, or carries no
@@ -26,8 +27,10 @@ Proofs
 at the top of their ``.sby`` file, which ``make formal-long`` runs. A proof
 either passes or fails, and a time out or an undecided induction fails. The
 rows marked as known issues carry the reason in a ``KNOWN`` comment at the top
-of their ``.sby`` file and do not fail the run. A bounded proof holds for every input sequence
-of its depth from reset and says nothing beyond it.
+of their ``.sby`` file and do not fail the run. A bounded proof holds for
+every input sequence of its depth from reset and says nothing beyond it.
+CI runs ``make formal``, which took 440 s with two jobs (397 s of
+processor time).
 
 .. list-table::
    :header-rows: 1
@@ -114,7 +117,7 @@ of its depth from reset and says nothing beyond it.
    * - ``part_wcb_cover``
      - The tracked word is written after a buffer swap and by a burst that
        the flush walk queued
-     - smtbmc yices, cover, depth 14
+     - smtbmc yices, cover, depth 15
      - reached
 
 Planted faults
@@ -177,7 +180,7 @@ prove mode. These are deliberate test bugs and never enter the product.
    * - ``part_wcb_place``
      - a flush burst zeroes the last coded word of its final line
      - 9
-     - PLACE_RESULT
+     - caught (``PlaceWord``)
 
 Partition buffers
 -----------------
