@@ -29,7 +29,7 @@ either passes or fails, and a time out or an undecided induction fails. The
 rows marked as known issues carry the reason in a ``KNOWN`` comment at the top
 of their ``.sby`` file and do not fail the run. A bounded proof holds for
 every input sequence of its depth from reset and says nothing beyond it.
-CI runs ``make formal``, which took 440 s with two jobs (397 s of
+CI runs ``make formal``, which took 411 s with two jobs (373 s of
 processor time).
 
 .. list-table::
@@ -196,16 +196,17 @@ while the proofs by induction take every partition.
 The staging banks and the buffer RAM keep one row in the proof model, which is
 the tracked partition's row or the tracked word's row, and everything else in
 them reads as free data. The tracked record and word carry a mark bit in their
-payload and every other one carries none, so a mark that appears where it
-should not comes from the design and not from the model.
+payload and every other one carries none. The properties read marks only from
+the kept row and from registers, where a mark can come only from the design.
 
-Three properties are only bounded. The ownership of buffer IDs
-(``PoolOnce``) and the row of a staged record (``StageOwnRow``) did not close
-by k-induction within five minutes, even with a shadow of the tracked ID's
-place and invariants on the window, and abc pdr ran out its 900 s on both the
-pool and ``StageOnce``. Bounded runs grow steeply past the depths above, so
-the pool is seen before it first runs dry and a staged record before its group
-leaves. ``StageOnce`` (the tracked record reaches the encoder once, in a group
-of its own partition) is therefore checked only in simulation
-(``fv_sim_part_stage``), as concurrent SVA beside a reference model of every
-record. The merge tree has no proofs yet.
+Three proofs are only bounded. The ownership of buffer IDs (``PoolOnce``)
+and the row of a staged record (``StageOwnRow``) did not close by k-induction
+within five minutes, even with a shadow of the tracked ID's place and
+invariants on the window. abc pdr ran out its 900 s on the pool and on
+``StageOnce``, and a pdr run on the placement of the tracked word was stopped
+after six minutes. Bounded runs grow steeply past the depths above, so the
+pool is seen before it first runs dry, a staged record before its group
+leaves, and a word only in the first burst of a side. ``StageOnce`` (the
+tracked record reaches the encoder once, in a group of its own partition) is
+therefore checked only in simulation (``fv_sim_part_stage``), as concurrent
+SVA beside a reference model of every record. The merge tree has no proofs yet.
