@@ -1341,6 +1341,7 @@ module tb_cmd;
     longint unsigned two_beats;
     longint unsigned good;
     fw_init();
+    enable_engine();
     good = make_table(10, 0);
     d = make_desc(OpJoinInner, 39, make_table(10, 0, 4), good);
     run_one(5, d, ok_job(5, 0, 39, 10, 10), "four-column build table");
