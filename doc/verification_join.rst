@@ -440,21 +440,14 @@ figures of that run:
      - 1.994
      - at least 1.8
 
-The tests of grace joins and sorts, and the figures ``perf_part_write`` and
-``perf_merge_rate``, are known issues until those features are wired into the
-engine.
+Grace joins and sorts are wired into the engine, and the README's list of
+known issues names the tests that still fail.
 
-The model and tests of this release's grace and sort rules were checked with
-``tb_qae_ref`` (all ten self-tests pass). Groups 7 and 9 were then built (with
-``-O0`` for the C++ compile, because of the load on the shared machine) and
-run on the design. ``join_width_m1``, ``join_bloom``, ``join_long_bitmap``,
-``sys_wrr_reset`` and ``sys_reserved_bits`` pass, so the design already reads
-and counts the bitmap lines past word 64 twice. Every grace and sort test of
-the two groups fails for its listed reason (``ERR_TABLE_FULL`` or
-``ERR_UNSUPPORTED``). ``join_grace_scratch`` ran with a test fault that the
-last change fixes and has not been run since. Group 8 was not built before
-the release, so its sort tests have only been elaborated by Verilator. Three tests disagree with the design and are listed as known issues
-with their cases: ``join_pred`` (left outer and anti joins with four
-predicates write no rows), ``join_predcase`` (case ``predcase_op_i8_le`` ends
-with ``ERR_OUT_OVERFLOW``) and ``sys_cpl_order`` (a rejected prefetch
-completes before the running job of its queue).
+With the NOT IN stop rule in the model, the ``tb_qae_ref`` self-tests pass,
+and these tests were run on the design and pass: ``join_hand``,
+``join_not_in``, ``join_grace_edges`` (12 jobs), ``join_gracecase``,
+``join_grace_boundary``, ``join_grace_f64`` and ``join_segcase_at`` (seven
+jobs of 125,000 to 192,000 cycles each). ``join_segcase_past`` also passes
+with cases generated for a bitmap of 512 rows, which today's engine joins as
+ordinary chunked pairs. ``join_segcase_past`` and ``join_segcase_many`` at
+32,768 rows were not run, and the rest of the suite was not run again.
