@@ -57,6 +57,20 @@ because Yosys turns unpacked ones into memories with hundreds of ports, and
 the flattened check of a single node with two picks then takes about seven
 minutes, against 3 s with packed arrays.
 
+Unlike the merge tree, whose nodes keep only the key, a level's node keeps
+the key and the row ID, which it compares, and the payload, which it carries
+along. The reserved word is always zero here, so the node leaves it out and
+the packer puts zero back. We keep the row ID in the compare for two reasons.
+The unit orders by key and row ID whatever order the row IDs arrive in, and
+the bitonic network is not stable, so it needs a unique tie-break in any
+case. The payload stays in the node because a level's buffer has a single
+read port, which feeds the nodes every cycle. Fetching the rest of each
+record from the buffer at the output, as the merge tree does at its root,
+would take two more reads per cycle (two records of either side, at any
+alignment), so two more copies of every level buffer (2 x 4,632 words of 128
+bits, 1.19 Mbit) and pages held until the output has passed them, to save
+37 Kbit of flops.
+
 Ports
 -----
 
@@ -199,9 +213,9 @@ into room the node has left after the word arriving in this cycle. The pair
 whose output is due goes first, and of two candidates the side with more room
 is read.
 
-The node is ``qae_merge_node`` with two picks per cycle and ``Room`` set to
-4, which compares eight candidates ahead on each input in three-cycle slice
-pipelines. Its windows hold 16 records per side, eight more than the
+The node is ``qae_merge_node`` with two picks per cycle, ``Room`` set to 4,
+and the row ID compared and the payload carried. It compares eight
+candidates ahead on each input in three-cycle slice pipelines. Its windows hold 16 records per side, eight more than the
 look-ahead, where the merge tree's nodes hold 12. The reader feeds one side per cycle and its word
 reaches the node two cycles after the choice, so with 12 the look-ahead ran
 short whenever the draw swung from one input to the other, and the level lost
@@ -302,9 +316,10 @@ bit per page.
    * - Intake stage, six records
      - 1.5 Kbit
      - 8 Kbit ring of 32 records
-   * - Node windows, 18 nodes of 2 x 16 records
-     - 147 Kbit
-     - 111 Kbit (2 x 12 records)
+   * - Node windows, 18 nodes of 2 x 16 entries of 224 bits (key, row ID,
+       payload)
+     - 129 Kbit
+     - 147 Kbit of whole 256-bit records
    * - Page lists and free maps, levels 0 to 8
      - about 4 Kbit
      - none
@@ -429,10 +444,12 @@ Known limits
        path), and the partner multiplexers in front of the engines'
        comparators.
      - Not run.
-   * - The node windows (147 Kbit) and the comparator stages of 18 merge
-       nodes are flops, and the windows are wider than in the merge tree.
+   * - The node windows (129 Kbit) and the comparator stages of 18 merge
+       nodes are flops, and the windows are deeper and wider than in the
+       merge tree.
      - The windows are read at every position each cycle. Windows of 12
-       records lost about one cycle in 30 at every level.
+       records lost about one cycle in 30 at every level. The row ID and
+       payload stay in the windows for the reasons given under Structure.
    * - The scratchpad is 2.37 Mbit, above the plan's 2 Mbit.
      - One sequence per level plus four spare pages, which cover the partly
        read and written pages.

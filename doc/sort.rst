@@ -4,23 +4,27 @@ Sort merge design note
 qae_merge reads up to 64 sorted runs of 32-byte sort records from scratch
 memory and merges them into one sorted stream of two records per cycle for
 qae_out. Records are ordered by their 16-byte normalized key, memory byte 0
-first, and then by row ID. Row IDs are unique within a job, so two records
-never compare equal and the order is total. The reduced size merges eight
-runs.
+first. Records with equal keys leave in run order, lower run first, and the
+records of one run keep their order in the run. The reduced size merges
+eight runs.
 
 A job starts with a run setup of one run per cycle. The prefetch then keeps a
-1 KB buffer per run filled through read client ``RdMerge``, and a tree of
-two-way merge nodes takes records from the buffers and hands the smallest
-ones to the root. The root and the two nodes below it pick two records per
-cycle, every other node one.
+1 KB buffer per run filled through read client ``RdMerge``. Only the keys go
+into the tree of two-way merge nodes. Every node adds its side bit to the
+record, so the root knows which run each of its picks came from, and takes
+the row ID, reserved word and payload from the head of that run's buffer.
+The root and the two nodes below it pick two records per cycle, every other
+node one.
 
 .. code-block:: text
 
-   RdMerge --> prefetch banks (even runs, odd runs) --> 64 leaf windows
-                                                            |
-                 32 nodes, 16, 8, 4 (one record per cycle)  |
-                 2 nodes, root (two records per cycle)      v
-                                     top-K --> output FIFO --> qae_out
+   RdMerge --> key banks (even runs, odd runs) --> 64 leaf windows (keys)
+          |                                                  |
+          |       32 nodes, 16, 8, 4 (one key per cycle)     |
+          |       2 nodes, root (two keys per cycle)         v
+          +--> tail RAMs (two copies) --> record fetch <-- root picks (key, run)
+                                               |
+                                  top-K, output FIFO --> qae_out
 
 Structure
 ---------
@@ -32,16 +36,19 @@ Structure
    * - Module
      - Contents
    * - ``qae_merge``
-     - Job state, run setup, the tree, top-K, the output FIFO and the stream
-       checks.
+     - Job state, run setup, the tree, top-K, the record fetch stages, the
+       output FIFO and the stream checks.
    * - ``qae_merge_fetch``
-     - Per-run read state, request issue, the two prefetch banks and their
-       feeders into the leaf windows.
+     - Per-run read state, request issue, the two key banks and their
+       feeders into the leaf windows, the tail RAMs and the run heads.
    * - ``qae_merge_node``
      - Two input windows, the diagonal ring, the sliced comparators and the
        pick logic of one node.
+   * - ``qae_merge_window``
+     - One field of a node's input window.
    * - ``qae_merge_pkg``
-     - Sizes, the link type between levels and the record order function.
+     - Sizes, the link and tail types, and the key and record order
+       functions.
    * - ``qae_sort``
      - The sort unit in ``qae_top``: run generation, the pass sequencer and
        the sharing of ``WrRun`` between them.
@@ -124,13 +131,16 @@ tree as well.
 Prefetch
 --------
 
-Each run owns a ring of 16 lines (1 KB) in one of two ``qae_ram_1r1w``
-banks, even runs in one and odd runs in the other (512 x 512 bits each at full
-size). The ring is cut into four blocks of four lines, and every block holds
-one burst. Per run we keep the next line address, the lines still to request,
-the records still to hand to the tree, the next block to request and the next
-line to read. Per block we keep a busy flag, the burst length and the number
-of lines that have arrived.
+Each run owns a ring of 16 lines (1 KB). Every line that arrives is split.
+Its two keys go to one of two ``qae_ram_1r1w`` key banks, even runs in one
+and odd runs in the other (512 x 256 bits each at full size), and the rest of
+its two records (row ID, reserved word and payload, 256 bits) goes to both
+copies of the tail RAM (1,024 x 256 bits each). The ring is cut into four
+blocks of four lines, and every block holds one burst. Per run we keep the
+next line address, the lines still to request, the records still to hand to
+the tree, the next block to request, the next line to read and the head, the
+place of the next record the root will take. Per block we keep a busy flag, a
+loaded flag, the burst length and the number of lines that have arrived.
 
 A run may request when its next block is free. The burst is four lines, or
 fewer at the end of the run or of a 4 KB page, so qae_axi never has to split
@@ -143,66 +153,149 @@ qae_axi returns the bursts of RdMerge whole, in the order they complete,
 which is not the request order. Every beat is written at its block, at the
 block's arrival count, and that count rises in the same edge, so a line can be
 read in the next cycle. The feeder reads a run's lines in ring order and only
-when the line it needs has arrived. A block is free again once its last line
-has been read.
+when the line it needs has arrived. A block is loaded from its request until
+its last line has gone to the feeder, and busy from its request until the
+root has taken its last record, and only a block that is not busy can be
+requested again. The two flags are needed because the feeder runs ahead of
+the root. With a single flag the feeder could find a block that the root has
+not yet freed and read its old lines a second time.
 
 With 16 lines per run a run can have up to four bursts in flight. The rings
 drain at two records, one line, per cycle in total, and 200 cycles of latency
 need about 200 lines in flight, which is about three lines per run when all
-64 runs are busy.
+64 runs are busy. Because a line now stays in the ring until the root has
+taken its records, the records of a run that sit in the tree also use its
+ring. On random keys that is about ten records, five lines, per run (a full
+leaf window and a share of every window above it), and a run that wins
+often can hold its whole ring in the tree.
+
+This cannot deadlock. A node with at least one candidate on each input, or
+an ended input, can always launch a comparison and pick, given room above it.
+So if the tree stops while the output is taken, we can walk down from the
+root along empty inputs that have not ended, and the walk ends at the leaf
+window of some run r. Every window that can hold a record of run r lies on
+that walk, on the side we walked, so it is empty. Every record of r that was
+fed has therefore been taken by the root, every block of r that was fed whole
+has been freed, and r either has lines waiting or in flight, or a free block
+to request, or it has no lines left and its leaf has seen its end. Each of
+these contradicts the stop. The test ``merge_skew`` runs the skewed cases at
+the memory latency of the performance test.
 
 Each bank has a feeder that picks, in round robin, a run with a waiting line
 and room in its leaf window for that line and for every line of the run
-already in the feeder pipeline. The line is read in the next cycle, registered
-and pushed into the leaf window as one or two records, with the end of the
-run on its last line. Reading a line frees one line of credit. The two banks
+already in the feeder pipeline. The keys are read in the next cycle,
+registered and pushed into the leaf window as one or two candidates, with the
+end of the run on its last line. Reading a line frees one line of credit. The two banks
 can feed four records per cycle, twice the rate of the root, so a feeder is
-rarely the bottleneck. A run has at most three lines on their way to its
-six-entry window.
+rarely the bottleneck. A run has at most two lines on their way to its
+five-entry window.
 
 Merge nodes
 -----------
 
 A node merges inputs A and B. Each input is a window of candidates, a short
 shift queue with the head at position 0, plus a flag set when the input has
-ended. A pick takes the smaller head, and then the next pick compares the
-winner's successor with the loser. Comparing 160 bits (key and row ID) in one
-cycle does not fit the clock, so the comparator works in three pipelined
-slices: key bytes 0 to 7, key bytes 8 to 15, then the row ID. The result of a
-comparison is known three cycles after it starts, too late for a pick that
-needs it in the next cycle.
+ended. A candidate in the tree is the 16-byte key and the run bits known so
+far. A node at the leaves keeps no run bits, and each level above keeps one
+more, so the root's inputs carry five and the root adds the sixth. Node n
+merges links 2n (A) and 2n + 1 (B), so A always holds the lower runs, and a
+pick of A on equal keys is what makes equal keys leave in run order.
+
+A pick takes the smaller head, A on equal keys, and then the next pick
+compares the winner's successor with the loser. Comparing 128 bits in one
+cycle does not fit the clock, so the comparator works in two pipelined
+slices: key bytes 0 to 7, then key bytes 8 to 15, whose result goes straight
+into the node's result register. The result of a comparison is known two
+cycles after it starts, too late for a pick that needs it in the next cycle.
 
 We therefore compare ahead along the merge path. After k more picks the heads
 will be A[i] and B[k-i] for some i from 0 to k, depending on how those picks
 split. A diagonal of depth k holds the comparison of A[d] with B[k-d] for
 every d from 0 to k. Each cycle the node launches the next diagonal, relative
 to the current heads, once both windows hold the candidates it needs (or the
-input has ended), and the diagonal takes three cycles to finish. Diagonals
+input has ended), and the diagonal takes two cycles to finish. Diagonals
 wait in a small ring, oldest first. Each carries the number of picks from A
 since it was launched, and when it reaches the front this number is the lane
 that holds the comparison of the current heads. A pick is a selection of a
 finished bit, so the feedback loop is a few multiplexers deep.
 
-For example, a one-record node keeps diagonals of depth 0 to 3. The depth-3
-diagonal compares (A0, B3), (A1, B2), (A2, B1) and (A3, B0). If the next three
-picks are A, B and A, the heads are then A2 and B1, and the pick uses lane 2.
+For example, a one-record node keeps diagonals of depth 0 to 2. The depth-2
+diagonal compares (A0, B2), (A1, B1) and (A2, B0). If the next two picks are
+A and B, the heads are then A1 and B1, and the pick uses lane 1.
 
-A node that picks one record per cycle has four lanes and four ring slots and
-looks four candidates ahead on each input. A node that picks two records per
-cycle consumes two diagonals per cycle. Its second pick reads the next
-diagonal at the lane shifted by the first pick. It keeps eight diagonals of up
-to eight lanes, launches two per cycle and looks eight candidates ahead on
-each input, twice as many as a one-record node. Windows hold two more
-entries per record picked per cycle (six and twelve entries) so that arrivals
-can come in while the node picks.
+A node that picks one record per cycle has three lanes and looks three
+candidates ahead on each input. A node that picks two records per cycle
+consumes two diagonals per cycle. Its second pick reads the next diagonal at
+the lane shifted by the first pick. It keeps six diagonals of up to six
+lanes, launches two per cycle and looks six candidates ahead on each input.
+The ring has a power-of-two number of slots (four and eight), of which at
+most three and six are in use. Windows hold two more entries per record
+picked per cycle (five and ten entries) so that arrivals can come in while
+the node picks.
+
+The node is shared with the run generator, where it compares the key and the
+row ID in three slices and carries the payload, for reasons given in the run
+generator design note. Parameters choose which fields a node keeps, and every
+field has its own window, so a tree node holds no flop for a field it does
+not use.
 
 A position beyond the last candidate of an ended input counts as larger than
-any record. When both heads are beyond the end, the node sends the end of
+any key. When both heads are beyond the end, the node sends the end of
 its stream to its parent and stops. A child sends a record only when the
 parent window has room for it at the start of the cycle.
 
 The ``NoEarlyDry`` assertion checks that a pick never finds an input empty
 unless the input has ended, which is what the launch condition guarantees.
+
+Record fetch at the root
+------------------------
+
+Every run's records leave the root in their order in the run, so the next
+record the root takes from a run is always the one at the run's head. The
+root's picks (keys, run indexes and lanes) are registered, and in the next
+cycle lane 0 reads copy 0 of the tail RAM at the head of its run and lane 1
+reads copy 1. When both lanes come from one run, lane 1 reads at the record
+after the head, which is the other half of the same line or the first half of
+the next one, possibly in the next block. Two copies cost 256 Kbit of RAM,
+but any two records, of one run or of two runs in the same bank, can be read
+in one cycle without a conflict. Each head then moves on by the records its
+run gave, and a head that leaves a block frees it. In the cycle after the
+read the halves are selected, joined with their keys into sort records and
+pushed into a six-entry output FIFO.
+
+For example, if run 5's head is the second record of line 3 of block 2, and
+the root picks two records of run 5, lane 0 reads line 3 and lane 1 reads
+the first line of block 3. Block 2 is then free for the next burst of run 5.
+
+The tail that a lane reads is always present. A record reaches the root only
+after the feeder has read its line, so the line has arrived, and its block is
+freed only once the root has taken its last record. The ``TailPresent``
+assertion checks that every tail read falls in a busy block, on a line that
+has arrived.
+
+The root only picks when the FIFO has room for its beat and for the two
+beats that may be in the fetch stages. Top-K and the end of the stream are
+decided at the root, as before, and travel with the beat.
+
+Order and stability
+-------------------
+
+A sort must be stable, so equal keys must leave in input order. Run
+generation orders each run by key and then row ID, and qae_merge orders by key
+and then run index, so the two agree as long as a lower run holds lower row
+IDs. This holds for every pass of a sort:
+
+* The page decoder numbers rows in input order, and the filter keeps the
+  order, so run r of run generation holds input rows r x S to r x S + S - 1,
+  all below the rows of run r + 1.
+* An extra pass merges runs gF to gF + F - 1 of the table, in table order,
+  into run g of the other half. Its rows are the rows of those runs, so the
+  runs of the next pass hold rising, disjoint sets of rows as well.
+* Top-K cuts every run to its first K records, a subset of its rows, and the
+  cut of a merge of cut runs is the cut of the whole group.
+
+The merge therefore never needs the row ID, and in a sort job its output is
+ordered by key and then row ID, as the sort requires.
 
 Rate
 ----
@@ -275,14 +368,17 @@ Assertions
    * - Assertion
      - Property
    * - ``OrderedInBeat``, ``OrderedAcrossBeats``
-     - Every record leaving the unit is larger than the one before it.
+     - Every record entering the output FIFO is at least the one before it,
+       in key and then run index.
    * - ``NothingLostOrDoubled``
      - At eos the unit has sent exactly the configured records, or K of
        them under top-K, unless the job was stopped.
    * - ``OutHeld``, ``ReqHeld``
      - An offered beat or request stays unchanged until taken.
    * - ``OutOrdered``, ``PairOrdered`` (node)
-     - Each node's output is ordered.
+     - Each node's output is ordered by key and then run bits.
+   * - ``QueueHasRoom``
+     - A beat leaving the fetch stages always finds room in the output FIFO.
    * - ``InFits``, ``NothingAfterLast``, ``NoEarlyDry`` (node)
      - Windows never overflow, nothing arrives after the end, and no pick
        finds an input empty before its end.
@@ -290,6 +386,14 @@ Assertions
      - The lines requested and not yet fed, plus the lines not yet requested,
        match the records left. Blocks are used in ring order, and a line is
        fed only once it has arrived.
+   * - ``LoadedIsBusy``, ``TakeOnlyFed``, ``TakeLanesPacked``,
+       ``TailPresent`` (prefetch)
+     - A loaded block is busy, the root never takes more records of a run
+       than the feeder has given its leaf, lane 1 is only used with lane 0,
+       and a tail is only read from a busy block, on an arrived line.
+   * - ``RowOrderInBeat``, ``RowOrderAcrossBeats`` (pass sequencer)
+     - In every pass of a sort the merge output is ordered by key and then
+       row ID, as argued under Order and stability.
    * - ``BeatTagIsRun``, ``BeatExpected``, ``BeatInBlock``, ``ReqInPage``
      - Read data names a run and a busy block with room, was requested, and
        no request crosses 4 KB.
@@ -347,10 +451,13 @@ Verification
 ------------
 
 The testbench ``tb_merge`` (dv/unit/merge) builds the runs itself. It draws
-records with unique row IDs and keys of one of four kinds (random, four
-values, a shared first half, or one key for all), deals them to runs, sorts
-each run and lays the runs out in a memory image. The expected stream is the
-testbench's own sort of all records, cut at K. The read model takes requests
+records with unique row IDs in random order and keys of one of four kinds
+(random, four values, a shared first half, or one key for all), deals them to
+runs, sorts each run by key and row ID and lays the runs out in a memory
+image. The expected stream is the testbench's own sort of all records by key,
+run index and place in the run, cut at K. Because the row IDs are shuffled,
+a merge that broke ties by row ID instead of run would fail on the cases with
+repeated keys. The read model takes requests
 with ready low 10% of the time and returns each burst 200 to 300 cycles later
 (exactly 200 in the performance test), whole and in random order among the
 bursts that are due, as qae_axi does for RdMerge. The data valid is dropped on
@@ -358,10 +465,10 @@ bursts that are due, as qae_axi does for RdMerge. The data valid is dropped on
 request reads lines of run data, that no line is read twice and that no
 request crosses 4 KB. The output ready is low 10% of the time.
 
-Every record that leaves is checked against both invariants. It must be
-larger than the one before it (the output is ordered), and it must be the
-model's next record, key, row ID, payload and reserved word included, with no
-row ID seen twice. At eos the count must equal the model's and every row ID
+Every record that leaves is checked against both invariants. It must come
+after the one before it in that order (the output is ordered), and it must be
+the model's next record, key, row ID, payload and reserved word included,
+with no row ID seen twice. At eos the count must equal the model's and every row ID
 must have been seen (the output is a permutation of the input, cut at K). A
 full job must also have read every line of every run.
 
@@ -376,7 +483,7 @@ full job must also have read every line of every run.
        runs of 16 to 120 records, two to eight runs, the last one short.
    * - ``merge_dup_keys``
      - 900 records over four key values, and 301 records of one key, so the
-       order comes from the row IDs alone.
+       order comes from the run indexes alone.
    * - ``merge_one_run``
      - One run of 500 records, one run of one record, one run of two.
    * - ``merge_64_runs``
@@ -412,7 +519,8 @@ from the model's memory and compares them with its own sort, and fails when
 the rate is below 1.8, so it is listed as a known issue.
 
 ``tb_sort_pass`` (dv/unit/sort) tests the pass sequencer with qae_merge and
-the run writer at the reduced size (eight ways). It lays out the runs as run
+the run writer at the reduced size (eight ways). It numbers rows in input
+order with random gaps, as the page decoder does, lays out the runs as run
 generation leaves them, cut at K, plays the done pulse of run generation, and
 serves reads and writes from one memory model with 40 cycles of latency, 10%
 ready deassertion and 20% read data gaps. A write response comes 20 to 40
@@ -420,7 +528,7 @@ cycles after the last beat of its burst, and a read of a line whose write has
 no response yet fails the test. The model computes the run lengths of every
 pass itself, and each job must write exactly the run bytes and, without
 top-K, read exactly the lines of every pass, while its output is checked
-record by record against the testbench's own sort.
+record by record against the testbench's own sort by key and row ID.
 
 .. list-table::
    :header-rows: 1
@@ -453,6 +561,36 @@ also passed at the reduced size (eight ways, seeds 1 to 13), and so did the
 five tests of ``tb_sort_pass``, which is built at the reduced size only.
 Timing and area of the unit have not been measured.
 
+Flops
+-----
+
+A window entry holds the key and the run bits, 128 to 133 bits, where it held
+a whole 256-bit record before. The slice registers keep the second key half
+of both candidates. The figures are computed from the parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Flops of the 63 nodes (7 reduced)
+     - Now
+     - Whole records
+   * - Windows, full size
+     - 85.2 Kbit
+     - 202.8 Kbit
+   * - Slice registers, full size
+     - 28.1 Kbit
+     - 74.9 Kbit
+   * - Windows, reduced size
+     - 12.9 Kbit
+     - 30.7 Kbit
+   * - Slice registers, reduced size
+     - 6.2 Kbit
+     - 16.6 Kbit
+
+The prefetch RAM grows from 512 Kbit to 768 Kbit at full size, because the
+tails are kept twice. The reduced size has 96 Kbit, against 64 Kbit.
+
 Known limits
 ------------
 
@@ -467,14 +605,13 @@ Known limits
        no more than one record per cycle. This was not measured.
      - Every node below the top two levels picks one record per cycle, and
        such a stretch passes through one node at each level.
-   * - The node windows and comparator stages are flops. A window entry is a
-       whole 256-bit record, a one-record node holds six entries per input and
-       a two-record node twelve, so the windows of the 63 nodes at full size
-       take about 200 Kbit.
+   * - The node windows and comparator stages are flops (see Flops).
      - A window is read at several positions every cycle, so it cannot be a
-       RAM. Only the key and the row ID (160 bits) take part in the
-       comparisons, so the payload and the reserved word could travel beside
-       the windows in narrower queues. This has not been tried.
+       RAM.
+   * - A line stays in its run's ring until the root has taken its records,
+       so the records of a run inside the tree use part of its 1 KB ring.
+     - The tails must wait for the root somewhere, and the ring is where they
+       already are.
    * - The run setup always takes one cycle per way
      - Empty runs must be closed in the tree too.
    * - The run table is filled at one run every two cycles before each

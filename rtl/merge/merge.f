@@ -1,4 +1,5 @@
 rtl/merge/qae_merge_pkg.sv
+rtl/merge/qae_merge_window.sv
 rtl/merge/qae_merge_node.sv
 rtl/merge/qae_merge_fetch.sv
 rtl/merge/qae_merge.sv

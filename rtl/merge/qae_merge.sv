@@ -3,10 +3,11 @@
 // Sort merge: up to Ways sorted runs of 32-byte records in scratch memory
 // become one sorted stream of two records per cycle. A start loads one run
 // per cycle into the prefetch, which then keeps every run's 1 KB buffer full
-// through the RdMerge client. A tree of two-way nodes merges the runs, and the
-// two levels next to the root pick two records per cycle. Top-K cuts the
-// stream after K records, and an abort or a read error stops the requests and
-// waits for the outstanding reads without further output.
+// through the RdMerge client. A tree of two-way nodes merges the keys and
+// builds up the run index of every record, and the root's picks fetch the rest
+// of each record from its run's buffer. Equal keys leave in run order. Top-K
+// cuts the stream after K records, and an abort or a read error stops the
+// requests and waits for the outstanding reads without further output.
 module qae_merge
   import qae_pkg::*;
   import qae_merge_pkg::*;
@@ -37,7 +38,8 @@ module qae_merge
 
   localparam int unsigned RunW = $clog2(Ways);
   localparam int unsigned Nodes = 2 * Ways;
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 6;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   logic clear;
   assign clear = flush_i || start_i;
@@ -142,6 +144,14 @@ module qae_merge
   merge_link_t link[1:Nodes-1];
   logic [SpaceW-1:0] space[1:Nodes-1];
 
+  // Root picks on their way to the record fetch
+  logic [MaxPicks-1:0] take_q;
+  logic [MaxPicks-1:0][RunTagW-1:0] take_run_q;
+  logic [MaxPicks-1:0][KeyW-1:0] take_key_q;
+  logic take_eos_q;
+  logic take_valid_q;
+  merge_tail_t [MaxPicks-1:0] tails;
+
   qae_merge_fetch #(
       .Ways(Ways)
   ) u_fetch (
@@ -161,14 +171,22 @@ module qae_merge
       .rd_data_i      (rd_data_i),
       .leaf_o         (link[Ways:Nodes-1]),
       .leaf_space_i   (space[Ways:Nodes-1]),
+      .take_i         (take_q),
+      .take_run_i     (take_run_q),
+      .tail_o         (tails),
       .idle_o         (fetch_idle),
       .err_o          (fetch_err)
   );
 
-  // Node n merges links 2n and 2n+1 into link n, and the root is node 1
+  // Node n merges links 2n and 2n+1 into link n, and the root is node 1. A
+  // node's side bit is its level's bit of the run index, so A always holds
+  // the lower runs.
   for (genvar n = 1; n < Ways; n++) begin : g_node
+    localparam int unsigned Level = $clog2(n + 1) - 1;
+
     qae_merge_node #(
-        .Picks(n < 4 ? 2 : 1)
+        .Picks  (n < 4 ? 2 : 1),
+        .TagBits(RunW - 1 - Level)
     ) u_node (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -181,19 +199,32 @@ module qae_merge
   end
 
   // ---------------------------------------------------------------------------
-  // Top-K and output queue
+  // Top-K, record fetch and output queue. The root's picks are registered, read
+  // their tails from the prefetch in the next cycle, and reach the queue one
+  // cycle later. The root only picks into room that those two stages leave.
   // ---------------------------------------------------------------------------
 
   merge_link_t root;
   logic [1:0] kept;
   logic topk_hit;
-  logic fifo_ready;
   logic open;
   logic push;
+  logic fifo_ready;
+  logic [OutCountW-1:0] out_count;
+  logic [1:0] ahead;
+
+
+  logic [MaxPicks-1:0] fill_valid_q;
+  logic [MaxPicks-1:0][RunTagW-1:0] fill_run_q;
+  logic [MaxPicks-1:0][KeyW-1:0] fill_key_q;
+  logic fill_eos_q;
+  logic fill_q;
   sort_beat_t beat;
 
   assign root = link[1];
-  assign open = state_q == MergeRun && !halt && fifo_ready;
+  assign ahead = 2'(take_valid_q) + 2'(fill_q);
+  assign open = state_q == MergeRun && !halt && (OutCountW + 1)'(out_count) + (OutCountW + 1)'(ahead)
+      < (OutCountW + 1)'(OutDepth);
   assign space[1] = open ? SpaceW'(MaxPicks) : '0;
 
   assign topk_hit = topk_en_q && topk_left_q <= 32'(root.count);
@@ -201,20 +232,52 @@ module qae_merge
   assign eos_push = open && (root.last || topk_hit);
   assign push = open && (kept != '0 || eos_push);
 
-  always_comb begin
-    beat.rec   = root.rec;
-    beat.valid = (kept == 2'd2) ? 2'b11 : (kept == 2'd1) ? 2'b01 : 2'b00;
-    beat.eos   = eos_push;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      topk_left_q <= '0;
-    end else if (start_i && !flush_i) begin
-      topk_left_q <= cfg_i.topk;
-    end else if (push) begin
-      topk_left_q <= topk_left_q - 32'(kept);
+      topk_left_q  <= '0;
+      take_valid_q <= 1'b0;
+      take_q       <= '0;
+      fill_q       <= 1'b0;
+    end else if (clear) begin
+      topk_left_q  <= (start_i && !flush_i) ? cfg_i.topk : '0;
+      take_valid_q <= 1'b0;
+      take_q       <= '0;
+      fill_q       <= 1'b0;
+    end else begin
+      if (push) begin
+        topk_left_q <= topk_left_q - 32'(kept);
+      end
+      take_valid_q <= push;
+      take_q       <= push ? ((kept == 2'd2) ? 2'b11 : (kept == 2'd1) ? 2'b01 : 2'b00) : '0;
+      fill_q       <= take_valid_q;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      take_eos_q <= eos_push;
+      for (int unsigned i = 0; i < MaxPicks; i++) begin
+        take_run_q[i] <= root.cand[i].run;
+        take_key_q[i] <= root.cand[i].key;
+      end
+    end
+    if (take_valid_q) begin
+      fill_valid_q <= take_q;
+      fill_run_q   <= take_run_q;
+      fill_key_q   <= take_key_q;
+      fill_eos_q   <= take_eos_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < MaxPicks; i++) begin
+      beat.rec[i].key_bytes = fill_key_q[i];
+      beat.rec[i].row_id    = tails[i].row_id;
+      beat.rec[i].rsvd      = tails[i].rsvd;
+      beat.rec[i].payload   = tails[i].payload;
+    end
+    beat.valid = fill_valid_q;
+    beat.eos   = fill_eos_q;
   end
 
   qae_fifo #(
@@ -224,18 +287,16 @@ module qae_merge
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (clear),
-      .in_valid_i (push),
+      .in_valid_i (fill_q),
       .in_ready_o (fifo_ready),
       .in_data_i  (beat),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_data_o (out_o),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (out_count)
   );
 
-  assign busy_o = state_q != MergeIdle || out_valid_o;
+  assign busy_o = state_q != MergeIdle || take_valid_q || fill_q || out_valid_o;
   assign err_o  = fetch_err;
 
   // ---------------------------------------------------------------------------
@@ -255,7 +316,6 @@ module qae_merge
   logic [63:0] out_total_q;
   logic [63:0] expected;
   logic out_seen_q;
-  order_t out_last_q;
   logic fire;
 
   assign fire = out_valid_o && out_ready_i;
@@ -281,16 +341,37 @@ module qae_merge
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fire && out_o.valid[0]) begin
-      out_last_q <= order_of(out_o.rec[out_o.valid[1]]);
+  // Order as the queue is filled: key, then run index
+  typedef logic [KeyW+RunTagW-1:0] run_order_t;
+
+  run_order_t fill_order[MaxPicks];
+  run_order_t fill_last_q;
+  logic fill_seen_q;
+
+  for (genvar i = 0; i < MaxPicks; i++) begin : g_fill_order
+    assign fill_order[i] = {key_value(fill_key_q[i]), fill_run_q[i]};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_seen_q <= 1'b0;
+    end else if (clear) begin
+      fill_seen_q <= 1'b0;
+    end else if (fill_q && fill_valid_q[0]) begin
+      fill_seen_q <= 1'b1;
     end
   end
 
-  `QAE_ASSERT(OrderedInBeat, (fire && out_o.valid[1]) |-> order_of(out_o.rec[1]) > order_of(
-                             out_o.rec[0]))
-  `QAE_ASSERT(OrderedAcrossBeats, (fire && out_o.valid[0] && out_seen_q) |-> order_of(out_o.rec[0]
-                                  ) > out_last_q)
+  always_ff @(posedge clk_i) begin
+    if (fill_q && fill_valid_q[0]) begin
+      fill_last_q <= fill_order[fill_valid_q[1]];
+    end
+  end
+
+  `QAE_ASSERT(OrderedInBeat, (fill_q && fill_valid_q[1]) |-> fill_order[1] >= fill_order[0])
+  `QAE_ASSERT(OrderedAcrossBeats,
+              (fill_q && fill_valid_q[0] && fill_seen_q) |-> fill_order[0] >= fill_last_q)
+  `QAE_ASSERT(QueueHasRoom, fill_q |-> fifo_ready)
   `QAE_ASSERT(
       NothingLostOrDoubled,
       (fire && out_o.eos && !halt_q) |-> out_total_q + 64'(out_o.valid[0]) + 64'(out_o.valid[1]) == expected)

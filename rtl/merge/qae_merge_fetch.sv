@@ -1,42 +1,49 @@
 `include "qae_assert.svh"
 
 // Run prefetch of the merge. Every run owns a 1 KB ring of four four-line
-// blocks in one of two RAM banks (even and odd runs) and requests a burst of
-// up to four lines, cut at 4 KB, whenever its next block is free. The tag
-// names the run and the block, so bursts may return in any order. Each bank
-// reads one line per cycle for a leaf window that has room for it, so the
-// banks together can feed four records per cycle.
+// blocks and requests a burst of up to four lines, cut at 4 KB, whenever its
+// next block is free. The tag names the run and the block, so bursts may
+// return in any order. Keys go to two banks (even and odd runs), and each bank
+// reads one line per cycle for a leaf window that has room for it. The rest of
+// every record waits in two copies of a tail RAM until the root takes it, so
+// the root can fetch any two records in a cycle. A block is free again once
+// the root has taken its last record.
 module qae_merge_fetch
   import qae_pkg::*;
   import qae_merge_pkg::*;
 #(
     parameter int unsigned Ways = MergeWays
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           clear_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        clear_i,
     // Run setup, one run per cycle
-    input  logic                           setup_valid_i,
-    input  logic        [$clog2(Ways)-1:0] setup_run_i,
-    input  logic        [   LineAddrW-1:0] setup_line_i,
-    input  logic        [            31:0] setup_records_i,
-    input  logic                           stop_i,
+    input  logic                                        setup_valid_i,
+    input  logic        [$clog2(Ways)-1:0]              setup_run_i,
+    input  logic        [   LineAddrW-1:0]              setup_line_i,
+    input  logic        [            31:0]              setup_records_i,
+    input  logic                                        stop_i,
     // RdMerge client
-    output logic                           rd_req_valid_o,
-    input  logic                           rd_req_ready_i,
-    output rd_req_t                        rd_req_o,
-    input  logic                           rd_data_valid_i,
-    output logic                           rd_data_ready_o,
+    output logic                                        rd_req_valid_o,
+    input  logic                                        rd_req_ready_i,
+    output rd_req_t                                     rd_req_o,
+    input  logic                                        rd_data_valid_i,
+    output logic                                        rd_data_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // The tag names the run and the block, and every block counts its own
     // lines, so last is not needed
-    input  rd_data_t                       rd_data_i,
+    input  rd_data_t                                    rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Leaf windows
-    output merge_link_t                    leaf_o         [Ways],
-    input  logic        [      SpaceW-1:0] leaf_space_i   [Ways],
-    output logic                           idle_o,
-    output logic                           err_o
+    output merge_link_t                                 leaf_o         [Ways],
+    input  logic        [      SpaceW-1:0]              leaf_space_i   [Ways],
+    // Records taken at the root, lane 1 only with lane 0. Tails follow a
+    // cycle later.
+    input  logic        [    MaxPicks-1:0]              take_i,
+    input  logic        [    MaxPicks-1:0][RunTagW-1:0] take_run_i,
+    output merge_tail_t [    MaxPicks-1:0]              tail_o,
+    output logic                                        idle_o,
+    output logic                                        err_o
 );
 
   localparam int unsigned RunW = $clog2(Ways);
@@ -50,6 +57,15 @@ module qae_merge_fetch
   localparam int unsigned LineW = $clog2(BurstLines);
   localparam int unsigned PageLines = 4096 / AxiStrbW;
   localparam int unsigned PageLineW = $clog2(PageLines);
+  localparam int unsigned KeyLineW = 2 * KeyW;
+  localparam int unsigned TailLineW = 2 * $bits(merge_tail_t);
+
+  // Place of a record in its run's ring
+  typedef struct packed {
+    logic [BlockW-1:0] blk;
+    logic [LineW-1:0]  line;
+    logic              half;
+  } ring_pos_t;
 
   if (Ways < 4 || (1 << RunW) != Ways) begin : g_bad_ways
     $error("qae_merge_fetch needs a power of two of at least four runs");
@@ -72,12 +88,17 @@ module qae_merge_fetch
   // Per-run state
   // ---------------------------------------------------------------------------
 
-  // Every block holds one burst. A block is busy from its request until its
-  // last line has gone to the feeder, and counts its lines as they arrive.
+  // Every block holds one burst. A block is busy from its request until the
+  // root has taken its last record, loaded until its last line has gone to the
+  // feeder, and counts its lines as they arrive.
   logic [LineAddrW-1:0] line_q[Ways];
   logic [31:0] lines_q[Ways];
   logic [31:0] recs_q[Ways];
   logic [Blocks-1:0] blk_busy_q[Ways];
+  logic [Blocks-1:0] blk_loaded_q[Ways];
+  ring_pos_t head_q[Ways];
+  ring_pos_t head_next[Ways];
+  logic [Ways-1:0][1:0] taken;
   logic [LineW-1:0] blk_last_q[Ways][Blocks];
   logic [LineW:0] blk_fill_q[Ways][Blocks];
   logic [BlockW-1:0] wblk_q[Ways];
@@ -107,12 +128,30 @@ module qae_merge_fetch
   logic [1:0][1:0] feed_take;
   logic [Ways-1:0] feed_hit;
 
+  // Next record of a run, and whether it leaves the block behind
+  function automatic ring_pos_t step(ring_pos_t pos, logic [LineW-1:0] last_line);
+    ring_pos_t next;
+    next = pos;
+    if (!pos.half) begin
+      next.half = 1'b1;
+    end else if (pos.line == last_line) begin
+      next = '{blk: pos.blk + BlockW'(1), line: '0, half: 1'b0};
+    end else begin
+      next = '{blk: pos.blk, line: pos.line + LineW'(1), half: 1'b0};
+    end
+    return next;
+  endfunction
+
   for (genvar r = 0; r < Ways; r++) begin : g_run
     logic setup_hit;
     logic issue_hit;
     logic write_hit;
     logic read_end;
-    logic [1:0] take;
+    logic release_blk;
+    logic [1:0] fed;
+    logic [LineW-1:0] head_last;
+    ring_pos_t after_one;
+    ring_pos_t after_two;
     logic [PageLineW:0] to_page_end;
 
     // Four lines, or the rest of the run or of its 4 KB page. RdMerge is
@@ -127,41 +166,59 @@ module qae_merge_fetch
 
     assign eligible[r] = lines_q[r] != '0 && !blk_busy_q[r][wblk_q[r]];
     assign hungry[r] = eligible[r] && !blk_busy_q[r][wblk_q[r]+BlockW'(1)];
-    // A freed block keeps its old count, so only a busy block can be read
-    assign waiting[r] = blk_busy_q[r][rblk_q[r]] && (blk_fill_q[r][rblk_q[r]] > {1'b0, rline_q[r]});
+    // A fed block keeps its old count, so only a loaded block can be read
+    assign waiting[r] = blk_loaded_q[r][rblk_q[r]] &&
+        (blk_fill_q[r][rblk_q[r]] > {1'b0, rline_q[r]});
+
+    // Root takes. At most one block is left behind per cycle, and it is always
+    // the head's block, because a step from the first half of a line stays on
+    // the line.
+    assign taken[r] = 2'(take_i[0] && take_run_i[0] == RunTagW'(r)) +
+        2'(take_i[1] && take_run_i[1] == RunTagW'(r));
+    assign head_last = blk_last_q[r][head_q[r].blk];
+    assign after_one = step(head_q[r], head_last);
+    assign after_two = step(after_one, head_last);
+    assign head_next[r] = after_one;
+    assign release_blk = (taken[r] != '0 && head_q[r].half && head_q[r].line == head_last) ||
+        (taken[r] == 2'd2 && !head_q[r].half && head_q[r].line == head_last);
 
     assign setup_hit = setup_valid_i && setup_run_i == RunW'(r);
     assign issue_hit = load && issue_gnt[r];
     assign write_hit = beat && beat_run == RunW'(r);
     assign read_end = rline_q[r] == blk_last_q[r][rblk_q[r]];
-    assign take = feed_take[r%2];
+    assign fed = feed_take[r%2];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        line_q[r]     <= '0;
-        lines_q[r]    <= '0;
-        recs_q[r]     <= '0;
-        blk_busy_q[r] <= '0;
-        wblk_q[r]     <= '0;
-        rblk_q[r]     <= '0;
-        rline_q[r]    <= '0;
+        line_q[r]       <= '0;
+        lines_q[r]      <= '0;
+        recs_q[r]       <= '0;
+        blk_busy_q[r]   <= '0;
+        blk_loaded_q[r] <= '0;
+        wblk_q[r]       <= '0;
+        rblk_q[r]       <= '0;
+        rline_q[r]      <= '0;
+        head_q[r]       <= '0;
         for (int unsigned k = 0; k < Blocks; k++) begin
           blk_last_q[r][k] <= '0;
           blk_fill_q[r][k] <= '0;
         end
       end else if (clear_i) begin
-        lines_q[r]    <= '0;
-        recs_q[r]     <= '0;
-        blk_busy_q[r] <= '0;
+        lines_q[r]      <= '0;
+        recs_q[r]       <= '0;
+        blk_busy_q[r]   <= '0;
+        blk_loaded_q[r] <= '0;
         for (int unsigned k = 0; k < Blocks; k++) blk_fill_q[r][k] <= '0;
       end else if (setup_hit) begin
-        line_q[r]     <= setup_line_i;
-        lines_q[r]    <= (setup_records_i >> 1) + 32'(setup_records_i[0]);
-        recs_q[r]     <= setup_records_i;
-        blk_busy_q[r] <= '0;
-        wblk_q[r]     <= '0;
-        rblk_q[r]     <= '0;
-        rline_q[r]    <= '0;
+        line_q[r]       <= setup_line_i;
+        lines_q[r]      <= (setup_records_i >> 1) + 32'(setup_records_i[0]);
+        recs_q[r]       <= setup_records_i;
+        blk_busy_q[r]   <= '0;
+        blk_loaded_q[r] <= '0;
+        wblk_q[r]       <= '0;
+        rblk_q[r]       <= '0;
+        rline_q[r]      <= '0;
+        head_q[r]       <= '0;
         for (int unsigned k = 0; k < Blocks; k++) blk_fill_q[r][k] <= '0;
       end else begin
         if (issue_hit) begin
@@ -174,16 +231,24 @@ module qae_merge_fetch
         // A block starts empty at its request and fills as its beats arrive
         for (int unsigned k = 0; k < Blocks; k++) begin
           if (issue_hit && wblk_q[r] == BlockW'(k)) begin
-            blk_busy_q[r][k] <= 1'b1;
-            blk_fill_q[r][k] <= '0;
+            blk_busy_q[r][k]   <= 1'b1;
+            blk_loaded_q[r][k] <= 1'b1;
+            blk_fill_q[r][k]   <= '0;
           end else begin
             if (write_hit && beat_blk == BlockW'(k)) blk_fill_q[r][k] <= blk_fill_q[r][k] + 1'b1;
-            if (feed_hit[r] && read_end && rblk_q[r] == BlockW'(k)) blk_busy_q[r][k] <= 1'b0;
+            if (feed_hit[r] && read_end && rblk_q[r] == BlockW'(k)) blk_loaded_q[r][k] <= 1'b0;
+            if (release_blk && head_q[r].blk == BlockW'(k)) blk_busy_q[r][k] <= 1'b0;
           end
         end
 
+        if (taken[r] == 2'd1) begin
+          head_q[r] <= after_one;
+        end else if (taken[r] == 2'd2) begin
+          head_q[r] <= after_two;
+        end
+
         if (feed_hit[r]) begin
-          recs_q[r] <= recs_q[r] - 32'(take);
+          recs_q[r] <= recs_q[r] - 32'(fed);
           if (read_end) begin
             rblk_q[r]  <= rblk_q[r] + BlockW'(1);
             rline_q[r] <= '0;
@@ -273,6 +338,67 @@ module qae_merge_fetch
   assign err_o  = err_q;
 
   // ---------------------------------------------------------------------------
+  // Tails for the root. Both copies take every line, and lane l of the root
+  // reads copy l, so the two records of a cycle never compete for a port.
+  // ---------------------------------------------------------------------------
+
+  sort_rec_t [1:0] beat_recs;
+  logic [KeyLineW-1:0] beat_keys;
+  merge_tail_t [1:0] beat_tails;
+  logic [MaxPicks-1:0] tail_half_q;
+
+  assign beat_recs = rd_data_i.data;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      beat_keys[KeyW*i+:KeyW] = beat_recs[i].key_bytes;
+      beat_tails[i].payload = beat_recs[i].payload;
+      beat_tails[i].rsvd    = beat_recs[i].rsvd;
+      beat_tails[i].row_id  = beat_recs[i].row_id;
+    end
+  end
+
+  for (genvar l = 0; l < MaxPicks; l++) begin : g_tail
+    ring_pos_t pos;
+    merge_tail_t [1:0] rdata;
+
+    // Lane 1 is the record after lane 0's when both come from one run
+    if (l == 0) begin : g_first
+      assign pos = head_q[take_run_i[0][RunW-1:0]];
+    end else begin : g_second
+      assign pos = (take_run_i[1] == take_run_i[0]) ? head_next[take_run_i[0][RunW-1:0]] :
+          head_q[take_run_i[1][RunW-1:0]];
+    end
+
+    qae_ram_1r1w #(
+        .Width(TailLineW),
+        .Depth(Ways * BufLines)
+    ) u_tails (
+        .clk_i  (clk_i),
+        .re_i   (take_i[l]),
+        .raddr_i({take_run_i[l][RunW-1:0], pos.blk, pos.line}),
+        .rdata_o(rdata),
+        .we_i   (beat),
+        .waddr_i({beat_run, beat_blk, blk_fill_q[beat_run][beat_blk][LineW-1:0]}),
+        .wdata_i(beat_tails)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (take_i[l]) begin
+        tail_half_q[l] <= pos.half;
+      end
+    end
+
+    assign tail_o[l] = rdata[tail_half_q[l]];
+
+    // A record reaches the root only after its line was fed, and its block is
+    // freed only after the root has taken it, so the tail is always there
+    `QAE_ASSERT(TailPresent,
+                take_i[l] |-> (blk_busy_q[take_run_i[l][RunW-1:0]][pos.blk] &&
+                blk_fill_q[take_run_i[l][RunW-1:0]][pos.blk] > {1'b0, pos.line}))
+  end
+
+  // ---------------------------------------------------------------------------
   // Feeders, one per bank: arbitration, RAM read, output register
   // ---------------------------------------------------------------------------
 
@@ -284,7 +410,7 @@ module qae_merge_fetch
   logic [1:0][RunW-1:0] s2_run_q;
   logic [1:0][1:0] s2_count_q;
   logic [1:0] s2_last_q;
-  logic [1:0][AxiDataW-1:0] s2_data_q;
+  logic [1:0][KeyLineW-1:0] s2_data_q;
 
   always_comb begin
     feed_hit = '0;
@@ -297,7 +423,7 @@ module qae_merge_fetch
     logic [Half-1:0] want;
     logic [Half-1:0] gnt;
     logic [HalfW-1:0] gnt_idx;
-    logic [AxiDataW-1:0] rdata;
+    logic [KeyLineW-1:0] rdata;
 
     // A run may have two lines on their way to its window
     for (genvar i = 0; i < Half; i++) begin : g_want
@@ -324,16 +450,16 @@ module qae_merge_fetch
     assign feed_take[b] = (recs_q[feed_run[b]] >= 32'd2) ? 2'd2 : 2'd1;
 
     qae_ram_1r1w #(
-        .Width(AxiDataW),
+        .Width(KeyLineW),
         .Depth(BankDepth)
-    ) u_buf (
+    ) u_keys (
         .clk_i  (clk_i),
         .re_i   (feed[b]),
         .raddr_i({gnt_idx, rblk_q[feed_run[b]], rline_q[feed_run[b]]}),
         .rdata_o(rdata),
         .we_i   (beat && beat_run[0] == 1'(b)),
         .waddr_i({beat_run[RunW-1:1], beat_blk, blk_fill_q[beat_run][beat_blk][LineW-1:0]}),
-        .wdata_i(rd_data_i.data)
+        .wdata_i(beat_keys)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,12 +492,15 @@ module qae_merge_fetch
     `QAE_ASSERT(FeedOneRun, feed[b] |-> $onehot(gnt))
   end
 
-  // Leaf links: lines from the feeders, and the end of an empty run at setup
+  // Leaf links: keys from the feeders, and the end of an empty run at setup
   always_comb begin
     for (int unsigned r = 0; r < Ways; r++) begin
       logic hit;
       hit = s2_valid_q[r%2] && s2_run_q[r%2] == RunW'(r);
-      leaf_o[r].rec = s2_data_q[r%2];
+      leaf_o[r].cand = '0;
+      for (int unsigned i = 0; i < 2; i++) begin
+        leaf_o[r].cand[i].key = s2_data_q[r%2][KeyW*i+:KeyW];
+      end
       leaf_o[r].count = hit ? s2_count_q[r%2] : 2'd0;
       leaf_o[r].last  = (hit && s2_last_q[r%2]) ||
           (setup_valid_i && setup_run_i == RunW'(r) && setup_records_i == '0);
@@ -390,7 +519,7 @@ module qae_merge_fetch
   `QAE_ASSERT(BeatExpected, beat |-> outstanding_q != '0)
   `QAE_ASSERT(
       BeatInBlock,
-      beat |-> (blk_busy_q[beat_run][beat_blk] && blk_fill_q[beat_run][beat_blk] <= {1'b0, blk_last_q[beat_run][beat_blk]}))
+      beat |-> (blk_loaded_q[beat_run][beat_blk] && blk_fill_q[beat_run][beat_blk] <= {1'b0, blk_last_q[beat_run][beat_blk]}))
   `QAE_ASSERT(ReqAligned, rd_req_valid_o |-> rd_req_o.addr[LineLsb-1:0] == '0)
   `QAE_ASSERT(
       ReqInPage,
@@ -402,7 +531,7 @@ module qae_merge_fetch
     always_comb begin
       held = '0;
       for (int unsigned k = 0; k < Blocks; k++) begin
-        if (blk_busy_q[r][k]) begin
+        if (blk_loaded_q[r][k]) begin
           held += BufCountW'(blk_last_q[r][k]) + BufCountW'(1);
           if (rblk_q[r] == BlockW'(k)) held -= BufCountW'(rline_q[r]);
         end
@@ -411,8 +540,23 @@ module qae_merge_fetch
 
     `QAE_ASSERT(LinesMatchRecords,
                 !clear_i |-> ((recs_q[r] + 32'd1) >> 1) == 32'(held) + lines_q[r])
-    `QAE_ASSERT(BlocksInOrder, blk_busy_q[r][rblk_q[r]] || (blk_busy_q[r] == '0))
+    `QAE_ASSERT(BlocksInOrder, blk_loaded_q[r][rblk_q[r]] || (blk_loaded_q[r] == '0))
     `QAE_ASSERT(FedOnlyWhenHere, feed_hit[r] |-> waiting[r])
+    `QAE_ASSERT(LoadedIsBusy, (blk_loaded_q[r] & ~blk_busy_q[r]) == '0)
+
+    // The root only takes records that the leaf has been given
+    logic [5:0] in_tree_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_tree_q <= '0;
+      end else if (clear_i || (setup_valid_i && setup_run_i == RunW'(r))) begin
+        in_tree_q <= '0;
+      end else begin
+        in_tree_q <= in_tree_q + 6'(leaf_o[r].count) - 6'(taken[r]);
+      end
+    end
+    `QAE_ASSERT(TakeOnlyFed, !clear_i |-> 6'(taken[r]) <= in_tree_q)
   end
+  `QAE_ASSERT(TakeLanesPacked, take_i[1] |-> take_i[0])
 
 endmodule

@@ -2,9 +2,6 @@
 package qae_merge_pkg;
   import qae_pkg::*;
 
-  // Comparator slices: key bytes 0-7, key bytes 8-15, row ID
-  localparam int unsigned CmpStages = 3;
-
   // Prefetch buffer of one run: 1 KB, filled in bursts of four lines
   localparam int unsigned LineLsb = $clog2(AxiStrbW);
   localparam int unsigned LineAddrW = AxiAddrW - LineLsb;
@@ -14,16 +11,36 @@ package qae_merge_pkg;
   localparam int unsigned BurstLines = AxiMaxBeats;
 
   // Input windows of the nodes. A node that picks p records per cycle looks
-  // p * (CmpStages + 1) candidates ahead and holds two more for arrivals.
+  // p * (compare stages + 1) candidates ahead and holds a few more for arrivals.
   localparam int unsigned MaxPicks = 2;
   localparam int unsigned SpaceW = 5;
+  localparam int unsigned SliceW = 64;
 
-  // Records between levels: rec[count-1:0] valid, last ends the stream
+  // Run index built up from the side bits of the tree nodes
+  localparam int unsigned RunTagW = $clog2(MergeWays);
+
+  // What travels between nodes. The tree's nodes keep only the key and the
+  // run tag, and the run generator's levels keep the row ID and the payload.
   typedef struct packed {
-    sort_rec_t [MaxPicks-1:0] rec;
-    logic [1:0]               count;
-    logic                     last;
+    logic [KeyW-1:0]     key;
+    row_id_t             row_id;
+    logic [PayloadW-1:0] payload;
+    logic [RunTagW-1:0]  run;
+  } merge_cand_t;
+
+  // Records between levels: cand[count-1:0] valid, last ends the stream
+  typedef struct packed {
+    merge_cand_t [MaxPicks-1:0] cand;
+    logic [1:0]                 count;
+    logic                       last;
   } merge_link_t;
+
+  // The part of a sort record that waits in the prefetch RAM for the root
+  typedef struct packed {
+    logic [PayloadW-1:0] payload;
+    logic [31:0]         rsvd;
+    row_id_t             row_id;
+  } merge_tail_t;
 
   typedef enum logic [1:0] {
     MergeIdle  = 2'd0,
@@ -35,15 +52,19 @@ package qae_merge_pkg;
   localparam int unsigned OrderW = KeyW + 32;
   typedef logic [OrderW-1:0] order_t;
 
-  // Sort order: normalized key (memory byte 0 first), then row ID
+  // Normalized key as a number, memory byte 0 most significant
+  function automatic logic [KeyW-1:0] key_value(logic [KeyW-1:0] key_bytes);
+    logic [KeyW-1:0] value;
+    for (int unsigned b = 0; b < KeyBytes; b++) begin
+      value[KeyW-1-8*b-:8] = key_bytes[8*b+:8];
+    end
+    return value;
+  endfunction
+
+  // Run generator order: normalized key, then row ID
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic order_t order_of(sort_rec_t rec);
-    order_t order;
-    for (int unsigned b = 0; b < KeyBytes; b++) begin
-      order[OrderW-1-8*b-:8] = rec.key_bytes[8*b+:8];
-    end
-    order[31:0] = rec.row_id;
-    return order;
+    return {key_value(rec.key_bytes), rec.row_id};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -10,6 +10,7 @@
 module qae_rungen_level
   import qae_pkg::*;
   import qae_merge_pkg::merge_link_t;
+  import qae_merge_pkg::merge_cand_t;
   import qae_merge_pkg::SpaceW;
   import qae_rungen_pkg::*;
 #(
@@ -377,10 +378,26 @@ module qae_rungen_level
   // Merge nodes, each cleared when it starts a pair
   // ---------------------------------------------------------------------------
 
+  sort_rec_t   [1:0] read_rec;
+  merge_cand_t [1:0] read_cand;
+
+  assign read_rec = rdata;
+
+  // The reserved word of a sort record is always zero here, so it stays out of
+  // the node
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      read_cand[i].key     = read_rec[i].key_bytes;
+      read_cand[i].row_id  = read_rec[i].row_id;
+      read_cand[i].payload = read_rec[i].payload;
+      read_cand[i].run     = '0;
+    end
+  end
+
   for (genvar u = 0; u < Nodes; u++) begin : g_node
     for (genvar s = 0; s < 2; s++) begin : g_in
       always_comb begin
-        node_in[u][s].rec   = rdata;
+        node_in[u][s].cand  = read_cand;
         node_in[u][s].count = '0;
         node_in[u][s].last  = 1'b0;
         if (arrive_q && arrive_side_q == 1'(s) && arrive_node_q == 1'(u)) begin
@@ -399,8 +416,10 @@ module qae_rungen_level
     // With four the look-ahead ran short whenever the draw swung from one
     // input to the other.
     qae_merge_node #(
-        .Picks(2),
-        .Room (4)
+        .Picks       (2),
+        .Room        (4),
+        .CompareRow  (1'b1),
+        .CarryPayload(1'b1)
     ) u_node (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -493,6 +512,17 @@ module qae_rungen_level
   run_word_t packed_word;
   run_word_t queued_word;
 
+  sort_rec_t [1:0] picked_rec;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      picked_rec[i].key_bytes = picked.cand[i].key;
+      picked_rec[i].row_id    = picked.cand[i].row_id;
+      picked_rec[i].rsvd      = '0;
+      picked_rec[i].payload   = picked.cand[i].payload;
+    end
+  end
+
   assign pair_end = finish != '0;
   assign have = 2'(held_q) + picked.count;
   assign push = have >= 2'd2 || (pair_end && have != '0);
@@ -514,8 +544,8 @@ module qae_rungen_level
   end
 
   always_comb begin
-    packed_word.rec[0]  = held_q ? hold_q : picked.rec[0];
-    packed_word.rec[1]  = held_q ? picked.rec[0] : picked.rec[1];
+    packed_word.rec[0]  = held_q ? hold_q : picked_rec[0];
+    packed_word.rec[1]  = held_q ? picked_rec[0] : picked_rec[1];
     packed_word.second  = have >= 2'd2;
     packed_word.last    = pair_end;
     packed_word.run_end = pair_end && run_end_q[out_turn_q];
@@ -524,9 +554,9 @@ module qae_rungen_level
 
   always_ff @(posedge clk_i) begin
     if (have == 2'd3) begin
-      hold_q <= picked.rec[1];
+      hold_q <= picked_rec[1];
     end else if (!push && have == 2'd1 && !held_q) begin
-      hold_q <= picked.rec[0];
+      hold_q <= picked_rec[0];
     end
   end
 

@@ -359,6 +359,39 @@ module qae_sort_pass
   `QAE_ASSERT(EvenStride, (state_q == PassFillA) |-> !stride_q[0])
   `QAE_ASSERT(TableHeldInMerge, (state_q == PassMerge) |-> $stable(table_q))
   `QAE_ASSERT(NoOutputBetweenPasses, out_valid_o |-> state_q == PassMerge)
+
+  // The merge orders equal keys by run, which is row order only while every
+  // run holds higher rows than the runs before it. Run generation and the
+  // extra passes keep it so, and we check it on every pass.
+  logic merge_fire;
+  logic merge_seen_q;
+  qae_merge_pkg::order_t merge_last_q;
+  qae_merge_pkg::order_t merge_first;
+  qae_merge_pkg::order_t merge_second;
+
+  assign merge_fire   = merge_valid && merge_ready;
+  assign merge_first  = qae_merge_pkg::order_of(merge_out.rec[0]);
+  assign merge_second = qae_merge_pkg::order_of(merge_out.rec[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_seen_q <= 1'b0;
+    end else if (flush_i || merge_start) begin
+      merge_seen_q <= 1'b0;
+    end else if (merge_fire && merge_out.valid[0]) begin
+      merge_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (merge_fire && merge_out.valid[0]) begin
+      merge_last_q <= merge_out.valid[1] ? merge_second : merge_first;
+    end
+  end
+
+  `QAE_ASSERT(RowOrderInBeat, (merge_fire && merge_out.valid[1]) |-> merge_second > merge_first)
+  `QAE_ASSERT(RowOrderAcrossBeats,
+              (merge_fire && merge_out.valid[0] && merge_seen_q) |-> merge_first > merge_last_q)
   `QAE_COVER(ExtraPass, state_q == PassMerge && !final_q)
   `QAE_COVER(SecondExtraPass, state_q == PassPlan && in_b_q)
   `QAE_COVER(ReadErrorInPass, merge_err && !final_q)

@@ -14,8 +14,11 @@ module tb_merge;
   // Loop bound that Verilator cannot unroll, which keeps the model small
   int unsigned ways;
 
-  // Sort order of a record: key as a big-endian number, then row ID
+  // A record as key (big-endian number) and row ID. The merge orders by key,
+  // and equal keys by run index and then by place in the run, which we call
+  // the rank of a record.
   typedef logic [159:0] order_t;
+  typedef logic [159:0] rank_t;
 
   /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
@@ -150,6 +153,7 @@ module tb_merge;
   order_t run_data[Ways][$];
   longint unsigned run_base[Ways];
   order_t expected[$];
+  rank_t rank_of_row[int unsigned];
   bit [511:0] mem[longint unsigned];
   int unsigned line_reads[longint unsigned];
   longint unsigned total_lines;
@@ -158,7 +162,7 @@ module tb_merge;
   longint unsigned got;
   bit got_eos;
   bit seen_row[int unsigned];
-  order_t last_order;
+  rank_t last_rank;
   longint unsigned first_cycle;
   longint unsigned eos_cycle;
 
@@ -210,11 +214,33 @@ module tb_merge;
       if (r < lengths.size()) begin
         for (int unsigned i = 0; i < lengths[r]; i++) run_data[r].push_back(all[k+i]);
         k += lengths[r];
+        // Skewed runs: every run above all runs before it, or all runs taking
+        // turns in streaks of 50 keys
+        if (key_kind == 4) begin
+          foreach (run_data[r][i]) run_data[r][i][159:32] = 128'((longint'(r) << 20) + i);
+        end else if (key_kind == 5) begin
+          foreach (run_data[r][i])
+          run_data[r][i][159:32] = 128'(((longint'(i) / 50) * ways + r) * 50 + i % 50);
+        end
         run_data[r].sort();
       end
     end
-    expected = all;
-    expected.sort();
+    // Stable sort by key over the runs in run order
+    begin
+      logic [319:0] ranked[$];
+      rank_of_row.delete();
+      for (int r = 0; r < ways; r++) begin
+        foreach (run_data[r][i]) begin
+          rank_t rank;
+          rank = {run_data[r][i][159:32], 8'(r), 24'(i)};
+          rank_of_row[run_data[r][i][31:0]] = rank;
+          ranked.push_back({rank, run_data[r][i]});
+        end
+      end
+      ranked.sort();
+      expected.delete();
+      foreach (ranked[i]) expected.push_back(ranked[i][159:0]);
+    end
   endtask
 
   // Lays the runs out from base, back to back or at their own bases
@@ -308,9 +334,10 @@ module tb_merge;
       if (b.valid[l]) begin
         order_t o;
         o = order_of(b.rec[l]);
-        if (got != 0 && o <= last_order)
-          fail($sformatf(
-               "not ordered: record %0d (row %h) after row %h", got, o[31:0], last_order[31:0]));
+        if (!rank_of_row.exists(o[31:0]))
+          fail($sformatf("not a permutation: row %h is no input record", o[31:0]));
+        if (got != 0 && rank_of_row[o[31:0]] <= last_rank)
+          fail($sformatf("not ordered: record %0d (row %h) after rank %h", got, o[31:0], last_rank));
         if (seen_row.exists(o[31:0]))
           fail($sformatf("not a permutation: row %h emitted twice", o[31:0]));
         if (got >= expected.size())
@@ -326,7 +353,7 @@ module tb_merge;
                expected[got][159:32]
                ));
         seen_row[o[31:0]] = 1'b1;
-        last_order = o;
+        last_rank = rank_of_row[o[31:0]];
         got++;
         checks++;
       end
@@ -535,6 +562,27 @@ module tb_merge;
     end
   endtask
 
+  // One run supplies long stretches of the output, so its records fill the
+  // windows on its path and hold its ring while its leaf waits for more
+  task automatic test_skew();
+    int unsigned lengths[$];
+    longint unsigned start_cycle;
+    int unsigned n;
+    for (int c = 0; c < 3; c++) begin
+      lengths.delete();
+      case (c)
+        0: for (int r = 0; r < ways; r++) lengths.push_back(400);
+        1: lengths = '{3000, 3000};
+        default: for (int r = 0; r < ways; r++) lengths.push_back(96);
+      endcase
+      n = 0;
+      foreach (lengths[i]) n += lengths[i];
+      start_cycle = cycle;
+      run_case(lengths, c == 0 ? 4 : 5, plain(c == 1 ? 3000 : lengths[0]));
+      $display("skew case %0d: %0d records in %0d cycles", c, n, cycle - start_cycle);
+    end
+  endtask
+
   task automatic test_dup_keys();
     int unsigned lengths[$];
     int unsigned size;
@@ -729,6 +777,7 @@ module tb_merge;
     case (test)
       "merge_random": test_random();
       "merge_dup_keys": test_dup_keys();
+      "merge_skew": test_skew();
       "merge_one_run": test_one_run();
       "merge_64_runs": test_64_runs();
       "merge_uneven": test_uneven();

@@ -329,7 +329,7 @@ module tb_sort_pass;
     order_t all[$];
     order_t run[$];
     bit [127:0] few[4];
-    bit [31:0] mask;
+    bit [31:0] row;
     int unsigned lengths[$];
     int unsigned fan_in;
     longint unsigned scratch_lines;
@@ -341,7 +341,9 @@ module tb_sort_pass;
     few[1] = '1;
     few[2] = {$urandom(), $urandom(), $urandom(), $urandom()};
     few[3] = few[2] ^ 128'h100;
-    mask   = $urandom();
+    // Row IDs rise with gaps in input order, as the page decoder numbers rows,
+    // so the stable order is key, then row ID
+    row    = $urandom() >> 2;
     for (int unsigned i = 0; i < j.records; i++) begin
       order_t o;
       unique case (j.key_kind)
@@ -349,7 +351,8 @@ module tb_sort_pass;
         1: o[159:32] = few[$urandom_range(3)];
         default: o[159:32] = few[2];
       endcase
-      o[31:0] = i ^ mask;
+      o[31:0] = row;
+      row += 1 + $urandom_range(2);
       all.push_back(o);
     end
 
