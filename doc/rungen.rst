@@ -421,7 +421,8 @@ come in random order.
        time, for comparison only.
 
 All nine tests pass on this RTL at full size through the test runner
-(``scripts/run_tests.py --filter rungen``). The reduced size passes lint and
+(``scripts/run_tests.py --filter rungen``), also after the node's windows
+were split by field, with ``perf_rungen`` at 2.000. The reduced size passes lint and
 the flattened Yosys check, but it is not simulated.
 
 The flattened Yosys check of ``rungen`` takes about 67 s of CPU time and

@@ -351,10 +351,12 @@ about 5% of the cycles it was offered.
 Top-K and the end of a job
 --------------------------
 
-The root's records go through the top-K count into a four-entry output FIFO.
-The beat that reaches K records keeps only the records up to K and carries
-eos. After the eos beat, or after an abort or a read error, no more reads are
-requested and ``busy_o`` falls once every outstanding read has returned. The
+The root's picks go through the top-K count and the two fetch stages into
+the output FIFO. The beat that reaches K records keeps only the records up to
+K and carries eos. After the eos beat, or after an abort or a read error, no
+more reads are requested and ``busy_o`` falls once every outstanding read has
+returned and the fetch stages are empty. Beats already in the fetch stages at
+an abort still reach the FIFO, and they continue the stream in order. The
 data still in the tree is dropped at the next start. An abort or a read error
 never produces an eos, so the job sequencer must end the stream itself.
 
@@ -484,6 +486,12 @@ full job must also have read every line of every run.
    * - ``merge_dup_keys``
      - 900 records over four key values, and 301 records of one key, so the
        order comes from the run indexes alone.
+   * - ``merge_skew``
+     - Skewed runs at 200 cycles of latency without jitter: 64 runs of 400
+       where every run lies above the runs before it, so one run at a time
+       supplies the whole output, two runs of 3,000 that take turns in
+       streaks of 50 keys, and 64 runs of 96 that take turns in the same
+       way. It prints the cycles of each case.
    * - ``merge_one_run``
      - One run of 500 records, one run of one record, one run of two.
    * - ``merge_64_runs``
@@ -555,11 +563,19 @@ All five passed at the reduced size. One earlier full-size build ran
 ``sort_pass_final`` through all its checks, and the full size is otherwise
 covered by the top-level sort tests.
 
-The ten tests of ``tb_merge`` passed at full size (64 ways) with the test
-runner on this RTL, ``perf_merge_64`` at 1.895. The nine functional tests
-also passed at the reduced size (eight ways, seeds 1 to 13), and so did the
-five tests of ``tb_sort_pass``, which is built at the reduced size only.
-Timing and area of the unit have not been measured.
+With the windows narrowed to keys, the ten earlier tests of ``tb_merge``
+passed at full size (64 ways) with the test runner, ``perf_merge_64`` at
+1.895, and so did the five tests of ``tb_sort_pass``, which is built at the
+reduced size only. The functional tests of ``tb_merge`` were not run again at
+the reduced size, and ``perf_merge_axi`` was not run again, so its figures
+above come from the design that kept whole records in the windows.
+
+At the top level ``sort_random`` and ``sort_topk_runs`` passed on this RTL.
+They were run outside the test runner, because on a machine loaded to about
+three jobs per core each simulation got a fifth of a core and passed its
+time limit (``sort_random`` took 622 s of wall time for 130 s of CPU). The
+other top-level sort tests and ``perf_merge_rate`` have not been run to the
+end on this RTL.
 
 Flops
 -----
