@@ -2,12 +2,9 @@
 //
 // Takes over from the job sequencer when the build has filled the table. The
 // table is cleared, and the build table, read again in whole, and the probe
-// table are partitioned into 64 level-0 pairs. Runs of
-// neighbouring pairs whose build rows surely fit are joined together as one
-// batch: their build partitions are reloaded into the table as one build
-// phase, their probe partitions streamed as one probe phase, and right and
-// full outer joins then scan. A single pair that fills the table is split at
-// level 1, and a level-1 pair that fills it again is joined in chunks.
+// table are partitioned into 64 level-0 pairs, which qae_cmd_grace_pairs then
+// joins. When it hands back a pair that fills the table on its own, both of
+// its partitions are reloaded and partitioned again at level 1.
 module qae_cmd_grace
   import qae_pkg::*;
   import qae_cmd_pkg::*;
@@ -85,11 +82,8 @@ module qae_cmd_grace
   localparam logic [1:0] FromNone = 2'd0;
   localparam logic [1:0] FromTable = 2'd1;
   localparam logic [1:0] FromReload = 2'd3;
-  localparam logic [PartDigitW-1:0] LastPart = PartDigitW'(PartFanout - 1);
-  // Probe rows of a chunked pair that the match bitmap can hold
-  localparam int unsigned BitmapRows = 32768;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     GrIdle,
     GrSettle,
     GrTableClear,
@@ -99,106 +93,116 @@ module qae_cmd_grace
     GrAlloc,
     GrFlush,
     GrWrites,
-    GrPlanBuild,
-    GrPlanProbe,
-    GrPlanCheck,
-    GrPlanDone,
-    GrLoadDir,
-    GrLoadStart,
-    GrLoadWait,
-    GrScan,
-    GrBatchEnd,
-    GrChunkNext,
-    GrBatchNext,
+    GrPairs,
     GrReloadErr,
     GrDone
   } grace_state_e;
 
-  // Probe passes of a batch. A chunk runs a match pass for the pairs and a
-  // bitmap pass that gives one result per probe row.
-  typedef enum logic [1:0] {
-    PassJob,
-    PassMatch,
-    PassBitmap
-  } probe_pass_e;
+  grace_state_e                state_q;
+  logic                        side_q;
+  logic                        scatter_q;
+  logic                        null_seen_q;
+  logic                        pd_done_q;
+  logic                        part_done_q;
+  logic                        reload_done_q;
+  logic                        reload_err_q;
+  logic                        reload_probe_q;
+  logic                        issued_q;
+  logic                        emit_wait_q;
+  logic         [         2:0] wait_q;
+  row_id_t                     full_row_q;
+  logic         [AxiAddrW-1:0] limit_q;
+  logic         [        24:0] limit_low_q;
+  logic                        side_hash_clear_q;
+  logic                        side_phase_q;
+  logic                        side_reload_start_q;
+  logic                        side_reload_more_q;
+  spill_src_t                  side_reload_src_q;
+  logic                        pairs_start_q;
 
-  grace_state_e                  state_q;
-  logic                          level_q;
-  logic                          side_q;
-  logic                          scatter_q;
-  logic         [PartDigitW-1:0] first_q;
-  logic         [PartDigitW-1:0] last_q;
-  logic         [PartDigitW-1:0] plan_q;
-  logic                          plan_end_q;
-  logic         [          33:0] bound_sum_q;
-  logic                          batch_build_q;
-  logic                          batch_probe_q;
-  logic         [PartDigitW-1:0] load_q;
-  logic                          load_probe_q;
-  logic                          load_started_q;
-  logic         [PartDigitW-1:0] dir_part_q;
-  logic         [PartDigitW-1:0] outer_pair_q;
-  spill_src_t                    load_src_q;
-  spill_src_t                    plan_build_src_q;
-  spill_src_t                    plan_probe_src_q;
-  spill_src_t                    first_build_src_q;
-  spill_src_t                    first_probe_src_q;
-  spill_src_t                    outer_build_src_q;
-  spill_src_t                    outer_probe_src_q;
-  logic                          chunk_q;
-  logic                          chunk_first_q;
-  logic                          chunk_last_q;
-  row_id_t                       chunk_row_q;
-  probe_pass_e                   pass_q;
-  logic         [           2:0] clear_wait_q;
-  logic                          null_seen_q;
-  logic                          pd_done_q;
-  logic                          hash_done_q;
-  logic                          part_done_q;
-  logic                          reload_done_q;
-  logic                          reload_err_q;
-  logic                          reload_probe_q;
-  logic                          issued_q;
-  logic                          emit_wait_q;
-  logic         [           2:0] wait_q;
-  logic         [          31:0] parts_q;
-  row_id_t                       full_row_q;
-  logic         [  AxiAddrW-1:0] limit_q;
-  logic         [          24:0] limit_low_q;
+  // Pair walk
+  logic                        job_start;
+  logic                        level;
+  logic                        pairs_done;
+  logic                        pairs_split;
+  logic                        pairs_fail;
+  logic                        pairs_err_valid;
+  job_err_t                    pairs_err;
+  logic                        pairs_phase;
+  logic                        pairs_hash_clear;
+  logic                        pairs_reload_start;
+  logic                        pairs_reload_more;
+  spill_src_t                  pairs_reload_src;
+  logic                        pairs_reload_probe;
+  spill_src_t                  outer_build_src;
+  spill_src_t                  outer_probe_src;
+  logic                        chunk;
+  row_id_t                     chunk_row;
+  logic                        notin;
 
-  // Join kind
-  logic                          outer_scan;
-  logic                          notin;
-  logic                          build_only_matches;
-  logic                          chunk_matches;
-  logic                          chunk_bitmap;
-
-  assign outer_scan = opcode_i inside {OpJoinRightOuter, OpJoinFullOuter};
   assign notin = opcode_i == OpJoinNotIn;
-  assign build_only_matches = opcode_i inside {OpJoinInner, OpJoinSemi, OpJoinRightOuter};
-  assign chunk_matches = opcode_i inside {
-      OpJoinInner, OpJoinLeftOuter, OpJoinRightOuter, OpJoinFullOuter
-  };
-  assign chunk_bitmap = opcode_i inside {
-      OpJoinLeftOuter, OpJoinFullOuter, OpJoinSemi, OpJoinAnti, OpJoinNotIn
-  };
+  assign job_start = start_i && state_q == GrIdle;
 
-  // Table configuration of the probe passes of a chunk
-  always_comb begin
-    hash_cfg_o = hash_cfg_i;
-    if (pass_q == PassMatch) begin
-      hash_cfg_o.emit_match = 1'b1;
-      hash_cfg_o.first_match_only = 1'b0;
-      hash_cfg_o.emit_unmatched_probe = 1'b0;
-      hash_cfg_o.keep_null_probe = 1'b0;
-    end else if (pass_q == PassBitmap) begin
-      hash_cfg_o.emit_match = 1'b0;
-      hash_cfg_o.first_match_only = 1'b1;
-      hash_cfg_o.emit_unmatched_probe = 1'b1;
-      hash_cfg_o.keep_null_probe = 1'b0;
-      hash_cfg_o.set_match_bits = 1'b0;
-    end
-  end
+  qae_cmd_grace_pairs u_pairs (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .flush_i               (flush_i),
+      .clear_i               (clear_i),
+      .job_start_i           (job_start),
+      .start_i               (pairs_start_q),
+      .opcode_i              (opcode_i),
+      .hash_cfg_i            (hash_cfg_i),
+      .hash_cfg_o            (hash_cfg_o),
+      .reload_failed_i       (reload_err_q),
+      .done_o                (pairs_done),
+      .split_o               (pairs_split),
+      .fail_o                (pairs_fail),
+      .err_valid_o           (pairs_err_valid),
+      .err_o                 (pairs_err),
+      .phase_o               (pairs_phase),
+      .parts_spilled_o       (parts_spilled_o),
+      .level_o               (level),
+      .outer_build_src_o     (outer_build_src),
+      .outer_probe_src_o     (outer_probe_src),
+      .hash_clear_o          (pairs_hash_clear),
+      .hash_ready_i          (hash_ready_i),
+      .hash_start_o          (hash_start_o),
+      .hash_phase_o          (hash_phase_o),
+      .hash_done_i           (hash_done_i),
+      .hash_full_i           (hash_full_i),
+      .hash_full_row_i       (hash_full_row_i),
+      .dir_req_o             (dir_req_o),
+      .dir_side_o            (dir_side_o),
+      .dir_part_o            (dir_part_o),
+      .dir_valid_i           (dir_valid_i),
+      .dir_src_i             (dir_src_i),
+      .reload_start_o        (pairs_reload_start),
+      .reload_add_o          (reload_add_o),
+      .reload_more_o         (pairs_reload_more),
+      .reload_src_o          (pairs_reload_src),
+      .reload_probe_o        (pairs_reload_probe),
+      .reload_add_ready_i    (reload_add_ready_i),
+      .reload_busy_i         (reload_busy_i),
+      .route_seek_o          (route_seek_o),
+      .chunk_o               (chunk),
+      .chunk_row_o           (chunk_row),
+      .chunk_bitmap_o        (chunk_bitmap_o),
+      .chunk_first_o         (chunk_first_o),
+      .chunk_last_o          (chunk_last_o),
+      .chunk_emit_match_o    (chunk_emit_match_o),
+      .chunk_emit_unmatched_o(chunk_emit_unmatched_o)
+  );
+
+  // Shared outputs. The pair walk drives the reload only while we wait in
+  // GrPairs, and every reload of a side pass starts from another state.
+  assign hash_clear_o = side_hash_clear_q || pairs_hash_clear;
+  assign phase_o = side_phase_q || pairs_phase;
+  assign reload_start_o = side_reload_start_q || pairs_reload_start;
+  assign reload_more_o = (state_q == GrPairs) ? pairs_reload_more : side_reload_more_q;
+  assign reload_src_o = (state_q == GrPairs) ? pairs_reload_src : side_reload_src_q;
+  assign dir_level_o = level;
+  assign pd_side_o = side_q;
+  assign route_skip_row_o = chunk ? chunk_row : full_row_q;
 
   // Scratch limit, added in two halves
   logic [37:0] scratch_bytes;
@@ -222,60 +226,16 @@ module qae_cmd_grace
   logic table_pass;
   logic emit_pass;
 
-  assign table_pass = !level_q;
+  assign table_pass = !level;
   assign emit_pass  = table_pass && scatter_q;
-
-  // Batch planning. A key of n rows takes at most 1.6 n entries (five rows
-  // take a key entry and stripes of one, two and four), so r rows never need
-  // more than r + ceil(r / 2) + ceil(r / 8) entries. A batch of more than one
-  // pair therefore never fills the table.
-  logic [33:0] plan_bound;
-  logic [33:0] plan_sum;
-  logic        plan_fits;
-  logic        batch_empty;
-
-  assign plan_bound = {2'd0, plan_build_src_q.records}
-      + {3'd0, plan_build_src_q.records[31:1]} + 34'(plan_build_src_q.records[0])
-      + {5'd0, plan_build_src_q.records[31:3]} + 34'(plan_build_src_q.records[2:0] != '0);
-  assign plan_sum = bound_sum_q + plan_bound;
-  assign plan_fits = (plan_q == first_q) || (plan_sum <= 34'(hash_cfg_i.capacity));
-  assign batch_empty = (!batch_build_q && (!batch_probe_q || build_only_matches))
-      || (!batch_probe_q && !outer_scan);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q             <= GrIdle;
-      level_q             <= 1'b0;
       side_q              <= 1'b0;
       scatter_q           <= 1'b0;
-      first_q             <= '0;
-      last_q              <= '0;
-      plan_q              <= '0;
-      plan_end_q          <= 1'b0;
-      bound_sum_q         <= '0;
-      batch_build_q       <= 1'b0;
-      batch_probe_q       <= 1'b0;
-      load_q              <= '0;
-      load_probe_q        <= 1'b0;
-      load_started_q      <= 1'b0;
-      dir_part_q          <= '0;
-      outer_pair_q        <= '0;
-      load_src_q          <= '0;
-      plan_build_src_q    <= '0;
-      plan_probe_src_q    <= '0;
-      first_build_src_q   <= '0;
-      first_probe_src_q   <= '0;
-      outer_build_src_q   <= '0;
-      outer_probe_src_q   <= '0;
-      chunk_q             <= 1'b0;
-      chunk_first_q       <= 1'b0;
-      chunk_last_q        <= 1'b0;
-      chunk_row_q         <= '0;
-      pass_q              <= PassJob;
-      clear_wait_q        <= '0;
       null_seen_q         <= 1'b0;
       pd_done_q           <= 1'b0;
-      hash_done_q         <= 1'b0;
       part_done_q         <= 1'b0;
       reload_done_q       <= 1'b0;
       reload_err_q        <= 1'b0;
@@ -283,63 +243,49 @@ module qae_cmd_grace
       issued_q            <= 1'b0;
       emit_wait_q         <= 1'b0;
       wait_q              <= '0;
-      parts_q             <= '0;
       full_row_q          <= '0;
+      side_hash_clear_q   <= 1'b0;
+      side_phase_q        <= 1'b0;
+      side_reload_start_q <= 1'b0;
+      side_reload_more_q  <= 1'b0;
+      side_reload_src_q   <= '0;
+      pairs_start_q       <= 1'b0;
       done_o              <= 1'b0;
       err_valid_o         <= 1'b0;
       err_o               <= '{code: ErrNone, detail: '0};
       count_rows_o        <= 1'b0;
-      phase_o             <= 1'b0;
       pd_start_o          <= 1'b0;
-      hash_clear_o        <= 1'b0;
-      hash_start_o        <= 1'b0;
-      hash_phase_o        <= PhaseIdle;
       part_cmd_valid_o    <= 1'b0;
       part_cmd_o          <= '0;
-      dir_req_o           <= 1'b0;
-      dir_side_o          <= 1'b0;
-      reload_start_o      <= 1'b0;
-      reload_add_o        <= 1'b0;
-      reload_more_o       <= 1'b0;
-      reload_src_o        <= '0;
       route_part_source_o <= FromNone;
       route_hash_reload_o <= 1'b0;
-      route_seek_o        <= 1'b0;
       route_emit_o        <= 1'b0;
       route_skip_o        <= 1'b0;
     end else if (flush_i || clear_i) begin
-      state_q <= GrIdle;
-      if (clear_i) parts_q <= '0;
-      chunk_q             <= 1'b0;
-      pass_q              <= PassJob;
+      state_q             <= GrIdle;
+      issued_q            <= 1'b0;
       done_o              <= 1'b0;
       err_valid_o         <= 1'b0;
       count_rows_o        <= 1'b0;
-      phase_o             <= 1'b0;
+      side_phase_q        <= 1'b0;
       pd_start_o          <= 1'b0;
-      hash_clear_o        <= 1'b0;
-      hash_start_o        <= 1'b0;
+      side_hash_clear_q   <= 1'b0;
+      pairs_start_q       <= 1'b0;
       part_cmd_valid_o    <= 1'b0;
-      dir_req_o           <= 1'b0;
-      reload_start_o      <= 1'b0;
-      reload_add_o        <= 1'b0;
+      side_reload_start_q <= 1'b0;
       route_part_source_o <= FromNone;
       route_hash_reload_o <= 1'b0;
-      route_seek_o        <= 1'b0;
       route_emit_o        <= 1'b0;
       route_skip_o        <= 1'b0;
     end else begin
-      done_o         <= 1'b0;
-      phase_o        <= 1'b0;
-      pd_start_o     <= 1'b0;
-      hash_clear_o   <= 1'b0;
-      hash_start_o   <= 1'b0;
-      dir_req_o      <= 1'b0;
-      reload_start_o <= 1'b0;
-      reload_add_o   <= 1'b0;
+      done_o              <= 1'b0;
+      side_phase_q        <= 1'b0;
+      pd_start_o          <= 1'b0;
+      side_hash_clear_q   <= 1'b0;
+      side_reload_start_q <= 1'b0;
+      pairs_start_q       <= 1'b0;
 
       if (pd_done_i) pd_done_q <= 1'b1;
-      if (hash_done_i) hash_done_q <= 1'b1;
       if (part_done_i) part_done_q <= 1'b1;
       if (reload_done_i) begin
         reload_done_q <= 1'b1;
@@ -347,17 +293,13 @@ module qae_cmd_grace
       end
       if (null_seen_i) null_seen_q <= 1'b1;
       if (part_cmd_valid_o && part_cmd_ready_i) part_cmd_valid_o <= 1'b0;
-      if (clear_wait_q != '0) clear_wait_q <= clear_wait_q - 3'd1;
 
       unique case (state_q)
         GrIdle: begin
           if (start_i) begin
-            level_q      <= 1'b0;
             side_q       <= 1'b0;
             null_seen_q  <= 1'b0;
             reload_err_q <= 1'b0;
-            chunk_q      <= 1'b0;
-            pass_q       <= PassJob;
             full_row_q   <= hash_full_row_i;
             err_valid_o  <= 1'b0;
             count_rows_o <= 1'b0;
@@ -372,8 +314,7 @@ module qae_cmd_grace
         GrSettle: begin
           if (wait_q != 3'd7) wait_q <= wait_q + 3'd1;
           if (wait_q == 3'd7 && out_idle_i) begin
-            hash_clear_o <= 1'b1;
-            clear_wait_q <= 3'd4;
+            side_hash_clear_q <= 1'b1;
             issued_q <= 1'b0;
             state_q <= GrPartClear;
           end
@@ -382,9 +323,9 @@ module qae_cmd_grace
         // The clear sweep drops ready a cycle after the pulse
         GrTableClear: begin
           if (!issued_q) begin
-            hash_clear_o <= 1'b1;
-            issued_q     <= 1'b1;
-            wait_q       <= '0;
+            side_hash_clear_q <= 1'b1;
+            issued_q          <= 1'b1;
+            wait_q            <= '0;
           end else begin
             if (wait_q != 3'd3) wait_q <= wait_q + 3'd1;
             if (wait_q == 3'd3 && hash_ready_i) begin
@@ -400,7 +341,7 @@ module qae_cmd_grace
             part_cmd_valid_o <= 1'b1;
             part_cmd_o <= '{
                 op: PartOpClear,
-                level: level_q,
+                level: level,
                 side: side_q,
                 region_base: '0,
                 region_limit: '0
@@ -421,14 +362,13 @@ module qae_cmd_grace
             part_cmd_valid_o <= 1'b1;
             part_cmd_o <= '{
                 op: scatter_q ? PartOpScatter : PartOpHistogram,
-                level: level_q,
+                level: level,
                 side: side_q,
                 region_base: '0,
                 region_limit: '0
             };
             part_done_q <= 1'b0;
             pd_done_q <= 1'b0;
-            hash_done_q <= 1'b0;
             reload_done_q <= 1'b0;
             emit_wait_q <= emit_pass;
             route_skip_o <= !side_q;
@@ -437,13 +377,13 @@ module qae_cmd_grace
               route_part_source_o <= FromTable;
               pd_start_o <= 1'b1;
               count_rows_o <= side_q && !scatter_q;
-              phase_o <= emit_pass;
+              side_phase_q <= emit_pass;
             end else begin
               route_part_source_o <= FromReload;
-              reload_src_o <= side_q ? outer_probe_src_q : outer_build_src_q;
+              side_reload_src_q <= side_q ? outer_probe_src : outer_build_src;
               reload_probe_q <= side_q;
-              reload_more_o <= 1'b0;
-              reload_start_o <= 1'b1;
+              side_reload_more_q <= 1'b0;
+              side_reload_start_q <= 1'b1;
             end
             wait_q  <= '0;
             state_q <= GrPassWait;
@@ -463,7 +403,7 @@ module qae_cmd_grace
               state_q <= GrReloadErr;
             end else if (scatter_q) begin
               state_q <= GrFlush;
-            end else if (!level_q && !side_q && notin && null_seen_q) begin
+            end else if (!level && !side_q && notin && null_seen_q) begin
               // NOT IN with a null build key after the overflow row: no result
               state_q <= GrDone;
             end else begin
@@ -477,9 +417,9 @@ module qae_cmd_grace
             part_cmd_valid_o <= 1'b1;
             part_cmd_o <= '{
                 op: PartOpAllocate,
-                level: level_q,
+                level: level,
                 side: side_q,
-                region_base: (!level_q && !side_q) ? scratch_base_i : part_alloc_end_i,
+                region_base: (!level && !side_q) ? scratch_base_i : part_alloc_end_i,
                 region_limit: limit_q
             };
             part_done_q <= 1'b0;
@@ -502,7 +442,7 @@ module qae_cmd_grace
             part_cmd_valid_o <= 1'b1;
             part_cmd_o <= '{
                 op: PartOpFlush,
-                level: level_q,
+                level: level,
                 side: side_q,
                 region_base: '0,
                 region_limit: '0
@@ -530,217 +470,28 @@ module qae_cmd_grace
           end
           if (part_wr_idle_i && wait_q == 3'd7) begin
             route_hash_reload_o <= 1'b1;
-            first_q <= '0;
-            plan_q <= '0;
-            bound_sum_q <= '0;
-            batch_build_q <= 1'b0;
-            batch_probe_q <= 1'b0;
-            state_q <= GrPlanBuild;
+            pairs_start_q <= 1'b1;
+            state_q <= GrPairs;
           end
         end
 
-        // Batch planning, one pair per directory read of each side
-        GrPlanBuild: begin
-          if (!issued_q) begin
-            dir_req_o  <= 1'b1;
-            dir_side_o <= 1'b0;
-            dir_part_q <= plan_q;
-            issued_q   <= 1'b1;
-          end else if (dir_valid_i) begin
-            plan_build_src_q <= dir_src_i;
+        // The pair walk runs until it is done, fails or hands back a pair
+        // to split at level 1
+        GrPairs: begin
+          if (pairs_split) begin
+            route_hash_reload_o <= 1'b0;
+            side_q <= 1'b0;
             issued_q <= 1'b0;
-            state_q <= GrPlanProbe;
-          end
-        end
-        GrPlanProbe: begin
-          if (!issued_q) begin
-            dir_req_o  <= 1'b1;
-            dir_side_o <= 1'b1;
-            issued_q   <= 1'b1;
-          end else if (dir_valid_i) begin
-            plan_probe_src_q <= dir_src_i;
-            issued_q <= 1'b0;
-            state_q <= GrPlanCheck;
-          end
-        end
-        GrPlanCheck: begin
-          if (plan_fits) begin
-            bound_sum_q <= plan_sum;
-            last_q <= plan_q;
-            if (plan_build_src_q.records != '0) begin
-              batch_build_q <= 1'b1;
-              parts_q <= parts_q + 32'd1;
-            end
-            if (plan_probe_src_q.records != '0) batch_probe_q <= 1'b1;
-            if (plan_q == first_q) begin
-              first_build_src_q <= plan_build_src_q;
-              first_probe_src_q <= plan_probe_src_q;
-            end
-            if (plan_q == LastPart) begin
-              plan_end_q <= 1'b1;
-              state_q <= GrPlanDone;
-            end else begin
-              plan_q  <= plan_q + 1'b1;
-              state_q <= GrPlanBuild;
-            end
-          end else begin
-            plan_end_q <= 1'b0;
-            state_q <= GrPlanDone;
-          end
-        end
-
-        // A batch that can give no result is passed over
-        GrPlanDone: begin
-          if (batch_empty) begin
-            state_q <= GrBatchNext;
-          end else if (clear_wait_q == '0 && hash_ready_i) begin
-            load_q <= first_q;
-            load_probe_q <= 1'b0;
-            load_started_q <= 1'b0;
-            state_q <= GrLoadDir;
-          end
-        end
-
-        // Partitions of a batch, reloaded as one stream into one phase. The
-        // first starts the decoder and the others are added while it runs. A
-        // partition without rows is passed over, but the last one is always
-        // given, because the eos follows it.
-        GrLoadDir: begin
-          if (!issued_q) begin
-            dir_req_o  <= 1'b1;
-            dir_side_o <= load_probe_q;
-            dir_part_q <= load_q;
-            issued_q   <= 1'b1;
-          end else if (dir_valid_i) begin
-            load_src_q <= dir_src_i;
-            issued_q   <= 1'b0;
-            if (dir_src_i.records != '0 || load_q == last_q) begin
-              state_q <= GrLoadStart;
-            end else begin
-              load_q <= load_q + 1'b1;
-            end
-          end
-        end
-        GrLoadStart: begin
-          if (load_started_q ? reload_add_ready_i : !reload_busy_i) begin
-            reload_start_o <= !load_started_q;
-            reload_add_o   <= load_started_q;
-            reload_more_o  <= load_q != last_q;
-            reload_src_o   <= load_src_q;
-            reload_probe_q <= load_probe_q;
-            route_seek_o   <= chunk_q && !chunk_first_q && !load_probe_q;
-            if (!load_started_q) begin
-              load_started_q <= 1'b1;
-              hash_phase_o <= load_probe_q ? PhaseProbe : PhaseBuild;
-              hash_start_o <= 1'b1;
-              phase_o <= 1'b1;
-              hash_done_q <= 1'b0;
-            end
-            if (load_q != last_q) begin
-              load_q  <= load_q + 1'b1;
-              state_q <= GrLoadDir;
-            end else begin
-              state_q <= GrLoadWait;
-            end
-          end
-        end
-
-        GrLoadWait: begin
-          if (hash_done_q && !reload_busy_i) begin
-            if (reload_err_q) begin
-              wait_q  <= '0;
-              state_q <= GrReloadErr;
-            end else if (!load_probe_q) begin
-              load_q <= first_q;
-              load_probe_q <= 1'b1;
-              load_started_q <= 1'b0;
-              pass_q <= PassJob;
-              state_q <= GrLoadDir;
-              if (chunk_q) begin
-                chunk_row_q <= hash_full_row_i;
-                chunk_last_q <= !hash_full_i;
-                pass_q <= chunk_matches ? PassMatch : PassBitmap;
-              end else if (hash_full_i && !level_q) begin
-                // Split this pair at level 1, then go on with the next one
-                route_hash_reload_o <= 1'b0;
-                outer_pair_q <= first_q;
-                outer_build_src_q <= first_build_src_q;
-                outer_probe_src_q <= first_probe_src_q;
-                level_q <= 1'b1;
-                side_q <= 1'b0;
-                issued_q <= 1'b0;
-                state_q <= GrTableClear;
-              end else if (hash_full_i && chunk_bitmap &&
-                           first_probe_src_q.records > 32'(BitmapRows)) begin
-                err_valid_o <= 1'b1;
-                err_o <= '{code: ErrTableFull, detail: 64'(hash_full_row_i)};
-                state_q <= GrIdle;
-              end else if (hash_full_i) begin
-                // The table holds the first chunk of this level-1 pair
-                chunk_q <= 1'b1;
-                chunk_first_q <= 1'b1;
-                chunk_last_q <= 1'b0;
-                chunk_row_q <= hash_full_row_i;
-                pass_q <= chunk_matches ? PassMatch : PassBitmap;
-              end
-            end else if (pass_q == PassMatch && chunk_bitmap) begin
-              load_q <= first_q;
-              load_started_q <= 1'b0;
-              pass_q <= PassBitmap;
-              state_q <= GrLoadDir;
-            end else begin
-              pass_q <= PassJob;
-              if (outer_scan) begin
-                hash_phase_o <= PhaseScan;
-                hash_start_o <= 1'b1;
-                phase_o <= 1'b1;
-                hash_done_q <= 1'b0;
-                state_q <= GrScan;
-              end else begin
-                state_q <= GrBatchEnd;
-              end
-            end
-          end
-        end
-
-        GrScan: begin
-          if (hash_done_q) state_q <= GrBatchEnd;
-        end
-
-        // The table is cleared while the next batch is planned
-        GrBatchEnd: begin
-          hash_clear_o <= 1'b1;
-          clear_wait_q <= 3'd4;
-          if (chunk_q && !chunk_last_q) begin
-            chunk_first_q <= 1'b0;
-            state_q <= GrChunkNext;
-          end else begin
-            chunk_q <= 1'b0;
-            state_q <= GrBatchNext;
-          end
-        end
-        GrChunkNext: begin
-          if (clear_wait_q == '0 && hash_ready_i) begin
-            load_q <= first_q;
-            load_probe_q <= 1'b0;
-            load_started_q <= 1'b0;
-            state_q <= GrLoadDir;
-          end
-        end
-
-        GrBatchNext: begin
-          bound_sum_q   <= '0;
-          batch_build_q <= 1'b0;
-          batch_probe_q <= 1'b0;
-          if (!plan_end_q) begin
-            first_q <= plan_q;
-            state_q <= GrPlanBuild;
-          end else if (level_q && outer_pair_q != LastPart) begin
-            level_q <= 1'b0;
-            first_q <= outer_pair_q + 1'b1;
-            plan_q  <= outer_pair_q + 1'b1;
-            state_q <= GrPlanBuild;
-          end else begin
+            state_q <= GrTableClear;
+          end else if (pairs_fail) begin
+            reload_probe_q <= pairs_reload_probe;
+            wait_q <= '0;
+            state_q <= GrReloadErr;
+          end else if (pairs_err_valid) begin
+            err_valid_o <= 1'b1;
+            err_o <= pairs_err;
+            state_q <= GrIdle;
+          end else if (pairs_done) begin
             state_q <= GrDone;
           end
         end
@@ -758,7 +509,6 @@ module qae_cmd_grace
 
         GrDone: begin
           route_hash_reload_o <= 1'b0;
-          route_seek_o <= 1'b0;
           done_o <= 1'b1;
           state_q <= GrIdle;
         end
@@ -767,29 +517,11 @@ module qae_cmd_grace
     end
   end
 
-  assign dir_level_o = level_q;
-  assign dir_part_o = dir_part_q;
-  assign pd_side_o = side_q;
-  assign parts_spilled_o = parts_q;
-  assign route_skip_row_o = chunk_q ? chunk_row_q : full_row_q;
-  assign chunk_bitmap_o = pass_q == PassBitmap;
-  assign chunk_first_o = chunk_first_q;
-  assign chunk_last_o = chunk_last_q;
-  assign chunk_emit_match_o = opcode_i == OpJoinSemi;
-  assign chunk_emit_unmatched_o = opcode_i inside {
-      OpJoinLeftOuter, OpJoinFullOuter, OpJoinAnti, OpJoinNotIn
-  };
-
   `QAE_ASSERT(GraceOneCommand,
               part_cmd_valid_o |-> state_q inside {GrPartClear, GrPassWait, GrAlloc, GrFlush})
   `QAE_ASSERT(GraceReloadIdle, reload_start_o |-> !reload_busy_i)
-  `QAE_ASSERT(GraceAddReady, reload_add_o |-> reload_add_ready_i)
-  `QAE_ASSERT(
-      GraceBatchFits,
-      (state_q == GrLoadWait && hash_done_q && !load_probe_q && hash_full_i) |-> (first_q == last_q))
-  `QAE_ASSERT(GraceClearIdle, hash_clear_o |-> !hash_start_o)
+  `QAE_ASSERT(GraceOneReloadOwner, !(side_reload_start_q && state_q == GrPairs))
+  `QAE_ASSERT(GracePairsQuiet, (pairs_done || pairs_split || pairs_fail) |-> state_q == GrPairs)
   `QAE_ASSERT_KNOWN(GraceStateKnown, state_q)
-  `QAE_COVER(GraceLevelOne, state_q == GrLoadWait && level_q)
-  `QAE_COVER(GraceChunk, state_q == GrChunkNext)
 
 endmodule
