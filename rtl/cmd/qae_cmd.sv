@@ -116,7 +116,9 @@ module qae_cmd
     output logic                            chunk_first_o,
     output logic                            chunk_last_o,
     output logic                            chunk_emit_match_o,
-    output logic                            chunk_emit_unmatched_o
+    output logic                            chunk_emit_unmatched_o,
+    output row_id_t                         chunk_segment_row_o,
+    output row_id_t                         chunk_probe_rows_o
 );
 
   `include "qae_assert.svh"
@@ -528,7 +530,9 @@ module qae_cmd
       .chunk_first_o      (chunk_first_o),
       .chunk_last_o       (chunk_last_o),
       .chunk_emit_match_o (chunk_emit_match_o),
-      .chunk_emit_unmatched_o(chunk_emit_unmatched_o)
+      .chunk_emit_unmatched_o(chunk_emit_unmatched_o),
+      .chunk_segment_row_o(chunk_segment_row_o),
+      .chunk_probe_rows_o(chunk_probe_rows_o)
   );
 
   // Both sequencers' registers meet here. The grace sequencer drives qae_hash

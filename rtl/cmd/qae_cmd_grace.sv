@@ -73,6 +73,8 @@ module qae_cmd_grace
     output logic                        chunk_bitmap_o,
     output logic                        chunk_first_o,
     output logic                        chunk_last_o,
+    output row_id_t                     chunk_segment_row_o,
+    output row_id_t                     chunk_probe_rows_o,
     output logic                        chunk_emit_match_o,
     output logic                        chunk_emit_unmatched_o
 );
@@ -126,8 +128,6 @@ module qae_cmd_grace
   logic                        pairs_done;
   logic                        pairs_split;
   logic                        pairs_fail;
-  logic                        pairs_err_valid;
-  job_err_t                    pairs_err;
   logic                        pairs_phase;
   logic                        pairs_hash_clear;
   logic                        pairs_reload_start;
@@ -157,8 +157,6 @@ module qae_cmd_grace
       .done_o                (pairs_done),
       .split_o               (pairs_split),
       .fail_o                (pairs_fail),
-      .err_valid_o           (pairs_err_valid),
-      .err_o                 (pairs_err),
       .phase_o               (pairs_phase),
       .parts_spilled_o       (parts_spilled_o),
       .level_o               (level),
@@ -186,6 +184,8 @@ module qae_cmd_grace
       .route_seek_o          (route_seek_o),
       .chunk_o               (chunk),
       .chunk_row_o           (chunk_row),
+      .chunk_segment_row_o   (chunk_segment_row_o),
+      .chunk_probe_rows_o    (chunk_probe_rows_o),
       .chunk_bitmap_o        (chunk_bitmap_o),
       .chunk_first_o         (chunk_first_o),
       .chunk_last_o          (chunk_last_o),
@@ -487,10 +487,6 @@ module qae_cmd_grace
             reload_probe_q <= pairs_reload_probe;
             wait_q <= '0;
             state_q <= GrReloadErr;
-          end else if (pairs_err_valid) begin
-            err_valid_o <= 1'b1;
-            err_o <= pairs_err;
-            state_q <= GrIdle;
           end else if (pairs_done) begin
             state_q <= GrDone;
           end

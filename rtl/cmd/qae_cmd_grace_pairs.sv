@@ -5,7 +5,8 @@
 // into one batch, whose build partitions are reloaded as one build phase and
 // whose probe partitions are then streamed as one probe phase. A single pair
 // that fills the table is handed back for a split at level 1, and a level-1
-// pair that fills it again is joined in chunks.
+// pair that fills it again is joined in chunks, one round of chunks for every
+// segment of probe rows that the probe match bitmap can hold.
 module qae_cmd_grace_pairs
   import qae_pkg::*;
   import qae_cmd_pkg::*;
@@ -23,8 +24,6 @@ module qae_cmd_grace_pairs
     output logic                        done_o,
     output logic                        split_o,
     output logic                        fail_o,
-    output logic                        err_valid_o,
-    output job_err_t                    err_o,
     output logic                        phase_o,
     output logic       [          31:0] parts_spilled_o,
     output logic                        level_o,
@@ -56,6 +55,8 @@ module qae_cmd_grace_pairs
     // Chunked join
     output logic                        chunk_o,
     output row_id_t                     chunk_row_o,
+    output row_id_t                     chunk_segment_row_o,
+    output row_id_t                     chunk_probe_rows_o,
     output logic                        chunk_bitmap_o,
     output logic                        chunk_first_o,
     output logic                        chunk_last_o,
@@ -66,8 +67,6 @@ module qae_cmd_grace_pairs
   `include "qae_assert.svh"
 
   localparam logic [PartDigitW-1:0] LastPart = PartDigitW'(PartFanout - 1);
-  // Probe rows of a chunked pair that the match bitmap can hold
-  localparam int unsigned BitmapRows = 32768;
 
   typedef enum logic [3:0] {
     PrIdle,
@@ -85,7 +84,8 @@ module qae_cmd_grace_pairs
   } pairs_state_e;
 
   // Probe passes of a batch. A chunk runs a match pass for the pairs and a
-  // bitmap pass that gives one result per probe row.
+  // bitmap pass that gives one result per probe row. Only the first round of
+  // chunks runs match passes and scans.
   typedef enum logic [1:0] {
     PassJob,
     PassMatch,
@@ -115,6 +115,8 @@ module qae_cmd_grace_pairs
   logic                          chunk_first_q;
   logic                          chunk_last_q;
   row_id_t                       chunk_row_q;
+  row_id_t                       segment_row_q;
+  logic         [          32:0] segment_end_q;
   probe_pass_e                   pass_q;
   logic         [           2:0] clear_wait_q;
   logic                          hash_done_q;
@@ -126,6 +128,8 @@ module qae_cmd_grace_pairs
   logic                          build_only_matches;
   logic                          chunk_matches;
   logic                          chunk_bitmap;
+  logic                          first_round;
+  logic                          last_round;
 
   assign outer_scan = opcode_i inside {OpJoinRightOuter, OpJoinFullOuter};
   assign build_only_matches = opcode_i inside {OpJoinInner, OpJoinSemi, OpJoinRightOuter};
@@ -135,6 +139,12 @@ module qae_cmd_grace_pairs
   assign chunk_bitmap = opcode_i inside {
       OpJoinLeftOuter, OpJoinFullOuter, OpJoinSemi, OpJoinAnti, OpJoinNotIn
   };
+
+  // Probe segments of a chunked pair, each named by its first probe row. A
+  // round ends with the last chunk, and it is the last round once the
+  // segment reaches the end of the probe partition.
+  assign first_round = segment_row_q == '0;
+  assign last_round = !chunk_bitmap || (33'(first_probe_src_q.records) <= segment_end_q);
 
   // Table configuration of the probe passes of a chunk
   always_comb begin
@@ -197,6 +207,8 @@ module qae_cmd_grace_pairs
       chunk_first_q     <= 1'b0;
       chunk_last_q      <= 1'b0;
       chunk_row_q       <= '0;
+      segment_row_q     <= '0;
+      segment_end_q     <= '0;
       pass_q            <= PassJob;
       clear_wait_q      <= '0;
       hash_done_q       <= 1'b0;
@@ -205,8 +217,6 @@ module qae_cmd_grace_pairs
       done_o            <= 1'b0;
       split_o           <= 1'b0;
       fail_o            <= 1'b0;
-      err_valid_o       <= 1'b0;
-      err_o             <= '{code: ErrNone, detail: '0};
       phase_o           <= 1'b0;
       hash_clear_o      <= 1'b0;
       hash_start_o      <= 1'b0;
@@ -223,12 +233,12 @@ module qae_cmd_grace_pairs
       state_q <= PrIdle;
       if (clear_i) parts_q <= '0;
       chunk_q        <= 1'b0;
+      segment_row_q  <= '0;
       pass_q         <= PassJob;
       issued_q       <= 1'b0;
       done_o         <= 1'b0;
       split_o        <= 1'b0;
       fail_o         <= 1'b0;
-      err_valid_o    <= 1'b0;
       phase_o        <= 1'b0;
       hash_clear_o   <= 1'b0;
       hash_start_o   <= 1'b0;
@@ -240,7 +250,6 @@ module qae_cmd_grace_pairs
       done_o         <= 1'b0;
       split_o        <= 1'b0;
       fail_o         <= 1'b0;
-      err_valid_o    <= 1'b0;
       phase_o        <= 1'b0;
       hash_clear_o   <= 1'b0;
       hash_start_o   <= 1'b0;
@@ -252,9 +261,10 @@ module qae_cmd_grace_pairs
       if (clear_wait_q != '0) clear_wait_q <= clear_wait_q - 3'd1;
 
       if (job_start_i) begin
-        level_q <= 1'b0;
-        chunk_q <= 1'b0;
-        pass_q  <= PassJob;
+        level_q   <= 1'b0;
+        chunk_q   <= 1'b0;
+        segment_row_q <= '0;
+        pass_q    <= PassJob;
       end
 
       unique case (state_q)
@@ -389,7 +399,7 @@ module qae_cmd_grace_pairs
               if (chunk_q) begin
                 chunk_row_q <= hash_full_row_i;
                 chunk_last_q <= !hash_full_i;
-                pass_q <= chunk_matches ? PassMatch : PassBitmap;
+                pass_q <= (chunk_matches && first_round) ? PassMatch : PassBitmap;
               end else if (hash_full_i && !level_q) begin
                 // Split this pair at level 1, then go on with the next one
                 outer_pair_q <= first_q;
@@ -398,17 +408,14 @@ module qae_cmd_grace_pairs
                 level_q <= 1'b1;
                 split_o <= 1'b1;
                 state_q <= PrIdle;
-              end else if (hash_full_i && chunk_bitmap &&
-                           first_probe_src_q.records > 32'(BitmapRows)) begin
-                err_valid_o <= 1'b1;
-                err_o <= '{code: ErrTableFull, detail: 64'(hash_full_row_i)};
-                state_q <= PrIdle;
               end else if (hash_full_i) begin
                 // The table holds the first chunk of this level-1 pair
                 chunk_q <= 1'b1;
                 chunk_first_q <= 1'b1;
                 chunk_last_q <= 1'b0;
                 chunk_row_q <= hash_full_row_i;
+                segment_row_q <= '0;
+                segment_end_q <= 33'(ChunkBitmapRows);
                 pass_q <= chunk_matches ? PassMatch : PassBitmap;
               end
             end else if (pass_q == PassMatch && chunk_bitmap) begin
@@ -418,7 +425,7 @@ module qae_cmd_grace_pairs
               state_q <= PrLoadDir;
             end else begin
               pass_q <= PassJob;
-              if (outer_scan) begin
+              if (outer_scan && first_round) begin
                 hash_phase_o <= PhaseScan;
                 hash_start_o <= 1'b1;
                 phase_o <= 1'b1;
@@ -442,8 +449,16 @@ module qae_cmd_grace_pairs
           if (chunk_q && !chunk_last_q) begin
             chunk_first_q <= 1'b0;
             state_q <= PrChunkNext;
+          end else if (chunk_q && !last_round) begin
+            // Next segment, chunks again from the first
+            segment_row_q <= segment_row_q + row_id_t'(ChunkBitmapRows);
+            segment_end_q <= segment_end_q + 33'(ChunkBitmapRows);
+            chunk_first_q <= 1'b1;
+            chunk_last_q <= 1'b0;
+            state_q <= PrChunkNext;
           end else begin
             chunk_q <= 1'b0;
+            segment_row_q <= '0;
             state_q <= PrBatchNext;
           end
         end
@@ -484,6 +499,8 @@ module qae_cmd_grace_pairs
   assign parts_spilled_o = parts_q;
   assign chunk_o = chunk_q;
   assign chunk_row_o = chunk_row_q;
+  assign chunk_segment_row_o = segment_row_q;
+  assign chunk_probe_rows_o = first_probe_src_q.records;
   assign chunk_bitmap_o = pass_q == PassBitmap;
   assign chunk_first_o = chunk_first_q;
   assign chunk_last_o = chunk_last_q;
@@ -500,6 +517,45 @@ module qae_cmd_grace_pairs
   `QAE_ASSERT(PairsStartIdle, start_i |-> state_q == PrIdle)
   `QAE_ASSERT_KNOWN(PairsStateKnown, state_q)
   `QAE_COVER(PairsLevelOne, state_q == PrLoadWait && level_q)
+  `QAE_ASSERT(PairsRoundInChunk, !chunk_q |-> first_round)
+  `QAE_ASSERT(PairsBitmapKeepsMatchBits, (pass_q == PassBitmap) |-> !hash_cfg_o.set_match_bits)
+  `QAE_ASSERT(PairsScanOnce, (hash_start_o && hash_phase_o == PhaseScan) |-> first_round)
   `QAE_COVER(PairsChunk, state_q == PrChunkNext)
+  `QAE_COVER(PairsSegment, state_q == PrChunkNext && !first_round)
+
+`ifndef SYNTHESIS
+`ifndef YOSYS
+  // Every round must cut its chunks where round 0 did, or later rounds would
+  // lose or repeat build rows. We keep the chunk count and the sum of the cut
+  // rows of round 0 and compare each later round with them at its end.
+  logic    [31:0] cuts_first_q;
+  row_id_t        cut_sum_first_q;
+  logic    [31:0] cuts_q;
+  row_id_t        cut_sum_q;
+  logic           round_end;
+
+  assign round_end = state_q == PrBatchEnd && chunk_q && chunk_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cuts_first_q    <= '0;
+      cut_sum_first_q <= '0;
+      cuts_q          <= '0;
+      cut_sum_q       <= '0;
+    end else if (state_q == PrLoadWait && hash_done_q && !reload_busy_i && !load_probe_q &&
+                 hash_full_i && (chunk_q || level_q)) begin
+      cuts_q    <= (chunk_q && !chunk_first_q) ? cuts_q + 32'd1 : 32'd1;
+      cut_sum_q <= (chunk_q && !chunk_first_q) ? cut_sum_q + hash_full_row_i : hash_full_row_i;
+    end else if (round_end && first_round) begin
+      cuts_first_q    <= cuts_q;
+      cut_sum_first_q <= cut_sum_q;
+    end
+  end
+
+  `QAE_ASSERT(
+      PairsSameCuts,
+      (round_end && !first_round) |-> (cuts_q == cuts_first_q && cut_sum_q == cut_sum_first_q))
+`endif
+`endif
 
 endmodule

@@ -624,7 +624,9 @@ module qae_cmd_seq
   `QAE_ASSERT(seq_cpl_after_out_idle, cpl_take_i |-> (wr_idle_i[WrOut] && wr_idle_i[WrPart]))
   `QAE_ASSERT(seq_cpl_after_out_done, (cpl_take_i && !hard_q) |-> all_out_done)
   `QAE_ASSERT(seq_pd_start_idle, pd_start_o |-> !flush_o)
-  `QAE_ASSERT(seq_out_dones_bounded, out_dones_q <= phases_q)
+  // The phase counts wrap on a long chunked join, so they are compared modulo
+  `QAE_ASSERT(seq_out_dones_bounded,
+              PhaseCntW'(phases_q - out_dones_q) < PhaseCntW'(1 << (PhaseCntW - 1)))
   `QAE_ASSERT_KNOWN(seq_starts_known, {pd_start_o, hash_start_o, out_start_o, hash_clear_o, flush_o
                     })
   `QAE_ASSERT(seq_rows_in_settled, (state_q == SeqCplReq) |-> !rows_in_carry_q)

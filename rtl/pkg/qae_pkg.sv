@@ -30,6 +30,15 @@ package qae_pkg;
   localparam int unsigned PartFanout = 64;
   localparam int unsigned PartLevels = 2;
 
+  // Probe rows of one segment of a chunked grace join, a power of two of at
+  // least eight. Results do not depend on it, so a testbench build may set
+  // its own to reach segment edges with small tables.
+`ifdef QAE_CHUNK_BITMAP_ROWS
+  localparam int unsigned ChunkBitmapRows = `QAE_CHUNK_BITMAP_ROWS;
+`else
+  localparam int unsigned ChunkBitmapRows = Reduced ? 512 : 32768;
+`endif
+
   // Tables and keys
   localparam int unsigned MaxCols = 9;
   localparam int unsigned ColSlotW = $clog2(MaxCols);

@@ -154,6 +154,8 @@ module qae_top
   logic                  chunk_last;
   logic                  chunk_emit_match;
   logic                  chunk_emit_unmatched;
+  row_id_t               chunk_segment_row;
+  row_id_t               chunk_probe_rows;
   logic                  route_emit;
   logic                  route_side;
   logic                  route_skip;
@@ -332,7 +334,9 @@ module qae_top
     .chunk_first_o    (chunk_first),
     .chunk_last_o     (chunk_last),
     .chunk_emit_match_o(chunk_emit_match),
-    .chunk_emit_unmatched_o(chunk_emit_unmatched)
+    .chunk_emit_unmatched_o(chunk_emit_unmatched),
+    .chunk_segment_row_o(chunk_segment_row),
+    .chunk_probe_rows_o(chunk_probe_rows)
   );
 
   // Sort jobs take the key records past the Bloom filter and the hash table
@@ -527,6 +531,8 @@ module qae_top
     .last_i          (chunk_last),
     .emit_match_i    (chunk_emit_match),
     .emit_unmatched_i(chunk_emit_unmatched),
+    .segment_row_i   (chunk_segment_row),
+    .probe_rows_i    (chunk_probe_rows),
     .in_valid_i      (hash_res_valid),
     .in_ready_o      (hash_res_ready),
     .in_i            (hash_res),

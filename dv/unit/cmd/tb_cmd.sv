@@ -209,7 +209,9 @@ module tb_cmd;
       .chunk_first_o      (),
       .chunk_last_o       (),
       .chunk_emit_match_o (),
-      .chunk_emit_unmatched_o()
+      .chunk_emit_unmatched_o(),
+      .chunk_segment_row_o(),
+      .chunk_probe_rows_o()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
