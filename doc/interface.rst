@@ -1058,14 +1058,13 @@ results of a grace join come in partition order and not in probe order. A
 build partition that fills the table on its own is split once more into 64
 partitions by hash bits [25:20]. A build partition that still does not fit at
 that second level is joined in chunks. Each chunk is the next run of its build
-rows that fills the table, and each chunk is joined with the whole probe
-partition. Results are those of the whole partition: every matching pair once,
-an unmatched build row once from the scan of its chunk, and a semi, anti,
-NOT IN or unmatched outer probe row once. The chunked join keeps one match bit
-per probe row for up to 32,768 probe rows of the partition. Under left outer,
-full outer, semi, anti and NOT IN joins, a larger probe partition ends the job
-with ``ERR_TABLE_FULL`` and the row ID of the first build row that did not fit
-in the first chunk as its detail.
+rows that fills the table. Results are those of the whole partition, whatever
+the sizes of its two sides: every matching pair once, an unmatched build row
+once, and a semi, anti, NOT IN or unmatched outer probe row once. The engine
+keeps a match bit for 32,768 probe rows at a time (512 at the reduced size),
+so a larger probe partition is joined in segments of that many rows, each
+against every chunk again. This changes only the time taken and
+``bytes_read``.
 
 Null-key rows and probe rows rejected by the Bloom filter are never written to
 scratch memory. A null-key build row from the boundary onward is emitted under
@@ -1322,9 +1321,8 @@ Errors
      - aborted by firmware
    * - 15
      - ``ERR_TABLE_FULL``
-     - the build side does not fit in the table and there is no scratch
-       region, or a second-level build partition does not fit. Detail is the
-       row ID of the row that did not fit.
+     - the build side does not fit in the table and ``scratch_lines`` is
+       zero. Detail is the row ID of the first row that did not fit.
 
 Any error ends its job. The engine stops issuing requests for the job, waits
 for every outstanding AXI4 transaction of the job and discards its read data,

@@ -444,31 +444,129 @@ A level-1 build partition that still fills the table is joined in chunks. This
 happens when one key has more rows than the table has entries, because a hot
 key keeps its hash at every level. The first chunk is what the failed build
 left in the table, which is exactly the records before the row that did not fit
-(row F). Every chunk is joined with the whole probe partition, the table is
-cleared, and the next chunk is built from the same reload, in which the route
-drops every record before the one with row ID F. Row IDs are unique within a
-partition, so this finds the cut exactly. The last chunk is the one whose build
-does not fill the table.
+(row F). A chunk is joined with the probe partition, the table is cleared, and
+the next chunk is built from the same reload, in which the route drops every
+record before the one with row ID F. Row IDs are unique within a partition, so
+this finds the cut exactly. The last chunk is the one whose build does not fill
+the table.
 
-Inner, left, right and full outer joins first run a match pass per chunk, a
-probe with the join's own table configuration minus the unmatched probe rows.
-Right and full outer joins then scan the chunk for unmatched build rows, as a
-batch does. Left outer, full outer, semi, anti and NOT IN joins also run a
-bitmap pass per chunk, a probe with ``first_match_only`` and
-``emit_unmatched_probe`` set, which gives exactly one result per probe row in
-probe order. ``qae_grace_chunk`` counts these results, so result n belongs to
-probe row n of the partition, and keeps one match bit per probe row in four
-one-bit RAM banks (bank n mod 4). A bit records a match in any chunk so far. In
-the bitmap pass a semi join emits a matched row whose bit was clear, and after
-the last chunk the other joins emit an unmatched row whose bit is still clear,
-so every probe row is emitted at most once. The first chunk ignores the bits it
-reads, so the bitmap needs no clear.
+Two match states make the result exact, and each must cover the whole of the
+other side. A build row is unmatched when no probe row of the partition matches
+it, and its match bit in the table lives only while its chunk is loaded. A probe
+row is unmatched when no chunk matches it, and its bit lives in a probe match
+bitmap in ``qae_grace_chunk`` that holds ``ChunkBitmapRows`` rows. We
+therefore cut the probe partition into segments of ``ChunkBitmapRows`` rows in
+reload order and run one round of chunks per segment:
 
-For example, a probe row of a left outer join that matches in chunk 2 of 4 gets
-its pairs from the match pass of chunk 2 and nothing from the bitmap passes,
-and a probe row that matches in no chunk gets (probe, null) from the bitmap
-pass of chunk 4.
+.. code-block:: text
 
-The bitmap holds 32,768 probe rows. A chunked pair whose probe partition has
-more rows ends the job with ``ERR_TABLE_FULL`` under the joins that need the
-bitmap. Inner and right outer joins have no such limit.
+   for each probe segment s
+     for each chunk c
+       build chunk c
+       match pass over the whole probe partition      (round 0 only)
+       bitmap pass, results of segment s kept
+       scan of chunk c for unmatched build rows       (round 0 only)
+
+The match pass is a probe with the join's own table configuration minus the
+unmatched probe rows. It streams the whole probe partition, so when the scan of
+chunk c runs, the match bits of chunk c have seen every probe row. Pairs and
+unmatched build rows come only from round 0, so each appears once. The bitmap
+pass is a probe with ``first_match_only`` and ``emit_unmatched_probe`` set,
+which gives exactly one result per probe row in probe order. ``qae_grace_chunk``
+counts these results, so result n belongs to probe row n of the partition, and
+keeps only the rows of the current segment. The bit of a row records a match in
+any chunk of the round so far. A semi join emits a matched row whose bit was
+clear, and in the last chunk the other joins emit an unmatched row whose bit is
+still clear. Every probe row lies in exactly one segment, so it is emitted at
+most once. The first chunk of a round ignores the bits it reads, so the bitmap
+needs no clear between rounds.
+
+The opposite order, every segment inside each chunk, would keep the table match
+bits but would need the probe bitmap to remember every probe row of the
+partition across chunks, which is the limit we are avoiding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 26 30
+
+   * - Join
+     - Pairs
+     - Unmatched build rows
+     - Probe rows
+   * - inner
+     - match passes of round 0
+     - none
+     - none
+   * - left outer
+     - match passes of round 0
+     - none
+     - unmatched, from the last chunk of the row's round
+   * - right outer
+     - match passes of round 0
+     - scans of round 0
+     - none
+   * - full outer
+     - match passes of round 0
+     - scans of round 0
+     - unmatched, from the last chunk of the row's round
+   * - semi
+     - none
+     - none
+     - from the first chunk of the round that matches the row
+   * - anti, NOT IN
+     - none
+     - none
+     - unmatched, from the last chunk of the row's round
+
+Inner and right outer joins need no bitmap, so they always run one round. A
+probe partition of P rows takes max(1, ceil(P / ``ChunkBitmapRows``)) rounds
+under the other joins. P is the record count in the directory entry of the
+probe partition. A chunked batch is always a single pair, and qae_part counts
+exactly the records it writes, so P is also the number of records the reload
+returns and the number of results of a bitmap pass. ``qae_grace_chunk`` gets P
+and asserts that every bitmap pass ends exactly at it.
+
+For example, with three chunks and a probe partition of 70,000 rows, a full
+outer join runs three rounds. Round 0 builds three chunks and runs three match
+passes, three bitmap passes and three scans, and rounds 1 and 2 each build the
+three chunks again and run three bitmap passes. If no chunk matches the probe
+row at position 40,000, the bitmap pass of the third chunk in round 1 emits it.
+
+Every round rebuilds its chunks from the build reload. Chunk 0 is built without
+a cut, and each later chunk is cut at the row recorded when the chunk before it
+filled the table in the same round. The chunks come out the same in every round
+for three reasons. The reload returns the records in partition order, because
+qae_axi returns the data of a read client in request order and the decoder
+parses the groups in order. Reloaded records go straight to qae_hash, past the
+Bloom filter and the predicates. The capacity and the insert rules do not
+change. An assertion in ``qae_cmd_grace_pairs`` compares the chunk count and the
+sum of the cut row IDs of every round with those of round 0.
+
+The spill decoder cannot start inside a partition, because groups have no
+index, so every bitmap pass reads the whole probe partition and drops the
+results outside its segment. A chunked pair with C chunks and S rounds reads
+its build partition C x S times. It reads its probe partition C x (S + 1) times
+under left and full outer joins, C x S times under semi, anti and NOT IN, and C
+times under inner and right outer joins. ``bytes_read`` counts every one of
+these reads. The specification gives ``bytes_read`` of a grace join only as a
+lower bound, because a reload reads the coded size of its partition, which
+depends on the encoder's option choice. A missing or repeated match or bitmap
+pass changes the results and is caught there, but a repeated build alone would
+show only in time and ``bytes_read``. No chunk or round writes scratch memory,
+and ``parts_spilled`` counts the pair once, when it is planned.
+
+An error or an abort in the middle of a round ends the job by the usual
+sequence. The flush returns the sequencer to idle and resets the position
+counter of ``qae_grace_chunk``. Results written so far stay in the output
+region. The bitmap contents left behind do no harm, because the next round or
+job starts with a first chunk.
+
+``ChunkBitmapRows`` is a package parameter, 32,768 at full size and 512 at the
+reduced size, so that tests of the reduced build reach segment edges with small
+tables. A testbench build can also define ``QAE_CHUNK_BITMAP_ROWS`` to any power
+of two of at least 8. Results do not depend on it.
+
+The job sequencer counts the phases of a job in 16 bits, and a long chunked
+join can pass 65,536 phases (round 0 adds four per chunk and every later round
+two). It waits for qae_out by comparing the two counts for equality, which
+works modulo 65,536, and its assertion compares their difference.
