@@ -570,12 +570,22 @@ reduced size only. The functional tests of ``tb_merge`` were not run again at
 the reduced size, and ``perf_merge_axi`` was not run again, so its figures
 above come from the design that kept whole records in the windows.
 
-At the top level ``sort_random`` and ``sort_topk_runs`` passed on this RTL.
+``merge_skew`` passed. At the top level eleven of the twelve sort tests
+(``sort_random``, ``sort_formats``, ``sort_topk``, ``sort_f64``,
+``sort_nulls``, ``sort_pred``, ``sort_oracle``, ``sort_fan_in``,
+``sort_topk_runs``, ``sort_edges`` and ``sort_region``) passed on this RTL.
 They were run outside the test runner, because on a machine loaded to about
 three jobs per core each simulation got a fifth of a core and passed its
-time limit (``sort_random`` took 622 s of wall time for 130 s of CPU). The
-other top-level sort tests and ``perf_merge_rate`` have not been run to the
-end on this RTL.
+time limit (``sort_random`` took 622 s of wall time for 130 s of CPU).
+``sort_runs`` and ``perf_merge_rate`` have not been run to the end on this
+RTL.
+
+``make synth SYNTH_TOP=qae_merge`` now gets through the Yosys check, where
+the design with whole records stopped, and maps the unit at full size to
+1,462,505 cells with 128,711 flops and 193,797 square microns, macros
+included. Most cells are the shift multiplexers of the 188 window fields.
+Its timing step had not finished when this note was written, so no slack is
+claimed.
 
 Flops
 -----
@@ -616,11 +626,16 @@ Known limits
 
    * - Limit
      - Reason
-   * - Input in which one run supplies a long stretch of the output (for
-       example runs that are already in order one after another) merges at
-       no more than one record per cycle. This was not measured.
-     - Every node below the top two levels picks one record per cycle, and
-       such a stretch passes through one node at each level.
+   * - Input in which one run supplies a long stretch of the output merges
+       far below the target. In ``merge_skew`` at 200 cycles of latency, 64
+       runs lying one above the other merged at 0.14 records per cycle
+       (25,600 records in 183,077 cycles), and runs taking turns in streaks
+       of 50 keys at 0.18 to 0.19.
+     - A run can have at most its 1 KB ring, 32 records, between its
+       request and the root, which is about 32 records per memory round
+       trip. Every node below the top two levels also picks only one record
+       per cycle. The rate of the design that kept whole records in the
+       windows was not measured on these cases.
    * - The node windows and comparator stages are flops (see Flops).
      - A window is read at several positions every cycle, so it cannot be a
        RAM.
