@@ -577,8 +577,8 @@ above come from the design that kept whole records in the windows.
 They were run outside the test runner, because on a machine loaded to about
 three jobs per core each simulation got a fifth of a core and passed its
 time limit (``sort_random`` took 622 s of wall time for 130 s of CPU).
-``sort_runs`` and ``perf_merge_rate`` have not been run to the end on this
-RTL.
+``perf_merge_rate``, run the same way, passed at 1.997 records per cycle, as
+before. ``sort_runs`` has not been run to the end on this RTL.
 
 ``make synth SYNTH_TOP=qae_merge`` now gets through the Yosys check, where
 the design with whole records stopped, and maps the unit at full size to
