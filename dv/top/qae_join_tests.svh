@@ -28,7 +28,7 @@ int unsigned               join_test_jobs = 0;
 int unsigned               join_test_queue = 0;
 string                     join_test_cases = "build/cases";
 // Probe rows of one segment of a chunked join, as the cases were generated
-int unsigned               join_bitmap_rows = 32768;
+int unsigned               join_bitmap_rows = qae_pkg::ChunkBitmapRows;
 
 qae_ref_pkg::qae_ref_model join_test_model = new();
 
