@@ -570,21 +570,19 @@ reduced size only. The functional tests of ``tb_merge`` were not run again at
 the reduced size, and ``perf_merge_axi`` was not run again, so its figures
 above come from the design that kept whole records in the windows.
 
-``merge_skew`` passed. At the top level eleven of the twelve sort tests
-(``sort_random``, ``sort_formats``, ``sort_topk``, ``sort_f64``,
-``sort_nulls``, ``sort_pred``, ``sort_oracle``, ``sort_fan_in``,
-``sort_topk_runs``, ``sort_edges`` and ``sort_region``) passed on this RTL.
+``merge_skew`` passed. At the top level all twelve sort tests passed on this
+RTL.
 They were run outside the test runner, because on a machine loaded to about
 three jobs per core each simulation got a fifth of a core and passed its
 time limit (``sort_random`` took 622 s of wall time for 130 s of CPU).
 ``perf_merge_rate``, run the same way, passed at 1.997 records per cycle, as
-before. ``sort_runs`` has not been run to the end on this RTL.
+before, and so did ``sort_runs``.
 
 ``make synth SYNTH_TOP=qae_merge`` now gets through the Yosys check, where
 the design with whole records stopped, and maps the unit at full size to
 1,462,505 cells with 128,711 flops and 193,797 square microns, macros
 included. Most cells are the shift multiplexers of the 188 window fields.
-Its timing step had not finished when this note was written, so no slack is
+Its timing step was killed after 20 minutes at 6.6 GB, so no slack is
 claimed.
 
 Flops
