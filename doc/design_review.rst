@@ -159,3 +159,116 @@ Second review
      - Nodes that emit two records per cycle keep at least twice as many
        candidates per input as comparator stages.
      - ``perf_merge_64``
+
+Review of the probe segments
+----------------------------
+
+The chunked grace join first kept one match bit per probe row of the
+partition in a 32,768-bit RAM, so a larger probe partition ended the job.
+The proposal to run the probe partition in segments of that size (every
+chunk rebuilt once per segment) was reviewed by a reader who had no part in
+it and got only the requirements, the architecture document and the
+proposal. The cases worked through were probe partitions of 0, B, B + 1 and
+3B + 5 rows under left outer, full outer, semi, anti and NOT IN with one and
+three chunks, an abort in a later round, and a beat that straddles a segment
+edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The segment count comes from the partition count, while the window
+       numbers the results of a bitmap pass. If the two ever differ, rows
+       past the last segment are dropped in every round with no error.
+     - high
+     - Assertions in qae_grace_chunk that a bitmap pass stays within the
+       partition count and ends exactly at it.
+     - ``ChunkRowsWithinPartition`` and ``ChunkRowsCounted``, checked in
+       ``join_grace_hot`` and the segment cases ``join_segcase_at``,
+       ``join_segcase_past`` and ``join_segcase_many`` (``make test-long``)
+   * - 2
+     - Segments multiply the reloads, but ``bytes_read`` of a grace join is
+       only a lower bound, so a skipped or repeated reload is not seen by
+       the model.
+     - medium
+     - The reload count per chunked pair is stated in the partitioning
+       note. ``bytes_read`` stays a lower bound, because the coded size of
+       a partition is not specified.
+     - Not covered by a counter check. The reference model checks results
+       and ``rows_in`` and ``rows_out`` exactly.
+   * - 3
+     - A test of segment edges at 32,768 rows runs for tens of minutes.
+     - medium
+     - The segment size is 512 rows at the reduced size, and a define sets
+       it for a testbench build.
+     - No test list uses the reduced build yet (see the README)
+   * - 4
+     - Cuts are found again in every round. A reload that returned rows in
+       another order would move a cut and lose or repeat build rows in later
+       rounds, which only the probe-side results would show.
+     - medium
+     - An assertion in the pair sequencer that every round makes as many
+       cuts as round 0, at the same rows.
+     - The cut assertion of ``qae_cmd_grace_pairs``, in the segment cases
+   * - 5
+     - A bitmap pass that set table match bits would spoil the scans of
+       later changes without failing a test today.
+     - low
+     - Assertion that a bitmap pass never sets match bits.
+     - The sequencer assertion, in every chunked test
+
+Review of the merge windows
+---------------------------
+
+The merge nodes kept whole 32-byte records in their candidate windows. The
+proposal keeps only the key and the run bits in qae_merge, takes the rest of
+each record from its run's prefetch buffer at the root, and keeps the row ID
+in the nodes of qae_rungen. A reader who had no part in it got the
+requirements, the architecture document and the proposal, and worked
+through equal keys across all runs and inside one run, one run holding every
+smallest key, a top-K cut inside a run, a fan-in below 64, 65 runs and two
+records of one run at odd alignment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Ties now order by run, then position. That equals the order by row
+       ID only while lower runs hold lower row IDs, and nothing checked it.
+     - medium
+     - Assertions in the sort pass that output records with equal keys
+       leave in rising row-ID order, within a beat and across beats.
+     - ``RowOrderInBeat`` and ``RowOrderAcrossBeats``, in every sort test,
+       and the oracles of ``sort_oracle``
+   * - 2
+     - A block stays busy until the root takes its last record, so one run
+       can hold its whole ring inside the tree. The argument that this
+       cannot deadlock was one line.
+     - medium
+     - The progress argument is written in the sort note, and a test runs
+       skewed runs at the memory latency of the performance tests.
+     - ``merge_skew``
+   * - 3
+     - A second record of one run can sit in the next block, which may not
+       have arrived or may be about to be reused.
+     - medium
+     - The root takes a record only when its tail entry is present, and
+       this is asserted.
+     - ``TailPresent``, in the merge unit and sort tests
+   * - 4
+     - Flop figures were given for the full size only.
+     - low
+     - The sort note gives the reduced-size figures too.
+     - not a test
