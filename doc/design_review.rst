@@ -215,13 +215,13 @@ edge.
      - medium
      - An assertion in the pair sequencer that every round makes as many
        cuts as round 0, at the same rows.
-     - The cut assertion of ``qae_cmd_grace_pairs``, in the segment cases
+     - ``PairsSameCuts`` of ``qae_cmd_grace_pairs``, in the segment cases
    * - 5
      - A bitmap pass that set table match bits would spoil the scans of
        later changes without failing a test today.
      - low
      - Assertion that a bitmap pass never sets match bits.
-     - The sequencer assertion, in every chunked test
+     - ``PairsBitmapKeepsMatchBits``, in every chunked test
 
 Review of the merge windows
 ---------------------------
