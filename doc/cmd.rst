@@ -213,23 +213,32 @@ Grace sequencer
 
 ``qae_cmd_grace`` drives qae_part, the spill decoder, qae_hash and the stream
 routing of qae_top while the job sequencer sits in ``SeqGrace``. It follows
-the sequence of the qae_part design note (Driving a grace join). Every side
-goes through ``GrPartClear``, a histogram pass, ``GrAlloc``, a scatter pass
-and ``GrFlush``, where a pass is one ``GrPassStart`` and ``GrPassWait`` for
-each source (the table dump and the build table for the level-0 build side,
-the probe table for the level-0 probe side, and the reload of the level-0
-partition at level 1). ``GrWrites`` waits for the scratch write responses,
-and the pairs then run through ``GrDirBuild``, ``GrDirProbe``,
-``GrPairCheck``, ``GrBuild``, ``GrProbe``, ``GrScan`` and ``GrPhaseWait``,
-with ``GrTableClear`` between pairs.
+the sequence of the qae_part design note (Driving a grace join). After
+``GrTableClear``, every side goes through ``GrPartClear``, a histogram pass,
+``GrAlloc``, a scatter pass and ``GrFlush``, where a pass is one
+``GrPassStart`` and ``GrPassWait`` for its source (the build table read
+again for the level-0 build side, the probe table for the level-0 probe
+side, and the reload of a level-0 partition at level 1). ``GrWrites`` waits
+for the scratch write responses, and ``GrPairs`` then hands the level to
+``qae_cmd_grace_pairs``. ``GrReloadErr`` ends a job whose reload found a
+broken group.
+
+``qae_cmd_grace_pairs`` plans runs of neighbouring pairs into batches
+(``PrPlanBuild``, ``PrPlanProbe``, ``PrPlanCheck``, ``PrPlanDone``), loads
+the reload directory of a batch (``PrLoadDir``), and runs its build, probe
+and scan phases (``PrLoadStart``, ``PrLoadWait``, ``PrScan``). A pair that
+fills the table on its own goes back to ``qae_cmd_grace`` for a level-1
+split, and a level-1 pair that fills it again is joined in chunks
+(``PrChunkNext``), one round of chunks for every probe segment, as the
+partitioning note describes.
 
 The phases whose results go to qae_out (a reloaded build, probe or scan, and
 the scatter passes of the two tables, whose null-key and Bloom-rejected rows
 leave through ``qae_grace_emit``) are added to the job's phase count, and the
 sequencer waits until qae_out has answered each of them before it turns the
 result stream back to qae_hash or clears the table. The count is 16 bits
-wide, which covers the 12,480 phases of a join whose every level-0 pair goes
-to level 1.
+wide and compared modulo 65,536, because a chunked join with many segments
+can run more phases than that.
 
 ``rows_in`` counts only the first read of each table (the build phase and the
 probe histogram pass). ``parts_spilled`` counts every non-empty build

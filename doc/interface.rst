@@ -954,9 +954,8 @@ compares equal to anything.
 The hash is the CRC-32C (Castagnoli, reflected, polynomial 0x82F63B78,
 initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF) of the 16 key bytes from byte
 0. The standard check value of the nine ASCII bytes "123456789" is 0xE3069283.
-A second hash uses the initial value 0x9E3779B9 and is otherwise the same.
-It is carried with the key, and the Bloom filter does not use it. Hash bits [13:0] select the directory bucket at full size
-([9:0] in the reduced set), and partition level L uses bits [31-6L:26-6L].
+Hash bits [13:0] select the directory bucket at full size ([9:0] in the
+reduced set), and partition level L uses bits [31-6L:26-6L].
 
 Joins
 -----
