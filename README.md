@@ -15,8 +15,8 @@ clock near 360 MHz on ASAP7.
                  | phase control                        |         ^
                  v                                      v         |
   qae_pagedec -> qae_filter -> qae_keynorm -> qae_bloom -> qae_hash -> qae_out
-                                   |              |          ^     | table dump
-                                   |              |   reload |     v
+                                   |              |          ^
+                                   |              |   reload |
                                    |              +-----> qae_part <-> qae_spill
                                    +-> qae_sort (qae_rungen -> runs -> qae_merge) -> qae_out
 ```
@@ -51,7 +51,7 @@ below say which features have not yet been seen to pass at the top level.
   cycle, an exact capacity boundary, a probe reorder buffer, match bits, the
   scan for outer joins, and stripes that link to the four before them so a
   long chain streams four results per cycle. An occupancy bit per directory
-  row lets the clear, the scan and the dump visit only rows that can hold a
+  row lets the clear and the scan visit only rows that can hold a
   key, so an empty table clears in 2 cycles and scans in 4 (qae_hash).
 - Join result records in all three formats, and sorted records in all three
   sort formats (qae_out).
@@ -62,8 +62,9 @@ below say which features have not yet been seen to pass at the top level.
   qae_cmd clears the table, partitions the build table and the probe table
   into 64 pairs and joins runs of pairs that fit together as one batch, with
   a second level for a build partition that overflows again and a chunked
-  join with a probe match bitmap for one that still does not fit
-  (doc/part.rst).
+  join for one that still does not fit. The chunked join keeps a probe match
+  bitmap of 32,768 rows and runs a larger probe partition in segments of
+  that size, so no size of either side ends the job (doc/part.rst).
 - Sorts: qae_rungen sorts blocks of 16 with a bitonic network and merges
   them into runs in scratch memory, and qae_sort merges up to 64 runs per
   pass with qae_merge, runs extra passes through scratch memory when there
@@ -77,9 +78,15 @@ several. Grace joins of build sides of two and ten times the table size at a
 small capacity pass for every join type (`join_grace_2x`, `join_grace_10x`),
 with the Bloom filter (`join_grace_bloom`), at the scratch limits
 (`join_grace_scratch`), against both oracles (`join_gracecase`), with the
-boundary cases of the design review (`join_grace_boundary`), and with one
-key of 32,768 build rows and more, which takes the chunked join
-(`join_grace_hot`). So do the spill error, reset and abort system tests. The
+boundary cases of the design review (`join_grace_boundary`), with the
+stops and edges of the partitioning note (`join_grace_edges`), on -0.0,
++0.0 and NaN keys (`join_grace_f64`), and with one key of 32,768 build rows
+and more, which takes the chunked join (`join_grace_hot`). Probe partitions
+of more than one segment have been joined only outside the suite, in a
+build with an 8-row segment (35 jobs of every join type against the
+reference model), and the segment cases at the full size
+(`join_segcase_at`, `join_segcase_past`, `join_segcase_many`) run under
+`make test-long`. So do the spill error, reset and abort system tests. The
 specification is `doc/interface.rst`, and `doc/architecture.rst` explains the
 design.
 
@@ -217,7 +224,7 @@ The unit figures come from unit testbenches, the engine figures from
 | worst slack at 2,780 ps, ASAP7 slow corner, before placement, engine without qae_hash, qae_spill, qae_merge and qae_rungen | -230.2 ps (343 endpoints in the qae_pagedec lanes, measured before the lane change of `doc/timing.rst`) | at least 0 (missed) | `make -j2 synth SYNTH_SKIP="qae_hash qae_spill qae_merge qae_rungen"` (outside CI) |
 
 The AXI, page decode, filter, result writer, unit partition, qae_merge,
-qae_rungen, spill and dump figures are unit measurements. The unit partition
+qae_rungen and spill figures are unit measurements. The unit partition
 figure uses qae_axi and the shared memory model, and the qae_merge figure a
 memory model at the read client port with 5% gaps in read data. The engine
 tests' memory model also offers RVALID and BVALID on only 90% of cycles, which
@@ -232,19 +239,21 @@ path, as the architecture notes.
 
 | Issue | Reason |
 | --- | --- |
-| `join_grace_edges` passes 10 of its 11 jobs. In the eleventh, a NOT IN join with a null build key after the overflow row stops in the histogram pass and writes no scratch, as the partitioning design note says, while the reference model expects scratch bytes written. | the specification does not yet say which of the two counts is right |
-| The chunked join keeps match bits for at most 32,768 probe rows of the partition. A larger probe partition under left outer, full outer, semi, anti and NOT IN joins ends the job with `ERR_TABLE_FULL`. | the bitmap RAM is sized for one table of rows |
-| The 64-way merge through qae_axi in its own testbench reaches 1.797 to 1.799 records per cycle (`perf_merge_axi`), below 1.8, with RVALID offered on 90% of cycles. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
-| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.461 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages), and its 18 merge nodes keep 147 Kbit of candidate windows in flops. qae_rungen has not been synthesized. | the scratchpad holds a spare page per level, and the node windows are read at several positions per cycle |
-| The spill packer reaches 3.201 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a group of another partition ends in a partial beat, so it takes five beats |
-| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). In that run qae_hash, qae_spill, qae_merge and qae_rungen are still black boxes, so the paths into, out of and inside them are not timed. The qae_hash run was stopped when the machine ran short of memory, the flow refuses qae_spill because its 15,540-bit beat FIFO is not behind the RAM wrapper, qae_merge spent 25 minutes in the Yosys check pass without going further, and qae_rungen was not started. The timed part misses 2,780 ps by 230 ps before placement, at 343 endpoints inside the decode lanes of qae_pagedec: the lane's context select `old_q` reached the Rice steps through a chain of 27 buffers, and the one-hot decode of the quotient sum was mapped as a chain of OR gates. The lane now has its own copy of `old_q` for the tap select and an OR tree for the decode, and the lane alone went from -231.9 ps to +991.3 ps, but qae_pagedec and the engine have not been synthesized again with it. The other nine units meet the clock alone with 560 ps or more to spare, and every path between timed units has at least 350 ps. The figures come before placement and are mapped with the ABC area script, or without choice computation for the largest units. | the full-size runs take hours and several GB each on this machine beside the test builds, and qae_pagedec has not been synthesized again since its lane change |
-| The window rows, walk results and commit key records of qae_hash moved into small RAMs, and `make synth SYNTH_TOP=qae_hash_commit` mapped the commit in about 20 minutes with +226 ps on its worst register-to-register path, before the rule that takes two rows at once only while 24 window entries are free, which was not synthesized again. Its outputs to the rest of qae_hash miss the 834 ps output budget of a unit run by up to 37 ps. A full-size synthesis of qae_hash has not finished. The reorder-buffer result counts and done bits (256 entries with up to 12 write ports), the window compare keys and the per-lane dump key FIFOs stay in flops. | the remaining arrays are written at many indices per cycle |
-| Several units keep large state in flops: the candidate windows of the 63 merge nodes of qae_merge (about 200 Kbit) and of the 18 nodes of qae_rungen (147 Kbit), the compare keys and stripe links of the 64-entry insert window of qae_hash, its per-lane dump key FIFOs, the bit windows of the page decode lanes and the spill queues. The encoder beat FIFO of qae_spill (15 entries of 1,036 bits, 15,540 bits) is over the 4,096-bit limit of flop arrays and not behind the RAM wrapper, so the flow refuses qae_spill. | the windows are read at several positions per cycle, and the spill FIFO has not been moved yet |
-| The table dump of qae_hash (`PhaseDump`) and the dump route of `qae_grace_route` are no longer used by the grace sequencer, which reads the build table again instead, but they are still in the RTL and tested by the qae_hash unit tests. | to be removed with their tests |
-| The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.603 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
+| The spill unit test `spill_reload_regions` fails at some read timings (seed 14 here; seeds 16 and 19 on the encoder timing before this release). In a reload of several regions, the first group of a later region comes out with the field values of another group, with no error flagged. Grace joins reload their batches this way, so this is a data corruption that no top-level test has shown yet. It is a listed known failure. | the cause in the reload path of qae_spill has not been found |
+| Probe partitions of more than one segment (32,768 rows) are not joined by any test in CI. The segment cases at the full size take 20 to 40 minutes each and run under `make test-long`, where only `join_segcase_at` (one segment exactly) has passed, on the engine before the segment change. The reduced size has 512-row segments, but no test list uses the reduced build yet. | CI time |
+| A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
+| The specification does not say what a NOT IN join with a null build key before the full row does when `scratch_lines` is zero (`ERR_TABLE_FULL` or an empty result), and no test covers it. | not decided |
+| The 64-way merge through qae_axi in its own testbench reaches 1.797 to 1.799 records per cycle (`perf_merge_axi`), below 1.8, with RVALID offered on 90% of cycles, measured before the merge nodes kept only their keys. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
+| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.461 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages), and its 18 merge nodes keep 129 Kbit of candidate windows in flops (key, row ID and payload). qae_rungen has not been synthesized. | the scratchpad holds a spare page per level, and the node windows are read at several positions per cycle |
+| The spill packer reaches 3.204 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a packer beat carries one partition, so a group of another partition ends in a partial beat and takes five beats |
+| When one run supplies the merge output alone, the merge falls far below two records per cycle: 0.14 records per cycle when each of 64 runs lies above the last, and 0.18 to 0.19 when runs take turns in streaks of 50 keys (`merge_skew`, 200-cycle latency). | a run has a 1 KB ring, 32 records per memory round trip, and records inside the tree keep their blocks busy |
+| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane change, and it has not been run again. Alone, qae_pagedec now meets the clock with +131.3 ps (`make synth SYNTH_TOP=qae_pagedec`), qae_grace_chunk with +1,499.6 ps (-870.0 before its bitmap write got a register stage), qae_cmd with +1,171.2 ps and qae_part with +871.6 ps. qae_hash finished mapping for the first time (1,934,041 cells, 203,598 um2 of standard cells, 105,248 flops, 320 macros of 389,369 um2), but its timing step had not ended when the run was stopped. qae_merge now maps (1,462,505 cells, 128,711 flops, about 1.0 million cells in window shift multiplexers), but its timing step ran out of memory. The flow no longer refuses qae_spill, whose run did not finish, and qae_rungen has not been started. The figures come before placement. | the full-size runs take hours and several GB each on this machine beside the test builds |
+| The window rows, walk results and commit key records of qae_hash moved into small RAMs, and `make synth SYNTH_TOP=qae_hash_commit` mapped the commit with +226 ps on its worst register-to-register path, before the rule that takes two rows at once only while 24 window entries are free, which was not synthesized again. Its outputs to the rest of qae_hash miss the 834 ps output budget of a unit run by up to 37 ps. The compare keys of the 64-entry insert window (8 Kbit) stay in flops, because both new rows compare against all 64 every cycle, and so do the reorder-buffer result counts and done bits (1,024 and 512 bits, written at many entries per cycle). | no full-size timing report of qae_hash yet |
+| Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (85 Kbit, with 28 Kbit of slice registers), the windows of the 18 nodes of qae_rungen (129 Kbit), the compare keys of the qae_hash insert window, the bit windows of the page decode lanes and the spill queues. Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
+| The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.596 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
 | `.ci/run` from a clean clone took 23 minutes 48 seconds on 8 cores with nothing else running (test run 1,414 s wall, 9,954 s CPU), against the ten-minute aim, with lint (21 builds), elab (20 builds) and the CI mutant rows clean and 335 tests passed, 0 failed and 3 known failures. `tb_qae_top` is now one build (143.2 MB of C++, verilated in 145 s and compiled in 402 s), and most top-level tests run in seconds to a few minutes, so the run is spent in the builds of 23 testbenches and in the longest tests (`join_grace_hot` 714 s, `perf_merge_rate` 551 s, `join_grace_large` 274 s). The engine simulates at 740 to 880 cycles per second (`sort_runs` 739, `join_random_1` 869, `sys_wrr` 877). A profile of `join_grace_2x` puts 28% of the simulation time in the 63 merge nodes and 16% more in qae_rungen and the rest of the sort pass, although the sort path is idle during a join, and 12% in the spill decoder. At -Os, g++ spent more than 780 s of CPU on one generated function of 2.6 MB, which -O1 compiled in 37 s and which `--output-split-cfuncs 3000` cut into pieces that compiled at -Os in 34 s. Neither option has been tried on a whole build. A clean-clone run of this version on four cores beside other jobs (load average 20 to 30) did not finish in the time available. | the RTL model is compiled into several large unit testbenches as well as the top level, every rising edge evaluates the whole model including idle units, and g++ at -Os is very slow on a few of the largest generated functions |
-| `make pnr` has not been run on `qae_top`. | synthesis comes first |
-| Coverage is not measured. The proofs of the hash reorder buffer are undecided, its stream buffer is outside the proofs, and the planted faults of the read reorder buffer make its proofs undecided rather than failing (`doc/formal.rst`). `make formal` is not in CI. | time |
-| `make mutants-ci` runs in CI for the rows of qae_filter, qae_keynorm, qae_bloom and qae_out (152 s in the last clean-clone run). The rows of qae_hash, qae_pagedec, qae_cmd, qae_axi, qae_part, qae_spill and qae_merge were run with `make mutants` outside CI, and the rows of qae_hash, qae_merge, qae_part and qae_spill were run again after this release's rework of those units, each killed by its unit test. M029 (qae_pagedec) and M011 (qae_cmd) survive and are neither killed nor proved equivalent yet, M008 (qae_cmd) has not finished a run, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only (`doc/mutants.rst`). The table has no rows of qae_rungen and qae_sort. | the survivors need a new qae_cmd test and a proof across two qae_pagedec modules, and the cmd and axi testbenches are large builds |
+| `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. No unit has been routed yet. qae_grace_emit (16,128 cells after the clock tree) reached global routing with +723.9 ps setup and +14.7 ps hold slack over both corners, and its detailed routing was stopped twice, once by the kernel when the machine ran out of memory. `make gate-reset` passed on the synthesized netlist of qae_grace_emit (every control output known after reset from X in Icarus), not yet on a routed one. The reduced engine netlist has not been simulated. | detailed routing of even the smallest unit takes over an hour and 4.5 GB on two loaded cores |
+| `make coverage` has been run only over the unit tests of the library and four small units, so it is not known whether the RTL meets 90% of lines and branches, and it is not in CI. `make formal` runs in CI. The proofs of the hash reorder buffer are undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9, and that a record reaches the encoder exactly once is checked in simulation only. The merge tree has no proof yet (`doc/formal.rst`). | time, and the hash reorder buffer at 256 slots does not pass depth 4 in minutes, so `make formal-faults` also fails on its two planted faults |
+| `make mutants-ci` runs in CI for the rows of qae_filter, qae_keynorm, qae_bloom and qae_out. The rows of qae_hash, qae_pagedec, qae_cmd, qae_axi, qae_part, qae_spill and qae_merge were run with `make mutants` outside CI and killed by their unit tests, and their lines moved with this release's rework without a new run. M011 (qae_cmd) is now killed by `cmd_align_lowest`. M029 (qae_pagedec) survives and is neither killed nor proved equivalent yet, M008 (qae_cmd) has not finished a run, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only. The second draw added M041 to M046 (qae_rungen and qae_sort), which have not been run, and qae_grace_route, qae_grace_chunk, qae_cmd_grace and qae_rungen_level have no rows yet (`doc/mutants.rst`). | CI time, and the grace and run generator lines moved in this release |
