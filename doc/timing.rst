@@ -76,11 +76,20 @@ paths that end at an output port.
      - Worst path
      - Make target
    * - ``qae_cmd``
-     - 1,147.1
-     - 1,147.1
-     - 1,147.1
-     - ``rd_err_valid_i`` to ``u_cpl/data_sent_q``, 24 cells
+     - not kept
+     - 1,171.2
+     - not kept
+     - ``rd_err_valid_i`` to ``u_cpl/settle_q``, with the grace sequencer
+       split in two (89,466 cells, 11,679.6 um2)
      - ``make synth SYNTH_TOP=qae_cmd``
+   * - ``qae_grace_chunk``
+     - 596.0
+     - 1,499.6
+     - not kept
+     - 15,786 cells, 3,363.3 um2. Before its bitmap write went through a
+       register it failed by 870.0 ps, because one write bit drove the data
+       pins of 64 RAM macros.
+     - ``make synth SYNTH_TOP=qae_grace_chunk``
    * - ``qae_axi``
      - 787.3
      - 787.3
@@ -276,16 +285,19 @@ Not timed
 The paths into, out of and inside these units were not timed, because
 their runs did not finish:
 
-* qae_hash. Its run was stopped in Yosys when the machine fell below 3 GB
-  of free memory, and there was no time to repeat it.
-* qae_spill. The flow refuses the unit because the beat FIFO of its
-  encoder (``u_enc.u_beat_fifo``, 15 by 1,036 bits, 15,540 bits) is an
-  array over 4,096 bits that is not behind the RAM wrapper.
-* qae_merge. Yosys spent 25 minutes in the check pass of the coarse
-  synthesis without going further, and the run was stopped to make room
-  for qae_spill and qae_hash.
-* qae_rungen. It was not started, because its netlist is about 280 MB
-  before flattening and the unit is being redesigned.
+* qae_hash. Its mapping finished for the first time after the table dump
+  was removed (1 hour 56 minutes, 4.0 GB): 1,934,041 cells, 203,598 um2 of
+  standard cells, 105,248 flops (38,441 um2) and 320 macros (389,369 um2).
+  The reorder buffer alone is 745,985 cells and the insert path 219,888.
+  The timing step had not ended when the run was stopped.
+* qae_spill. The beat queue of the encoder is now a RAM behind the wrapper,
+  so the flow takes the unit, but the run had not finished when it was
+  stopped.
+* qae_merge. With only keys in the node windows it now maps, to 1,462,505
+  cells and 128,711 flops, of which about a million cells are window shift
+  multiplexers. Its timing step ran out of memory at 6.6 GB beside other
+  jobs.
+* qae_rungen. It was not started.
 
 The glue of qae_sort is timed, but its paths to and from qae_rungen and
 qae_merge end at black boxes and are not.
