@@ -241,6 +241,7 @@ module qae_grace_chunk
               (take && bitmap_i) |-> (33'(pos_q) + 33'(in_count) <= 33'(NullRowId)))
   `QAE_COVER(ChunkBeatOnEdge,
              take && bitmap_i && in_window != '0 && (in_window & in_i.valid) != in_i.valid)
-  `QAE_ASSERT_HANDSHAKE(ChunkIn, in_valid_i, in_ready_o, in_i)
+  // A flush drops the stream in mid-handshake
+  `QAE_ASSERT_HANDSHAKE(ChunkIn, in_valid_i, in_ready_o, in_i, clk_i, (rst_ni && !flush_i))
 
 endmodule

@@ -127,8 +127,9 @@ module qae_grace_emit
 
   assign idle_o = emit_count == '0 && out_count == '0;
 
-  `QAE_ASSERT_HANDSHAKE(EmitKey, key_valid_i, key_ready_o, key_i)
-  `QAE_ASSERT_HANDSHAKE(EmitHash, hash_valid_i, hash_ready_o, hash_i)
+  // A flush drops both streams in mid-handshake
+  `QAE_ASSERT_HANDSHAKE(EmitKey, key_valid_i, key_ready_o, key_i, clk_i, (rst_ni && !flush_i))
+  `QAE_ASSERT_HANDSHAKE(EmitHash, hash_valid_i, hash_ready_o, hash_i, clk_i, (rst_ni && !flush_i))
   `QAE_ASSERT(EmitOnlySelected, emit_valid |-> select_i)
 
 endmodule

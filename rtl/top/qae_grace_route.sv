@@ -3,9 +3,10 @@
 // Key stream routing of a grace join. The table key stream (out of the Bloom
 // filter) goes either to qae_hash or, through the null check, to qae_part with
 // a copy for the result emitter. qae_part can also take a reloaded partition,
-// and qae_hash takes a reloaded partition during the partition pairs. Every sink is fed through a two-entry FIFO, so
-// the muxes end in registers and no ready crosses a mux. On the way into
-// qae_hash a chunk reload can drop every record before a given row.
+// and qae_hash takes a reloaded partition during the partition pairs. Every
+// sink is fed through a two-entry FIFO, so the muxes end in registers and no
+// ready crosses a mux. On the way into qae_hash a chunk reload can drop every
+// record before a given row.
 module qae_grace_route
   import qae_pkg::*;
 (
@@ -203,6 +204,7 @@ module qae_grace_route
   `QAE_ASSERT(RouteNoNone, part_source_i == FromNone |-> !part_in_valid)
   `QAE_ASSERT(RouteReloadOneSink,
               reload_valid_i |-> !(hash_reload_i && part_source_i == FromReload))
-  `QAE_ASSERT_HANDSHAKE(RouteKey, key_valid_i, key_ready_o, key_i)
+  // A flush drops the stream in mid-handshake, as qae_bloom drops its valid
+  `QAE_ASSERT_HANDSHAKE(RouteKey, key_valid_i, key_ready_o, key_i, clk_i, (rst_ni && !flush_i))
 
 endmodule

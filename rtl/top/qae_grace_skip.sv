@@ -54,7 +54,8 @@ module qae_grace_skip
     end
   end
 
-  `QAE_ASSERT_HANDSHAKE(SkipIn, in_valid_i, in_ready_o, in_i)
+  // A flush drops the stream in mid-handshake
+  `QAE_ASSERT_HANDSHAKE(SkipIn, in_valid_i, in_ready_o, in_i, clk_i, (rst_ni && !flush_i))
   `QAE_ASSERT(SkipOutLanes, out_valid_o |-> (out_o.valid != '0 || out_o.eos))
 
 endmodule
