@@ -200,14 +200,14 @@ The unit figures come from unit testbenches, the engine figures from
 
 | Figure | Measured | Target | Test (make target) |
 | --- | --- | --- | --- |
-| uniform probe rate, engine | 3.878 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
-| uniform probe rate with the Bloom filter on, engine | 3.909 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
-| skewed probe rate, engine | 3.498 probes per cycle (uniform in the same run 3.880) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
+| uniform probe rate, engine | 3.896 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
+| uniform probe rate with the Bloom filter on, engine | 3.868 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
+| skewed probe rate, engine | 3.502 probes per cycle (uniform in the same run 3.908) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
 | probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
 | single-key build, engine | 2.000 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
-| partition writes of a grace join, engine | 0.932 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
+| partition writes of a grace join, engine | 0.929 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
 | 64-way merge of random runs, row-ID output, engine | 1.997 records per cycle, with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make perf`) |
-| 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.799 records per cycle (1.797 to 1.799 on four seeds) | at least 1.8 (missed) | `perf_merge_axi` (`make perf`) |
+| 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.800 records per cycle on seed 12 (1.797 to 1.799 on four seeds before the merge windows held only keys) | at least 1.8 (met with no margin) | `perf_merge_axi` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
 | AXI read, 64 streams | 0.940 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
@@ -216,7 +216,7 @@ The unit figures come from unit testbenches, the engine figures from
 | page decode, two columns | 3.764 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
 | filter, 50% selectivity | 4.000 input rows per cycle, output beats full | at least 3.6 | `perf_filter_rate` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
-| partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.947 of cycles with WREADY (one-column side 0.554) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
+| partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.941 of cycles with WREADY (one-column side 0.554) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
 | 64-way merge of 8,192-record runs, qae_merge alone | 1.895 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
 | sort input taken by qae_rungen alone, run write ready held high | 2.000 records per cycle | 2 | `perf_rungen` (`make perf`) |
 | spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
@@ -231,8 +231,8 @@ tests' memory model also offers RVALID and BVALID on only 90% of cycles, which
 is more than the targets ask. For the merge that alone caps the read side at
 0.9 lines, or 1.8 records, per cycle, so `perf_merge_rate` offers RVALID on
 every cycle and keeps the 10% ready deassertion. The merge through qae_axi in
-its own testbench keeps the 90% RVALID and reaches 1.799 (`perf_merge_axi`,
-a known failure). The one-column partition figure is bounded by the four-row
+its own testbench keeps the 90% RVALID and reaches 1.800 (`perf_merge_axi`,
+listed as known because it has no margin). The one-column partition figure is bounded by the four-row
 path, as the architecture notes.
 
 ## Known issues
@@ -243,7 +243,7 @@ path, as the architecture notes.
 | Probe partitions of more than one segment (32,768 rows) are not joined by any test in CI. The segment cases at the full size take 20 to 40 minutes each and run under `make test-long`, where only `join_segcase_at` (one segment exactly) has passed, on the engine before the segment change. The reduced size has 512-row segments, but no test list uses the reduced build yet. | CI time |
 | A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
 | The specification does not say what a NOT IN join with a null build key before the full row does when `scratch_lines` is zero (`ERR_TABLE_FULL` or an empty result), and no test covers it. | not decided |
-| The 64-way merge through qae_axi in its own testbench reaches 1.797 to 1.799 records per cycle (`perf_merge_axi`), below 1.8, with RVALID offered on 90% of cycles, measured before the merge nodes kept only their keys. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
+| The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.800 records per cycle in the last run, exactly the target, with RVALID offered on 90% of cycles. Before the merge nodes kept only their keys it measured 1.797 to 1.799 on four seeds. It stays on the known list, because one stall cycle more fails it. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
 | qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.461 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages), and its 18 merge nodes keep 129 Kbit of candidate windows in flops (key, row ID and payload). qae_rungen has not been synthesized. | the scratchpad holds a spare page per level, and the node windows are read at several positions per cycle |
 | The spill packer reaches 3.204 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a packer beat carries one partition, so a group of another partition ends in a partial beat and takes five beats |
 | When one run supplies the merge output alone, the merge falls far below two records per cycle: 0.14 records per cycle when each of 64 runs lies above the last, and 0.18 to 0.19 when runs take turns in streaks of 50 keys (`merge_skew`, 200-cycle latency). | a run has a 1 KB ring, 32 records per memory round trip, and records inside the tree keep their blocks busy |
