@@ -253,7 +253,7 @@ path, as the architecture notes.
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.596 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone took 23 minutes 48 seconds on 8 cores with nothing else running (test run 1,414 s wall, 9,954 s CPU), against the ten-minute aim, with lint (21 builds), elab (20 builds) and the CI mutant rows clean and 335 tests passed, 0 failed and 3 known failures. `tb_qae_top` is now one build (143.2 MB of C++, verilated in 145 s and compiled in 402 s), and most top-level tests run in seconds to a few minutes, so the run is spent in the builds of 23 testbenches and in the longest tests (`join_grace_hot` 714 s, `perf_merge_rate` 551 s, `join_grace_large` 274 s). The engine simulates at 740 to 880 cycles per second (`sort_runs` 739, `join_random_1` 869, `sys_wrr` 877). A profile of `join_grace_2x` puts 28% of the simulation time in the 63 merge nodes and 16% more in qae_rungen and the rest of the sort pass, although the sort path is idle during a join, and 12% in the spill decoder. At -Os, g++ spent more than 780 s of CPU on one generated function of 2.6 MB, which -O1 compiled in 37 s and which `--output-split-cfuncs 3000` cut into pieces that compiled at -Os in 34 s. Neither option has been tried on a whole build. A clean-clone run of this version on four cores beside other jobs (load average 20 to 30) did not finish in the time available. | the RTL model is compiled into several large unit testbenches as well as the top level, every rising edge evaluates the whole model including idle units, and g++ at -Os is very slow on a few of the largest generated functions |
+| `.ci/run` from a clean clone, with an empty HOME, took 26 minutes 35 seconds on 8 cores (10,750 s of CPU), against the half-hour aim, with a light unit-test job beside it. Lint (21 builds), elab (20 builds), the CI mutant rows and `make formal` (12 proofs) were clean, and the test run (1,536 s wall, 9,303 s CPU, of which 4,920 s in builds) gave 331 passed, 1 failed and 3 known failures. The failure, `sys_abort`, was a handshake assertion of the grace routing that did not allow for a flush. It is fixed, and `sys_abort`, `sys_abort_s21`, `sys_reset`, `join_grace_boundary` and `join_grace_2x` passed on the fix. A run pinned to 2 cores has not been measured, and at this CPU time it would take about 90 minutes. The engine simulates at 1,000 to 1,750 cycles per second. A profile of `join_grace_2x` before the merge change put 28% of the simulation time in the 63 merge nodes and 16% more in qae_rungen and the rest of the sort pass, although the sort path is idle during a join, and 12% in the spill decoder. At -Os, g++ spent more than 780 s of CPU on one generated function of 2.6 MB, which -O1 compiled in 37 s and which `--output-split-cfuncs 3000` cut into pieces that compiled at -Os in 34 s. Neither option has been tried on a whole build, and no top-level test runs on the reduced build yet. Coverage is not in CI. | the RTL model is compiled into several large unit testbenches as well as the top level, every rising edge evaluates the whole model including idle units, and g++ at -Os is very slow on a few of the largest generated functions |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. No unit has been routed yet. qae_grace_emit (16,128 cells after the clock tree) reached global routing with +723.9 ps setup and +14.7 ps hold slack over both corners, and its detailed routing was stopped twice, once by the kernel when the machine ran out of memory. `make gate-reset` passed on the synthesized netlist of qae_grace_emit (every control output known after reset from X in Icarus), not yet on a routed one. The reduced engine netlist has not been simulated. | detailed routing of even the smallest unit takes over an hour and 4.5 GB on two loaded cores |
 | `make coverage` has been run only over the unit tests of the library and four small units, so it is not known whether the RTL meets 90% of lines and branches, and it is not in CI. `make formal` runs in CI. The proofs of the hash reorder buffer are undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9, and that a record reaches the encoder exactly once is checked in simulation only. The merge tree has no proof yet (`doc/formal.rst`). | time, and the hash reorder buffer at 256 slots does not pass depth 4 in minutes, so `make formal-faults` also fails on its two planted faults |
 | `make mutants-ci` runs in CI for the rows of qae_filter, qae_keynorm, qae_bloom and qae_out. The rows of qae_hash, qae_pagedec, qae_cmd, qae_axi, qae_part, qae_spill and qae_merge were run with `make mutants` outside CI and killed by their unit tests, and their lines moved with this release's rework without a new run. M011 (qae_cmd) is now killed by `cmd_align_lowest`. M029 (qae_pagedec) survives and is neither killed nor proved equivalent yet, M008 (qae_cmd) has not finished a run, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only. The second draw added M041 to M046 (qae_rungen and qae_sort), which have not been run, and qae_grace_route, qae_grace_chunk, qae_cmd_grace and qae_rungen_level have no rows yet (`doc/mutants.rst`). | CI time, and the grace and run generator lines moved in this release |
