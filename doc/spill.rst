@@ -375,7 +375,8 @@ latency, and every ready the testbench drives is randomly deasserted.
    * - ``spill_reload_regions``
      - 1,500 random groups, reloaded as runs of 1 to 13 neighbouring
        partitions (empty ones included), each run one start and adds at
-       random gaps while the decoder runs
+       random gaps (back to back included) while the decoder runs, on nine
+       seeds
    * - ``spill_dec_options``
      - the decoder alone on groups coded by the model with forced options:
        every bit-packed width from 0 to W and every Rice k from 0 to W - 1
@@ -386,12 +387,15 @@ latency, and every ready the testbench drives is randomly deasserted.
      - a header with mode 3 gives ``err_o`` and an early eos, and the next
        reload is correct
 
-``spill_reload_regions`` is a known failure. At some read timings the first
-group of a later region in a multi-region reload comes out with field values
-of another group, although the group before it is correct and no error is
-flagged. Every coded word had matched the model before the reload, so the
-fault is in the reload path. The failure moves with the read timing (seeds
-14 and 17 fail, 15 and 16 pass), and reloads of one region did not show it.
+``spill_reload_regions`` runs on nine seeds (14 to 17 and 19 to 23). It
+used to fail at some read timings, with the first group of a later region
+decoded from another group's data and no error. The decoder was not at fault.
+When the testbench added a region in the cycle right after the previous add,
+it cleared ``add_i`` and set it again with two nonblocking assignments in one
+time step, and in Verilator the clearing one won. That region never reached
+the decoder, which then read the next region where the testbench expected the
+lost one. The testbench now makes one assignment per time step and checks
+that the decoder saw one add for every region of a batch after the first.
 
 Reset in mid-traffic, SLVERR on reload reads and formal proofs were not run
 on this unit.

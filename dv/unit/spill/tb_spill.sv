@@ -430,6 +430,13 @@ module tb_spill;
     if (err && !may_fail) fail("decoder reported an error");
   endtask
 
+  // Adds as the decoder sees them
+  int adds_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && !flush && add) adds_seen++;
+  end
+
   // Reloads runs of partitions as one stream each: the first region starts
   // the decoder and the others are added while it runs, empty ones included
   task automatic reload_batches();
@@ -447,12 +454,25 @@ module tb_spill;
       allow_err = 1'b0;
       region_lo = RegionBase + first * RegionStride;
       region_hi = RegionBase + (last + 1) * RegionStride;
+      adds_seen = 0;
       for (int p = first; p <= last; p++) begin
         int lines;
+        int gap;
         lines = store_region(RegionBase + p * RegionStride, exp_stream[p]);
+        // Start and add get one assignment per time step. A second nonblocking
+        // assignment in the step of a back-to-back add lost that add in Verilator.
         if (p != first) begin
-          repeat ($urandom_range(0, 40)) @(posedge clk);
-          while (!add_ready) @(posedge clk);
+          gap = $urandom_range(0, 40);
+          if (gap != 0) begin
+            start <= 1'b0;
+            add   <= 1'b0;
+            repeat (gap) @(posedge clk);
+          end
+          while (!add_ready) begin
+            start <= 1'b0;
+            add   <= 1'b0;
+            @(posedge clk);
+          end
         end
         src   <= '{addr: AxiAddrW'(RegionBase + p * RegionStride), lines: 32'(lines),
                    records: 32'(part_recs[p].size())};
@@ -460,11 +480,13 @@ module tb_spill;
         start <= p == first;
         add   <= p != first;
         @(posedge clk);
-        start <= 1'b0;
-        add   <= 1'b0;
       end
+      start <= 1'b0;
+      add   <= 1'b0;
       while (!reload_done) @(posedge clk);
       if (err) fail("decoder reported an error");
+      if (adds_seen != last - first)
+        fail($sformatf("decoder saw %0d adds of %0d", adds_seen, last - first));
       first = last + 1;
     end
   endtask
