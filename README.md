@@ -239,7 +239,6 @@ path, as the architecture notes.
 
 | Issue | Reason |
 | --- | --- |
-| The spill unit test `spill_reload_regions` fails at some read timings (seed 14 here; seeds 16 and 19 on the encoder timing before this release). In a reload of several regions, the first group of a later region comes out with the field values of another group, with no error flagged. Grace joins reload their batches this way, so this is a data corruption that no top-level test has shown yet. It is a listed known failure. | the cause in the reload path of qae_spill has not been found |
 | Probe partitions of more than one segment (32,768 rows) are not joined by any test in CI. The segment cases at the full size take 20 to 40 minutes each and run under `make test-long`, where only `join_segcase_at` (one segment exactly) has passed, on the engine before the segment change. The reduced size has 512-row segments, but no test list uses the reduced build yet. | CI time |
 | A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
 | The specification does not say what a NOT IN join with a null build key before the full row does when `scratch_lines` is zero (`ERR_TABLE_FULL` or an empty result), and no test covers it. | not decided |
