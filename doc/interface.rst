@@ -1090,7 +1090,9 @@ fit in ``scratch_lines`` * 64 bytes, the job ends with
 is zero, a full table ends the job with ``ERR_TABLE_FULL`` and the row ID of
 the first row that did not fit as its detail. The full table is reported when
 the build phase has finished, so a page format error in the build table after
-the boundary row is reported instead.
+the boundary row is reported instead. This also holds for a NOT IN join whose
+build table holds a null key, before the boundary row or after it, because
+without scratch memory the engine does not read the build table a second time.
 
 Sort
 ----

@@ -629,7 +629,6 @@ def write_vectors(path, seed=7, count=400):
         fields.append("-" if jkey is None else jkey.hex())
         fields.append(skey.hex())
         fields.append(format(crc32c(hashed), "x"))
-        fields.append(format(crc32c(hashed, 0x9E3779B9), "x"))
         lines.append(" ".join(fields))
     lines.append("end")
     path.write_text("\n".join(lines) + "\n")

@@ -651,7 +651,7 @@ module tb_qae_ref;
       int     ncols;
       string  text;
       bit [KeyW-1:0] want_join, want_sort, key;
-      bit [31:0] want_hash, second_hash;
+      bit [31:0] want_hash;
       bit want_null, key_null;
       void'($fscanf(fd, "%d", ncols));
       job.key_cols = ncols;
@@ -678,9 +678,7 @@ module tb_qae_ref;
       want_null = (text == "-");
       want_join = '0;
       if (!want_null) void'($sscanf(text, "%h", want_join));
-      // A vector line still ends with the CRC under a second seed, which no
-      // unit uses any more, so it is read and dropped
-      void'($fscanf(fd, "%h %h %h", want_sort, want_hash, second_hash));
+      void'($fscanf(fd, "%h %h", want_sort, want_hash));
       join_key(job, 1'b0, 0, key, key_null);
       check(key == want_join && key_null == want_null, $sformatf(
             "vector %0d join key %h, python %h", count, key, want_join));
