@@ -1090,9 +1090,9 @@ fit in ``scratch_lines`` * 64 bytes, the job ends with
 is zero, a full table ends the job with ``ERR_TABLE_FULL`` and the row ID of
 the first row that did not fit as its detail. The full table is reported when
 the build phase has finished, so a page format error in the build table after
-the boundary row is reported instead. This also holds for a NOT IN join whose
-build table holds a null key, before the boundary row or after it, because
-without scratch memory the engine does not read the build table a second time.
+the boundary row is reported instead. The full table also takes precedence
+over a null build key, so a NOT IN join without scratch memory whose table
+fills ends with ``ERR_TABLE_FULL`` wherever its null key lies.
 
 Sort
 ----

@@ -241,7 +241,6 @@ path, as the architecture notes.
 | --- | --- |
 | Probe partitions of more than one segment (32,768 rows) are not joined by any test in CI. The segment cases at the full size take 20 to 40 minutes each and run under `make test-long`, where only `join_segcase_at` (one segment exactly) has passed, on the engine before the segment change. The reduced size has 512-row segments, but no test list uses the reduced build yet. | CI time |
 | A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
-| The specification does not say what a NOT IN join with a null build key before the full row does when `scratch_lines` is zero (`ERR_TABLE_FULL` or an empty result), and no test covers it. | not decided |
 | The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.800 records per cycle in the last run, exactly the target, with RVALID offered on 90% of cycles. Before the merge nodes kept only their keys it measured 1.797 to 1.799 on four seeds. It stays on the known list, because one stall cycle more fails it. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
 | qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.461 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages), and its 18 merge nodes keep 129 Kbit of candidate windows in flops (key, row ID and payload). qae_rungen has not been synthesized. | the scratchpad holds a spare page per level, and the node windows are read at several positions per cycle |
 | The spill packer reaches 3.204 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a packer beat carries one partition, so a group of another partition ends in a partial beat and takes five beats |
