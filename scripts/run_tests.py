@@ -23,8 +23,10 @@ LOG_DIR = os.path.join(TEST_DIR, "logs")
 COVERAGE_DIR = "build/coverage"
 COVERAGE = False
 DEFAULT_TIMEOUT = 300
+# g++ at -Os spent over 780 s of CPU on one 2.6 MB function of the engine model, so
+# functions are cut at 3,000 statements, whose pieces compile in about 34 s
 VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--x-assign", "unique",
-             "--x-initial", "unique", "--timescale", "1ns/1ps"]
+             "--x-initial", "unique", "--timescale", "1ns/1ps", "--output-split-cfuncs", "3000"]
 # A generated file whose coroutines are larger than this is compiled without optimization
 COROUTINE_LIMIT = 256 * 1024
 COROUTINE_START = re.compile(r"^VlCoroutine \S+\(.*\{$")
@@ -37,6 +39,8 @@ WAIVERS = ["rtl/lint_waivers.vlt", "dv/tb_waivers.vlt"]
 PERF_LINE = re.compile(r"^PERF\s+(\S+)\s+(\S+)\s+target\s+(>=|<=|>|<|==)\s+(\S+)\s*$")
 SIMULATOR_LINE = re.compile(r"^- (\S+:\d+: Verilog \$finish|S i m u l a t i o n|Verilator:)")
 CYCLES_LINE = re.compile(r"^\S+: (\d+) cycles\b")
+COVERAGE_POINT = re.compile(r"^C '(.*)' (\d+)$")
+COVERAGE_GOAL = 0.90
 
 
 class Test:
@@ -427,8 +431,55 @@ class ReadyTests:
         return test, executable
 
 
-def run_next(ready, jobserver):
+class Preparation:
+    """Commands that write test inputs (the join cases), run in one jobserver slot beside
+    the builds. Only the tests that read those inputs wait for them."""
+
+    def __init__(self, commands, jobserver):
+        self.commands = commands
+        self.jobserver = jobserver
+        self.error = None
+        self.seconds = 0.0
+        self.cpu = 0.0
+        self.done = threading.Event()
+        self.thread = threading.Thread(target=self.work, daemon=True)
+        self.thread.start()
+
+    def work(self):
+        env = {name: value for name, value in os.environ.items()
+               if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+        token = self.jobserver.acquire()
+        start = time.monotonic()
+        try:
+            for command in self.commands:
+                log_path = os.path.join(LOG_DIR, "prepare.log")
+                with open(log_path, "a") as log:
+                    log.write("$ " + command + "\n")
+                    log.flush()
+                    code, cpu = run_timed(["bash", "-c", command], log, subprocess.STDOUT,
+                                          env=env)
+                self.cpu += cpu
+                if code != 0:
+                    self.error = f"'{command}' exit {code}, see {log_path}"
+                    break
+        finally:
+            self.seconds = time.monotonic() - start
+            self.jobserver.release(token)
+            self.done.set()
+
+
+def needs_inputs(test):
+    return any(arg.startswith("+cases=") for arg in test.plusargs)
+
+
+def run_next(ready, jobserver, preparation):
     test, executable = ready.take()
+    if preparation and needs_inputs(test):
+        preparation.done.wait()
+        if preparation.error:
+            test.status = "KNOWN-FAIL" if test.known else "FAIL"
+            test.detail = "no test inputs: " + preparation.error
+            return test
     token = jobserver.acquire()
     try:
         return run(test, executable)
@@ -530,57 +581,117 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
+def read_points(path):
+    """Cover points of a merged data file, named and counted once per source line.
+
+    A cover property is named by its label and a covergroup bin by its group, coverpoint
+    and bin. Returns {(file, line, name): hit} and the lines that could not be read.
+    """
+    points, bad = {}, []
+    with open(path, errors="replace") as handle:
+        for raw in handle:
+            if raw.startswith("#") or not raw.strip():
+                continue
+            match = COVERAGE_POINT.match(raw.rstrip("\n"))
+            if not match:
+                bad.append(raw.strip()[:120])
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                          if "\x02" in item)
+            kind = fields.get("t")
+            if kind not in ("user", "covergroup"):
+                continue
+            source = os.path.relpath(fields.get("f", "?")) if os.path.isabs(fields.get("f", "")) \
+                else fields.get("f", "?")
+            if kind == "user":
+                name = fields.get("o") or fields.get("h", "?").split(".")[-1]
+            else:
+                name = fields.get("h", "?")
+            key = (source, int(fields.get("l", 0)), name)
+            points[key] = points.get(key, False) or int(match.group(2)) > 0
+    return points, bad
+
+
 def coverage_summary(tests):
-    """Merges the data of the tests that ran and writes the table of every RTL unit."""
+    """Merges the data of the tests that ran, writes line and branch coverage of every RTL
+    unit and lists every cover point of dv/ and rtl/ as hit or missed.
+
+    Returns the reasons why a figure could not be produced, which fail the run.
+    """
+    problems = []
     data_files = sorted(path for path in (coverage_file(test) for test in tests)
                         if os.path.isfile(path))
+    # A passing test must leave its data, while one that failed or timed out may not
     missing = [test.name for test in tests if not os.path.isfile(coverage_file(test))]
+    lost = [test.name for test in tests if test.status in ("PASS", "UNEXPECTED-PASS")
+            and not os.path.isfile(coverage_file(test))]
+    if lost:
+        problems.append("no coverage data from passing tests " + " ".join(lost))
     summary_path = os.path.join(COVERAGE_DIR, "summary.txt")
     if not data_files:
-        return "no coverage data was written"
+        return problems + ["no coverage data was written"]
     merged = os.path.join(COVERAGE_DIR, "merged.dat")
     result = subprocess.run(["verilator_coverage", "--write", merged] + data_files,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if result.returncode != 0:
-        return f"verilator_coverage --write exit {result.returncode}: {result.stdout[-300:]}"
+        return problems + [f"verilator_coverage --write exit {result.returncode}: "
+                           f"{result.stdout[-300:]}"]
     infos = {}
-    for kind in ("line", "branch", "user"):
+    for kind in ("line", "branch"):
         path = os.path.join(COVERAGE_DIR, kind + ".info")
         error = coverage_info([merged], kind, path)
         if error:
-            return error
+            return problems + [error]
         infos[kind] = read_info(path)
+    points, bad = read_points(merged)
+    if bad:
+        problems.append(f"{len(bad)} unreadable lines in {merged}, the first: {bad[0]}")
 
-    # A line counts once and a branch or cover point once per source line and name, so
-    # a point is covered when any instance of its module reaches it
+    # A line counts once and a branch once per source line, so a line is covered when
+    # any instance of its module reaches it
     table = {}
     for kind, (lines, branches) in infos.items():
-        points = lines if kind == "line" else branches
-        for source, hits in points.items():
+        found = lines if kind == "line" else branches
+        for source, hits in found.items():
             unit = unit_of(source)
             if unit is None:
                 continue
-            row = table.setdefault(unit, {"line": [0, 0], "branch": [0, 0], "user": [0, 0]})
+            row = table.setdefault(unit, {"line": [0, 0], "branch": [0, 0]})
             row[kind][0] += sum(hits.values())
             row[kind][1] += len(hits)
     if not table:
-        return "the coverage data holds no point in an RTL file"
+        return problems + ["the coverage data holds no line of an RTL file"]
     total = {kind: [sum(row[kind][i] for row in table.values()) for i in (0, 1)]
-             for kind in ("line", "branch", "user")}
+             for kind in ("line", "branch")}
+    for kind in ("line", "branch"):
+        if total[kind][1] == 0:
+            problems.append(f"the coverage data holds no {kind} point of an RTL file")
     report = [f"{len(data_files)} tests merged, {len(missing)} without coverage data "
-              "(a test that fails or times out writes none)",
+              "(a test that fails or times out may write none)",
               "",
-              f"{'unit':18} {'lines':>20} {'branches':>20} {'cover points':>20}"]
+              f"{'unit':18} {'lines':>20} {'branches':>20}"]
     for unit, row in sorted(table.items()) + [("all RTL", total)]:
         cells = [f"{percent(*row[kind])} {row[kind][0]:6}/{row[kind][1]:<6}"
-                 for kind in ("line", "branch", "user")]
+                 for kind in ("line", "branch")]
         report.append(f"{unit:18} " + " ".join(f"{cell:>20}" for cell in cells))
+    below = [kind for kind in ("line", "branch")
+             if total[kind][1] and total[kind][0] < COVERAGE_GOAL * total[kind][1]]
+    if below:
+        report.append(f"below the {COVERAGE_GOAL:.0%} goal: " + " and ".join(below))
+
+    # Every named point of the RTL and the testbench
+    listed = sorted((key, hit) for key, hit in points.items()
+                    if key[0].split(os.sep)[0] in ("rtl", "dv"))
+    hit_count = sum(hit for _, hit in listed)
+    report += ["", f"cover points: {hit_count} of {len(listed)} hit"]
+    for (source, number, name), hit in listed:
+        report.append(f"{'hit' if hit else 'MISSED':7} {name} ({source}:{number})")
     if missing:
         report += ["", "without coverage data: " + " ".join(missing)]
     with open(summary_path, "w") as handle:
         handle.write("\n".join(report) + "\n")
     print("\n".join(report))
-    return None
+    return problems
 
 
 def meets(value, operator, target):
@@ -599,6 +710,9 @@ def main():
                         help="build with line, branch and cover point coverage in build/coverage "
                              "and write its summary per RTL unit")
     parser.add_argument("--jobs", type=int, default=cpu_count())
+    parser.add_argument("--prepare", action="append", default=[],
+                        help="shell command that writes test inputs, run beside the builds; "
+                             "tests with +cases= wait for it")
     args = parser.parse_args()
     global TEST_DIR, LOG_DIR, COVERAGE
     COVERAGE = args.coverage
@@ -649,6 +763,7 @@ def main():
     cpus = cpu_count()
     started = time.monotonic()
     jobserver = Jobserver(max(1, args.jobs))
+    preparation = Preparation(args.prepare, jobserver) if args.prepare else None
     ready = ReadyTests()
     build_table = []
     with concurrent.futures.ThreadPoolExecutor(max(1, min(len(keys_of), cpus // 2))) as builders, \
@@ -673,7 +788,7 @@ def main():
             executable = os.path.join(dirs[key], "V" + key[1])
             for test in mine:
                 ready.add(test, executable, durations.get(test.name, test.timeout))
-                runs.append(runners.submit(run_next, ready, jobserver))
+                runs.append(runners.submit(run_next, ready, jobserver, preparation))
         for future in concurrent.futures.as_completed(runs):
             test = future.result()
             detail = f": {test.detail}" if test.detail else ""
@@ -717,14 +832,21 @@ def main():
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     build_cpu = sum(figures["cpu"] for _, _, figures in build_table)
     test_cpu = sum(test.cpu for test in tests)
+    if preparation:
+        preparation.done.wait()
+        print(f"test inputs written in {preparation.seconds:.0f} s, {preparation.cpu:.0f} s CPU")
+        if preparation.error:
+            print(f"test inputs: {preparation.error}")
+            unexpected.append(preparation.error)
     print(f"{time.monotonic() - started:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU "
           f"({build_cpu:.0f} s in builds, {test_cpu:.0f} s in tests) with {args.jobs} jobs "
           f"on {cpus} cores, load average {os.getloadavg()[0]:.1f} at the end")
     if COVERAGE:
-        error = coverage_summary(tests)
-        if error:
-            print(f"coverage: {error}")
-            unexpected.append(error)
+        start = time.monotonic()
+        for problem in coverage_summary(tests):
+            print(f"coverage: {problem}")
+            unexpected.append(problem)
+        print(f"coverage merged in {time.monotonic() - start:.0f} s")
     if known_failed:
         print(f"{known_failed} known failures, listed above")
     print(f"{passed} passed, {failed} failed")
