@@ -30,24 +30,34 @@ elab:
 elab-long:
 	$(PYTHON) scripts/elab.py --long
 
-# Join cases and their sqlite3 and NumPy oracle results, read by the tests
+# Join cases and their sqlite3 and NumPy oracle results, read by the tests. The
+# segment cases are written again for the 512-row match bitmap of the reduced
+# build into build/cases_reduced.
 cases:
 	$(PYTHON) dv/oracle/gen_cases.py --cases dv/tests/cases --out build/cases
+	rm -rf build/specs_reduced
+	mkdir -p build/specs_reduced
+	cp dv/tests/cases/segcase_*.json build/specs_reduced/
+	$(PYTHON) dv/oracle/gen_cases.py --cases build/specs_reduced --out build/cases_reduced \
+	  --table-entries 2048 --bitmap-rows 512
 
-test: cases
-	$(PYTHON) scripts/run_tests.py $(if $(TESTS),--filter '$(TESTS)')
+# The cases are written beside the builds, and only the tests that read them wait
+RUN_TESTS = $(PYTHON) scripts/run_tests.py --prepare '$(MAKE) --no-print-directory cases'
 
-# Tests too long for CI: the 100,000-row grace join and the 500,000-row sort
-test-long: cases
-	$(PYTHON) scripts/run_tests.py --long $(if $(TESTS),--filter '$(TESTS)')
+test:
+	$(RUN_TESTS) $(if $(TESTS),--filter '$(TESTS)')
 
-perf: cases
-	$(PYTHON) scripts/run_tests.py --filter '^perf_'
+# Tests too long for CI (dv/top/long/long_tests.txt)
+test-long:
+	$(RUN_TESTS) --long $(if $(TESTS),--filter '$(TESTS)')
 
-# The tests again in builds with line, branch and cover point coverage, merged
-# into build/coverage/summary.txt per RTL unit
-coverage: cases
-	$(PYTHON) scripts/run_tests.py --coverage $(if $(TESTS),--filter '$(TESTS)')
+perf:
+	$(RUN_TESTS) --filter '^perf_'
+
+# The tests in builds with line, branch and cover point counters, merged into
+# build/coverage/summary.txt. This is the test run of CI.
+coverage:
+	$(RUN_TESTS) --coverage $(if $(TESTS),--filter '$(TESTS)')
 
 # SymbiYosys proofs at small sizes, and each proof against its planted fault
 formal:
