@@ -1,2 +1,0 @@
--f dv/unit/cmd/tb_cmd.f
-+define+QAE_TEST_GROUPS=2
