@@ -41,6 +41,8 @@ SIMULATOR_LINE = re.compile(r"^- (\S+:\d+: Verilog \$finish|S i m u l a t i o n|
 CYCLES_LINE = re.compile(r"^\S+: (\d+) cycles\b")
 COVERAGE_POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVERAGE_GOAL = 0.90
+SOURCE_POINT = re.compile(r"`QAE_COVER\(\s*(\w+)|\b(\w+)\s*:\s*cover\s+property\b|"
+                          r"\b(\w+)\s*:\s*coverpoint\b")
 
 
 class Test:
@@ -612,6 +614,27 @@ def read_points(path):
     return points, bad
 
 
+def source_points():
+    """Cover properties and coverpoints written in dv/ and rtl/, as {(file, name): line},
+    so that a point in a module that no test build contains is listed as well."""
+    found = {}
+    for path in sorted(glob.glob("rtl/**/*.sv*", recursive=True) +
+                       glob.glob("dv/**/*.sv*", recursive=True)):
+        with open(path, errors="replace") as handle:
+            in_macro = False
+            for number, line in enumerate(handle, 1):
+                code = line.split("//")[0]
+                # Macro bodies hold parameters, not points
+                macro = in_macro or code.lstrip().startswith("`define")
+                in_macro = code.rstrip().endswith("\\")
+                if macro:
+                    continue
+                for match in SOURCE_POINT.finditer(code):
+                    name = next(group for group in match.groups() if group)
+                    found.setdefault((path, name), number)
+    return found
+
+
 def coverage_summary(tests):
     """Merges the data of the tests that ran, writes line and branch coverage of every RTL
     unit and lists every cover point of dv/ and rtl/ as hit or missed.
@@ -680,12 +703,20 @@ def coverage_summary(tests):
         report.append(f"below the {COVERAGE_GOAL:.0%} goal: " + " and ".join(below))
 
     # Every named point of the RTL and the testbench
-    listed = sorted((key, hit) for key, hit in points.items()
+    listed = sorted((key, "hit" if hit else "MISSED") for key, hit in points.items()
                     if key[0].split(os.sep)[0] in ("rtl", "dv"))
-    hit_count = sum(hit for _, hit in listed)
-    report += ["", f"cover points: {hit_count} of {len(listed)} hit"]
-    for (source, number, name), hit in listed:
-        report.append(f"{'hit' if hit else 'MISSED':7} {name} ({source}:{number})")
+    # A covergroup bin is named group.coverpoint.bin in the data
+    seen = {(source, part) for (source, _, name), _ in listed for part in name.split(".")}
+    unbuilt = 0
+    for (source, name), number in source_points().items():
+        if (source, name) not in seen:
+            listed.append(((source, number, name), "MISSED"))
+            unbuilt += 1
+    hit_count = sum(state == "hit" for _, state in listed)
+    report += ["", f"cover points: {hit_count} of {len(listed)} hit, {unbuilt} of them not in "
+               "the data of any test"]
+    for (source, number, name), state in sorted(listed):
+        report.append(f"{state:7} {name} ({source}:{number})")
     if missing:
         report += ["", "without coverage data: " + " ".join(missing)]
     with open(summary_path, "w") as handle:
