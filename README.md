@@ -94,98 +94,105 @@ design.
 
 ```
 make test      # every self-checking test, with assertions on
+make coverage  # the same tests in builds with coverage counters, as CI runs them
 make lint      # Verilator -Wall and slang on each shipped build
 make elab      # Yosys elaboration: latches, loops, undriven and multiply driven nets
 make perf      # the performance tests alone
-make coverage  # the tests again with line, branch and cover point coverage (not in CI)
 make test-long # tests too long for CI (dv/top/long/long_tests.txt)
 make elab-long # elaboration of the builds too large for CI (rtl/elab_long.txt)
 ```
 
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
-Python 3 with NumPy. `.ci/run` runs elab, lint, the unit mutant rows
-(`make mutants-ci`) and test from a fresh clone. Elab, lint and the mutant
-rows run one after another beside the test builds, because each of them is
-parallel inside and running them at once only raises the memory peak. The
-500,000-row sort runs only under `make test-long`, on a developer machine,
-because it takes about 11 minutes (`sort_large` passed in 668 s, 563,448
-cycles). The 100,000-row grace join (`join_grace_large`, 249 s) runs in CI.
+Python 3 with NumPy. `.ci/run` runs `make coverage` from a fresh clone, which
+gives both the test results and the coverage figures, and beside it elab,
+lint, the unit mutant rows (`make mutants-ci`) and `make formal` one after
+another. Those four run in sequence because each of them is parallel inside,
+and running them at once only raises the memory peak. The 500,000-row sort
+runs only under `make test-long`, because it takes about 11 minutes
+(`sort_large` passed in 668 s, 563,448 cycles). The 100,000-row grace join
+(`join_grace_large`, 249 s) runs in CI.
 
-`dv/top/tb_qae_top_reduced.f` builds the engine testbench at the reduced
-sizes of `qae_pkg` (2,048 table entries, 1,024-record runs, an 8-way merge
-tree, a 16 Kbit Bloom filter and 16 read slots). No test list names it yet,
-because no top-level test has been run on it so far. A test moves there by
-naming that list in place of its group list. All top-level tests fit those
-sizes except the performance tests, `join_single_key_chain`,
+Most top-level tests run on `dv/top/tb_qae_top_reduced.f`, the engine
+testbench at the reduced sizes of `qae_pkg` (2,048 table entries,
+1,024-record runs, an 8-way merge tree, a 16 Kbit Bloom filter, 16 read slots
+and a 512-row probe match bitmap). The full build keeps the tests that need
+the full sizes. These are the performance tests, `join_single_key_chain`,
 `join_every_key_twice_full`, `join_last_insert_full`, `join_grace_hot`
 (32,768 rows of one key), `join_grace_large`, `join_random_large` and
 `join_long_bitmap` (build sides larger than the reduced table), `sort_fan_in`
-(the 64-way tree) and `sort_large`. The reduced model is still 115 MB of C++
-against 143 MB for the full one, because the spill coder, qae_rungen and the
-page decoder do not shrink with the size set. It therefore pays off only if
-the tests moved there save more simulation time together than it takes to
-compile.
+(the 64-way tree) and `sort_large`. A test moves between the two by naming
+the other list in `tests.txt`. The tests that scale with the package sizes
+(`sort_runs`, for example, sorts three runs and 100 records more) take fewer cycles
+there, and every cycle is cheaper because the merge tree has 7 nodes in place
+of 63. The reduced model is still about 115 MB of C++, because the spill
+coder, qae_rungen and the page decoder do not shrink with the size set.
+
+The segment cases of the chunked join run in CI on the reduced build
+(`join_segcase_at`, `join_segcase_past` and `join_segcase_many`), where
+their probe partitions of 512, 513 and 1,031 rows take one, two and three
+segments.
+`make cases` writes their cases for the 512-row bitmap into
+`build/cases_reduced` (`gen_cases.py --bitmap-rows 512 --table-entries
+2048`) beside the full set in `build/cases`. The same cases at the full
+32,768-row bitmap take 20 to 40 minutes each and stay under `make test-long`
+as `join_segcase_at_full`, `join_segcase_past_full` and
+`join_segcase_many_full`.
 
 Verilator inlines a module task into the initial block that calls it, so a
 testbench with many tests ends in one C++ coroutine of several megabytes, and
 g++ time grows faster than its size. The tests of `tb_qae_top` are therefore
 methods of one class in the testbench, which Verilator emits as C++ functions
-of their own, and all of them fit one build: about 1.3 MB of test code beside
-about 150 MB of generated RTL model. `scripts/run_tests.py` still compiles a
-generated file holding more than 256 KB of coroutine at -O0, as Verilator does
-its slow-path files, while the RTL logic stays at -Os.
+of their own. `scripts/run_tests.py` compiles a generated file holding more
+than 256 KB of coroutine at -O0, as Verilator does its slow-path files, while
+the RTL logic stays at -Os. It also cuts every generated function at 3,000
+statements (`--output-split-cfuncs 3000`), because g++ at -Os spent more than
+780 s of CPU on one 2.6 MB function of the engine model and 34 s on its
+pieces. `tb_cmd` and `tb_qae_axi` are one build each with all their test
+groups compiled in, since their test coroutines go to -O0 and the RTL is then
+compiled once in place of four times.
 
-The Verilator runs, every compile job and the test runs share the cores
-through one make jobserver with one slot per core that the run may use, so
-`taskset -c 0,1 make test` runs two jobs. The largest build compiles its
-biggest files first, and it takes each jobserver slot that comes free until
-its compile ends, because the longest tests wait for it. Long tests start
-first. All objects go through ccache (which `.ci/run` installs) in
-`build/ccache`, so a second run over unchanged sources compiles nothing.
-`build/test/builds.tsv` gives the verilate time, C++ size, compile time and
-CPU time of each build, and `build/test/results.tsv` the wall and CPU time,
-cycles and build of each test. The run ends with its wall time and its CPU
-time in builds and in tests.
+The Verilator runs, every compile job, the case generator and the test runs
+share the cores through one make jobserver with one slot per core that the
+run may use, so `taskset -c 0,1 make test` runs two jobs. The join cases are
+written beside the builds, and only the tests that read them wait for them.
+The largest build compiles its biggest files first, and it takes each
+jobserver slot that comes free until its compile ends, because the longest
+tests wait for it. Long tests start first. All objects go through ccache
+(which `.ci/run` installs) in `build/ccache`, so a second run over unchanged
+sources compiles nothing. `builds.tsv` gives the verilate time, C++ size,
+compile time and CPU time of each build, and `results.tsv` the wall and CPU
+time, cycles and build of each test, both in `build/test` (or
+`build/coverage/test` for `make coverage`). The run ends with its wall time
+and its CPU time in builds and in tests.
 
-`tb_cmd` and `tb_qae_axi` are still built per group of tests. A group is one
-bit of the `QAE_TEST_GROUPS` define, and `tests.txt` names the list of each
-test's group (for example `dv/unit/cmd/tb_cmd_group1.f`). Lists with the same
-contents share one build, so every group list of `tb_qae_top`, which names the
-full list, leads to the same full build. A test whose group is not compiled
-in fails.
+A group of tests is one bit of the `QAE_TEST_GROUPS` define, and `tests.txt`
+names the list of each test's group where a testbench has groups. Lists with
+the same contents share one build, so every group list of `tb_qae_top`, which
+names the full list, leads to the same full build.
 
-`make coverage` builds the test builds again in `build/coverage` with
-Verilator's line coverage (`--coverage-line`, which also gives the branch
-points of each `if` and `case`) and the cover points of the RTL and the
-testbench (`--coverage-user`), runs the tests, merges their data with
-`verilator_coverage` and writes the line, branch and cover point figures of
-each RTL unit (the folders of `rtl/`, testbench files left out) to
-`build/coverage/summary.txt`. A line counts once, and a branch or cover point
-once per source line and name, so a point in a module with many instances is
-covered when any instance reaches it. A test that fails writes no data and is
-named in the summary. `TESTS` selects tests as for `make test`.
+## Coverage
 
-`make coverage` is not in CI yet. It has been run only over the unit tests of
-the library and of four small units, with the figures below, and never over
-the whole suite, so it is not yet known whether the RTL meets 90% of lines and
-branches. Verilator counts one line per statement block, so the totals are
-small.
+`make coverage` builds the tests in `build/coverage/test` with Verilator's
+line coverage (`--coverage-line`, which also gives the branch points of each
+`if` and `case`) and the cover points of the RTL and the testbench
+(`--coverage-user`), runs them, merges their data with `verilator_coverage`
+and writes `build/coverage/summary.txt`. It gives the line and branch figures
+of every RTL unit (the folders of `rtl/`) and of the whole RTL, and then
+every cover point of `rtl/` and `dv/` by name as hit or missed. A cover
+property is named by its label, and a covergroup bin by its group, coverpoint
+and bin. A point written in the sources that no test build reached is listed
+as missed too. A line counts once, and a branch or cover point once per source
+line and name, so a point in a module with many instances is covered when any
+instance reaches it. Testbench files are left out of the line and branch
+figures, and nothing in the RTL is excluded. The run fails when a figure
+cannot be produced (no data, a passing test without data, a tool error or an
+unreadable data line), while a figure under 90% is printed and the run goes
+on. `TESTS` selects tests as for `make test`.
 
-| Unit | Lines | Branches | Cover points |
-| --- | --- | --- | --- |
-| rtl/lib | 100.0% (67 of 67) | 100.0% (44 of 44) | 100.0% (5 of 5) |
-| qae_bloom | 100.0% (89 of 89) | 100.0% (26 of 26) | none in the RTL |
-| qae_filter | 94.6% (140 of 148) | 100.0% (36 of 36) | none in the RTL |
-| qae_keynorm | 100.0% (81 of 81) | 100.0% (44 of 44) | none in the RTL |
-| qae_out | 95.9% (139 of 145) | 98.2% (56 of 57) | none in the RTL |
-
-The coverage builds are a second set of builds, and the engine builds alone
-already take most of the CI time. On the library testbench the counters made
-the C++ 40% larger (4.1 to 5.8 MB) and the tests 11% slower, so once coverage
-joins CI it is cheaper to collect it from the test builds themselves than to
-build everything twice. The engine has not been built with coverage yet. Its
-first attempt stopped on two warnings that only the counters raise, which the
-coverage builds now waive (see `scripts/run_tests.py`).
+The counters are compiled into the test builds themselves, so CI builds
+everything once. On the library testbench they made the C++ 40% larger
+(4.1 to 5.8 MB) and the tests 11% slower. Two warnings appear only with the
+counters and are waived in the coverage builds (see `scripts/run_tests.py`).
 
 `make synth` (full size, or one unit with `SYNTH_TOP`) and `make pnr`
 (reduced size) need the OpenROAD flow in `FLOW_HOME` and run outside CI.
