@@ -229,23 +229,6 @@ module qae_cmd_grace_pairs
       reload_src_o      <= '0;
       reload_probe_o    <= 1'b0;
       route_seek_o      <= 1'b0;
-    end else if (flush_i || clear_i) begin
-      state_q <= PrIdle;
-      if (clear_i) parts_q <= '0;
-      chunk_q        <= 1'b0;
-      segment_row_q  <= '0;
-      pass_q         <= PassJob;
-      issued_q       <= 1'b0;
-      done_o         <= 1'b0;
-      split_o        <= 1'b0;
-      fail_o         <= 1'b0;
-      phase_o        <= 1'b0;
-      hash_clear_o   <= 1'b0;
-      hash_start_o   <= 1'b0;
-      dir_req_o      <= 1'b0;
-      reload_start_o <= 1'b0;
-      reload_add_o   <= 1'b0;
-      route_seek_o   <= 1'b0;
     end else begin
       done_o         <= 1'b0;
       split_o        <= 1'b0;
@@ -257,240 +240,250 @@ module qae_cmd_grace_pairs
       reload_start_o <= 1'b0;
       reload_add_o   <= 1'b0;
 
-      if (hash_done_i) hash_done_q <= 1'b1;
-      if (clear_wait_q != '0) clear_wait_q <= clear_wait_q - 3'd1;
-
-      if (job_start_i) begin
-        level_q   <= 1'b0;
-        chunk_q   <= 1'b0;
+      if (flush_i || clear_i) begin
+        state_q <= PrIdle;
+        if (clear_i) parts_q <= '0;
+        chunk_q       <= 1'b0;
         segment_row_q <= '0;
-        pass_q    <= PassJob;
-      end
+        pass_q        <= PassJob;
+        issued_q      <= 1'b0;
+        route_seek_o  <= 1'b0;
+      end else begin
+        if (hash_done_i) hash_done_q <= 1'b1;
+        if (clear_wait_q != '0) clear_wait_q <= clear_wait_q - 3'd1;
 
-      unique case (state_q)
-        PrIdle: begin
-          if (start_i) begin
-            first_q       <= '0;
-            plan_q        <= '0;
-            bound_sum_q   <= '0;
-            batch_build_q <= 1'b0;
-            batch_probe_q <= 1'b0;
-            state_q       <= PrPlanBuild;
-          end
-        end
-
-        // Batch planning, one pair per directory read of each side
-        PrPlanBuild: begin
-          if (!issued_q) begin
-            dir_req_o  <= 1'b1;
-            dir_side_o <= 1'b0;
-            dir_part_q <= plan_q;
-            issued_q   <= 1'b1;
-          end else if (dir_valid_i) begin
-            plan_build_src_q <= dir_src_i;
-            issued_q <= 1'b0;
-            state_q <= PrPlanProbe;
-          end
-        end
-        PrPlanProbe: begin
-          if (!issued_q) begin
-            dir_req_o  <= 1'b1;
-            dir_side_o <= 1'b1;
-            issued_q   <= 1'b1;
-          end else if (dir_valid_i) begin
-            plan_probe_src_q <= dir_src_i;
-            issued_q <= 1'b0;
-            state_q <= PrPlanCheck;
-          end
-        end
-        PrPlanCheck: begin
-          if (plan_fits) begin
-            bound_sum_q <= plan_sum;
-            last_q <= plan_q;
-            if (plan_build_src_q.records != '0) begin
-              batch_build_q <= 1'b1;
-              parts_q <= parts_q + 32'd1;
-            end
-            if (plan_probe_src_q.records != '0) batch_probe_q <= 1'b1;
-            if (plan_q == first_q) begin
-              first_build_src_q <= plan_build_src_q;
-              first_probe_src_q <= plan_probe_src_q;
-            end
-            if (plan_q == LastPart) begin
-              plan_end_q <= 1'b1;
-              state_q <= PrPlanDone;
-            end else begin
-              plan_q  <= plan_q + 1'b1;
-              state_q <= PrPlanBuild;
-            end
-          end else begin
-            plan_end_q <= 1'b0;
-            state_q <= PrPlanDone;
-          end
+        if (job_start_i) begin
+          level_q   <= 1'b0;
+          chunk_q   <= 1'b0;
+          segment_row_q <= '0;
+          pass_q    <= PassJob;
         end
 
-        // A batch that can give no result is passed over
-        PrPlanDone: begin
-          if (batch_empty) begin
-            state_q <= PrBatchNext;
-          end else if (clear_wait_q == '0 && hash_ready_i) begin
-            load_q <= first_q;
-            load_probe_q <= 1'b0;
-            load_started_q <= 1'b0;
-            state_q <= PrLoadDir;
+        unique case (state_q)
+          PrIdle: begin
+            if (start_i) begin
+              first_q       <= '0;
+              plan_q        <= '0;
+              bound_sum_q   <= '0;
+              batch_build_q <= 1'b0;
+              batch_probe_q <= 1'b0;
+              state_q       <= PrPlanBuild;
+            end
           end
-        end
 
-        // Partitions of a batch, reloaded as one stream into one phase. The
-        // first starts the decoder and the others are added while it runs. A
-        // partition without rows is passed over, but the last one is always
-        // given, because the eos follows it.
-        PrLoadDir: begin
-          if (!issued_q) begin
-            dir_req_o  <= 1'b1;
-            dir_side_o <= load_probe_q;
-            dir_part_q <= load_q;
-            issued_q   <= 1'b1;
-          end else if (dir_valid_i) begin
-            load_src_q <= dir_src_i;
-            issued_q   <= 1'b0;
-            if (dir_src_i.records != '0 || load_q == last_q) begin
-              state_q <= PrLoadStart;
-            end else begin
-              load_q <= load_q + 1'b1;
+          // Batch planning, one pair per directory read of each side
+          PrPlanBuild: begin
+            if (!issued_q) begin
+              dir_req_o  <= 1'b1;
+              dir_side_o <= 1'b0;
+              dir_part_q <= plan_q;
+              issued_q   <= 1'b1;
+            end else if (dir_valid_i) begin
+              plan_build_src_q <= dir_src_i;
+              issued_q <= 1'b0;
+              state_q <= PrPlanProbe;
             end
           end
-        end
-        PrLoadStart: begin
-          if (load_started_q ? reload_add_ready_i : !reload_busy_i) begin
-            reload_start_o <= !load_started_q;
-            reload_add_o   <= load_started_q;
-            reload_more_o  <= load_q != last_q;
-            reload_src_o   <= load_src_q;
-            reload_probe_o <= load_probe_q;
-            route_seek_o   <= chunk_q && !chunk_first_q && !load_probe_q;
-            if (!load_started_q) begin
-              load_started_q <= 1'b1;
-              hash_phase_o <= load_probe_q ? PhaseProbe : PhaseBuild;
-              hash_start_o <= 1'b1;
-              phase_o <= 1'b1;
-              hash_done_q <= 1'b0;
-            end
-            if (load_q != last_q) begin
-              load_q  <= load_q + 1'b1;
-              state_q <= PrLoadDir;
-            end else begin
-              state_q <= PrLoadWait;
+          PrPlanProbe: begin
+            if (!issued_q) begin
+              dir_req_o  <= 1'b1;
+              dir_side_o <= 1'b1;
+              issued_q   <= 1'b1;
+            end else if (dir_valid_i) begin
+              plan_probe_src_q <= dir_src_i;
+              issued_q <= 1'b0;
+              state_q <= PrPlanCheck;
             end
           end
-        end
-
-        PrLoadWait: begin
-          if (hash_done_q && !reload_busy_i) begin
-            if (reload_failed_i) begin
-              fail_o  <= 1'b1;
-              state_q <= PrIdle;
-            end else if (!load_probe_q) begin
-              load_q <= first_q;
-              load_probe_q <= 1'b1;
-              load_started_q <= 1'b0;
-              pass_q <= PassJob;
-              state_q <= PrLoadDir;
-              if (chunk_q) begin
-                chunk_row_q <= hash_full_row_i;
-                chunk_last_q <= !hash_full_i;
-                pass_q <= (chunk_matches && first_round) ? PassMatch : PassBitmap;
-              end else if (hash_full_i && !level_q) begin
-                // Split this pair at level 1, then go on with the next one
-                outer_pair_q <= first_q;
-                outer_build_src_o <= first_build_src_q;
-                outer_probe_src_o <= first_probe_src_q;
-                level_q <= 1'b1;
-                split_o <= 1'b1;
-                state_q <= PrIdle;
-              end else if (hash_full_i) begin
-                // The table holds the first chunk of this level-1 pair
-                chunk_q <= 1'b1;
-                chunk_first_q <= 1'b1;
-                chunk_last_q <= 1'b0;
-                chunk_row_q <= hash_full_row_i;
-                segment_row_q <= '0;
-                segment_end_q <= 33'(ChunkBitmapRows);
-                pass_q <= chunk_matches ? PassMatch : PassBitmap;
+          PrPlanCheck: begin
+            if (plan_fits) begin
+              bound_sum_q <= plan_sum;
+              last_q <= plan_q;
+              if (plan_build_src_q.records != '0) begin
+                batch_build_q <= 1'b1;
+                parts_q <= parts_q + 32'd1;
               end
-            end else if (pass_q == PassMatch && chunk_bitmap) begin
-              load_q <= first_q;
-              load_started_q <= 1'b0;
-              pass_q <= PassBitmap;
-              state_q <= PrLoadDir;
+              if (plan_probe_src_q.records != '0) batch_probe_q <= 1'b1;
+              if (plan_q == first_q) begin
+                first_build_src_q <= plan_build_src_q;
+                first_probe_src_q <= plan_probe_src_q;
+              end
+              if (plan_q == LastPart) begin
+                plan_end_q <= 1'b1;
+                state_q <= PrPlanDone;
+              end else begin
+                plan_q  <= plan_q + 1'b1;
+                state_q <= PrPlanBuild;
+              end
             end else begin
-              pass_q <= PassJob;
-              if (outer_scan && first_round) begin
-                hash_phase_o <= PhaseScan;
+              plan_end_q <= 1'b0;
+              state_q <= PrPlanDone;
+            end
+          end
+
+          // A batch that can give no result is passed over
+          PrPlanDone: begin
+            if (batch_empty) begin
+              state_q <= PrBatchNext;
+            end else if (clear_wait_q == '0 && hash_ready_i) begin
+              load_q <= first_q;
+              load_probe_q <= 1'b0;
+              load_started_q <= 1'b0;
+              state_q <= PrLoadDir;
+            end
+          end
+
+          // Partitions of a batch, reloaded as one stream into one phase. The
+          // first starts the decoder and the others are added while it runs. A
+          // partition without rows is passed over, but the last one is always
+          // given, because the eos follows it.
+          PrLoadDir: begin
+            if (!issued_q) begin
+              dir_req_o  <= 1'b1;
+              dir_side_o <= load_probe_q;
+              dir_part_q <= load_q;
+              issued_q   <= 1'b1;
+            end else if (dir_valid_i) begin
+              load_src_q <= dir_src_i;
+              issued_q   <= 1'b0;
+              if (dir_src_i.records != '0 || load_q == last_q) begin
+                state_q <= PrLoadStart;
+              end else begin
+                load_q <= load_q + 1'b1;
+              end
+            end
+          end
+          PrLoadStart: begin
+            if (load_started_q ? reload_add_ready_i : !reload_busy_i) begin
+              reload_start_o <= !load_started_q;
+              reload_add_o   <= load_started_q;
+              reload_more_o  <= load_q != last_q;
+              reload_src_o   <= load_src_q;
+              reload_probe_o <= load_probe_q;
+              route_seek_o   <= chunk_q && !chunk_first_q && !load_probe_q;
+              if (!load_started_q) begin
+                load_started_q <= 1'b1;
+                hash_phase_o <= load_probe_q ? PhaseProbe : PhaseBuild;
                 hash_start_o <= 1'b1;
                 phase_o <= 1'b1;
                 hash_done_q <= 1'b0;
-                state_q <= PrScan;
+              end
+              if (load_q != last_q) begin
+                load_q  <= load_q + 1'b1;
+                state_q <= PrLoadDir;
               end else begin
-                state_q <= PrBatchEnd;
+                state_q <= PrLoadWait;
               end
             end
           end
-        end
 
-        PrScan: begin
-          if (hash_done_q) state_q <= PrBatchEnd;
-        end
+          PrLoadWait: begin
+            if (hash_done_q && !reload_busy_i) begin
+              if (reload_failed_i) begin
+                fail_o  <= 1'b1;
+                state_q <= PrIdle;
+              end else if (!load_probe_q) begin
+                load_q <= first_q;
+                load_probe_q <= 1'b1;
+                load_started_q <= 1'b0;
+                pass_q <= PassJob;
+                state_q <= PrLoadDir;
+                if (chunk_q) begin
+                  chunk_row_q <= hash_full_row_i;
+                  chunk_last_q <= !hash_full_i;
+                  pass_q <= (chunk_matches && first_round) ? PassMatch : PassBitmap;
+                end else if (hash_full_i && !level_q) begin
+                  // Split this pair at level 1, then go on with the next one
+                  outer_pair_q <= first_q;
+                  outer_build_src_o <= first_build_src_q;
+                  outer_probe_src_o <= first_probe_src_q;
+                  level_q <= 1'b1;
+                  split_o <= 1'b1;
+                  state_q <= PrIdle;
+                end else if (hash_full_i) begin
+                  // The table holds the first chunk of this level-1 pair
+                  chunk_q <= 1'b1;
+                  chunk_first_q <= 1'b1;
+                  chunk_last_q <= 1'b0;
+                  chunk_row_q <= hash_full_row_i;
+                  segment_row_q <= '0;
+                  segment_end_q <= 33'(ChunkBitmapRows);
+                  pass_q <= chunk_matches ? PassMatch : PassBitmap;
+                end
+              end else if (pass_q == PassMatch && chunk_bitmap) begin
+                load_q <= first_q;
+                load_started_q <= 1'b0;
+                pass_q <= PassBitmap;
+                state_q <= PrLoadDir;
+              end else begin
+                pass_q <= PassJob;
+                if (outer_scan && first_round) begin
+                  hash_phase_o <= PhaseScan;
+                  hash_start_o <= 1'b1;
+                  phase_o <= 1'b1;
+                  hash_done_q <= 1'b0;
+                  state_q <= PrScan;
+                end else begin
+                  state_q <= PrBatchEnd;
+                end
+              end
+            end
+          end
 
-        // The table is cleared while the next batch is planned
-        PrBatchEnd: begin
-          hash_clear_o <= 1'b1;
-          clear_wait_q <= 3'd4;
-          if (chunk_q && !chunk_last_q) begin
-            chunk_first_q <= 1'b0;
-            state_q <= PrChunkNext;
-          end else if (chunk_q && !last_round) begin
-            // Next segment, chunks again from the first
-            segment_row_q <= segment_row_q + row_id_t'(ChunkBitmapRows);
-            segment_end_q <= segment_end_q + 33'(ChunkBitmapRows);
-            chunk_first_q <= 1'b1;
-            chunk_last_q <= 1'b0;
-            state_q <= PrChunkNext;
-          end else begin
-            chunk_q <= 1'b0;
-            segment_row_q <= '0;
-            state_q <= PrBatchNext;
+          PrScan: begin
+            if (hash_done_q) state_q <= PrBatchEnd;
           end
-        end
-        PrChunkNext: begin
-          if (clear_wait_q == '0 && hash_ready_i) begin
-            load_q <= first_q;
-            load_probe_q <= 1'b0;
-            load_started_q <= 1'b0;
-            state_q <= PrLoadDir;
-          end
-        end
 
-        PrBatchNext: begin
-          bound_sum_q   <= '0;
-          batch_build_q <= 1'b0;
-          batch_probe_q <= 1'b0;
-          if (!plan_end_q) begin
-            first_q <= plan_q;
-            state_q <= PrPlanBuild;
-          end else if (level_q && outer_pair_q != LastPart) begin
-            level_q <= 1'b0;
-            first_q <= outer_pair_q + 1'b1;
-            plan_q  <= outer_pair_q + 1'b1;
-            state_q <= PrPlanBuild;
-          end else begin
-            route_seek_o <= 1'b0;
-            done_o <= 1'b1;
-            state_q <= PrIdle;
+          // The table is cleared while the next batch is planned
+          PrBatchEnd: begin
+            hash_clear_o <= 1'b1;
+            clear_wait_q <= 3'd4;
+            if (chunk_q && !chunk_last_q) begin
+              chunk_first_q <= 1'b0;
+              state_q <= PrChunkNext;
+            end else if (chunk_q && !last_round) begin
+              // Next segment, chunks again from the first
+              segment_row_q <= segment_row_q + row_id_t'(ChunkBitmapRows);
+              segment_end_q <= segment_end_q + 33'(ChunkBitmapRows);
+              chunk_first_q <= 1'b1;
+              chunk_last_q <= 1'b0;
+              state_q <= PrChunkNext;
+            end else begin
+              chunk_q <= 1'b0;
+              segment_row_q <= '0;
+              state_q <= PrBatchNext;
+            end
           end
-        end
-        default: state_q <= PrIdle;
-      endcase
+          PrChunkNext: begin
+            if (clear_wait_q == '0 && hash_ready_i) begin
+              load_q <= first_q;
+              load_probe_q <= 1'b0;
+              load_started_q <= 1'b0;
+              state_q <= PrLoadDir;
+            end
+          end
+
+          PrBatchNext: begin
+            bound_sum_q   <= '0;
+            batch_build_q <= 1'b0;
+            batch_probe_q <= 1'b0;
+            if (!plan_end_q) begin
+              first_q <= plan_q;
+              state_q <= PrPlanBuild;
+            end else if (level_q && outer_pair_q != LastPart) begin
+              level_q <= 1'b0;
+              first_q <= outer_pair_q + 1'b1;
+              plan_q  <= outer_pair_q + 1'b1;
+              state_q <= PrPlanBuild;
+            end else begin
+              route_seek_o <= 1'b0;
+              done_o <= 1'b1;
+              state_q <= PrIdle;
+            end
+          end
+          default: state_q <= PrIdle;
+        endcase
+      end
     end
   end
 
