@@ -3,15 +3,13 @@
 // Reorder buffer of the hash table
 //
 // Every probe or scan bucket owns a slot from dispatch until its last result
-// has left. A slot has eight result columns used as a ring, so a walk with
-// more results than that stalls until its slot is the oldest and then streams
-// through it, with two stripes in flight. Results sit in one small RAM per
-// slot bank and column, with the column rotated by slot group so that
-// neighbouring slots spread their writes. Release takes up to four results
-// per cycle from the oldest slots in order and one cycle later reads them
-// out as a beat. The oldest slot may also write into a stream buffer shared
-// by whichever slot is the head, which lets one walk keep four stripes in
-// flight while its results leave.
+// has left. Results sit in one small RAM per slot bank and result column, with
+// the column rotated by slot group, so every RAM takes at most one write and
+// one read per cycle, and only a few control bits per slot stay in flops.
+// Release takes up to four results per cycle from the four oldest slots in
+// order and sends them out as a beat one cycle later. The head slot may also
+// write past its columns into a stream buffer, which lets one walk keep four
+// stripes in flight.
 module qae_hash_rob
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -41,20 +39,24 @@ module qae_hash_rob
 );
 
   localparam int unsigned NumRams = RobBanks * RobCols;
-  localparam int unsigned RamSelW = $clog2(NumRams);
   localparam int unsigned ResBits = $bits(build_res_t);
+  localparam int unsigned StreamRows = StreamDepth / GroupRes;
+  localparam int unsigned StreamRowW = $clog2(StreamRows);
+  localparam int unsigned BankW = $clog2(RobBanks);
 
-  logic [    SlotW:0] head_q;
-  logic [    SlotW:0] tail_q;
-  logic [RobPosW-1:0] written_q    [RobSlots];
-  logic [RobPosW-1:0] head_rel_q;
-  logic               done_q       [RobSlots];
-  logic               synth_q      [RobSlots];
+  logic [     SlotW:0]              head_q;
+  logic [     SlotW:0]              tail_q;
+  logic [ RobPosW-1:0]              head_rel_q;
+  logic [   StreamW:0]              stream_wr_q;
+  logic [   StreamW:0]              stream_rd_q;
 
-  logic [    SlotW:0] occupied;
-  logic [  StreamW:0] stream_wr_q;
-  logic [  StreamW:0] stream_rd_q;
-  logic [  StreamW:0] stream_count;
+  // Slot control
+  logic [RobSlots-1:0][RobPosW-1:0] written_q;
+  logic [RobSlots-1:0]              done_q;
+  logic [RobSlots-1:0]              synth_q;
+
+  logic [     SlotW:0]              occupied;
+  logic [   StreamW:0]              stream_count;
 
   assign stream_count = stream_wr_q - stream_rd_q;
   assign stream_free_o = (StreamW + 1)'(StreamDepth) - stream_count;
@@ -66,54 +68,84 @@ module qae_hash_rob
   assign head_rel_o = head_rel_q;
 
   // ---------------------------------------------------------------------------
-  // Group writes
+  // Groups in RAM order
   // ---------------------------------------------------------------------------
 
-  logic [WalkLanes-1:0][  NumRams-1:0] group_rams;
-  logic [WalkLanes-1:0][HashBanks-1:0] group_side;
-  logic [    LaneW-1:0]                rr_q;
-  logic [WalkLanes-1:0]                gnt;
+  // Each lane turns its four results so that result i sits at the position of
+  // its RAM's column (or stream bank) modulo four. The RAM write ports then
+  // pick among lanes only, never among the results of a lane.
+  logic       [WalkLanes-1:0][  NumRams-1:0] lane_rams;
+  logic       [WalkLanes-1:0][HashBanks-1:0] lane_side;
+  build_res_t [WalkLanes-1:0][ GroupRes-1:0] lane_res;
+  logic       [WalkLanes-1:0][  RobPosW-1:0] lane_end;
 
   always_comb begin
     for (int unsigned l = 0; l < WalkLanes; l++) begin
-      logic [4:0] slot;
-      slot = group_i[l].slot[4:0];
-      group_rams[l] = '0;
-      for (int unsigned i = 0; i < GroupRes; i++) begin
-        logic [RobColW-1:0] col;
-        col = RobColW'(group_i[l].pos) + RobColW'(i) + slot[4:2];
-        if (3'(i) < group_i[l].count && !group_i[l].synth && !group_i[l].stream) begin
-          group_rams[l][{slot[1:0], col}] = 1'b1;
-        end
+      logic [BankW+RobColW-1:0] slot;
+      logic [      RobColW-1:0] base;
+      logic [              1:0] turn;
+      logic [      RobCols-1:0] cols;
+      slot = group_i[l].slot[BankW+RobColW-1:0];
+      base = RobColW'(group_i[l].pos) + slot[4:2];
+      turn = group_i[l].stream ? stream_wr_q[1:0] : base[1:0];
+
+      for (int unsigned j = 0; j < GroupRes; j++) begin
+        lane_res[l][j] = group_i[l].res[2'(j)-turn];
       end
-      group_side[l] = '0;
-      if (group_i[l].match_we) group_side[l][group_i[l].match_idx[BankSelW-1:0]] = 1'b1;
+
+      for (int unsigned c = 0; c < RobCols; c++) begin
+        logic [RobColW-1:0] offset;
+        offset  = RobColW'(c) - base;
+        cols[c] = (3'(offset) < group_i[l].count) && !group_i[l].synth && !group_i[l].stream;
+      end
+
+      lane_rams[l] = '0;
+      for (int unsigned b = 0; b < RobBanks; b++) begin
+        if (slot[BankW-1:0] == BankW'(b)) lane_rams[l][b*RobCols+:RobCols] = cols;
+      end
+
+      lane_side[l] = '0;
+      if (group_i[l].match_we) lane_side[l][group_i[l].match_idx[BankSelW-1:0]] = 1'b1;
+
+      lane_end[l] = group_i[l].pos + RobPosW'(group_i[l].count);
     end
   end
 
-  // Greedy pick in rotating order, a lane whose RAMs or side bank are taken waits
+  // ---------------------------------------------------------------------------
+  // Group grant
+  // ---------------------------------------------------------------------------
+
+  logic [    LaneW-1:0] rr_q;
+  logic [WalkLanes-1:0] gnt;
+  logic [WalkLanes-1:0] gnt_stream;
+
+  // A lane yields to every valid lane ahead of it in rotating order that would
+  // meet it on a RAM, a side bank or the stream, granted or not. That loses a
+  // grant now and then, but a greedy pick took a chain of eight decisions and
+  // missed the clock by far.
   always_comb begin
-    logic [  NumRams-1:0] used_rams;
-    logic [HashBanks-1:0] used_side;
-    logic                 used_stream;
-    used_rams = '0;
-    used_side = '0;
-    used_stream = 1'b0;
-    gnt = '0;
-    for (int unsigned s = 0; s < WalkLanes; s++) begin
-      logic [LaneW-1:0] l;
-      l = rr_q + LaneW'(s);
-      if (group_valid_i[l] && ((group_rams[l] & used_rams) == '0)
-          && ((group_side[l] & used_side) == '0) && !(group_i[l].stream && used_stream)) begin
-        gnt[l] = 1'b1;
-        used_rams |= group_rams[l];
-        used_side |= group_side[l];
-        used_stream |= group_i[l].stream;
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      logic [LaneW-1:0] rank;
+      logic             blocked;
+      rank = LaneW'(l) - rr_q;
+      blocked = 1'b0;
+      for (int unsigned m = 0; m < WalkLanes; m++) begin
+        logic clash;
+        clash = ((lane_rams[l] & lane_rams[m]) != '0) || ((lane_side[l] & lane_side[m]) != '0)
+            || (group_i[l].stream && group_i[m].stream);
+        if (m != l && group_valid_i[m] && clash && (LaneW'(LaneW'(m) - rr_q) < rank)) begin
+          blocked = 1'b1;
+        end
       end
+      gnt[l] = group_valid_i[l] && !blocked;
     end
   end
 
   assign group_ready_o = gnt;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WalkLanes; l++) gnt_stream[l] = gnt[l] && group_i[l].stream;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,73 +155,18 @@ module qae_hash_rob
     end
   end
 
-  // Result RAM write ports
-  logic       [NumRams-1:0]              we;
-  logic       [NumRams-1:0][RobRowW-1:0] waddr;
-  build_res_t [NumRams-1:0]              wdata;
-
-  always_comb begin
-    we = '0;
-    waddr = '0;
-    wdata = '0;
-    for (int unsigned l = 0; l < WalkLanes; l++) begin
-      logic [SlotW-1:0] slot;
-      slot = group_i[l].slot;
-      for (int unsigned i = 0; i < GroupRes; i++) begin
-        logic [RobColW-1:0] col;
-        logic [RamSelW-1:0] ram;
-        col = RobColW'(group_i[l].pos) + RobColW'(i) + slot[4:2];
-        ram = {slot[1:0], col};
-        if (gnt[l] && 3'(i) < group_i[l].count && !group_i[l].synth && !group_i[l].stream) begin
-          we[ram] = 1'b1;
-          waddr[ram] = slot[SlotW-1:2];
-          wdata[ram] = group_i[l].res[i];
-        end
-      end
-    end
-  end
-
-  // Stream buffer write ports, one bank per result of the head group
-  localparam int unsigned StreamRows = StreamDepth / GroupRes;
-
-  logic       [GroupRes-1:0]                         stream_we;
-  logic       [GroupRes-1:0][$clog2(StreamRows)-1:0] stream_waddr;
-  build_res_t [GroupRes-1:0]                         stream_wdata;
-  logic       [         2:0]                         stream_added;
-
-  always_comb begin
-    stream_we = '0;
-    stream_waddr = '0;
-    stream_wdata = '0;
-    stream_added = '0;
-    for (int unsigned l = 0; l < WalkLanes; l++) begin
-      for (int unsigned i = 0; i < GroupRes; i++) begin
-        logic [StreamW-1:0] pos;
-        pos = stream_wr_q[StreamW-1:0] + StreamW'(i);
-        if (gnt[l] && group_i[l].stream) begin
-          stream_added = group_i[l].count;
-          if (3'(i) < group_i[l].count) begin
-            stream_we[pos[1:0]] = 1'b1;
-            stream_waddr[pos[1:0]] = pos[StreamW-1:2];
-            stream_wdata[pos[1:0]] = group_i[l].res[i];
-          end
-        end
-      end
-    end
-  end
-
-  // Match bits
+  // Match bits, one granted lane per side bank at most
   always_comb begin
     side_we_o   = '0;
     side_row_o  = '0;
     side_data_o = '0;
-    for (int unsigned l = 0; l < WalkLanes; l++) begin
-      logic [BankSelW-1:0] bank;
-      bank = group_i[l].match_idx[BankSelW-1:0];
-      if (gnt[l] && group_i[l].match_we) begin
-        side_we_o[bank]   = 1'b1;
-        side_row_o[bank]  = group_i[l].match_idx[EntryIdxW-1:BankSelW];
-        side_data_o[bank] = group_i[l].match_side;
+    for (int unsigned k = 0; k < HashBanks; k++) begin
+      for (int unsigned l = 0; l < WalkLanes; l++) begin
+        logic pick;
+        pick = gnt[l] && lane_side[l][k];
+        side_we_o[k] |= pick;
+        side_row_o[k] |= pick ? group_i[l].match_idx[EntryIdxW-1:BankSelW] : '0;
+        side_data_o[k] |= pick ? group_i[l].match_side : '0;
       end
     end
   end
@@ -197,6 +174,42 @@ module qae_hash_rob
   // ---------------------------------------------------------------------------
   // Release decision
   // ---------------------------------------------------------------------------
+
+  // Each slot bank holds exactly one of the four oldest slots, so the slot
+  // control is read once per bank and then put in age order.
+  logic [RobBanks-1:0][RobRows-1:0][RobPosW-1:0] written_bank;
+  logic [RobBanks-1:0][RobRows-1:0]              done_bank;
+  logic [RobBanks-1:0][RobRows-1:0]              synth_bank;
+  logic [RobBanks-1:0][RobRowW-1:0]              bank_row;
+  logic [RobBanks-1:0][RobPosW-1:0]              bank_written;
+  logic [RobBanks-1:0]                           bank_done;
+  logic [RobBanks-1:0]                           bank_synth;
+  logic [RobBanks-1:0][RobPosW-1:0]              old_written;
+  logic [RobBanks-1:0]                           old_done;
+  logic [RobBanks-1:0]                           old_synth;
+
+  always_comb begin
+    for (int unsigned b = 0; b < RobBanks; b++) begin
+      for (int unsigned r = 0; r < RobRows; r++) begin
+        written_bank[b][r] = written_q[r*RobBanks+b];
+        done_bank[b][r] = done_q[r*RobBanks+b];
+        synth_bank[b][r] = synth_q[r*RobBanks+b];
+      end
+    end
+    for (int unsigned b = 0; b < RobBanks; b++) begin
+      bank_row[b] = head_q[SlotW-1:BankW] + RobRowW'(BankW'(b) < head_q[BankW-1:0]);
+      bank_written[b] = written_bank[b][bank_row[b]];
+      bank_done[b] = done_bank[b][bank_row[b]];
+      bank_synth[b] = synth_bank[b][bank_row[b]];
+    end
+    for (int unsigned i = 0; i < RobBanks; i++) begin
+      logic [BankW-1:0] bank;
+      bank = head_q[BankW-1:0] + BankW'(i);
+      old_written[i] = bank_written[bank];
+      old_done[i] = bank_done[bank];
+      old_synth[i] = bank_synth[bank];
+    end
+  end
 
   logic [3:0][  SlotW-1:0] rel_slot;
   logic [3:0]              rel_take_valid;
@@ -232,7 +245,7 @@ module qae_hash_rob
       logic [2:0] stream_take;
       slot = head_q[SlotW-1:0] + SlotW'(i);
       rel_slot[i] = slot;
-      avail = written_q[slot] - ((i == 0) ? head_rel_q : '0);
+      avail = old_written[i] - ((i == 0) ? head_rel_q : '0);
       take = (avail < RobPosW'(room)) ? 3'(avail) : room;
       // Only the head slot owns the stream buffer
       stream_avail = (i == 0) ? stream_count : '0;
@@ -260,7 +273,7 @@ module qae_hash_rob
           end
         end
         room = room - take - stream_take;
-        if (done_q[slot] && RobPosW'(take) == avail
+        if (old_done[i] && RobPosW'(take) == avail
             && (StreamW + 1)'(stream_take) == stream_avail) begin
           rel_retire = rel_retire + 3'd1;
         end else begin
@@ -273,15 +286,36 @@ module qae_hash_rob
     release_any = rel_take_valid != '0;
   end
 
-  // Result RAMs, read for the four oldest slots every cycle
+  // ---------------------------------------------------------------------------
+  // Result RAMs
+  // ---------------------------------------------------------------------------
+
+  // Every RAM is read at the row of its bank's old slot whenever a release can
+  // happen, so the read enable does not wait for the release decision
+  logic read_any;
   logic [NumRams-1:0][ResBits-1:0] rdata;
 
+  assign read_any = out_space_i && (occupied != '0);
+
   for (genvar r = 0; r < NumRams; r++) begin : g_ram
-    logic [RobRowW-1:0] raddr;
+    localparam int unsigned Bank = r / RobCols;
+    localparam int unsigned Part = (r % RobCols) % GroupRes;
+
+    logic       [WalkLanes-1:0] pick;
+    logic                       we;
+    logic       [  RobRowW-1:0] waddr;
+    build_res_t                 wdata;
+
+    // The grant gives a RAM to one lane at most
     always_comb begin
-      raddr = '0;
-      for (int unsigned i = 0; i < 4; i++) begin
-        if (rel_slot[i][1:0] == 2'(r / RobCols)) raddr = rel_slot[i][SlotW-1:2];
+      we = 1'b0;
+      waddr = '0;
+      wdata = '0;
+      for (int unsigned l = 0; l < WalkLanes; l++) begin
+        pick[l] = gnt[l] && lane_rams[l][r];
+        we |= pick[l];
+        waddr |= pick[l] ? group_i[l].slot[SlotW-1:BankW] : '0;
+        wdata |= pick[l] ? lane_res[l][Part] : '0;
       end
     end
 
@@ -290,23 +324,56 @@ module qae_hash_rob
         .Depth(RobRows)
     ) u_ram (
         .clk_i  (clk_i),
-        .re_i   (release_any),
-        .raddr_i(raddr),
+        .re_i   (read_any),
+        .raddr_i(bank_row[Bank]),
         .rdata_o(rdata[r]),
-        .we_i   (we[r]),
-        .waddr_i(waddr[r]),
-        .wdata_i(wdata[r])
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata)
     );
+
+    `QAE_ASSERT_ONEHOT0(OneLanePerRam, pick)
   end
 
+  // ---------------------------------------------------------------------------
+  // Stream buffer
+  // ---------------------------------------------------------------------------
+
+  // Four banks written at consecutive positions, so a group of four lands in
+  // four banks, and only one lane may write the stream in a cycle
+  logic [         2:0]              stream_added;
   logic [GroupRes-1:0][ResBits-1:0] stream_rdata;
 
+  always_comb begin
+    stream_added = '0;
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      stream_added |= gnt_stream[l] ? group_i[l].count : '0;
+    end
+  end
+
+  // A bank below the pointer's own bank is one row further on
+  logic [GroupRes-1:0] wr_before;
+  logic [GroupRes-1:0] rd_before;
+
+  assign wr_before = (GroupRes'(1) << stream_wr_q[1:0]) - GroupRes'(1);
+  assign rd_before = (GroupRes'(1) << stream_rd_q[1:0]) - GroupRes'(1);
+
   for (genvar b = 0; b < GroupRes; b++) begin : g_stream
-    logic [$clog2(StreamRows)-1:0] raddr;
+    logic       [           1:0] offset;
+    logic                        we;
+    logic       [StreamRowW-1:0] waddr;
+    build_res_t                  wdata;
+    logic       [StreamRowW-1:0] raddr;
+
+    assign offset = 2'(b) - stream_wr_q[1:0];
+    assign we = 3'(offset) < stream_added;
+    assign waddr = stream_wr_q[StreamW-1:2] + StreamRowW'(wr_before[b]);
+    assign raddr = stream_rd_q[StreamW-1:2] + StreamRowW'(rd_before[b]);
+
     always_comb begin
-      raddr = '0;
-      for (int unsigned o = 0; o < 4; o++) begin
-        if (rel_stream[o] && rel_spos[o][1:0] == 2'(b)) raddr = rel_spos[o][StreamW-1:2];
+      wdata = '0;
+      for (int unsigned l = 0; l < WalkLanes; l++) begin
+        wdata |= gnt_stream[l] ? lane_res[l][b] : '0;
       end
     end
 
@@ -315,18 +382,63 @@ module qae_hash_rob
         .Depth(StreamRows)
     ) u_ram (
         .clk_i  (clk_i),
-        .re_i   (release_any),
+        .re_i   (read_any),
         .raddr_i(raddr),
         .rdata_o(stream_rdata[b]),
-        .we_i   (stream_we[b]),
-        .waddr_i(stream_waddr[b]),
-        .wdata_i(stream_wdata[b])
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata)
     );
   end
 
   // ---------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------
+
+  logic [RobSlots-1:0][RobPosW-1:0] written_d;
+  logic [RobSlots-1:0]              done_d;
+  logic [RobSlots-1:0]              synth_d;
+
+  always_comb begin
+    written_d = written_q;
+    done_d = done_q;
+    synth_d = synth_q;
+
+    // Groups landing. A group starts where its slot's last group ended, so
+    // the new count is a plain write and needs no read of the slot.
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      logic [SlotW-1:0] slot;
+      slot = group_i[l].slot;
+      if (gnt[l] && !group_i[l].stream) begin
+        written_d[slot] = lane_end[l];
+      end
+      if (gnt[l] && group_i[l].done) done_d[slot] = 1'b1;
+      if (gnt[l] && group_i[l].synth) synth_d[slot] = 1'b1;
+    end
+
+    // Allocation at the tail
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      logic [SlotW-1:0] slot;
+      slot = tail_q[SlotW-1:0] + SlotW'(i);
+      if (alloc_valid_i[i]) begin
+        written_d[slot] = RobPosW'(alloc_synth_i[i]);
+        done_d[slot] = alloc_done_i[i];
+        synth_d[slot] = alloc_synth_i[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      done_q <= '0;
+      synth_q <= '0;
+    end else if (!flush_i) begin
+      written_q <= written_d;
+      done_q <= done_d;
+      synth_q <= synth_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,11 +447,6 @@ module qae_hash_rob
       head_rel_q <= '0;
       stream_wr_q <= '0;
       stream_rd_q <= '0;
-      for (int unsigned s = 0; s < RobSlots; s++) begin
-        written_q[s] <= '0;
-        done_q[s]    <= 1'b0;
-        synth_q[s]    <= 1'b0;
-      end
     end else if (flush_i) begin
       head_q <= '0;
       tail_q <= '0;
@@ -349,31 +456,7 @@ module qae_hash_rob
     end else begin
       stream_wr_q <= stream_wr_q + (StreamW + 1)'(stream_added);
       stream_rd_q <= stream_rd_q + (StreamW + 1)'(stream_taken);
-
-      // Allocation at the tail
-      for (int unsigned i = 0; i < Lanes; i++) begin
-        if (alloc_valid_i[i]) begin
-          logic [SlotW-1:0] slot;
-          slot = tail_q[SlotW-1:0] + SlotW'(i);
-          written_q[slot] <= RobPosW'(alloc_synth_i[i]);
-          done_q[slot]    <= alloc_done_i[i];
-          synth_q[slot]   <= alloc_synth_i[i];
-        end
-      end
       tail_q <= tail_q + (SlotW + 1)'($countones(alloc_valid_i));
-
-      // Groups landing
-      for (int unsigned l = 0; l < WalkLanes; l++) begin
-        // A group starts where its slot's last group ended, so the new count
-        // is a plain write and needs no read of the slot
-        if (gnt[l] && !group_i[l].stream) begin
-          written_q[group_i[l].slot] <= group_i[l].pos + RobPosW'(group_i[l].count);
-        end
-        if (gnt[l]) begin
-          if (group_i[l].done) done_q[group_i[l].slot] <= 1'b1;
-          if (group_i[l].synth) synth_q[group_i[l].slot] <= 1'b1;
-        end
-      end
 
       // Release. Only the head slot can be partly released, because release
       // moves to the next slot only when every slot before it retires in
@@ -397,22 +480,19 @@ module qae_hash_rob
     logic                  row_we;
     logic    [RobRowW-1:0] row_waddr;
     row_id_t               row_wdata;
-    logic    [RobRowW-1:0] row_raddr;
 
     always_comb begin
       row_we = 1'b0;
       row_waddr = '0;
       row_wdata = '0;
-      row_raddr = '0;
       for (int unsigned i = 0; i < Lanes; i++) begin
         logic [SlotW-1:0] slot;
         slot = tail_q[SlotW-1:0] + SlotW'(i);
-        if (alloc_valid_i[i] && slot[1:0] == 2'(k)) begin
+        if (alloc_valid_i[i] && slot[BankW-1:0] == BankW'(k)) begin
           row_we = 1'b1;
-          row_waddr = slot[SlotW-1:2];
+          row_waddr = slot[SlotW-1:BankW];
           row_wdata = alloc_row_i[i];
         end
-        if (rel_slot[i][1:0] == 2'(k)) row_raddr = rel_slot[i][SlotW-1:2];
       end
     end
 
@@ -421,8 +501,8 @@ module qae_hash_rob
         .Depth(RobRows)
     ) u_ram (
         .clk_i  (clk_i),
-        .re_i   (release_any),
-        .raddr_i(row_raddr),
+        .re_i   (read_any),
+        .raddr_i(bank_row[k]),
         .rdata_o(probe_row[k]),
         .we_i   (row_we),
         .waddr_i(row_waddr),
@@ -436,7 +516,7 @@ module qae_hash_rob
 
   logic                    r1_valid_q;
   logic [3:0]              r1_lane_q;
-  logic [3:0][        1:0] r1_bank_q;
+  logic [3:0][  BankW-1:0] r1_bank_q;
   logic [3:0][RobColW-1:0] r1_col_q;
   logic [3:0]              r1_synth_q;
   logic [3:0]              r1_stream_q;
@@ -455,16 +535,18 @@ module qae_hash_rob
   always_ff @(posedge clk_i) begin
     r1_lane_q <= rel_take_valid;
     for (int unsigned o = 0; o < 4; o++) begin
-      logic [SlotW-1:0] slot;
-      slot = rel_slot[rel_src[o]];
-      r1_bank_q[o] <= slot[1:0];
+      logic [BankW+RobColW-1:0] slot;
+      slot = rel_slot[rel_src[o]][BankW+RobColW-1:0];
+      r1_bank_q[o] <= slot[BankW-1:0];
       r1_col_q[o] <= RobColW'(rel_pos[o]) + slot[4:2];
-      r1_synth_q[o] <= synth_q[slot];
+      r1_synth_q[o] <= old_synth[rel_src[o]];
       r1_stream_q[o] <= rel_stream[o];
       r1_sbank_q[o] <= rel_spos[o][1:0];
     end
   end
 
+  // Every output lane may take any result RAM, because the four results of a
+  // beat can come from four slots at any columns
   always_comb begin
     beat_o = '0;
     beat_o.valid = r1_lane_q;
@@ -496,14 +578,16 @@ module qae_hash_rob
   `QAE_ASSERT(AtMostFour, $countones(rel_take_valid) <= 4)
   `QAE_ASSERT(RetireInOrder, 32'(rel_retire) <= 32'(occupied))
   `QAE_ASSERT(HeadNeverPassesTail, occupied <= (SlotW + 1)'(RobSlots))
+  `QAE_ASSERT_ONEHOT0(OneStreamLane, gnt_stream)
   for (genvar l = 0; l < WalkLanes; l++) begin : g_group_checks
+    logic [SlotW-1:0] slot;
+    assign slot = group_i[l].slot;
+
     // Groups of a slot land in ring order and never overfill its columns
-    `QAE_ASSERT(GroupToLiveSlot,
-                gnt[l] |-> ({1'b0, SlotW'(group_i[l].slot - head_q[SlotW-1:0])} < occupied))
+    `QAE_ASSERT(GroupToLiveSlot, gnt[l] |-> ({1'b0, SlotW'(slot - head_q[SlotW-1:0])} < occupied))
     `QAE_ASSERT(GroupInOrder,
-                (gnt[l] && !group_i[l].stream) |-> (group_i[l].pos == written_q[group_i[l].slot]))
-    `QAE_ASSERT(StreamOnlyForHead,
-                (gnt[l] && group_i[l].stream) |-> (group_i[l].slot == head_q[SlotW-1:0]))
+                (gnt[l] && !group_i[l].stream) |-> (group_i[l].pos == written_q[slot]))
+    `QAE_ASSERT(StreamOnlyForHead, (gnt[l] && group_i[l].stream) |-> (slot == head_q[SlotW-1:0]))
     `QAE_ASSERT(StreamWithinDepth,
                 (gnt[l] && group_i[l].stream) |->
                 ((StreamW + 1)'(stream_count) + (StreamW + 1)'(group_i[l].count)
@@ -511,9 +595,13 @@ module qae_hash_rob
     `QAE_ASSERT(GroupWithinShare,
                 (gnt[l] && !group_i[l].stream) |->
                 ((group_i[l].pos + RobPosW'(group_i[l].count)
-                  - ((group_i[l].slot == head_q[SlotW-1:0]) ? head_rel_q : '0))
+                  - ((slot == head_q[SlotW-1:0]) ? head_rel_q : '0))
                  <= RobPosW'(RobCols)))
-    `QAE_ASSERT(NoGroupAfterDone, gnt[l] |-> !done_q[group_i[l].slot])
+    `QAE_ASSERT(NoGroupAfterDone, gnt[l] |-> !done_q[slot])
+    // A slot's walk runs in one lane, so two groups never meet on one slot
+    for (genvar m = l + 1; m < WalkLanes; m++) begin : g_pair
+      `QAE_ASSERT(OneGroupPerSlot, !(gnt[l] && gnt[m] && group_i[m].slot == slot))
+    end
   end
   `QAE_COVER(FourResults, release_any && rel_take_valid == 4'b1111)
   `QAE_COVER(FourRetired, rel_retire == 3'd4)
