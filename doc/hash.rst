@@ -385,21 +385,79 @@ Probes for other keys never touch a long stripe chain.
      - (probe, null, 0), without a walk
 
 The buffer has RobSlots = 256 slots. Each slot has RobCols = 8 result columns
-used as a ring, in 32 small RAMs (four slot banks by eight columns), with the
-column rotated by slot group so that neighbouring slots write different RAMs.
-A walk writes results only into free columns of its own slot. Release takes up
-to four results per cycle from the four oldest slots, in order, and passes a
-slot only when its walk has finished and every result has left. A probe with
-more than eight results therefore holds its walk until its slot is the oldest
-and then streams.
+used as a ring. A walk writes results only into free columns of its own slot.
+Release takes up to four results per cycle from the four oldest slots, in
+order, and passes a slot only when its walk has finished and every result has
+left. A probe with more than eight results therefore holds its walk until its
+slot is the oldest and then streams.
 
-The oldest slot also owns a stream buffer of StreamDepth = 32 results in four
-small RAMs, written at consecutive positions so that a group of four lands in
-four different RAMs. Groups marked for the stream go there instead of the
-slot's columns, and release takes the oldest slot's column results first and
-then its stream results, up to four per cycle in all. The order of results
-within one probe is free, so mixing the two is allowed. The slot is passed
-only when both are empty and its walk has finished.
+The oldest slot also owns a stream buffer of StreamDepth = 32 results.
+Groups marked for the stream go there instead of the slot's columns, and
+release takes the oldest slot's column results first and then its stream
+results, up to four per cycle in all. The order of results within one probe
+is free, so mixing the two is allowed. The slot is passed only when both are
+empty and its walk has finished.
+
+Reorder buffer storage
+~~~~~~~~~~~~~~~~~~~~~~
+
+Slot s belongs to slot bank s[1:0], so the four oldest slots always lie in
+four different banks. The results sit in 32 RAMs of 64 words, one for each
+slot bank and column. Ring position p of slot s is kept in the RAM of bank
+s[1:0] and column (p + s[4:2]) mod 8, at word s[7:2]. The rotation by s[4:2]
+sends neighbouring slots of one bank to different RAMs. For example, a group
+of three results at ring position 6 of slot 13 (bank 1, s[4:2] = 3) writes
+columns 1, 2 and 3 of bank 1, all at word 3.
+
+Every RAM takes at most one write and one read per cycle. The reads cannot
+meet, because the results that one slot releases in a cycle lie in different
+columns. The writes cannot meet, because a lane's group is granted only when
+no valid group ahead of it in rotating order uses one of its RAMs, its side
+bank or the stream buffer. This holds whether or not that other group is
+granted itself, so now and then a lane waits a cycle that a greedy pick would
+have spared it, but the grant takes a few gate levels instead of a chain of
+eight decisions. Each lane turns its four
+results so that result i sits at the RAM column modulo four, and each RAM
+then takes its word from the one lane granted to it. Every RAM is read in
+every cycle in which a release can happen, at the word of its bank's old
+slot, and one cycle later each of the four output lanes picks its result from
+any of the 32 RAMs and four stream banks, since a beat can hold results of
+four slots at any columns. The word of each bank's old slot is kept in a
+register of its own, which steps on when that slot retires, so the read
+addresses come straight from flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 24 26
+
+   * - Storage
+     - Size
+     - Kind
+     - Accesses per cycle
+   * - results (row, payload)
+     - 32 RAMs of 64 x 96 bits (192 Kbit)
+     - two fakeregfile_64x64 macros per RAM
+     - one write, one read per RAM
+   * - stream buffer
+     - 4 RAMs of 8 x 96 bits (3 Kbit)
+     - flops behind the RAM wrapper
+     - one write, one read per RAM
+   * - probe row IDs
+     - 4 RAMs of 64 x 32 bits (8 Kbit)
+     - flops behind the RAM wrapper
+     - one write at allocation, one read per RAM
+   * - slot control
+     - 256 x 6 bits (results written, done, synth)
+     - flops
+     - up to 4 allocations and 8 groups, one read per bank
+
+The slot control stays in flops because the release decision needs the
+counts of the four oldest slots in the cycle it makes the decision, and
+because groups from eight lanes land in any slots. It is read at one word per
+bank. Only the head slot can be partly released, because release moves past
+a slot only when it retires, so one release count serves all 256 slots, and a
+landing group writes its slot's result count without reading it. A slot's walk
+runs in one lane, so two groups never land on one slot in the same cycle.
 
 Match bits and scan
 -------------------
@@ -499,16 +557,14 @@ in both unit testbenches. In the earlier trial the same rule brought the worst
 path of qae_hash_commit to 2,004 ps, ending at the directory write ports of
 the write sets.
 
-The other half of the timing problem is size. The window, the commit records
-and the slot state of the reorder buffer used to be flop arrays read and
+The other half of the timing problem is size. The window and the commit
+records used to be flop arrays read and
 written at several indices per cycle. An insert walk runs in the lane given by
 the low bits of its window slot, so each window slot hears from exactly one
 lane. The commit reads its rows, walk results and key records from small RAMs
 (Inserts, Sizes and why), and the flop arrays left in the window hold only
-what the window compare needs. In the reorder buffer only the head slot can
-be partly released, because release moves past a slot only when it retires,
-so one release count replaces the 256 per-slot counts, and a landing group
-writes its slot's result count without reading it.
+what the window compare needs. The storage of the reorder buffer is described
+under Reorder buffer storage.
 
 We ran the flow on the commit with its new RAMs
 (``make synth SYNTH_TOP=qae_hash_commit``, the full-size config, hierarchical

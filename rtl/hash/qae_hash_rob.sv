@@ -176,11 +176,13 @@ module qae_hash_rob
   // ---------------------------------------------------------------------------
 
   // Each slot bank holds exactly one of the four oldest slots, so the slot
-  // control is read once per bank and then put in age order.
+  // control is read once per bank and then put in age order. The row of each
+  // bank's old slot is kept in its own register, because the row derived
+  // from head_q drove every RAM read address and cost 500 ps.
   logic [RobBanks-1:0][RobRows-1:0][RobPosW-1:0] written_bank;
   logic [RobBanks-1:0][RobRows-1:0]              done_bank;
   logic [RobBanks-1:0][RobRows-1:0]              synth_bank;
-  logic [RobBanks-1:0][RobRowW-1:0]              bank_row;
+  logic [RobBanks-1:0][RobRowW-1:0]              bank_row_q;
   logic [RobBanks-1:0][RobPosW-1:0]              bank_written;
   logic [RobBanks-1:0]                           bank_done;
   logic [RobBanks-1:0]                           bank_synth;
@@ -197,10 +199,9 @@ module qae_hash_rob
       end
     end
     for (int unsigned b = 0; b < RobBanks; b++) begin
-      bank_row[b] = head_q[SlotW-1:BankW] + RobRowW'(BankW'(b) < head_q[BankW-1:0]);
-      bank_written[b] = written_bank[b][bank_row[b]];
-      bank_done[b] = done_bank[b][bank_row[b]];
-      bank_synth[b] = synth_bank[b][bank_row[b]];
+      bank_written[b] = written_bank[b][bank_row_q[b]];
+      bank_done[b] = done_bank[b][bank_row_q[b]];
+      bank_synth[b] = synth_bank[b][bank_row_q[b]];
     end
     for (int unsigned i = 0; i < RobBanks; i++) begin
       logic [BankW-1:0] bank;
@@ -211,7 +212,10 @@ module qae_hash_rob
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The slots of the decision, kept for the proof harness
   logic [3:0][  SlotW-1:0] rel_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [3:0]              rel_take_valid;
   logic [3:0][        1:0] rel_src;  // which of the four oldest slots
   logic [3:0][RobPosW-1:0] rel_pos;
@@ -325,7 +329,7 @@ module qae_hash_rob
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (read_any),
-        .raddr_i(bank_row[Bank]),
+        .raddr_i(bank_row_q[Bank]),
         .rdata_o(rdata[r]),
         .we_i   (we),
         .waddr_i(waddr),
@@ -443,12 +447,14 @@ module qae_hash_rob
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
+      bank_row_q <= '0;
       tail_q <= '0;
       head_rel_q <= '0;
       stream_wr_q <= '0;
       stream_rd_q <= '0;
     end else if (flush_i) begin
       head_q <= '0;
+      bank_row_q <= '0;
       tail_q <= '0;
       head_rel_q <= '0;
       stream_wr_q <= '0;
@@ -469,6 +475,11 @@ module qae_hash_rob
         default: head_rel_q <= '0;
       endcase
       head_q <= head_q + (SlotW + 1)'(rel_retire);
+      for (int unsigned b = 0; b < RobBanks; b++) begin
+        logic [BankW-1:0] age;
+        age = BankW'(b) - head_q[BankW-1:0];
+        if (3'(age) < rel_retire) bank_row_q[b] <= bank_row_q[b] + 1'b1;
+      end
     end
   end
 
@@ -502,7 +513,7 @@ module qae_hash_rob
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (read_any),
-        .raddr_i(bank_row[k]),
+        .raddr_i(bank_row_q[k]),
         .rdata_o(probe_row[k]),
         .we_i   (row_we),
         .waddr_i(row_waddr),
@@ -514,13 +525,17 @@ module qae_hash_rob
   // Beat assembly one cycle after the decision
   // ---------------------------------------------------------------------------
 
-  logic                    r1_valid_q;
-  logic [3:0]              r1_lane_q;
-  logic [3:0][  BankW-1:0] r1_bank_q;
-  logic [3:0][RobColW-1:0] r1_col_q;
-  logic [3:0]              r1_synth_q;
-  logic [3:0]              r1_stream_q;
-  logic [3:0][        1:0] r1_sbank_q;
+  // The decision ends late in its cycle, so only its raw outcome is
+  // registered, and the RAM and column of each output lane are worked out
+  // after the register.
+  logic                                  r1_valid_q;
+  logic [              3:0]              r1_lane_q;
+  logic [BankW+RobColW-1:0]              r1_head_q;
+  logic [              3:0][        1:0] r1_src_q;
+  logic [              3:0][RobColW-1:0] r1_pos_q;
+  logic [              3:0]              r1_old_synth_q;
+  logic [              3:0]              r1_stream_q;
+  logic [              3:0][        1:0] r1_sbank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -534,12 +549,11 @@ module qae_hash_rob
 
   always_ff @(posedge clk_i) begin
     r1_lane_q <= rel_take_valid;
+    r1_head_q <= head_q[BankW+RobColW-1:0];
+    r1_old_synth_q <= old_synth;
     for (int unsigned o = 0; o < 4; o++) begin
-      logic [BankW+RobColW-1:0] slot;
-      slot = rel_slot[rel_src[o]][BankW+RobColW-1:0];
-      r1_bank_q[o] <= slot[BankW-1:0];
-      r1_col_q[o] <= RobColW'(rel_pos[o]) + slot[4:2];
-      r1_synth_q[o] <= old_synth[rel_src[o]];
+      r1_src_q[o] <= rel_src[o];
+      r1_pos_q[o] <= RobColW'(rel_pos[o]);
       r1_stream_q[o] <= rel_stream[o];
       r1_sbank_q[o] <= rel_spos[o][1:0];
     end
@@ -551,11 +565,17 @@ module qae_hash_rob
     beat_o = '0;
     beat_o.valid = r1_lane_q;
     for (int unsigned o = 0; o < 4; o++) begin
-      build_res_t res;
+      logic       [BankW+RobColW-1:0] slot;
+      logic       [        BankW-1:0] bank;
+      logic       [      RobColW-1:0] col;
+      build_res_t                     res;
+      slot = r1_head_q + (BankW + RobColW)'(r1_src_q[o]);
+      bank = slot[BankW-1:0];
+      col = r1_pos_q[o] + slot[BankW+RobColW-1:BankW];
       res = r1_stream_q[o] ? build_res_t'(stream_rdata[r1_sbank_q[o]])
-                           : build_res_t'(rdata[{r1_bank_q[o], r1_col_q[o]}]);
-      beat_o.res[o].probe_row = probe_row[r1_bank_q[o]];
-      if (r1_synth_q[o]) begin
+                           : build_res_t'(rdata[{bank, col}]);
+      beat_o.res[o].probe_row = probe_row[bank];
+      if (r1_old_synth_q[r1_src_q[o]]) begin
         beat_o.res[o].build_row = NullRowId;
         beat_o.res[o].payload   = '0;
       end else begin
@@ -578,6 +598,10 @@ module qae_hash_rob
   `QAE_ASSERT(AtMostFour, $countones(rel_take_valid) <= 4)
   `QAE_ASSERT(RetireInOrder, 32'(rel_retire) <= 32'(occupied))
   `QAE_ASSERT(HeadNeverPassesTail, occupied <= (SlotW + 1)'(RobSlots))
+  for (genvar b = 0; b < RobBanks; b++) begin : g_bank_checks
+    `QAE_ASSERT(BankRowFollowsHead,
+                bank_row_q[b] == RobRowW'((head_q[SlotW-1:0] + SlotW'(RobBanks - 1 - b)) >> BankW))
+  end
   `QAE_ASSERT_ONEHOT0(OneStreamLane, gnt_stream)
   for (genvar l = 0; l < WalkLanes; l++) begin : g_group_checks
     logic [SlotW-1:0] slot;
