@@ -582,9 +582,19 @@ the null-key results), which inside qae_hash feed registers one level away.
 That run predates the pair rule of the allocator, which takes the first
 allocation out of the second row's path.
 
-A run of ``make synth SYNTH_TOP=qae_hash`` on the same RTL was stopped after 38
-minutes, still in the generic passes before mapping, to free the machine for
-test builds, so the whole unit still has no timing figure.
+The reorder buffer was also run on its own (``qae_hash_rob`` in the unit
+results of the Timing note). Its group grant first picked lanes greedily in
+rotating order, a chain of eight decisions that missed the clock by more than
+a nanosecond. The grant now lets a lane yield to every valid lane ahead of it
+that shares a RAM, a side bank or the stream (Reorder buffer storage). The
+release decision was then the worst path between registers, and about half of
+it was the add that derived each bank's row from head_q and drove every RAM
+read address. We therefore keep the rows in registers and register only the
+raw outcome of the decision, and work out the RAM and column of each output
+lane in the next cycle. After that every path between registers of the
+buffer meets the clock. The paths that still fail start at group_i, which a
+unit run times from 834 ps into the cycle, while inside qae_hash it comes
+from the output register of a lane's group FIFO.
 
 Phases, flush and clear
 -----------------------

@@ -149,6 +149,17 @@ paths that end at an output port.
      - 1,243.8
      - ``start_i`` to ``sort_ready_o``, 4 cells
      - ``make synth SYNTH_TOP=qae_out``
+   * - ``qae_hash_rob``
+     - -1,183.2
+     - -231.9
+     - -44.7
+     - ``group_i`` to ``side_row_o``, through the group grant. Every failing
+       path starts at ``group_i``, which inside qae_hash comes from the
+       output register of a lane's group FIFO rather than 834 ps into the
+       cycle. The worst path between two registers has +145.8 ps
+       (``bank_row_q`` through the release decision to ``bank_row_q``).
+     - ``make synth-one SYNTH_TOP=qae_hash_rob SYNTH_FLIST=rtl/hash/rob_unit.f
+       SYNTH_ABC_FAST=qae_hash_rob``
 
 Before the lane change below, qae_pagedec missed the clock by 230.2 ps at
 343 endpoints, all in the lanes. Every failing path started at ``old_q`` of
@@ -288,8 +299,10 @@ their runs did not finish:
 * qae_hash. Its mapping finished for the first time after the table dump
   was removed (1 hour 56 minutes, 4.0 GB): 1,934,041 cells, 203,598 um2 of
   standard cells, 105,248 flops (38,441 um2) and 320 macros (389,369 um2).
-  The reorder buffer alone is 745,985 cells and the insert path 219,888.
-  The timing step had not ended when the run was stopped.
+  The reorder buffer alone was 745,985 cells and the insert path 219,888.
+  The timing step had not ended when the run was stopped. A second run of
+  the same reorder buffer stopped when ABC was killed at 4 GB while mapping
+  it. The reorder buffer has since been reworked (see below).
 * qae_spill. The beat queue of the encoder is now a RAM behind the wrapper,
   so the flow takes the unit, but the run had not finished when it was
   stopped.
@@ -333,8 +346,12 @@ about four fifths of it. The reasons are in the RTL:
      - The bitonic network of 16 records, with 80 pairs of 32-, 64- and
        65-bit comparators and eleven 4,119-bit stage multiplexers.
    * - ``qae_hash_rob``
-     - The reorder-buffer slot state, read and written at several indices
-       per cycle (32 multiplexers of 3,072 bits and 42 of 1,024 bits).
+     - Before the rework, the indexed writes of the result RAM ports and of
+       the slot state (32 multiplexers of 3,072 bits and 42 of 1,024 bits).
+       Now the write port of every result RAM picks among eight lanes and
+       the four beat lanes each read any of the 32 RAMs. The four probe-row
+       RAMs of 2 Kbit stay flops behind the wrapper (54,248 of the 216,105
+       standard cells of the unit alone).
    * - ``qae_hash_ins``
      - The 64-entry insert window in flops (about 29 Kbit) and its compare
        network of 129 comparators of 128 bits.
