@@ -881,6 +881,11 @@ module tb_part;
             999
         ) == 0));
         repeat ($urandom_range(200)) @(posedge clk);
+        // End on a falling edge, where the drivers are waiting for the next
+        // rising one. At a rising edge a killed driver may already have
+        // assigned in_valid or cmd_valid in this time step, and a second
+        // nonblocking assignment in the same step is not reliable.
+        @(negedge clk);
       end
     join_any
     disable fork;
