@@ -290,9 +290,11 @@ their runs did not finish:
   standard cells, 105,248 flops (38,441 um2) and 320 macros (389,369 um2).
   The reorder buffer alone is 745,985 cells and the insert path 219,888.
   The timing step had not ended when the run was stopped.
-* qae_spill. The beat queue of the encoder is now a RAM behind the wrapper,
-  so the flow takes the unit, but the run had not finished when it was
-  stopped.
+* qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``,
+  before the packer held tails) was killed by the kernel after 69 minutes
+  and 3.6 GB, while ABC mapped the third of its four decode lanes, so the
+  unit has never been timed whole. Its encoder modules were timed alone
+  (see below).
 * qae_merge. With only keys in the node windows it now maps, to 1,462,505
   cells and 128,711 flops, of which about a million cells are window shift
   multiplexers. Its timing step ran out of memory at 6.6 GB beside other
@@ -301,6 +303,76 @@ their runs did not finish:
 
 The glue of qae_sort is timed, but its paths to and from qae_rungen and
 qae_merge end at black boxes and are not.
+
+qae_spill by module
+-------------------
+
+Because the whole unit did not finish, we synthesized the encoder modules
+of qae_spill alone, each from the unit's file list and mapped without ABC's
+choices, for example:
+
+.. code-block:: text
+
+   make synth SYNTH_TOP=qae_spill_pack SYNTH_FLIST=rtl/spill/spill_unit.f \
+        SYNTH_ABC_FAST=qae_spill_pack FLOW_HOME=<flow>
+
+qae_spill_cost was built at its default width of 64 bits, the widest of its
+four instances. The cell count includes the macros, and the area is the
+standard-cell area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 11 11 9 12 12 29
+
+   * - Module
+     - Cells
+     - Area (µm²)
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Worst path
+   * - ``qae_spill_code``
+     - 138,481
+     - 14,953.8
+     - 8,004
+     - none
+     - 856.6 (1,556.9 at a flop)
+     - ``stall_i`` to ``beat_ready_o``, 6 cells. Between flops,
+       ``s2_tag_q`` to ``s3_code_q`` with 1,596.2 ps, 35 cells.
+   * - ``qae_spill_cost``
+     - 38,719
+     - 4,656.9
+     - 2,935
+     - none
+     - 1,394.2
+     - ``value_i`` to ``a_mapped_q``, 14 cells. Between flops, ``c_or_q``
+       to ``d_cand_q`` with 1,465.8 ps, 43 cells.
+   * - ``qae_spill_pack`` with held tails
+     - 592,138
+     - 56,069.8
+     - 14,296
+     - 7 ``fakeregfile_64x64`` (1,605.3 µm²)
+     - 85.3
+     - ``u_info_fifo/out_data_o`` (partition of the next group) through
+       its tail length, the gather plan and the pop of the group to
+       ``u_info_fifo/buffer_q``, 77 cells
+   * - ``qae_spill_pack`` before held tails
+     - 567,825
+     - 54,882.7
+     - 13,097
+     - none
+     - 435.0
+     - ``g2_valid_q`` through the gather plan to ``u_info_fifo/buffer_q``,
+       66 cells
+
+No module has a failing path. The packer is the closest, because its
+gather plan of six sources is one chain of compares and adds from the
+claimed words and the next group's tail length to the pop of the group
+info FIFO. Its 85.3 ps are measured before placement, so it is the first
+place to look if the unit fails after layout. The decoder modules
+(``qae_spill_dec``, ``qae_spill_fetch``, ``qae_spill_parse``) were not run
+alone. Their lanes are those of the page decoder, which met the clock
+alone with 991.3 ps (see above).
 
 Where the cells are
 -------------------
