@@ -268,10 +268,9 @@ AWREADY, WREADY and BVALID. The spill encoder is either a testbench model
 ``TB_PART_SPILL_RTL`` defined, the real ``qae_spill_enc`` (file list
 ``tb_part_spill.f``). The model codes every block bit-packed at the depth of
 its values, which is a legal coding but not the encoder's option choice, and
-it can stall its input and vary the words per packer beat. The tests listed
-in ``tests.txt`` use the model. Every test below was also run against
-``qae_spill_enc`` and passed, and tests on ``tb_part_spill.f`` belong in the
-list once qae_spill and qae_part sit on the same branch.
+it can stall its input and vary the words per packer beat. Most tests use
+the model. ``part_random_spill`` and ``perf_part_scatter_spill`` run
+``part_random`` and ``perf_part_scatter`` on ``tb_part_spill.f``.
 
 The testbench computes the partition of every record from its hash, the
 expected region bases from the bound above, and, after the flush, reads every
