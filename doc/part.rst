@@ -272,6 +272,12 @@ it can stall its input and vary the words per packer beat. Most tests use
 the model. ``part_random_spill`` and ``perf_part_scatter_spill`` run
 ``part_random`` and ``perf_part_scatter`` on ``tb_part_spill.f``.
 
+``part_flush`` and ``part_reset`` stop the scatter on a falling clock edge,
+where no driver of the testbench runs. At a rising edge a driver that is
+about to be killed may already have assigned ``in_valid`` or ``cmd_valid``,
+and a second nonblocking assignment to the same signal in that time step is
+not reliable in Verilator.
+
 The testbench computes the partition of every record from its hash, the
 expected region bases from the bound above, and, after the flush, reads every
 region back from memory and decodes it by the block coding rules of the

@@ -2,10 +2,9 @@
 // Each field writes its dense words into its own queue. The serializer walks
 // a group in stream order (held tail, header, then the four blocks) and moves
 // up to Gather words of it per cycle into the output queue, which hands out
-// full beats of eight words that never mix partitions. The words of a group
-// past its last full beat are held per partition in the tail RAM and lead the
-// partition's next group, so scattered groups leave no partial beats. Held
-// tails are written out as short beats only while nothing is coming in.
+// full beats of eight words that never mix partitions. The words past a
+// group's last full beat wait in the tail RAM for the partition's next group,
+// and they leave on their own only while nothing else is coming in.
 `include "qae_assert.svh"
 
 module qae_spill_pack
