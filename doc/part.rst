@@ -268,10 +268,15 @@ AWREADY, WREADY and BVALID. The spill encoder is either a testbench model
 ``TB_PART_SPILL_RTL`` defined, the real ``qae_spill_enc`` (file list
 ``tb_part_spill.f``). The model codes every block bit-packed at the depth of
 its values, which is a legal coding but not the encoder's option choice, and
-it can stall its input and vary the words per packer beat. The tests listed
-in ``tests.txt`` use the model. Every test below was also run against
-``qae_spill_enc`` and passed, and tests on ``tb_part_spill.f`` belong in the
-list once qae_spill and qae_part sit on the same branch.
+it can stall its input and vary the words per packer beat. Most tests use
+the model. ``part_random_spill`` and ``perf_part_scatter_spill`` run
+``part_random`` and ``perf_part_scatter`` on ``tb_part_spill.f``.
+
+``part_flush`` and ``part_reset`` stop the scatter on a falling clock edge,
+where no driver of the testbench runs. At a rising edge a driver that is
+about to be killed may already have assigned ``in_valid`` or ``cmd_valid``,
+and a second nonblocking assignment to the same signal in that time step is
+not reliable in Verilator.
 
 The testbench computes the partition of every record from its hash, the
 expected region bases from the bound above, and, after the flush, reads every
@@ -316,9 +321,12 @@ counts.
 
 The performance figure is W beats over the cycles in which WREADY was
 offered, counted while the scatter input streams. With random partitions the
-stage takes about 3.1 records per cycle, and the packer ends a beat at every
-change of partition, so a group of 16 records with 8-byte keys and payloads
-(about 37 words) leaves in five beats.
+stage takes about 3.1 records per cycle. The encoder model ends a beat at
+every group, so a group of 16 records with 8-byte keys and payloads (about
+37 words) leaves in five beats. qae_spill_enc holds the words of a group
+past its last full beat until the next group of the same partition, so its
+beats are full (0.875 packed beats per cycle against 0.957 for the model, at
+about the same record rate).
 
 .. list-table::
    :header-rows: 1
@@ -329,12 +337,12 @@ change of partition, so a group of 16 records with 8-byte keys and payloads
      - qae_spill_enc
      - Target
    * - 8-byte keys with 8-byte payloads
-     - 0.976
-     - 0.936
+     - 0.974
+     - 0.962
      - at least 0.90
    * - 8-byte keys alone
-     - 0.577
-     - 0.554
+     - 0.580
+     - 0.552
      - none, bounded by four records per cycle
 
 Driving a grace join
