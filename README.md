@@ -149,7 +149,9 @@ statements (`--output-split-cfuncs 3000`), because g++ at -Os spent more than
 780 s of CPU on one 2.6 MB function of the engine model and 34 s on its
 pieces. `tb_cmd` and `tb_qae_axi` are one build each with all their test
 groups compiled in, since their test coroutines go to -O0 and the RTL is then
-compiled once in place of four times.
+compiled once in place of four times. Their four group builds took 200 s and
+400 s of CPU in the last clean-clone run, and the single builds have not been
+timed yet.
 
 The Verilator runs, every compile job, the case generator and the test runs
 share the cores through one make jobserver with one slot per core that the
@@ -164,6 +166,22 @@ compile time and CPU time of each build, and `results.tsv` the wall and CPU
 time, cycles and build of each test, both in `build/test` (or
 `build/coverage/test` for `make coverage`). The run ends with its wall time
 and its CPU time in builds and in tests.
+
+The last clean-clone run of `.ci/run` before these changes took 26 minutes
+35 seconds on 8 cores and 10,750 s of CPU. Its test run took 1,536 s and
+9,303 s of CPU, of which 4,920 s went to builds, and the engine simulated at
+1,000 to 1,750 cycles per second. The full engine build took 121 s to
+verilate, 136.3 MB of C++ and 1,440 s of CPU. With functions split at 3,000
+statements and no counters it took 140 s, 132.8 MB and 1,238 s of CPU, and
+with the counters it is 151.4 MB of C++ (116.8 MB for the reduced engine).
+Those builds ran on a machine shared with several synthesis jobs (load
+average 30 to 40), where `perf_probe_uniform` ran at 628 cycles per CPU
+second against 1,162 in the earlier run, so CPU times from then are
+inflated and the cycle rate of the split build is not known. A clean-clone
+run of the new setup was started under the same load, and it had not ended
+when this was written, so its wall time, CPU time and test results are not
+given here. Neither is a run pinned to 2 cores (`taskset -c 0,1 .ci/run`),
+which the earlier CPU time puts at about 90 minutes.
 
 A group of tests is one bit of the `QAE_TEST_GROUPS` define, and `tests.txt`
 names the list of each test's group where a testbench has groups. Lists with
@@ -259,7 +277,7 @@ path, as the architecture notes.
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.596 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone, with an empty HOME, took 26 minutes 35 seconds on 8 cores (10,750 s of CPU), against the half-hour aim, with a light unit-test job beside it. Lint (21 builds), elab (20 builds), the CI mutant rows and `make formal` (12 proofs) were clean, and the test run (1,536 s wall, 9,303 s CPU, of which 4,920 s in builds) gave 331 passed, 1 failed and 3 known failures. The failure, `sys_abort`, was a handshake assertion of the grace routing that did not allow for a flush. It is fixed, and `sys_abort`, `sys_abort_s21`, `sys_reset`, `join_grace_boundary` and `join_grace_2x` passed on the fix. A run pinned to 2 cores has not been measured, and at this CPU time it would take about 90 minutes. The engine simulates at 1,000 to 1,750 cycles per second. A profile of `join_grace_2x` before the merge change put 28% of the simulation time in the 63 merge nodes and 16% more in qae_rungen and the rest of the sort pass, although the sort path is idle during a join, and 12% in the spill decoder. At -Os, g++ spent more than 780 s of CPU on one generated function of 2.6 MB, which -O1 compiled in 37 s and which `--output-split-cfuncs 3000` cut into pieces that compiled at -Os in 34 s. Neither option has been tried on a whole build, and no top-level test runs on the reduced build yet. Coverage is not in CI. | the RTL model is compiled into several large unit testbenches as well as the top level, every rising edge evaluates the whole model including idle units, and g++ at -Os is very slow on a few of the largest generated functions |
+| The test setup of this release (coverage counters in the test builds, the reduced build for most top-level tests and the segment cases, split functions, one build each for `tb_cmd` and `tb_qae_axi`) has not yet finished a clean-clone `.ci/run`. The run was started on 8 cores beside synthesis and layout jobs at load average 30 to 44, and after an hour it had finished only its first unit builds. So its time, whether the 73 tests on the reduced build and the three segment cases pass, and the line, branch and cover point figures of the whole suite are not known. The run before this setup took 26 minutes 35 seconds on 8 cores (10,750 s of CPU) with 331 passed, 1 failed (`sys_abort`, since fixed) and 3 known failures. A run pinned to 2 cores has not been made. The engine simulates at 1,000 to 1,750 cycles per second, and every rising edge evaluates the whole model including idle units. | machine load during the measurement |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. No unit has been routed yet. qae_grace_emit (16,128 cells after the clock tree) reached global routing with +723.9 ps setup and +14.7 ps hold slack over both corners, and its detailed routing was stopped twice, once by the kernel when the machine ran out of memory. `make gate-reset` passed on the synthesized netlist of qae_grace_emit (every control output known after reset from X in Icarus), not yet on a routed one. The reduced engine netlist has not been simulated. | detailed routing of even the smallest unit takes over an hour and 4.5 GB on two loaded cores |
 | `make coverage` has been run only over the unit tests of the library and four small units, so it is not known whether the RTL meets 90% of lines and branches, and it is not in CI. `make formal` runs in CI. The proofs of the hash reorder buffer are undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9, and that a record reaches the encoder exactly once is checked in simulation only. The merge tree has no proof yet (`doc/formal.rst`). | time, and the hash reorder buffer at 256 slots does not pass depth 4 in minutes, so `make formal-faults` also fails on its two planted faults |
 | `make mutants-ci` runs in CI for the rows of qae_filter, qae_keynorm, qae_bloom and qae_out. The rows of qae_hash, qae_pagedec, qae_cmd, qae_axi, qae_part, qae_spill and qae_merge were run with `make mutants` outside CI and killed by their unit tests, and their lines moved with this release's rework without a new run. M011 (qae_cmd) is now killed by `cmd_align_lowest`. M029 (qae_pagedec) survives and is neither killed nor proved equivalent yet, M008 (qae_cmd) has not finished a run, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only. The second draw added M041 to M046 (qae_rungen and qae_sort), which have not been run, and qae_grace_route, qae_grace_chunk, qae_cmd_grace and qae_rungen_level have no rows yet (`doc/mutants.rst`). | CI time, and the grace and run generator lines moved in this release |
