@@ -160,12 +160,35 @@ def draw(lines, count, source, name):
     return result.stdout.split()
 
 
+def draw_per_file(pool, seed):
+    """One line of every file that has one, from its control and data lines in turn.
+
+    A draw across many files leaves small files without a row, so this draw takes each
+    file on its own. Files in sorted order take control first, then data, and a file
+    without a line of its turn gives one of the other kind.
+    """
+    files = sorted({key.rsplit(":", 1)[0] for kind in pool for key in pool[kind]})
+    picks = []
+    for index, path in enumerate(files):
+        for kind in ((True, False) if index % 2 == 0 else (False, True)):
+            lines = [key for key in pool[kind] if key.rsplit(":", 1)[0] == path]
+            if lines:
+                source = os.path.join(WORK, "random_source_file.bin")
+                random_source(f"{seed}:{path}", source)
+                name = os.path.basename(path).replace(".", "_")
+                picks += [(key, kind) for key in draw(lines, 1, source, name)]
+                break
+    return picks
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30, help="rows to add, half in control logic")
     parser.add_argument("--units", help="comma-separated units to draw from (default: all)")
     parser.add_argument("--files", help="comma-separated RTL files to keep within the units")
     parser.add_argument("--seed", help="seed text (default: derived from the table size)")
+    parser.add_argument("--per-file", action="store_true",
+                        help="one row from every selected file, control and data in turn")
     args = parser.parse_args()
 
     existing = []
@@ -198,12 +221,15 @@ def main():
                 pool[is_control].append(key)
                 text_of[key] = (unit, text)
 
-    control_count = args.count // 2
-    data_count = args.count - control_count
-    picks = [(key, True) for key in draw(pool[True], control_count, source, "control")]
-    picks += [(key, False) for key in draw(pool[False], data_count, source, "data")]
-    if len(picks) < args.count:
-        print(f"draw_mutants: only {len(picks)} lines available for {args.count} rows")
+    if args.per_file:
+        picks = draw_per_file(pool, seed)
+    else:
+        control_count = args.count // 2
+        data_count = args.count - control_count
+        picks = [(key, True) for key in draw(pool[True], control_count, source, "control")]
+        picks += [(key, False) for key in draw(pool[False], data_count, source, "data")]
+        if len(picks) < args.count:
+            print(f"draw_mutants: only {len(picks)} lines available for {args.count} rows")
 
     # Operator choice follows the same seed
     rows = []
