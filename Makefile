@@ -60,18 +60,21 @@ formal-long:
 formal-faults:
 	$(PYTHON) scripts/formal.py --faults --jobs 2
 
+# Mutant rows against their catching tests. The runner shares the job slots of
+# make -jN between its copies, or takes one slot per core.
 mutants:
-	$(PYTHON) scripts/run_mutants.py --jobs 4 $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	+$(PYTHON) scripts/run_mutants.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # Every unit test of each row's unit, to find the catching tests
 mutants-all:
-	$(PYTHON) scripts/run_mutants.py --all-tests --jobs 4 $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	+$(PYTHON) scripts/run_mutants.py --all-tests --stop-at-kill \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
-# eqy proofs of the rows marked equivalent
-MUTANT_PROOF_UNITS ?= filter,pagedec
+# eqy proofs of the rows that have one in dv/mutants
+MUTANT_PROOF_UNITS ?= filter,pagedec,cmd
 
 mutants-prove:
-	$(PYTHON) scripts/run_mutants.py --prove --jobs 2 --units $(MUTANT_PROOF_UNITS)
+	+$(PYTHON) scripts/run_mutants.py --prove --units $(MUTANT_PROOF_UNITS)
 
 # Layout flow, outside CI. SYNTH_TOP may name one unit (qae_cmd, qae_hash and
 # so on), which is synthesized and timed alone in build/synth/<unit>. A unit
@@ -194,11 +197,12 @@ gate-reset:
 clean:
 	rm -rf build
 
-# Rows of the units whose rows are all killed by a unit test or settled, each
-# against its catching test, within about three minutes on eight cores. The
-# other units stay out for the reasons given in the Mutants document.
-MUTANT_CI_UNITS ?= filter,keynorm,bloom,out
-
-.PHONY: mutants-ci
+# Every row whose catching test is a unit test, and the waived and proved rows
+# from the table. The rows caught only by a top-level test need the engine
+# testbench and run under mutants-top.
+.PHONY: mutants-ci mutants-top
 mutants-ci:
-	$(PYTHON) scripts/run_mutants.py --units $(MUTANT_CI_UNITS) --unit-only --jobs 4 --test-jobs 2
+	+$(PYTHON) scripts/run_mutants.py --scope unit
+
+mutants-top: cases
+	+$(PYTHON) scripts/run_mutants.py --scope top

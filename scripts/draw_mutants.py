@@ -10,7 +10,8 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
-COLUMNS = ["id", "unit", "file", "line", "old text", "new text", "catching test", "status"]
+COLUMNS = ["id", "unit", "file", "line", "old text", "new text", "catching test", "status",
+           "anchor"]
 WORK = "build/mutants/draw"
 NOT_UNITS = ("lib", "pkg", "include")
 
@@ -137,6 +138,16 @@ def candidates(unit):
     return found
 
 
+def anchor_of(path, number, text):
+    """A line near the drawn line that tells apart the copies of its text, for the
+    runner (see anchor_of in run_mutants.py)."""
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    import run_mutants
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    return run_mutants.anchor_of(lines, number - 1, text.strip())
+
+
 def random_source(seed, path, size=1 << 20):
     """Deterministic byte stream for shuf, derived from the seed text."""
     with open(path, "wb") as handle:
@@ -242,7 +253,7 @@ def main():
         name, new = usable[digest[0] % len(usable)]
         kind = "control" if is_control else "data"
         rows.append([f"M{next_id + index:03d}", unit, path, number, text.strip(), new.strip(), "-",
-                     f"new {kind} {name}"])
+                     f"new {kind} {name}", anchor_of(path, int(number), text)])
 
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     new_table = not os.path.isfile(TABLE)

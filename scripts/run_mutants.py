@@ -10,22 +10,161 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants/mutants.tsv"
-UNITS_FILE = "dv/mutants/units.txt"
 WATCHDOGS = "dv/mutants/watchdogs.txt"
 WORK = "build/mutants"
 SKIPPED = shutil.ignore_patterns(".git", "build", "__pycache__")
-COLUMNS = ["id", "unit", "file", "line", "old text", "new text", "catching test", "status"]
+COLUMNS = ["id", "unit", "file", "line", "old text", "new text", "catching test", "status",
+           "anchor"]
+OPT_FAST = None
+# How far from its stored line a row's old text may have moved
+WINDOW = 300
+UNIT_TESTS = "dv/unit/"
+
+
+def code_of(text):
+    return text.split("//")[0].strip()
+
+
+def anchor_of(lines, index, text):
+    """A line near a line (0-based index) that tells apart the copies of its text, or
+    an empty string where the text stands only once in the file.
+
+    It is the nearest code line that no other line of the file repeats, either above
+    the line with no copy of the text in between ("above 3: ...", three lines up) or
+    else below it ("below 2: ..."). The row's line must then stand exactly that far from
+    the anchor line, which tells apart a reset branch and a clear branch that set the
+    same value.
+    """
+    codes = [code_of(line) for line in lines]
+    copies = [number for number, line in enumerate(lines) if line.strip() == text]
+    if len(copies) < 2:
+        return ""
+    low = max([number for number in copies if number < index], default=-1)
+    high = min([number for number in copies if number > index], default=len(lines))
+    for above in range(index - 1, low, -1):
+        if codes[above] and codes.count(codes[above]) == 1:
+            return f"above {index - above}: {codes[above]}"
+    for below in range(index + 1, high):
+        if codes[below] and codes.count(codes[below]) == 1:
+            return f"below {below - index}: {codes[below]}"
+    return ""
+
+
+def locate(lines, row):
+    """Line number of the row's old text near its stored line, or (None, problem).
+
+    The text must stand on exactly one line within WINDOW lines of the stored one. Where
+    the file held several copies when the row was drawn, the row's anchor line picks
+    one, and if the anchor line is gone, repeated or at another distance the row is
+    ambiguous. A row is never moved silently to a line
+    further away.
+    """
+    stored = int(row["line"])
+    hits = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old text"]]
+    near = [number for number in hits if abs(number - stored) <= WINDOW]
+    if not near:
+        where = f", only at line {', '.join(map(str, hits))}" if hits else ""
+        return None, f"gone: old text not within {WINDOW} lines of {row['file']}:{stored}{where}"
+    if row["anchor"] or len(near) > 1:
+        match = re.fullmatch(r"(above|below) (\d+): (.+)", row["anchor"])
+        anchors = [index + 1 for index, text in enumerate(lines)
+                   if match and code_of(text) == match.group(3)]
+        picked = []
+        if len(anchors) == 1:
+            distance = int(match.group(2)) * (1 if match.group(1) == "above" else -1)
+            picked = [number for number in near if number == anchors[0] + distance]
+        if not picked:
+            return None, (f"ambiguous: old text at lines {', '.join(map(str, near))} of "
+                          f"{row['file']}, and the anchor line is found {len(anchors)} times, or not at "
+                          "its distance")
+        near = picked
+    return near[0], None
+
+
+def read_lines(path):
+    with open(path) as handle:
+        return handle.read().split("\n")
+
+
+def find_line(tree, row):
+    path = os.path.join(tree, row["file"])
+    if not os.path.isfile(path):
+        return None, f"gone: {row['file']} does not exist"
+    return locate(read_lines(path), row)
+
+
+def apply(tree, row, number):
+    path = os.path.join(tree, row["file"])
+    lines = read_lines(path)
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new text"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+class Slots:
+    """Job slots shared by every copy, from the make jobserver when make runs us with
+    -j, else from a fifo of our own.
+
+    A copy holds its slots while its tests build and run. Slots are taken under one
+    lock, so two copies never hold part of what each needs and wait for each other.
+    """
+
+    def __init__(self, jobs):
+        self.lock = threading.Lock()
+        self.free_implicit = 0
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and os.path.exists(match.group(1)):
+            self.path = match.group(1)
+            self.handle = os.open(self.path, os.O_RDWR)
+            # make gave this process one slot of its own, beside those in the fifo
+            self.free_implicit = 1
+            self.source = "make jobserver"
+            self.count = None
+        else:
+            os.makedirs(WORK, exist_ok=True)
+            self.path = os.path.abspath(os.path.join(WORK, f"jobserver_{os.getpid()}.fifo"))
+            if os.path.exists(self.path):
+                os.unlink(self.path)
+            os.mkfifo(self.path)
+            self.handle = os.open(self.path, os.O_RDWR)
+            os.write(self.handle, b"+" * jobs)
+            self.source = f"{jobs} slots"
+            self.count = jobs
+
+    def close(self):
+        if self.count is not None:
+            os.close(self.handle)
+            os.unlink(self.path)
+
+    def acquire(self, count):
+        tokens = []
+        with self.lock:
+            while len(tokens) < count:
+                if self.free_implicit:
+                    self.free_implicit = 0
+                    tokens.append(None)
+                else:
+                    tokens.append(os.read(self.handle, 1))
+        return tokens
+
+    def release(self, tokens):
+        for token in tokens:
+            if token is None:
+                self.free_implicit = 1
+            else:
+                os.write(self.handle, token)
 
 
 def copy_tree(target):
     """Copies the tree without its builds, and shares the compiler cache of the tree.
 
     A mutant changes one line, so most of the C++ that Verilator writes for a copy is the
-    same as for the unchanged tree and comes out of the cache, which make test also fills
-    when it runs with OBJCACHE=ccache.
+    same as for the unchanged tree and comes out of the cache.
     """
     if os.path.isdir(target):
         shutil.rmtree(target)
@@ -35,6 +174,10 @@ def copy_tree(target):
     os.makedirs(cache, exist_ok=True)
     os.makedirs(os.path.join(target, "build"))
     os.symlink(cache, os.path.join(target, "build", "ccache"))
+    # Top-level tests read the join cases and their oracle results
+    cases = os.path.abspath(os.path.join("build", "cases"))
+    if os.path.isdir(cases):
+        os.symlink(cases, os.path.join(target, "build", "cases"))
 
 
 def read_watchdogs():
@@ -56,8 +199,7 @@ def set_watchdogs(tree, limits):
     hangs a slow testbench would reach the wall-clock limit first, which is no kill.
     """
     for path in glob.glob(os.path.join(tree, "dv/**/tests.txt"), recursive=True):
-        with open(path) as handle:
-            lines = handle.read().split("\n")
+        lines = read_lines(path)
         changed = False
         for index, line in enumerate(lines):
             fields = line.split()
@@ -70,56 +212,87 @@ def set_watchdogs(tree, limits):
                 handle.write("\n".join(lines))
 
 
-def run_tests(tree, tests, wrap, jobs):
-    """Runs tests in a tree and returns each test's runner status and detail."""
-    log = os.path.join(tree, "mutant_run.log")
+def run_tests(tree, tests, wrap, jobs, slots, tag):
+    """Runs tests in a tree in the given number of slots.
+
+    Returns each test's runner status and detail, and the CPU and wall seconds of the run.
+    """
+    log = os.path.join(tree, f"mutant_run_{tag}.log")
     pattern = "^(" + "|".join(re.escape(test) for test in tests) + ")$"
     command = wrap + [sys.executable, "scripts/run_tests.py", "--filter", pattern,
                       "--jobs", str(jobs)]
     # Every object goes through ccache, not only the run-time library
     env = dict(os.environ, OBJCACHE="ccache", CCACHE_NOHASHDIR="1",
                CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
-    with open(log, "w") as handle:
-        subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
-                       stdin=subprocess.DEVNULL, env=env)
-    found = {test: ("NO-RESULT", f"test {test} not found, see {log}") for test in tests}
+    env.pop("MAKEFLAGS", None)
+    env.pop("MFLAGS", None)
+    # GNUMAKEFLAGS reaches the generated makefiles, where run_tests.py sets MAKEFLAGS
+    env.pop("GNUMAKEFLAGS", None)
+    if OPT_FAST:
+        env["GNUMAKEFLAGS"] = f"OPT_FAST={OPT_FAST}"
     results = os.path.join(tree, "build/test/results.tsv")
+    if os.path.isfile(results):
+        os.unlink(results)
+    tokens = slots.acquire(jobs)
+    start = time.monotonic()
+    try:
+        with open(log, "w") as handle:
+            process = subprocess.Popen(command, cwd=tree, stdout=handle,
+                                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                       env=env)
+            _, _, usage = os.wait4(process.pid, 0)
+    finally:
+        slots.release(tokens)
+    wall = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    found = {test: ("NO-RESULT", f"test {test} not found, see {log}") for test in tests}
     if os.path.isfile(results):
         with open(results) as handle:
             for line in handle:
                 fields = line.rstrip("\n").split("\t")
                 if fields[0] in found:
                     found[fields[0]] = (fields[1], fields[3] if len(fields) > 3 else "")
-    return found
+    return found, cpu, wall
 
 
-def old_text_problem(path, row):
-    """Why the row's old text is not at its line of a file, or None."""
-    if not os.path.isfile(path):
-        return f"{row['file']} is gone"
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number <= len(lines) and lines[number - 1].strip() == row["old text"]:
-        return None
-    moved = [str(index + 1) for index, text in enumerate(lines) if text.strip() == row["old text"]]
-    where = f", but it is at line {', '.join(moved)}" if moved else ", nor anywhere in the file"
-    return f"old text not found at {row['file']}:{number}{where}"
+class Baseline:
+    """Results of tests on the unchanged tree, each run once when a row first needs it."""
 
+    def __init__(self, listed, wrap, jobs, slots):
+        self.listed = listed
+        self.wrap = wrap
+        self.jobs = jobs
+        self.slots = slots
+        self.status = {}
+        self.cpu = 0.0
+        self.trees = set()
+        self.lock = threading.Lock()
+        self.list_locks = {}
 
-def apply(tree, row):
-    path = os.path.join(tree, row["file"])
-    problem = old_text_problem(path, row)
-    if problem:
-        return problem
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"])
-    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new text"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-    return None
+    def need(self, tests):
+        by_list = {}
+        for test in tests:
+            by_list.setdefault(self.listed[test][0], []).append(test)
+        for filelist, mine in sorted(by_list.items()):
+            with self.lock:
+                list_lock = self.list_locks.setdefault(filelist, threading.Lock())
+            with list_lock:
+                mine = [test for test in mine if test not in self.status]
+                if not mine:
+                    continue
+                stem = os.path.splitext(os.path.basename(filelist))[0]
+                tree = os.path.join(WORK, "baseline_" + stem)
+                if tree not in self.trees:
+                    copy_tree(tree)
+                    self.trees.add(tree)
+                found, cpu, wall = run_tests(tree, mine, self.wrap, self.jobs, self.slots,
+                                             str(len(self.status)))
+                with self.lock:
+                    self.status.update({test: status for test, (status, _) in found.items()})
+                    self.cpu += cpu
+                print(f"baseline {filelist}: {len(mine)} tests, {cpu:.0f} s CPU, "
+                      f"{wall:.0f} s wall", flush=True)
+        return {test: self.status[test] for test in tests}
 
 
 def prove(row, timeout):
@@ -129,9 +302,10 @@ def prove(row, timeout):
         return "no-proof", f"{template} does not exist"
     tree = os.path.join(WORK, row["id"])
     copy_tree(tree)
-    problem = apply(tree, row)
+    number, problem = find_line(tree, row)
     if problem:
         return "not-applied", problem
+    apply(tree, row, number)
     with open(template) as handle:
         text = handle.read()
     config = os.path.join(tree, "proof.eqy")
@@ -209,184 +383,276 @@ def settled(row):
     return None
 
 
-def judge(row, tests, found, baseline):
+def judge(tests, found, baseline):
     """Outcome of a row from its tests' results on the mutant and on the unchanged tree."""
     invalid = [test for test in tests if baseline.get(test) != "PASS"]
     valid = [test for test in tests if test not in invalid]
-    outcomes = {test: verdict(*found[test]) for test in valid}
-    killers = [test for test in valid if outcomes[test] == "killed"]
+    outcomes = {test: verdict(*found[test]) for test in valid if test in found}
+    killers = [test for test in valid if outcomes.get(test) == "killed"]
     if killers:
         return "killed", " ".join(killers)
     if not valid:
         return "invalid", f"{' '.join(invalid)} does not pass on the unchanged tree"
     for outcome in ("build-error", "timeout", "no-result"):
-        hit = [test for test in valid if outcomes[test] == outcome]
+        hit = [test for test in valid if outcomes.get(test) == outcome]
         if hit:
             return outcome, f"{hit[0]}: {found[hit[0]][1]}"
     note = f" ({' '.join(invalid)} invalid on the unchanged tree)" if invalid else ""
     return "survived", f"{len(valid)} tests passed{note}"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--units", help=f"comma-separated units to run (default: {UNITS_FILE})")
-    parser.add_argument("--ids", help="comma-separated mutant ids to run")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 1) // 4))
-    parser.add_argument("--test-jobs", type=int, default=1,
-                        help="jobs of each build and test run inside a copy")
-    parser.add_argument("--test-filter",
-                        help="with --all-tests, only the unit tests whose name matches this regex")
-    parser.add_argument("--unit-only", action="store_true",
-                        help="fail a row whose catching test is not a unit test")
-    parser.add_argument("--all-tests", action="store_true",
-                        help="run every unit test of the row's unit, not only its catching test")
-    parser.add_argument("--prove", action="store_true",
-                        help="run the eqy proof of every row that the table says is equivalent")
-    parser.add_argument("--proof-timeout", type=int, default=3600)
-    parser.add_argument("--wrap", default="",
-                        help="command put in front of every test run, such as a slot wrapper")
-    args = parser.parse_args()
-    wrap = shlex.split(args.wrap)
-    start = time.monotonic()
-
+def read_table():
     if not os.path.isfile(TABLE):
         sys.exit(f"run_mutants: {TABLE} does not exist")
     with open(TABLE) as handle:
         raw = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
-    header, rows = raw[0], [dict(zip(raw[0], fields)) for fields in raw[1:]]
-    if header[:8] != COLUMNS:
+    if raw[0] != COLUMNS:
         sys.exit(f"run_mutants: unexpected header in {TABLE}")
+    for number, fields in enumerate(raw[1:], 2):
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"run_mutants: {TABLE}:{number} has {len(fields)} columns, "
+                     f"not {len(COLUMNS)}")
+    return [dict(zip(COLUMNS, fields)) for fields in raw[1:]]
 
-    if args.units:
+
+def write_lines(rows, moved):
+    """Writes the lines that rows were found at back into the table."""
+    with open(TABLE) as handle:
+        raw = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+    for fields in raw[1:]:
+        if fields[0] in moved:
+            fields[3] = str(moved[fields[0]])
+    with open(TABLE, "w") as handle:
+        handle.write("".join("\t".join(fields) + "\n" for fields in raw))
+
+
+def last_walls():
+    """Wall time of each row in the last run."""
+    walls = {}
+    path = os.path.join(WORK, "results.tsv")
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 6 and re.fullmatch(r"M\d+", fields[0]):
+                    try:
+                        walls[fields[0]] = float(fields[5])
+                    except ValueError:
+                        pass
+    return walls
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", help="comma-separated units to run (default: all)")
+    parser.add_argument("--ids", help="comma-separated mutant ids to run")
+    parser.add_argument("--skip-ids", help="comma-separated mutant ids to leave to another run, "
+                                           "which is named in the output")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="slots shared by all copies, unless make gives a jobserver")
+    parser.add_argument("--test-jobs", type=int, default=1,
+                        help="slots of each copy, for its builds and test runs")
+    parser.add_argument("--test-filter",
+                        help="with --all-tests, only the unit tests whose name matches this regex")
+    parser.add_argument("--scope", choices=("all", "unit", "top"), default="all",
+                        help="unit: rows caught by a unit test, top: rows caught by a top-level "
+                             "test")
+    parser.add_argument("--all-tests", action="store_true",
+                        help="run every unit test of the row's unit, not only its catching test")
+    parser.add_argument("--stop-at-kill", action="store_true",
+                        help="with --all-tests, run the first test alone and the rest only if "
+                             "it did not kill the mutant")
+    parser.add_argument("--prove", action="store_true",
+                        help="run the eqy proof of every row that has one in dv/mutants")
+    parser.add_argument("--proof-timeout", type=int, default=3600)
+    parser.add_argument("--update-lines", action="store_true",
+                        help="write the lines where moved rows were found back into the table "
+                             "and stop")
+    parser.add_argument("--opt-fast",
+                        help="g++ optimization of the generated model in every copy and "
+                             "unchanged tree, such as -O1, in place of the default -Os")
+    parser.add_argument("--wrap", default="",
+                        help="command put in front of every test run, such as a slot wrapper")
+    args = parser.parse_args()
+    wrap = shlex.split(args.wrap)
+    global OPT_FAST
+    OPT_FAST = args.opt_fast
+    start = time.monotonic()
+    rows = read_table()
+
+    if args.units and args.units != "all":
         enabled = set(args.units.split(","))
-    elif os.path.isfile(UNITS_FILE):
-        with open(UNITS_FILE) as handle:
-            enabled = {line.split("#")[0].strip() for line in handle} - {""}
     else:
-        enabled = set()
+        enabled = {row["unit"] for row in rows}
     unknown = enabled - {row["unit"] for row in rows}
     if unknown:
         sys.exit(f"run_mutants: no rows of unit {', '.join(sorted(unknown))} in {TABLE}")
     rows = [row for row in rows if row["unit"] in enabled]
     if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+        wanted = args.ids.split(",")
+        missing = set(wanted) - {row["id"] for row in rows}
+        if missing:
+            sys.exit(f"run_mutants: no row {', '.join(sorted(missing))} of an enabled unit")
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         print("run_mutants: no rows of an enabled unit")
         print("0 killed, 0 not killed")
         sys.exit(1)
 
-    # A row whose old text is not at its line fails the run before anything builds
+    # Every row's line is found before anything builds. A row whose text is gone or
+    # ambiguous fails the run.
     results = []
+    lines_of = {}
+    moved = {}
     for row in list(rows):
-        problem = old_text_problem(row["file"], row)
+        number, problem = find_line(".", row)
         if problem:
             print(f"ERROR {row['id']} {row['unit']} not-applied: {problem}", file=sys.stderr,
                   flush=True)
-            results.append((row, "not-applied", problem))
+            results.append((row, "not-applied", problem, 0.0, 0.0))
             rows.remove(row)
+            continue
+        lines_of[row["id"]] = number
+        if number != int(row["line"]):
+            moved[row["id"]] = number
+            print(f"{row['id']} {row['file']}: old text moved from line {row['line']} to "
+                  f"{number}", flush=True)
+    if args.update_lines:
+        write_lines(rows, moved)
+        print(f"run_mutants: {len(moved)} rows moved in {TABLE}, "
+              f"{len(results)} rows not found")
+        sys.exit(1 if results else 0)
 
     listed = {name: (filelist, path) for name, filelist, _, path in read_lists("dv/**/tests.txt")}
+    skipped = set(args.skip_ids.split(",")) if args.skip_ids else set()
     plan = {}
     proofs = []
     for row in list(rows):
-        if args.prove and settled(row) == "equivalent":
+        rows.remove(row)
+        mark = settled(row)
+        if args.prove and os.path.isfile(os.path.join(os.path.dirname(TABLE),
+                                                      row["id"] + ".eqy")):
             proofs.append(row)
-            rows.remove(row)
             continue
-        if settled(row):
-            results.append((row, settled(row), row["status"]))
-            rows.remove(row)
+        if mark:
+            if args.scope != "top":
+                results.append((row, mark, row["status"], 0.0, 0.0))
+            continue
+        catcher = row["catching test"]
+        top_level = catcher in listed and not listed[catcher][1].startswith(UNIT_TESTS)
+        if (args.scope == "unit" and top_level) or (args.scope == "top" and not top_level):
+            if args.scope == "unit":
+                print(f"{row['id']} {row['unit']} left to make mutants-top: {catcher} is a "
+                      "top-level test", flush=True)
+            continue
+        if row["id"] in skipped:
+            print(f"{row['id']} {row['unit']} left to another run (--skip-ids)", flush=True)
             continue
         if args.all_tests:
             tests = [test for test in unit_suite(row["unit"])
                      if not args.test_filter or re.search(args.test_filter, test)]
             if not tests:
-                results.append((row, "no-test", f"no unit test list for {row['unit']}"))
-                rows.remove(row)
+                results.append((row, "no-test", f"no unit test list for {row['unit']}", 0.0, 0.0))
                 continue
-        elif row["catching test"] in ("", "-"):
-            results.append((row, "no-test", "no catching test in the table"))
-            rows.remove(row)
+            if catcher in tests:
+                tests.remove(catcher)
+                tests.insert(0, catcher)
+        elif catcher in ("", "-"):
+            results.append((row, "no-test", "no catching test in the table", 0.0, 0.0))
+            continue
+        elif catcher not in listed:
+            results.append((row, "no-test", f"{catcher} is in no tests.txt", 0.0, 0.0))
             continue
         else:
-            tests = [row["catching test"]]
-            origin = listed.get(tests[0], (None, ""))[1]
-            if tests[0] not in listed:
-                results.append((row, "no-test", f"{tests[0]} is in no tests.txt"))
-                rows.remove(row)
-                continue
-            if args.unit_only and not origin.startswith("dv/unit/"):
-                results.append((row, "not-unit", f"{tests[0]} is not a unit test"))
-                rows.remove(row)
-                continue
-        plan[row["id"]] = tests
+            tests = [catcher]
+        plan[row["id"]] = (row, tests)
 
-    # Every test must pass on an unchanged tree before its mutants count. Baselines
-    # and mutants each run in a tree of their own. The baselines are queued first.
+    # Every test must pass on an unchanged tree before its mutants count. The unchanged
+    # tree runs each test once, in a copy per file list, before the first mutant that
+    # needs it, so the mutant builds find the unchanged objects in the cache.
     os.makedirs(WORK, exist_ok=True)
-    tests = sorted({test for names in plan.values() for test in names})
-    filelists = sorted({listed[test][0] for test in tests})
+    slots = Slots(max(1, args.jobs))
+    baseline = Baseline(listed, wrap, args.test_jobs, slots)
+    print(f"run_mutants: {len(plan)} rows to run, {len(proofs)} proofs, {slots.source}, "
+          f"{args.test_jobs} per copy", flush=True)
 
-    def run_baseline(filelist):
-        tree = os.path.join(WORK, "baseline_" + os.path.splitext(os.path.basename(filelist))[0])
-        copy_tree(tree)
-        mine = [test for test in tests if listed[test][0] == filelist]
-        found = run_tests(tree, mine, wrap, args.test_jobs)
-        return {test: status for test, (status, _) in found.items()}
+    def run_row(row_id):
+        row, names = plan[row_id]
+        tree = os.path.join(WORK, row_id)
+        stages = [names[:1], names[1:]] if args.stop_at_kill else [names]
+        found, statuses, cpu, wall = {}, {}, 0.0, 0.0
+        for index, stage in enumerate(stage for stage in stages if stage):
+            statuses.update(baseline.need(stage))
+            valid = [test for test in stage if statuses[test] == "PASS"]
+            if not valid:
+                continue
+            if not os.path.isdir(tree):
+                copy_tree(tree)
+                number, problem = find_line(tree, row)
+                if problem:
+                    return row_id, None, statuses, problem, 0.0, 0.0
+                apply(tree, row, number)
+            more, stage_cpu, stage_wall = run_tests(tree, valid, wrap, args.test_jobs, slots,
+                                                    str(index))
+            found.update(more)
+            cpu += stage_cpu
+            wall += stage_wall
+            if any(verdict(*more[test]) == "killed" for test in valid):
+                break
+        return row_id, found, statuses, None, cpu, wall
 
-    def run_row(row):
-        # Starts once the unchanged builds of its lists are done, so it finds their
-        # objects in the cache
-        for filelist in sorted({listed[test][0] for test in plan[row["id"]]}):
-            baselines[filelist].result()
-        tree = os.path.join(WORK, row["id"])
-        copy_tree(tree)
-        problem = apply(tree, row)
-        if problem:
-            return row, None, problem
-        return row, run_tests(tree, plan[row["id"]], wrap, args.test_jobs), None
-
+    # Rows that have never named a catching test go first, then the rows that took
+    # longest in the last run, so the longest copies do not start last
+    last = last_walls()
+    order = sorted(plan, key=lambda row_id: (plan[row_id][0]["catching test"] != "-",
+                                             -last.get(row_id, 0.0), row_id))
+    for row_id in order:
+        shutil.rmtree(os.path.join(WORK, row_id), ignore_errors=True)
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        baselines = {filelist: pool.submit(run_baseline, filelist) for filelist in filelists}
-        runs = [pool.submit(run_row, row) for row in rows]
+        runs = [pool.submit(run_row, row_id) for row_id in order]
         proved = [(row, pool.submit(prove, row, args.proof_timeout)) for row in proofs]
-        baseline = {}
-        for done in baselines.values():
-            baseline.update(done.result())
-        for test in tests:
-            if baseline.get(test) != "PASS":
-                print(f"baseline {test}: {baseline.get(test, 'NO-RESULT')}", flush=True)
-        if tests:
-            print(f"baseline: {sum(baseline.get(test) == 'PASS' for test in tests)} of "
-                  f"{len(tests)} tests pass on the unchanged tree", flush=True)
         for run in concurrent.futures.as_completed(runs):
-            row, found, problem = run.result()
+            row_id, found, statuses, problem, cpu, wall = run.result()
+            row, names = plan[row_id]
             if problem:
                 outcome, detail = "not-applied", problem
             else:
-                outcome, detail = judge(row, plan[row["id"]], found, baseline)
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}: {detail}",
-                  flush=True)
-            results.append((row, outcome, detail))
+                ran = [test for test in names if test in statuses]
+                outcome, detail = judge(ran, found, statuses)
+            print(f"{row_id} {row['unit']} {row['file']}:{lines_of[row_id]} {outcome}: {detail} "
+                  f"({cpu:.0f} s CPU, {wall:.0f} s wall)", flush=True)
+            results.append((row, outcome, detail, cpu, wall))
         for row, run in proved:
             outcome, detail = run.result()
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}: {detail}",
-                  flush=True)
-            results.append((row, outcome, detail))
+            print(f"{row['id']} {row['unit']} {row['file']}:{lines_of[row['id']]} {outcome}: "
+                  f"{detail}", flush=True)
+            results.append((row, outcome, detail, 0.0, 0.0))
+    for test, status in sorted(baseline.status.items()):
+        if status != "PASS":
+            print(f"baseline {test}: {status}", flush=True)
+    print(f"baseline: {sum(status == 'PASS' for status in baseline.status.values())} of "
+          f"{len(baseline.status)} tests pass on the unchanged tree, {baseline.cpu:.0f} s CPU",
+          flush=True)
+    baseline_cpu = baseline.cpu
 
-    order = {row_id: index for index, row_id in enumerate(sorted(r["id"] for r, _, _ in results))}
-    results.sort(key=lambda item: order[item[0]["id"]])
+    slots.close()
+    results.sort(key=lambda item: item[0]["id"])
     with open(os.path.join(WORK, "results.tsv"), "w") as handle:
-        for row, outcome, detail in results:
-            handle.write(f"{row['id']}\t{row['unit']}\t{outcome}\t{detail}\n")
-    for row, outcome, detail in results:
-        if outcome in ("waived", "equivalent", "no-test", "not-unit", "not-applied"):
+        handle.write("id\tunit\toutcome\tdetail\tCPU s\twall s\n")
+        for row, outcome, detail, cpu, wall in results:
+            handle.write(f"{row['id']}\t{row['unit']}\t{outcome}\t{detail}\t{cpu:.0f}\t"
+                         f"{wall:.0f}\n")
+    for row, outcome, detail, _, _ in results:
+        if outcome in ("waived", "equivalent", "no-test", "not-applied"):
             print(f"{row['id']} {row['unit']} {outcome}: {detail}")
-    killed = sum(outcome == "killed" for _, outcome, _ in results)
-    settled_rows = sum(outcome in ("waived", "equivalent") for _, outcome, _ in results)
-    failing = [row for row, outcome, _ in results
+    killed = sum(outcome == "killed" for _, outcome, _, _, _ in results)
+    settled_rows = sum(outcome in ("waived", "equivalent") for _, outcome, _, _, _ in results)
+    failing = [row for row, outcome, _, _, _ in results
                if outcome not in ("killed", "waived", "equivalent")]
-    print(f"run_mutants: {time.monotonic() - start:.0f} s")
+    usage = os.times()
+    print(f"run_mutants: {time.monotonic() - start:.0f} s wall, "
+          f"{usage.children_user + usage.children_system:.0f} s CPU "
+          f"({baseline_cpu:.0f} s in unchanged builds and tests)")
     print(f"{killed} killed, {settled_rows} waived or proved equivalent, "
           f"{len(failing)} not killed")
     sys.exit(1 if failing else 0)
