@@ -295,12 +295,12 @@ class Baseline:
         return {test: self.status[test] for test in tests}
 
 
-def prove(row, timeout):
+def prove(row, timeout, jobs):
     """Runs the row's eqy proof of its whole module against the mutant copy."""
     template = os.path.join(os.path.dirname(TABLE), row["id"] + ".eqy")
     if not os.path.isfile(template):
         return "no-proof", f"{template} does not exist"
-    tree = os.path.join(WORK, row["id"])
+    tree = os.path.join(WORK, row["id"] + "_proof")
     copy_tree(tree)
     number, problem = find_line(tree, row)
     if problem:
@@ -316,7 +316,8 @@ def prove(row, timeout):
     log = os.path.join(tree, "proof.log")
     with open(log, "w") as handle:
         try:
-            result = subprocess.run(["eqy", "-f", "-j", "2", "-d", workdir, config], stdout=handle,
+            result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", workdir, config],
+                                    stdout=handle,
                                     stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                     timeout=timeout)
             code = result.returncode
@@ -426,6 +427,12 @@ def write_lines(rows, moved):
         handle.write("".join("\t".join(fields) + "\n" for fields in raw))
 
 
+def read_ids(path):
+    """Mutant ids of a list file, one per line, with # comments."""
+    with open(path) as handle:
+        return {line.split("#")[0].split()[0] for line in handle if line.split("#")[0].strip()}
+
+
 def last_walls():
     """Wall time of each row in the last run."""
     walls = {}
@@ -446,8 +453,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", help="comma-separated units to run (default: all)")
     parser.add_argument("--ids", help="comma-separated mutant ids to run")
-    parser.add_argument("--skip-ids", help="comma-separated mutant ids to leave to another run, "
-                                           "which is named in the output")
+    parser.add_argument("--only-list", help="file of mutant ids, one per line: only these rows")
+    parser.add_argument("--skip-list",
+                        help="file of mutant ids, one per line: rows left to another target, "
+                             "which are named in the output")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="slots shared by all copies, unless make gives a jobserver")
     parser.add_argument("--test-jobs", type=int, default=1,
@@ -459,6 +468,9 @@ def main():
                              "test")
     parser.add_argument("--all-tests", action="store_true",
                         help="run every unit test of the row's unit, not only its catching test")
+    parser.add_argument("--tests",
+                        help="with --all-tests, these comma-separated tests in place of the unit "
+                             "tests, for rows that only a top-level test can catch")
     parser.add_argument("--stop-at-kill", action="store_true",
                         help="with --all-tests, run the first test alone and the rest only if "
                              "it did not kill the mutant")
@@ -494,6 +506,9 @@ def main():
         if missing:
             sys.exit(f"run_mutants: no row {', '.join(sorted(missing))} of an enabled unit")
         rows = [row for row in rows if row["id"] in wanted]
+    if args.only_list:
+        only = read_ids(args.only_list)
+        rows = [row for row in rows if row["id"] in only]
     if not rows:
         print("run_mutants: no rows of an enabled unit")
         print("0 killed, 0 not killed")
@@ -524,7 +539,7 @@ def main():
         sys.exit(1 if results else 0)
 
     listed = {name: (filelist, path) for name, filelist, _, path in read_lists("dv/**/tests.txt")}
-    skipped = set(args.skip_ids.split(",")) if args.skip_ids else set()
+    skipped = read_ids(args.skip_list) if args.skip_list else set()
     plan = {}
     proofs = []
     for row in list(rows):
@@ -546,11 +561,17 @@ def main():
                       "top-level test", flush=True)
             continue
         if row["id"] in skipped:
-            print(f"{row['id']} {row['unit']} left to another run (--skip-ids)", flush=True)
+            print(f"{row['id']} {row['unit']} left to the rows of {args.skip_list}", flush=True)
             continue
         if args.all_tests:
-            tests = [test for test in unit_suite(row["unit"])
+            tests = args.tests.split(",") if args.tests else unit_suite(row["unit"])
+            tests = [test for test in tests
                      if not args.test_filter or re.search(args.test_filter, test)]
+            unknown = [test for test in tests if test not in listed]
+            if unknown:
+                results.append((row, "no-test", f"{' '.join(unknown)} is in no tests.txt", 0.0,
+                                0.0))
+                continue
             if not tests:
                 results.append((row, "no-test", f"no unit test list for {row['unit']}", 0.0, 0.0))
                 continue
@@ -581,12 +602,14 @@ def main():
         tree = os.path.join(WORK, row_id)
         stages = [names[:1], names[1:]] if args.stop_at_kill else [names]
         found, statuses, cpu, wall = {}, {}, 0.0, 0.0
+        copied = False
         for index, stage in enumerate(stage for stage in stages if stage):
             statuses.update(baseline.need(stage))
             valid = [test for test in stage if statuses[test] == "PASS"]
             if not valid:
                 continue
-            if not os.path.isdir(tree):
+            if not copied:
+                copied = True
                 copy_tree(tree)
                 number, problem = find_line(tree, row)
                 if problem:
@@ -610,7 +633,8 @@ def main():
         shutil.rmtree(os.path.join(WORK, row_id), ignore_errors=True)
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         runs = [pool.submit(run_row, row_id) for row_id in order]
-        proved = [(row, pool.submit(prove, row, args.proof_timeout)) for row in proofs]
+        proved = [(row, pool.submit(prove, row, args.proof_timeout, args.test_jobs))
+                  for row in proofs]
         for run in concurrent.futures.as_completed(runs):
             row_id, found, statuses, problem, cpu, wall = run.result()
             row, names = plan[row_id]

@@ -38,6 +38,13 @@ group emit
 group carry_q
 group carry_count_q
 
+# The quick sat strategy first, then the X-aware one of sby for what it
+# leaves open
+[strategy sat]
+use sat
+depth 2
+timeout 120
+
 # Most registers have no reset, so the X-aware check of sby is needed, and
 # smtbmc proves the wide registers far sooner than abc pdr. Bitwuzla stops
 # on an internal assertion in one partition, so yices is used
