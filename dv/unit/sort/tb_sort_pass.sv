@@ -566,6 +566,14 @@ module tb_sort_pass;
           run_job(job(300, 16, 3), $sformatf("clean job after read error %0d", i));
         end
       end
+      "sort_pass_carry": begin
+        // The second half of scratch starts past a 128 MB line boundary
+        for (int i = 0; i < 4; i++) begin
+          j = job(600 + 200 * i, 16, 3);
+          j.base = (longint'(1) << 27) - 64 * longint'(40 + 60 * i);
+          run_job(j, $sformatf("second half past the boundary %0d", i));
+        end
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
 
