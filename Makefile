@@ -199,10 +199,12 @@ clean:
 
 # Every row whose catching test is a unit test, and the waived and proved rows
 # from the table. The rows caught only by a top-level test need the engine
-# testbench and run under mutants-top.
+# testbench and run under mutants-top. The copies compile the model at -O0,
+# because a catching test runs for seconds and an -Os build takes minutes
+# (tb_sort_pass took 32 s of CPU at -O0 against 77 s at -Os).
 .PHONY: mutants-ci mutants-top
 mutants-ci:
-	+$(PYTHON) scripts/run_mutants.py --scope unit
+	+$(PYTHON) scripts/run_mutants.py --scope unit --opt-fast=-O0
 
 mutants-top: cases
-	+$(PYTHON) scripts/run_mutants.py --scope top
+	+$(PYTHON) scripts/run_mutants.py --scope top --opt-fast=-O1

@@ -20,6 +20,7 @@ SKIPPED = shutil.ignore_patterns(".git", "build", "__pycache__")
 COLUMNS = ["id", "unit", "file", "line", "old text", "new text", "catching test", "status",
            "anchor"]
 OPT_FAST = None
+LONG_TESTS = set()
 # How far from its stored line a row's old text may have moved
 WINDOW = 300
 UNIT_TESTS = "dv/unit/"
@@ -221,6 +222,11 @@ def run_tests(tree, tests, wrap, jobs, slots, tag):
     pattern = "^(" + "|".join(re.escape(test) for test in tests) + ")$"
     command = wrap + [sys.executable, "scripts/run_tests.py", "--filter", pattern,
                       "--jobs", str(jobs)]
+    # Tests of the long lists run only under --long, so a copy runs them alone
+    if any(test in LONG_TESTS for test in tests):
+        if not all(test in LONG_TESTS for test in tests):
+            sys.exit(f"run_mutants: {' '.join(tests)} mixes long and other tests in one run")
+        command.append("--long")
     # Every object goes through ccache, not only the run-time library
     env = dict(os.environ, OBJCACHE="ccache", CCACHE_NOHASHDIR="1",
                CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
@@ -272,8 +278,8 @@ class Baseline:
     def need(self, tests):
         by_list = {}
         for test in tests:
-            by_list.setdefault(self.listed[test][0], []).append(test)
-        for filelist, mine in sorted(by_list.items()):
+            by_list.setdefault((self.listed[test][0], test in LONG_TESTS), []).append(test)
+        for (filelist, _), mine in sorted(by_list.items()):
             with self.lock:
                 list_lock = self.list_locks.setdefault(filelist, threading.Lock())
             with list_lock:
@@ -486,6 +492,7 @@ def main():
     parser.add_argument("--wrap", default="",
                         help="command put in front of every test run, such as a slot wrapper")
     args = parser.parse_args()
+    LONG_TESTS.update(name for name, _, _, _ in read_lists("dv/**/long_tests.txt"))
     wrap = shlex.split(args.wrap)
     global OPT_FAST
     OPT_FAST = args.opt_fast
@@ -538,7 +545,8 @@ def main():
               f"{len(results)} rows not found")
         sys.exit(1 if results else 0)
 
-    listed = {name: (filelist, path) for name, filelist, _, path in read_lists("dv/**/tests.txt")}
+    listed = {name: (filelist, path) for name, filelist, _, path in
+              read_lists("dv/**/tests.txt") + read_lists("dv/**/long_tests.txt")}
     skipped = read_ids(args.skip_list) if args.skip_list else set()
     plan = {}
     proofs = []

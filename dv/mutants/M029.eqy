@@ -17,9 +17,14 @@ opt_clean
 # The mutant changes the header position of the parser's check event, and the
 # checker's copy of it, in cycles without a page header event. These signals are
 # left unmatched, so the proof shows that no output and no other register changes.
+# The event's valid bit is left unmatched as well. Matched, it would be a free
+# input of the checker's partition, set in cycles where the parser loads no
+# position, which gives a false difference.
 [match *]
 gold-nomatch *phdr_pos_d
 gate-nomatch *phdr_pos_d
+gold-nomatch *phdr_ev_d
+gate-nomatch *phdr_ev_d
 gold-nomatch *phdr_o
 gate-nomatch *phdr_o
 gold-nomatch phdr_chk
@@ -96,7 +101,6 @@ group u_parse.pend_o
 group u_parse.pend_pos_d
 group u_parse.phdr_d
 group u_parse.phdr_end_d
-group u_parse.phdr_ev_d
 group u_parse.phdr_next_row_d
 group u_parse.phdr_rows_left_d
 group u_parse.pos
