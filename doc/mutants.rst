@@ -19,11 +19,13 @@ Column         Contents
 id             ``M`` and a three-digit number, never reused
 unit           RTL folder of the line (``hash`` for ``rtl/hash/``)
 file           path from the repository root
-line           line number in that file
+line           line number in that file when the row was last placed
 old text       the whole line as it stands, without indentation
 new text       the same line with the fault in it
-catching test  name of the unit test that kills it
+catching test  name of the test that kills it
 status         drawing note, then the outcome or a waiver with its reason
+anchor         for a line whose text stands more than once in its file, a
+               nearby line that tells the copies apart, else empty
 ============== =============================================================
 
 For example, row M039 turns ``ram_we[b] = 1'b1;`` into ``ram_we[b] = 1'b0;``
@@ -52,9 +54,13 @@ swapped, ``&&`` and ``||`` swapped, ``+`` and ``-`` swapped, ``<`` made ``<=``,
 change the line and chooses one of them with the same seed.
 
 The units to draw from are given with ``--units`` and the number of rows with
-``--count``, and ``--files`` narrows a draw to some files of those units. The
-script only appends rows. It writes ``-`` as the catching test, which is
-filled in from the first run of the row against every unit test of its unit.
+``--count``, and ``--files`` narrows a draw to some files of those units. A
+draw across many files leaves the small ones without a row, so ``--per-file``
+takes one line from every selected file instead, from the control lines and
+the data lines in turn (files in sorted order, control first). A file without
+a line of its turn gives one of the other kind. The script only appends rows.
+It writes ``-`` as the catching test, which is filled in from the first run of
+the row against every unit test of its unit.
 
 Running
 -------
@@ -62,15 +68,31 @@ Running
 ``scripts/run_mutants.py`` copies the tree once per row to
 ``build/mutants/<id>/``, replaces the row's line there and runs tests in the
 copy through ``scripts/run_tests.py``. Every test is first run on an
-unchanged copy (one per test file list) and must pass there, or the row is
-invalid. The copies share one ccache folder and every C++ object goes
-through it. A mutant changes only a few of the files that Verilator writes,
-so a copy that starts after its unchanged copy compiles only those.
+unchanged copy (one per test file list, ``build/mutants/baseline_<list>/``)
+and must pass there, or it does not count for the row. A test runs on the
+unchanged copy once per run, before the first mutant that needs it, so the
+mutant builds find the unchanged objects in the shared ccache folder and
+compile only the few files that Verilator writes differently.
 
-The line of a row must still hold the row's old text. If it does not, the
-script names the row and the line where the text now stands, and the run
-fails before anything is built. A row is then moved to its new line by hand,
-as long as the statement is the same.
+Designers keep editing the RTL, so a row's line moves. The script looks for
+the row's old text within 300 lines of its stored line and takes the one line
+that holds it. Where the text stood on several lines of the file when the row
+was drawn (a reset branch and a clear branch that load the same value, for
+example), the anchor column names the nearest line that is unique in the file
+and how far it was, such as ``above 2: req_q <= take_req;``. The row's line is
+then the copy at exactly that distance from the anchor line. A row whose text
+is gone, whose anchor line is gone or repeated, or whose copy is not at the
+anchor's distance fails loudly as ``not-applied`` before anything builds. It
+is never skipped and never moved to a line further away. After a merge,
+``scripts/run_mutants.py --update-lines`` writes the lines it found back into
+the table.
+
+The copies share the job slots of the run. Under ``make -jN`` the script takes
+its slots from make's jobserver, and otherwise it makes a jobserver of its own
+with one slot per core it may run on, so ``taskset -c 0,1 make mutants-ci``
+runs on two slots. Each copy holds its slots while it builds and runs its
+tests. CPU and wall time of every row go to ``build/mutants/results.tsv``, and
+the run ends with its wall time and its CPU time.
 
 =============== =============================================================
 Outcome         Meaning
@@ -79,11 +101,9 @@ killed          a test failed, including by its cycle watchdog
 survived        every test passed with the fault in place
 build-error     the copy did not build, which is not a kill
 timeout         a test ran past its time limit, which is not a kill
-not-applied     the old text was not found at that line
+not-applied     the old text was not found at its line, see above
 no-test         the row names no catching test
 invalid         the test fails on the unchanged tree
-not-unit        ``--unit-only`` was given and the catching test is not a
-                unit test
 waived          the row is waived, with its reason in the table
 equivalent      the table says the mutant is equivalent to the original
 proof-failed    ``--prove`` was given and the eqy proof did not pass
@@ -91,45 +111,63 @@ proof-failed    ``--prove`` was given and the eqy proof did not pass
 
 The run ends with a line ``N killed, N waived or proved equivalent, N not
 killed`` and fails if any row was not killed and is neither waived nor proved
-equivalent. Outcomes are also written to ``build/mutants/results.tsv``.
-
-The options choose what runs:
+equivalent.
 
 ===================== =======================================================
 Option                Effect
 ===================== =======================================================
-``--units a,b``       rows of these units (default ``dv/mutants/units.txt``)
+``--units a,b``       rows of these units (default every unit)
 ``--ids M001,M002``   only these rows
+``--scope unit``      only rows whose catching test is a unit test, and the
+                      waived and proved rows
+``--scope top``       only rows whose catching test is a top-level test
 ``--all-tests``       every unit test of the row's unit, not only its
                       catching test (``dv/unit/<unit>/`` and
                       ``dv/unit/<unit>_*/``)
-``--unit-only``       a row whose catching test is not a unit test fails
-``--prove``           rows marked equivalent are proved again with eqy
-``--jobs N``          rows and unchanged copies run at once
-``--test-jobs N``     build and test jobs inside each copy
-``--wrap CMD``        command put in front of every test run, such as a
-                      slot wrapper on a shared machine
+``--tests a,b``       with ``--all-tests``, these tests instead
+``--stop-at-kill``    with ``--all-tests``, the catching test (or the first
+                      test) alone, and the others only if the mutant
+                      survived it
+``--prove``           rows with a proof in ``dv/mutants/<id>.eqy`` are
+                      proved with eqy
+``--jobs N``          slots of the run, unless make gives a jobserver
+``--test-jobs N``     slots of each copy
+``--opt-fast LEVEL``  g++ level of the generated model (``-O1``) in place of
+                      ``-Os``, in the copies and the unchanged trees alike
+``--update-lines``    write the lines where rows were found into the table
 ===================== =======================================================
 
 The make targets are:
 
-* ``make mutants`` runs the rows of the units in ``dv/mutants/units.txt``, or
-  those given as ``MUTANT_UNITS=hash,axi``, against their catching tests.
-* ``make mutants-all`` runs the same rows against every unit test of their
-  unit, which is how the catching tests are found.
-* ``make mutants-prove`` proves the rows marked equivalent with eqy.
-* ``make mutants-ci`` is the CI run described below.
+* ``make mutants`` runs every row, or those of ``MUTANT_UNITS=hash,axi``,
+  against its catching test.
+* ``make mutants-all`` runs the same rows against the unit tests of their unit
+  with ``--stop-at-kill``, which is how the catching tests are found.
+* ``make mutants-prove`` runs the eqy proofs of the units in
+  ``MUTANT_PROOF_UNITS``.
+* ``make mutants-ci`` runs every row whose catching test is a unit test
+  (``--scope unit``). This is the CI run.
+* ``make mutants-top`` runs the rows whose catching test is a top-level test
+  (``--scope top``), which need the engine testbench.
 
 Equivalence proofs
 ------------------
 
-A row marked equivalent has a proof of its whole module in
-``dv/mutants/<id>.eqy``. The script fills in the paths of the unchanged tree
-(gold) and of the copy with the mutant (gate) and runs eqy. Registers are
-matched by name, so each partition of the proof is the logic between matched
-signals. The bit-level partitions of eqy number in the thousands for a module
-with row-wide registers, so the proof groups them by signal. Most data
-registers have no reset, so the sby strategy with its X-aware check is used.
+A row proved equivalent has its proof in ``dv/mutants/<id>.eqy``. The script
+fills in the paths of the unchanged tree (gold) and of a copy with the mutant
+(gate, ``build/mutants/<id>_proof/``) and runs eqy. Registers are matched by
+name, so each partition of the proof is the logic between matched signals. The
+bit-level partitions of eqy number in the thousands for a module with
+row-wide registers, so the proof groups them by signal. Most data registers
+have no reset, so the sby strategy with its X-aware check takes what the quick
+sat strategy leaves open.
+
+Some mutants change a value that its reader looks at only when a valid bit is
+set. Such a mutant changes an output of its module, so a proof of the module
+alone fails. For these rows, a small wrapper in ``dv/mutants/`` joins the
+module to its reader as the parent does, and the proof leaves the changed
+signal and the reader's copy of it unmatched. eqy then has to show that every
+output and every other register of the pair is the same.
 
 Rules
 -----
@@ -137,13 +175,19 @@ Rules
 * The first draw holds 30 rows, and half of them are in control logic. A
   second draw of ten rows covers qae_filter, qae_bloom, qae_spill, qae_part
   and qae_merge, which were built after the first. A third draw of six rows
-  (M041 to M046) covers qae_rungen, qae_sort and the grace emitter
-  (``rtl/top/qae_grace_emit.sv``), which came later still. It left out the
-  level buffer of qae_rungen, whose lines were about to move with the merge
-  window rework, and shuf picked no line of the grace emitter. Row M004 has left the
-  table because the line of qae_out it named was rewritten when qae_out
-  gained its sort port, and row M019 left it because its copy of qae_out
-  does not build.
+  (M041 to M046) covers qae_rungen, qae_sort and the grace emitter. A fourth
+  draw of 27 rows (M047 to M073, ``--per-file``) takes one line from every
+  module written since the first draw that had no row:
+  qae_cmd_grace, qae_cmd_grace_pairs, qae_filter, qae_hash_walk_dec,
+  qae_hash_walk_pipe, qae_merge, qae_merge_fetch, qae_merge_window,
+  qae_pagedec_refetch, qae_pagedec_rice_step, qae_part, qae_part_alloc,
+  qae_part_stage, qae_rungen, qae_rungen_level, qae_rungen_write, qae_sort,
+  qae_sort_write, qae_spill_beat_queue, qae_spill_cost, qae_spill_enc,
+  qae_spill_fetch, qae_spill_parse and the grace glue (qae_grace_chunk,
+  qae_grace_emit, qae_grace_route, qae_grace_skip). qae_spill itself only
+  wires its parts and has no line to draw. Row M004 has left the table
+  because the line of qae_out it named was rewritten when qae_out gained its
+  sort port, and row M019 left it because its copy of qae_out does not build.
 * The table is committed before any run. Later draws only add rows.
 * A row leaves the table only when its copy does not build or its line is
   gone from the RTL.
@@ -155,125 +199,209 @@ Rules
 * Expected values of a test written to kill a mutant come from the unit's
   reference model or an independent computation, never from the design.
 
-Unit mutants in CI
-------------------
+Cost and the CI run
+-------------------
 
-``make mutants-ci`` runs the rows of qae_filter, qae_keynorm, qae_bloom and
-qae_out with ``--unit-only``, four copies at a time with two jobs each, so
-every row is checked against a unit testbench and the run fails on a
-survivor, a build error, a time-out or a row that cannot run. CI starts it
-beside lint and elaboration. M035 and M018 are reported from the table and
-not run there, because their eqy proof and their waiver do not change
-between runs.
+A row costs little to simulate: almost every catching test ends within a few
+seconds of CPU time. What costs is the build. A copy runs Verilator again and
+compiles every generated file that differs from the unchanged build. For most
+rows that is a few files, but some mutants change much of what Verilator
+writes, and their copy compiles nearly the whole model again (M044 took 321 s
+of CPU, against 44 s for M041 in the same unit). The unchanged builds come
+first, once per test file list.
 
-Every catching test has a cycle watchdog. Where the testbench default allows
-far more cycles than the test needs, ``dv/mutants/watchdogs.txt`` gives the
-copies a limit of about five times the cycles of a passing run, so a mutant
-that hangs the design is caught by the watchdog, which counts as a kill,
-long before the wall-clock limit, which does not.
+Figures from this release, on a machine shared with other builds (load near
+30 on eight cores), with one slot per copy:
 
-From a clean clone, on a shared machine with a load average near 30 on its
-eight cores, ``make mutants-ci`` took 12 minutes 43 seconds of wall time and
-about four minutes of CPU time. Most of it went into the two unchanged
-builds, which the mutant builds wait for so that they find the unchanged
-objects in the cache. The three-minute aim has not yet been shown, and the
-run has to be timed again on an idle machine.
+============ ================================= ================================
+Build        Unchanged tree, first test        Mutant copy, catching test
+============ ================================= ================================
+tb_cmd       5 to 51 s CPU per group at -Os    about 15 s CPU per group at -Os
+tb_pagedec   156 s CPU at -Os, 69 s at -O0     33 s at -Os, 111 s at -O0 (M056)
+tb_sort_pass 77 s CPU at -Os, 32 s at -O0      14 s at -Os, 10 s at -O0
+tb_rungen    313 s CPU at -Os                  44 to 321 s at -Os
+tb_filter    55 s CPU at -Os                   14 s at -Os
+tb_part      133 s CPU at -O0                  30 s at -O0
+============ ================================= ================================
 
-The other units stay out of CI for now:
+``make mutants-ci`` therefore compiles the copies and the unchanged trees at
+-O0. The rows of ``dv/mutants/heavy.txt`` (every row of
+qae_hash, qae_merge and qae_rungen, whose copies build the largest unit
+testbenches) run under ``make mutants-heavy`` instead. ``make mutants-ci`` has
+not been timed as a whole in this release. From the figures above, the
+unchanged builds of its file lists take about 1,000 to 1,500 s of CPU at -O0
+from an empty cache, and its rows 10 to 110 s each, so the 39 rows it runs
+come to roughly 2,500 to 4,000 s of CPU, against an aim of 2,000 s. The rows
+whose copy compiles nearly the whole model, not the number of rows, decide
+the total.
 
-* The rows of qae_hash, qae_axi, qae_part, qae_spill and qae_merge need the
-  larger unit builds (the hash rows three of them), which do not fit in three
-  minutes from a clean clone.
-* The qae_cmd and qae_axi testbenches are large builds that must share the
-  machine slots of the top-level builds.
-* qae_pagedec still has an open survivor (M029), and so has qae_cmd (M011).
+Rows that only the engine can catch
+-----------------------------------
+
+The grace glue (qae_grace_route, qae_grace_emit, qae_grace_chunk,
+qae_grace_skip) has no unit testbench, and the grace sequencers in qae_cmd are
+idle in ``tb_cmd``, so rows M048 and M070 to M073 name a top-level test and
+run under ``make mutants-top``. Each copy then builds ``tb_qae_top``. The last
+CI run of the engine build took 121 s to verilate and 1,440 s of CPU for
+136 MB of C++ at -Os, and the shortest grace tests take 30 s
+(``join_grace_boundary``, ``join_grace_scratch``) to 53 s (``join_grace_2x``).
+A copy shares the compiler cache with its unchanged build, so it pays the
+Verilator run and the files that differ, plus its test. ``make mutants-top``
+compiles at -O1, because g++ at -Os spends most of the engine build on a few
+very large generated functions that -O1 compiles about twenty times faster.
+Neither the -O1 build nor a mutant copy of the engine has been measured yet.
+The one run we started (M072 against ``join_grace_boundary``) was stopped
+during Verilator, when the free memory of the shared machine fell below 2 GB. M048 is reached only by a probe partition of more than one 32,768-row
+segment, which only the long segment cases build (``join_segcase_past``, about
+20 minutes). The reduced engine (``dv/top/tb_qae_top_reduced.f``) has
+512-row segments and would reach it far sooner, but no test list runs on that
+build yet.
 
 Results
 -------
 
-The rows were run against the unit tests of their unit with
-``--all-tests``. A row keeps the catching test it named before if that test
-killed it, and otherwise names the quickest of the tests that did. M002 and
-M006 were run against every qae_hash unit test, and the other hash rows
-against the tests of ``tb_hash_smoke`` only. The qae_part rows were run
-against the tests of ``tb_part.f``, and M032 to M034 keep the outcome of the
-first run. The qae_cmd rows were run against ``cmd_regs``, ``cmd_errors``, ``cmd_checks``,
-``cmd_cpl_full``, ``cmd_jobs``, ``cmd_cpl_order`` and ``cmd_prefetch``, and
-the qae_axi rows against ``axi_wr_err``, ``perf_axi_wr`` and ``axi_abort``,
-because each of their builds needs a slot of the shared machine.
+The rows below show the outcome recorded in the table. "This release" marks
+the rows that were run during this release, against the unit tests of their
+unit with ``--stop-at-kill`` (the three qae_cmd rows against all 15 tests of
+``tb_cmd``), and the rows proved here. The rows marked "earlier" keep the
+outcome of their last run, from before the hash, merge and grace rework of
+this release. Their lines still hold their old text on this tree, which the
+runner checks before every run, but they have not been run again. Rows with
+no outcome have not been run yet, and ``make mutants-all`` fills in their
+catching tests.
 
-After the rework of qae_hash (occupancy bits, window RAMs, the pair rule) and
-the new lane copy of qae_pagedec, the rows of both units were run again
-against their catching tests with
-``scripts/run_mutants.py --units hash,pagedec --unit-only``
-outside CI. Every hash row was killed by the test named below, M010 and M016
-were killed by ``pagedec_err_mode3``, and M022, M026 and M029 kept their
-outcomes. After the merge node became the one node of qae_merge and
-qae_rungen, and after the grace rework of the spill decoder, the rows of
-qae_merge, qae_part and qae_spill were run again the same way
-(``--units part,spill`` and ``--ids M033,M038``), and each was killed by the
-test named below.
+====== ========= ================= =============== ======================== =============
+Row    Unit      Operator          Outcome         Catching test            Last run
+====== ========= ================= =============== ======================== =============
+M001   hash      invert-condition  killed          hash_smoke               earlier
+M002   hash      invert-condition  killed          hash_smoke               earlier
+M003   cmd       invert-condition  killed          cmd_jobs                 earlier
+M005   cmd       one-to-zero       killed          cmd_cpl_full             earlier
+M006   hash      invert-condition  killed          hash_smoke               earlier
+M007   out       drop-term         killed          out_pair                 earlier
+M008   cmd       zeros-to-ones     open                                     this release
+M009   out       zeros-to-ones     killed          out_pair                 earlier
+M010   pagedec   invert-condition  killed          pagedec_err_mode3        earlier
+M011   cmd       drop-term         killed          cmd_align_lowest         earlier
+M012   hash      invert-condition  killed          hash_smoke               earlier
+M013   hash      zeros-to-ones     killed          hash_smoke               earlier
+M014   cmd       invert-condition  killed          cmd_regs                 earlier
+M015   cmd       drop-term         killed          cmd_regs                 earlier
+M016   pagedec   eq-to-ne          killed          pagedec_err_mode3        earlier
+M017   axi       drop-term         killed          axi_wr_err               earlier
+M018   keynorm   zeros-to-ones     waived          keynorm_directed         earlier
+M020   hash      zero-to-one       killed          hash_smoke               earlier
+M021   hash      one-to-zero       killed          hash_smoke               earlier
+M022   pagedec   zeros-to-ones     waived                                   earlier
+M023   cmd       zero-to-one       killed          cmd_regs                 earlier
+M024   axi       one-to-zero       killed          axi_abort                earlier
+M025   cmd       and-to-or         killed          cmd_regs                 earlier
+M026   pagedec   zero-to-one       equivalent                               earlier
+M027   cmd       zero-to-one       killed          cmd_jobs                 earlier
+M028   hash      lt-to-le          killed          hash_inner_backpressure  earlier
+M029   pagedec   zeros-to-ones     equivalent                               this release
+M030   hash      and-to-or         killed          hash_smoke               earlier
+M031   part      invert-condition  killed          part_every_partition     earlier
+M032   spill     and-to-or         killed          spill_enc_random         earlier
+M033   merge     plus-to-minus     killed          merge_random             earlier
+M034   part      invert-condition  killed          part_random              earlier
+M035   filter    minus-to-plus     equivalent                               earlier
+M036   spill     zeros-to-ones     killed          spill_flush              earlier
+M037   spill     plus-to-minus     killed          spill_enc_random         earlier
+M038   merge     plus-to-minus     killed          merge_64_runs            earlier
+M039   bloom     one-to-zero       killed          bloom_jobs               earlier
+M040   spill     one-to-zero       killed          spill_roundtrip          earlier
+M041   rungen    plus-to-minus     killed          rungen_random            this release
+M042   sort      invert-condition  killed          sort_pass_final          this release
+M043   rungen    invert-condition  not run
+M044   rungen    one-to-zero       killed          rungen_random            this release
+M045   sort      plus-to-minus     killed          sort_pass_carry          this release
+M046   rungen    drop-not          killed          rungen_random            this release
+M047   cmd       zero-to-one       open                                     this release
+M048   cmd       plus-to-minus     not run         join_segcase_past        this release
+M049   filter    invert-condition  killed          filter_types             this release
+M050   hash      and-to-or         not run
+M051   hash      zero-to-one       not run
+M052   merge     one-to-zero       not run
+M053   merge     invert-condition  not run
+M054   merge     hold-register     not run
+M055   pagedec   drop-term         not run
+M056   pagedec   minus-to-plus     killed          pagedec_types_modes      this release
+M057   part      invert-condition  killed          part_random              this release
+M058   part      zero-to-one       not run
+M059   part      zeros-to-ones     not run
+M060   rungen    or-to-and         not run
+M061   rungen    eq-to-ne          not run
+M062   rungen    zeros-to-ones     not run
+M063   sort      invert-condition  not run
+M064   sort      one-to-zero       not run
+M065   spill     zeros-to-ones     not run
+M066   spill     zero-to-one       not run
+M067   spill     minus-to-plus     not run
+M068   spill     zeros-to-ones     not run
+M069   spill     invert-condition  not run
+M070   top       drop-term         not run         join_grace_hot
+M071   top       invert-condition  not run         join_grace_2x
+M072   top       one-to-zero       not run         join_grace_boundary
+M073   top       ne-to-eq          not run         join_grace_2x
+====== ========= ================= =============== ======================== =============
 
-====== ========= ================= ================ ==========================
-Row    Unit      Operator          Outcome          Catching test
-====== ========= ================= ================ ==========================
-M001   hash      invert-condition  killed           hash_smoke
-M002   hash      invert-condition  killed           hash_smoke
-M003   cmd       invert-condition  killed           cmd_jobs
-M005   cmd       one-to-zero       killed           cmd_cpl_full
-M006   hash      invert-condition  killed           hash_smoke
-M007   out       drop-term         killed           out_pair
-M008   cmd       zeros-to-ones     not run
-M009   out       zeros-to-ones     killed           out_pair
-M010   pagedec   invert-condition  killed           pagedec_err_mode3
-M011   cmd       drop-term         survived, open
-M012   hash      invert-condition  killed           hash_smoke
-M013   hash      zeros-to-ones     killed           hash_smoke
-M014   cmd       invert-condition  killed           cmd_regs
-M015   cmd       drop-term         killed           cmd_regs
-M016   pagedec   eq-to-ne          killed           pagedec_err_mode3
-M017   axi       drop-term         killed           axi_wr_err
-M018   keynorm   zeros-to-ones     waived           keynorm_directed
-M020   hash      zero-to-one       killed           hash_smoke
-M021   hash      one-to-zero       killed           hash_smoke
-M022   pagedec   zeros-to-ones     waived
-M023   cmd       zero-to-one       killed           cmd_regs
-M024   axi       one-to-zero       killed           axi_abort
-M025   cmd       and-to-or         killed           cmd_regs
-M026   pagedec   zero-to-one       equivalent
-M027   cmd       zero-to-one       killed           cmd_jobs
-M028   hash      lt-to-le          killed           hash_inner_backpressure
-M029   pagedec   zeros-to-ones     survived, open
-M030   hash      and-to-or         killed           hash_smoke
-M031   part      invert-condition  killed           part_every_partition
-M032   spill     and-to-or         killed           spill_enc_random
-M033   merge     plus-to-minus     killed           merge_random
-M034   part      invert-condition  killed           part_random
-M035   filter    minus-to-plus     equivalent       filter_random
-M036   spill     zeros-to-ones     killed           spill_flush
-M037   spill     plus-to-minus     killed           spill_enc_random
-M038   merge     plus-to-minus     killed           merge_64_runs
-M039   bloom     one-to-zero       killed           bloom_jobs
-M040   spill     one-to-zero       killed           spill_roundtrip
-====== ========= ================= ================ ==========================
+M045 turns the carry into the high half of the second scratch half of a sort
+pass into a borrow. It survived the five ``tb_sort_pass`` tests, whose scratch
+bases only sometimes put the second half past a 2^21-line (128 MB) boundary.
+``sort_pass_carry`` places four jobs just below that boundary so that every
+second half starts past it, and kills the row.
+
+M029 sets the default position of a page header event in qae_pagedec_parse
+to all ones. The position reaches only qae_pagedec_check, which registers the
+event every cycle and reads the position only when the event is valid, so it
+survived all 38 ``tb_pagedec`` tests. ``M029.eqy`` proves the parser and the
+checker together (``dv/mutants/qae_pagedec_parse_check.sv``) with the event
+position, its valid bit, the checker's event register and its header check
+left unmatched. The proof passed with all 2,357 partitions proved, in 2,900 s of wall
+time and 1,312 s of CPU on the loaded machine
+(``scripts/run_mutants.py --prove --ids M029``).
+
+M008 sets the default error detail of the descriptor check to all ones. Every
+failing check writes its own detail, so only a descriptor that passes keeps
+the default. Its record goes to the completion writer only from the reject
+state, so the default never reaches memory, and the row survived all 15
+``tb_cmd`` tests. ``M008.eqy`` proves the descriptor fetch with its check and
+the completion writer together (``dv/mutants/qae_cmd_fetch_cpl.sv``), with
+the detail, the fetch slot's record and its state left unmatched, which needs
+an invariant that abc pdr has to find. The proof was started at the end of this release and has not finished, so
+the row is still open.
+
+M047 makes the grace sequencer of qae_cmd raise ``done_o`` in the cycle after
+a flush or a counter clear. It survived the 15 ``tb_cmd`` tests, in which the
+grace sequencer stays idle. The job sequencer reads that signal only in its
+grace state, which a job reaches long after the clear, so the row is most
+likely equivalent. It stays open until a proof over qae_cmd_grace and
+qae_cmd_seq, or an engine test, settles it.
+
+M043 inverts the end-of-job test of the run generator intake. It passed
+``rungen_random`` and hung the other ``tb_rungen`` tests until their
+wall-clock limit, which is no kill. ``dv/mutants/watchdogs.txt`` now gives
+the ``tb_rungen`` tests of a mutant copy about five times the cycles of a
+passing run. The row has not been run again with those limits, so it names no catching
+test yet.
 
 M035 turns ``total - 4`` into ``total + 4`` in the carry count of
 qae_filter_pack. Both sides are three bits wide, and 4 and -4 are the same
 number modulo 8, which Yosys proved for every ``total`` with ``sat -prove``
 at the module's widths. The eqy proof of the whole module (``M035.eqy``)
-matches every register of the original and the mutant by name and proves
-each partition by k-induction with the X-aware check of sby. It has proved
-22 of its 23 partitions and the base case of the last one, the wide
-``packed_row_q`` register, whose induction step was still running when the
-run was stopped after 50 minutes on a loaded machine. The proof runs under ``make mutants-prove`` and
-not in CI.
+matches every register of the original and the mutant by name. An earlier
+run proved 22 of its 23 partitions and the base case of the last one, the
+wide ``packed_row_q`` register, and was stopped after 50 minutes. The proof
+now tries the sat strategy before the X-aware one of sby. That run was started at the end of this release, after M008, and has not
+finished.
 
 M026 sets the default of ``lane_ok0`` in qae_pagedec_parse to one. The
 variable is assigned again in the block header state before it is read, and
 no other state reads it. The eqy proof of the whole module (``M026.eqy``)
-passed, with all 78 partitions proved, in about 40 minutes on the loaded
-machine. It was run with the same configuration by hand, with the two paths
-filled in, and not yet through ``make mutants-prove``.
+passed, with all 78 partitions proved, in about 40 minutes on a loaded
+machine. It was run by hand with the same configuration and has not been run
+again through ``make mutants-prove``.
 
 M018 sets the default null byte position of a key column to all ones instead
 of zero. The default only survives when a nullable sort key column starts at
@@ -293,27 +421,3 @@ ring RAM is not read, and the slot register that it loads is looked at only
 after a read. No output of the module changes, but that register does, so a
 proof must hold the ring RAM in the miter. We waived the row, which is the
 second and last waiver.
-
-M036 sets the held bits of qae_spill_code to all ones on a flush instead of
-clearing them. It survived ``spill_enc_random`` and was killed by
-``spill_flush``, which runs a stream after a flush. M038 survived
-``merge_random`` and was then killed by ``merge_64_runs`` and
-``merge_uneven``. Both rows now name the test that killed them.
-
-The rows of qae_cmd and qae_axi were started last, because every build of
-their testbenches waits for a slot of the shared machine. M003, M005, M014,
-M015, M017, M023, M024, M025 and M027 were killed. M011 survived the seven qae_cmd tests it ran
-against. Without the ``!align_fail_q`` term a second misaligned column in a
-later beat overwrites the captured column, so the error detail names the
-last misaligned column rather than the lowest, as the interface
-specification requires. A column table with misaligned columns in two beats
-should kill it, and that test is still to be written. M008 had not
-finished, so it has no outcome yet. M030 (qae_hash) was
-killed by the tests of ``tb_hash_smoke``.
-
-M029 sets the default position of a page header event in qae_pagedec_parse
-to all ones. The position reaches only qae_pagedec_check, which registers
-the event every cycle but reads the position only when the event is valid,
-so no test can kill the mutant. It stays open until an eqy proof covers the
-parser and the checker together, with the checker's event register left
-unmatched.
