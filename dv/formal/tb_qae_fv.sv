@@ -786,6 +786,228 @@ module tb_qae_fv;
     $display("part_stage: %0d records reached the encoder in their partitions", stage_records);
   endtask
 
+
+  // ===========================================================================
+  // Merge tree and run generator node
+  // ===========================================================================
+
+  localparam int unsigned MergeWays = 4;
+  localparam int unsigned MergeKeyBits = 6;
+  localparam int unsigned MergeRowBits = 10;
+  localparam int unsigned MergeRunMax = 400;
+  localparam int unsigned MergeCountW = 12;
+
+  typedef struct {
+    int unsigned key;
+    int unsigned row;
+    int unsigned run;
+  } merge_rec_t;
+
+  logic merge_rst_n;
+  logic merge_clear;
+  logic [1:0][MergeWays-1:0][1:0] merge_count;
+  logic [1:0][MergeWays-1:0][qae_merge_pkg::MaxPicks-1:0][MergeKeyBits-1:0] merge_key;
+  logic [1:0][MergeWays-1:0][qae_merge_pkg::MaxPicks-1:0][MergeRowBits-1:0] merge_row;
+  logic [1:0][MergeWays-1:0] merge_last;
+  logic [1:0][qae_merge_pkg::SpaceW-1:0] merge_out_space;
+  logic [MergeWays-1:1][1:0][MergeCountW-1:0] merge_track;
+  qae_merge_pkg::merge_link_t merge_out[2];
+
+  // Instance 0 is the tree of qae_merge, instance 1 the run generator node
+  qae_fv_merge #(
+      .Ways   (MergeWays),
+      .KeyBits(MergeKeyBits),
+      .RowBits(MergeRowBits),
+      .RunMax (MergeRunMax),
+      .CountW (MergeCountW)
+  ) u_merge_tree (
+      .clk_i       (clk),
+      .rst_ni      (merge_rst_n),
+      .clear_i     (merge_clear),
+      .leaf_count_i(merge_count[0]),
+      .leaf_key_i  (merge_key[0]),
+      .leaf_row_i  (merge_row[0]),
+      .leaf_last_i (merge_last[0]),
+      .out_space_i (merge_out_space[0]),
+      .track_i     (merge_track),
+      .out_o       (merge_out[0])
+  );
+
+  qae_fv_merge #(
+      .Ways   (2),
+      .Rungen (1'b1),
+      .KeyBits(MergeKeyBits),
+      .RowBits(MergeRowBits),
+      .RunMax (MergeRunMax),
+      .CountW (MergeCountW)
+  ) u_merge_node (
+      .clk_i       (clk),
+      .rst_ni      (merge_rst_n),
+      .clear_i     (merge_clear),
+      .leaf_count_i(merge_count[1][1:0]),
+      .leaf_key_i  (merge_key[1][1:0]),
+      .leaf_row_i  (merge_row[1][1:0]),
+      .leaf_last_i (merge_last[1][1:0]),
+      .out_space_i (merge_out_space[1]),
+      .track_i     (merge_track[1]),
+      .out_o       (merge_out[1])
+  );
+
+  // Reference model: the runs still to send, and every record sorted
+  merge_rec_t merge_runs[2][MergeWays][$];
+  merge_rec_t merge_expect[2][$];
+  bit merge_sent_last[2][MergeWays];
+  bit merge_ended[2];
+  longint unsigned merge_records[2];
+
+  function automatic logic [qae_merge_pkg::SpaceW-1:0] merge_leaf_space(int unsigned unit,
+                                                                        int unsigned w);
+    if (unit == 0) return u_merge_tree.space[MergeWays+w];
+    return u_merge_node.space[2+w];
+  endfunction
+
+  // Tree order is key then run, the run generator's key then row ID
+  function automatic bit merge_before(int unsigned unit, merge_rec_t a, merge_rec_t b);
+    if (a.key != b.key) return a.key < b.key;
+    if (unit == 0) return a.run < b.run;
+    return a.row < b.row;
+  endfunction
+
+  task automatic merge_new_job(int unsigned unit);
+    int unsigned ways;
+    int unsigned total;
+    bit used[int unsigned];
+    merge_rec_t all[$];
+    ways = (unit == 0) ? MergeWays : 2;
+    total = $urandom % 120;
+    merge_expect[unit].delete();
+    for (int unsigned w = 0; w < MergeWays; w++) begin
+      merge_runs[unit][w].delete();
+      merge_sent_last[unit][w] = (w >= ways);
+    end
+    merge_ended[unit] = 1'b0;
+
+    // Distinct key and row pairs, few keys so that ties are common
+    for (int unsigned n = 0; n < total; n++) begin
+      merge_rec_t rec;
+      int unsigned code;
+      do begin
+        rec.key = $urandom % 8;
+        rec.row = $urandom % (1 << MergeRowBits);
+        code = rec.key * (1 << MergeRowBits) + rec.row;
+      end while (used.exists(code));
+      used[code] = 1'b1;
+      rec.run = (ways == 4 && chance(40)) ? 0 : $urandom % ways;
+      all.push_back(rec);
+    end
+    all.sort() with (item.key * (1 << MergeRowBits) + item.row);
+    foreach (all[i]) merge_runs[unit][all[i].run].push_back(all[i]);
+
+    // Expected stream: stable sort of the runs by the unit's order
+    merge_expect[unit] = all;
+    merge_expect[unit].sort() with (unit == 0 ? item.key * 16 + item.run
+                                             : item.key * (1 << MergeRowBits) + item.row);
+  endtask
+
+  // Picks in the cycle of a clear belong to the job being dropped
+  task automatic merge_check_out(int unsigned unit);
+    if (merge_clear) return;
+    for (int unsigned j = 0; j < 2; j++) begin
+      if (2'(j) < merge_out[unit].count) begin
+        merge_rec_t got;
+        merge_rec_t want;
+        got.key = int'(merge_out[unit].cand[j].key[KeyW-1-:8]);
+        got.row = (unit == 0) ? 0 : int'(merge_out[unit].cand[j].row_id);
+        got.run = (unit == 0) ? int'(merge_out[unit].cand[j].run[1:0])
+                              : int'(merge_out[unit].cand[j].run[0]);
+        if (merge_expect[unit].size() == 0)
+          fail($sformatf("merge %0d: record key %0d run %0d not owed", unit, got.key, got.run));
+        want = merge_expect[unit].pop_front();
+        if (got.key != want.key || got.run != want.run || (unit == 1 && got.row != want.row))
+          fail($sformatf("merge %0d: got key %0d row %0d run %0d, expected key %0d row %0d run %0d",
+                         unit, got.key, got.row, got.run, want.key, want.row, want.run));
+        if (unit == 1 && merge_out[unit].cand[j].payload !=
+            PayloadW'({MergeRowBits'(want.row), MergeKeyBits'(want.key)}))
+          fail($sformatf("merge 1: payload of row %0d changed", want.row));
+        merge_records[unit]++;
+      end
+    end
+    if (merge_out[unit].last) begin
+      if (merge_expect[unit].size() != 0)
+        fail($sformatf("merge %0d: end with %0d records owed", unit, merge_expect[unit].size()));
+      merge_ended[unit] = 1'b1;
+    end
+  endtask
+
+  task automatic merge_drive(int unsigned unit);
+    for (int unsigned w = 0; w < MergeWays; w++) begin
+      int unsigned room;
+      int unsigned count;
+      room = int'(merge_leaf_space(unit, w));
+      count = $urandom % 3;
+      if (count > room) count = room;
+      if (count > merge_runs[unit][w].size()) count = merge_runs[unit][w].size();
+      if (merge_sent_last[unit][w] || !chance(70)) count = 0;
+      merge_count[unit][w] = 2'(count);
+      merge_key[unit][w] = '0;
+      merge_row[unit][w] = '0;
+      for (int unsigned p = 0; p < count; p++) begin
+        merge_rec_t rec;
+        rec = merge_runs[unit][w].pop_front();
+        merge_key[unit][w][p] = MergeKeyBits'(rec.key);
+        merge_row[unit][w][p] = MergeRowBits'(rec.row);
+      end
+      merge_last[unit][w] = 1'b0;
+      if (!merge_sent_last[unit][w] && merge_runs[unit][w].size() == 0 && chance(50)) begin
+        merge_last[unit][w] = 1'b1;
+        merge_sent_last[unit][w] = 1'b1;
+      end
+    end
+    merge_out_space[unit] = qae_merge_pkg::SpaceW'(chance(15) ? 0 : $urandom % 4);
+  endtask
+
+  task automatic merge_idle();
+    merge_count = '0;
+    merge_last = '0;
+    merge_clear = 1'b0;
+  endtask
+
+  task automatic run_merge(input int unsigned cycles);
+    int unsigned jobs;
+    merge_records = '{0, 0};
+    jobs = 0;
+    merge_rst_n = 1'b0;
+    merge_idle();
+    merge_out_space = '0;
+    for (int unsigned n = 1; n < MergeWays; n++) begin
+      merge_track[n][0] = MergeCountW'($urandom % 40);
+      merge_track[n][1] = MergeCountW'($urandom % 40);
+    end
+    repeat (2) @(posedge clk);
+    #0.2;
+    merge_rst_n = 1'b1;
+    for (int unsigned unit = 0; unit < 2; unit++) merge_new_job(unit);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      for (int unsigned unit = 0; unit < 2; unit++) merge_check_out(unit);
+      @(posedge clk);
+      #0.2;
+      merge_clear = 1'b0;
+      if (merge_ended[0] && merge_ended[1] || chance(1) && n % 7 == 0) begin
+        // A clear starts the next job, sometimes in the middle of one
+        merge_idle();
+        merge_clear = 1'b1;
+        for (int unsigned unit = 0; unit < 2; unit++) merge_new_job(unit);
+        jobs++;
+      end else begin
+        for (int unsigned unit = 0; unit < 2; unit++) merge_drive(unit);
+      end
+    end
+    if (jobs < 20) fail($sformatf("merge: only %0d jobs in %0d cycles", jobs, cycles));
+    $display("merge: %0d jobs, %0d tree records and %0d run generator records in order",
+             jobs, merge_records[0], merge_records[1]);
+  endtask
+
   // ===========================================================================
   // Tests
   // ===========================================================================
@@ -806,12 +1028,18 @@ module tb_qae_fv;
     hash_flush = 1'b0;
     wcb_rst_n = 1'b0;
     stage_rst_n = 1'b0;
+    merge_rst_n = 1'b0;
+    merge_clear = 1'b0;
+    merge_count = '0;
+    merge_last = '0;
+    merge_out_space = '0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     case (test_name)
       "axi_rob": run_axi(cycles);
       "hash_rob": run_hash(cycles);
       "part_wcb": run_wcb(cycles);
       "part_stage": run_stage(cycles);
+      "merge": run_merge(cycles);
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
     $display("TEST PASSED");
