@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-The two reorder buffers and the partition buffers of qae_part are checked
-with SymbiYosys where simulation is weakest: ordering, slot and buffer
-ownership, nothing lost or duplicated, and the flush. The table below says
+The two reorder buffers, the partition buffers of qae_part and the merge nodes
+are checked with SymbiYosys where simulation is weakest: ordering, slot and
+buffer ownership, nothing lost or duplicated, and the flush. The table below says
 which properties are proved and which hold only to a bounded depth. Each harness in ``formal/`` plays
 the neighbours of one block and follows a single tracked burst, probe, word or
 record, picked freely by the solver when it enters. Every other item carries
@@ -17,8 +17,8 @@ Yosys proves immediate assertions only, so the harness macros in
 ``formal/qae_fv.svh`` spell each implication out as a check of the current
 state under ``FORMAL``. The same harnesses run in Verilator as concurrent SVA,
 driven at random by ``dv/formal/tb_qae_fv.sv`` with a reference model of each
-buffer (tests ``fv_sim_axi_rob``, ``fv_sim_hash_rob``, ``fv_sim_part_wcb`` and
-``fv_sim_part_stage``).
+buffer (tests ``fv_sim_axi_rob``, ``fv_sim_hash_rob``, ``fv_sim_part_wcb``,
+``fv_sim_part_stage`` and ``fv_sim_merge``).
 
 Proofs
 ------
@@ -209,4 +209,74 @@ pool is seen before it first runs dry, a staged record before its group
 leaves, and a word only in the first burst of a side. ``StageOnce`` (the
 tracked record reaches the encoder once, in a group of its own partition) is
 therefore checked only in simulation (``fv_sim_part_stage``), as concurrent
-SVA beside a reference model of every record. The merge tree has no proofs yet.
+SVA beside a reference model of every record.
+
+Merge tree
+----------
+
+The merge harness (``qae_fv_merge``) is built in one of two ways. For the sort
+merge it is the tree of qae_merge for four runs, made of ``qae_merge_node``
+with the parameters that qae_merge gives each level (two picks a cycle, room
+for two, and the run tag bits of the level). For the run generator it is one
+node set up the way ``qae_rungen_level`` sets it up (two picks, room for four,
+the row ID compared after the key and the payload carried). The harness plays
+the leaves, which send sorted runs into the room that their node offers, and
+the consumer of the root, whose space is free on every cycle. The prefetch
+(``qae_merge_fetch``) and the record fetch behind the root are not part of
+the proof.
+
+Every node gets a port checker (``qae_fv_merge_check``). It counts the
+records that enter each side and the picks that leave from each side, where
+the side of a pick is the node's own bit of the run tag. It also keeps one
+record of each side, at a position that the solver picks, so each property
+below holds for every record of the stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``MergePickFed``
+     - A pick is a record that has entered its side and not left yet
+   * - ``MergePickSame``
+     - The n-th pick from a side is the n-th record that entered it, with its
+       key, run tag, row ID and payload
+   * - ``MergePickWaits``
+     - A node picks from one side only while the other side holds a record or
+       has ended
+   * - ``MergePickBeats``
+     - A pick is not larger than the next record of the other side, and a
+       pick from side B is smaller, because ties go to A. When both picks of
+       a cycle come from one side, the second one is checked against the same
+       record of the other side.
+   * - ``MergeOrdered``
+     - The output is ordered by the compared fields and then by the run tag
+   * - ``MergeEndAll``, ``MergeEndOnce``
+     - The end is signalled once, after both sides have ended and every
+       record has left, and nothing follows it
+   * - ``MergeOutFits``
+     - A node never sends more than its parent has room for
+
+Keys keep their full 128 bits, because ``KeyBytes`` of ``qae_pkg`` and
+``SliceW`` of ``qae_merge_pkg`` are package constants and a node compares in
+two or three 64-bit slices, so no parameter reaches a shorter key. The leaves
+instead drive one bit of key, placed in the last key byte (the least
+significant byte of the normalized key), and one bit of row ID, and the rest
+of every field is zero. The node registers that are never reset (the
+candidate windows and the compare slices) start at zero in the proof
+(``setundef -init``), which lets ABC's ``scorr`` remove every constant bit
+before the bounded run. What the node would do with other contents in the
+unused window entries is therefore checked only in simulation, where
+Verilator starts every register at random. A leaf sends at most two records
+(one in the tree), and ``clear_i`` is held low, because the clear takes the
+same path as the reset and the testbench clears in mid-job. The reset is
+asserted in the first cycle only.
+
+The three order proofs are bounded. abc pdr on one node of the tree, with
+two-bit keys and three records a side, stopped undecided after 120 s at frame
+7, and k-induction was not tried, because it would need invariants on the
+sorted contents of every window and on the compare results of every
+diagonal. Bounded runs grow by about 1.6 times per cycle for one node and
+2 times for the tree, so the depths are what fits the CI budget. A full merge
+of the tree's four records ends at step 8 in ``merge_cover``, and the depth
+of 13 leaves five cycles of backpressure on top of that.

@@ -1,0 +1,32 @@
+[options]
+mode cover
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/merge/qae_merge_pkg.sv rtl/merge/qae_merge_window.sv rtl/merge/qae_merge_node.sv formal/qae_fv_merge_check.sv formal/qae_fv_merge.sv --top qae_fv_merge -G Ways=2 -G Rungen=1 -G RunMax=2 -G KeyBits=1 -G RowBits=1 -G Clears=0
+hierarchy -top qae_fv_merge
+proc
+delete -output o:*
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+wreduce -keepdc
+opt_clean
+chformal -assert -remove
+setundef -zero -init
+async2sync
+opt -keepdc -fast
+opt_clean
+
+[files]
+rtl/include/qae_assert.svh ../rtl/include/qae_assert.svh
+formal/qae_fv.svh qae_fv.svh
+rtl/pkg/qae_pkg.sv ../rtl/pkg/qae_pkg.sv
+rtl/merge/qae_merge_pkg.sv ../rtl/merge/qae_merge_pkg.sv
+rtl/merge/qae_merge_window.sv ../rtl/merge/qae_merge_window.sv
+rtl/merge/qae_merge_node.sv ../rtl/merge/qae_merge_node.sv
+formal/qae_fv_merge_check.sv qae_fv_merge_check.sv
+formal/qae_fv_merge.sv qae_fv_merge.sv
