@@ -277,6 +277,9 @@ two-bit keys and three records a side, stopped undecided after 120 s at frame
 7, and k-induction was not tried, because it would need invariants on the
 sorted contents of every window and on the compare results of every
 diagonal. Bounded runs grow by about 1.6 times per cycle for one node and
-2 times for the tree, so the depths are what fits the CI budget. A full merge
-of the tree's four records ends at step 8 in ``merge_cover``, and the depth
-of 13 leaves five cycles of backpressure on top of that.
+2 times for the tree, so the depths are what fits a few minutes of run time.
+The covers show that a whole job fits the depth. The tree's four records end
+at step 10 in ``merge_cover`` and the run generator's four at step 8 in
+``merge_rungen_cover``, so the bounded runs see a whole job with three or four
+cycles of backpressure on top. A longer stall or a longer run is seen only in
+simulation.

@@ -1,3 +1,4 @@
+# LONG the bounded run takes about four minutes and does not fit the CI budget beside the other proofs
 [options]
 mode bmc
 depth 12

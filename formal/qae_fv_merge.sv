@@ -17,16 +17,16 @@ module qae_fv_merge
     parameter int unsigned CountW  = 5,
     parameter bit          Clears  = 1'b1
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   clear_i,
-    input  logic        [Ways-1:0][           1:0] leaf_count_i,
-    input  logic        [Ways-1:0][MaxPicks-1:0][KeyBits-1:0] leaf_key_i,
-    input  logic        [Ways-1:0][MaxPicks-1:0][RowBits-1:0] leaf_row_i,
-    input  logic        [Ways-1:0]                 leaf_last_i,
-    input  logic        [  SpaceW-1:0]             out_space_i,
-    input  logic        [Ways-1:1][1:0][CountW-1:0] track_i,
-    output merge_link_t                            out_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                clear_i,
+    input  logic        [  Ways-1:0][         1:0]              leaf_count_i,
+    input  logic        [  Ways-1:0][MaxPicks-1:0][KeyBits-1:0] leaf_key_i,
+    input  logic        [  Ways-1:0][MaxPicks-1:0][RowBits-1:0] leaf_row_i,
+    input  logic        [  Ways-1:0]                            leaf_last_i,
+    input  logic        [SpaceW-1:0]                            out_space_i,
+    input  logic        [  Ways-1:1][         1:0][ CountW-1:0] track_i,
+    output merge_link_t                                         out_o
 );
 
   localparam int unsigned RunW = $clog2(Ways);
@@ -173,17 +173,22 @@ module qae_fv_merge
   end
 
   // Reachable: a pair from one side of the root right after a pick from the
-  // other side, and the root's end
+  // other side, and the root's end after full runs on every leaf
   logic root_side_q;
+  logic [Ways-1:0] leaf_full;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_full
+    assign leaf_full[w] = g_leaf[w].sent_q == RunCountW'(RunMax);
+  end
 
   always_ff @(posedge clk_i) begin
     if (link[1].count != '0) root_side_q <= link[1].cand[32'(link[1].count)-1].run[RunW-1];
   end
 
-  `QAE_FV_COVER(CoverPairSwap, link[1].count == 2'd2
-                && link[1].cand[0].run[RunW-1] == link[1].cand[1].run[RunW-1]
-                && root_side_q != link[1].cand[0].run[RunW-1])
-  `QAE_FV_COVER(CoverEnd, link[1].last && !clear)
+  `QAE_FV_COVER(
+      CoverPairSwap,
+      link[1].count == 2'd2 && link[1].cand[0].run[RunW-1] == link[1].cand[1].run[RunW-1] && root_side_q != link[1].cand[0].run[RunW-1])
+  `QAE_FV_COVER(CoverEnd, link[1].last && !clear && leaf_full == '1)
 
 `ifdef FORMAL
   // Reset in the first cycle

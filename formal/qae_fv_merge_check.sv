@@ -56,28 +56,28 @@ module qae_fv_merge_check
   // Records in and picks out, per side
   // ---------------------------------------------------------------------------
 
-  logic        [1:0][CountW-1:0] fed_q;
-  logic        [1:0][CountW-1:0] taken_q;
-  logic        [1:0]             ended_q;
-  logic        [1:0]             have_q;
-  merge_cand_t                   track_rec_q [2];
-  logic                          done_q;
-  order_t                        last_q;
-  logic                          last_valid_q;
+  logic        [      1:0][CountW-1:0] fed_q;
+  logic        [      1:0][CountW-1:0] taken_q;
+  logic        [      1:0]             ended_q;
+  logic        [      1:0]             have_q;
+  merge_cand_t                         track_rec_q  [2];
+  logic                                done_q;
+  order_t                              last_q;
+  logic                                last_valid_q;
 
-  logic        [Picks-1:0]       pick_valid;
-  logic        [Picks-1:0]       pick_side;
+  logic        [Picks-1:0]             pick_valid;
+  logic        [Picks-1:0]             pick_side;
   logic        [Picks-1:0][CountW-1:0] pick_pos;
   logic        [Picks-1:0][CountW-1:0] other_pos;
-  logic        [1:0][CountW-1:0] picked;
+  logic        [      1:0][CountW-1:0] picked;
 
   always_comb begin
     picked = '0;
     for (int unsigned j = 0; j < Picks; j++) begin
       pick_valid[j] = 2'(j) < out_i.count;
-      pick_side[j] = out_i.cand[j].run[TagBits];
-      pick_pos[j] = taken_q[pick_side[j]] + picked[pick_side[j]];
-      other_pos[j] = taken_q[!pick_side[j]] + picked[!pick_side[j]];
+      pick_side[j]  = out_i.cand[j].run[TagBits];
+      pick_pos[j]   = taken_q[pick_side[j]] + picked[pick_side[j]];
+      other_pos[j]  = taken_q[!pick_side[j]] + picked[!pick_side[j]];
       if (pick_valid[j]) picked[pick_side[j]] = picked[pick_side[j]] + CountW'(1);
     end
   end
@@ -130,7 +130,8 @@ module qae_fv_merge_check
   // Properties
   // ---------------------------------------------------------------------------
 
-  `QAE_FV_ASSERT(MergeOutFits, !clear_i, out_i.count <= 2'(Picks) && SpaceW'(out_i.count) <= out_space_i)
+  `QAE_FV_ASSERT(MergeOutFits, !clear_i,
+                 out_i.count <= 2'(Picks) && SpaceW'(out_i.count) <= out_space_i)
   `QAE_FV_ASSERT(MergeEndOnce, !clear_i && done_q, out_i.count == '0 && !out_i.last)
 
   // Nothing lost: the end comes after every record of both inputs
@@ -140,10 +141,10 @@ module qae_fv_merge_check
   end
 
   for (genvar j = 0; j < Picks; j++) begin : g_pick
-    logic side;
-    logic other;
+    logic   side;
+    logic   other;
     order_t prior;
-    logic prior_valid;
+    logic   prior_valid;
 
     assign side  = pick_side[j];
     assign other = !pick_side[j];
@@ -159,11 +160,11 @@ module qae_fv_merge_check
     // second one is checked against the same head of the other side.
     `QAE_FV_ASSERT(MergePickWaits, !clear_i && pick_valid[j] && other_pos[j] >= fed_q[other],
                    ended_q[other])
-    `QAE_FV_ASSERT(MergePickBeats,
-                   !clear_i && pick_valid[j] && other_pos[j] == track_i[other]
-                   && other_pos[j] < fed_q[other],
-                   side ? cmp_of(out_i.cand[j]) < cmp_of(track_rec_q[other])
-                        : cmp_of(out_i.cand[j]) <= cmp_of(track_rec_q[other]))
+    `QAE_FV_ASSERT(
+        MergePickBeats,
+        !clear_i && pick_valid[j] && other_pos[j] == track_i[other] && other_pos[j] < fed_q[other],
+        side ? cmp_of(out_i.cand[j]) < cmp_of(track_rec_q[other]) : cmp_of(out_i.cand[j]) <= cmp_of(
+        track_rec_q[other]))
 
     // Ordered output
     if (j == 0) begin : g_first
@@ -173,8 +174,8 @@ module qae_fv_merge_check
       assign prior = order_of(out_i.cand[j-1]);
       assign prior_valid = 1'b1;
     end
-    `QAE_FV_ASSERT(MergeOrdered, !clear_i && pick_valid[j] && prior_valid,
-                   order_of(out_i.cand[j]) >= prior)
+    `QAE_FV_ASSERT(MergeOrdered, !clear_i && pick_valid[j] && prior_valid, order_of(out_i.cand[j]
+                   ) >= prior)
   end
 
 endmodule
