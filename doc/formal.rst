@@ -119,6 +119,30 @@ processor time).
        the flush walk queued
      - smtbmc yices, cover, depth 15
      - reached
+   * - ``merge_node_order``
+     - Every ``Merge`` property of one node as qae_merge builds its upper
+       levels (two picks a cycle), with runs of up to two one-bit keys
+     - abc bmc3 after scorr, bounded, depth 12
+     - passed to depth 12
+   * - ``merge_tree_order``
+     - Every ``Merge`` property at each node of the four-run tree of
+       qae_merge, with one record of a one-bit key on each leaf
+     - abc bmc3 after scorr, bounded, depth 13
+     - passed to depth 13 (``make formal-long``)
+   * - ``merge_rungen_order``
+     - Every ``Merge`` property of the run generator's node, with runs of up
+       to two records, one-bit keys and one-bit row IDs
+     - abc bmc3 after scorr, bounded, depth 12
+     - RGRESULT
+   * - ``merge_cover``
+     - A pair from one side of the root right after a pick from the other
+       side, and the end of a job with a record on every leaf
+     - smtbmc yices, cover, depth 12
+     - reached at steps 8 and 10
+   * - ``merge_rungen_cover``
+     - The same for the run generator's node, with two records on each side
+     - smtbmc yices, cover, depth 12
+     - reached at steps 6 and 8 (``make formal-long``)
 
 Planted faults
 --------------
@@ -181,6 +205,19 @@ prove mode. These are deliberate test bugs and never enter the product.
      - a flush burst zeroes the last coded word of its final line
      - 9
      - caught (``PlaceWord``)
+   * - ``merge_node_order``
+     - the second pick of a cycle reads the compare lane of the first pick
+     - 12
+     - FNODE
+   * - ``merge_tree_order``
+     - a node drops both records of a link that carries two
+     - 13
+     - FTREE
+   * - ``merge_rungen_order``
+     - the row ID slice is ignored, so equal keys go to side A whatever
+       their row IDs
+     - 12
+     - FRG
 
 Partition buffers
 -----------------

@@ -60,7 +60,7 @@ module qae_fv_merge_check
   logic        [      1:0][CountW-1:0] taken_q;
   logic        [      1:0]             ended_q;
   logic        [      1:0]             have_q;
-  merge_cand_t                         track_rec_q  [2];
+  merge_cand_t [1:0]                   track_rec_q;
   logic                                done_q;
   order_t                              last_q;
   logic                                last_valid_q;
@@ -160,11 +160,14 @@ module qae_fv_merge_check
     // second one is checked against the same head of the other side.
     `QAE_FV_ASSERT(MergePickWaits, !clear_i && pick_valid[j] && other_pos[j] >= fed_q[other],
                    ended_q[other])
-    `QAE_FV_ASSERT(
-        MergePickBeats,
-        !clear_i && pick_valid[j] && other_pos[j] == track_i[other] && other_pos[j] < fed_q[other],
-        side ? cmp_of(out_i.cand[j]) < cmp_of(track_rec_q[other]) : cmp_of(out_i.cand[j]) <= cmp_of(
-        track_rec_q[other]))
+    logic beats;
+
+    assign beats = side ? cmp_of(out_i.cand[j]) < cmp_of(track_rec_q[other])
+                        : cmp_of(out_i.cand[j]) <= cmp_of(track_rec_q[other]);
+
+    `QAE_FV_ASSERT(MergePickBeats,
+                   !clear_i && pick_valid[j] && other_pos[j] == track_i[other]
+                   && other_pos[j] < fed_q[other], beats)
 
     // Ordered output
     if (j == 0) begin : g_first
