@@ -30,7 +30,11 @@ rows marked as known issues carry the reason in a ``KNOWN`` comment at the top
 of their ``.sby`` file and do not fail the run. A bounded proof holds for
 every input sequence of its depth from reset and says nothing beyond it.
 CI runs ``make formal``, which took 411 s with two jobs (373 s of
-processor time).
+processor time) before the merge proofs were added. With ``merge_node_order``
+and ``merge_cover`` it took 814 s with two jobs on a machine shared with other
+jobs (load average 35 on eight cores), where the two merge runs took 272 s of
+the 1,614 s that the 14 runs took together. On an idle machine the two add
+about 40 s of wall time at two jobs, by the ratio of the other runs.
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +137,7 @@ processor time).
      - Every ``Merge`` property of the run generator's node, with runs of up
        to two records, one-bit keys and one-bit row IDs
      - abc bmc3 after scorr, bounded, depth 12
-     - RGRESULT
+     - passed to depth 12 (``make formal-long``)
    * - ``merge_cover``
      - A pair from one side of the root right after a pick from the other
        side, and the end of a job with a record on every leaf
@@ -175,12 +179,12 @@ prove mode. These are deliberate test bugs and never enter the product.
    * - ``hash_rob_order``
      - a slot releases before all its results are written
      - 8
-     - not run, a bounded run of this harness took about six minutes to
-       prepare and did not get past depth 4 in two more
+     - not caught, the bounded run of this harness did not finish (see
+       below)
    * - ``hash_rob_progress``
      - the release stops one slot early
      - 8
-     - not run, as above
+     - not caught, as above
    * - ``part_stage_flush``
      - the flush walk stops after partition 1
      - 8
@@ -208,16 +212,16 @@ prove mode. These are deliberate test bugs and never enter the product.
    * - ``merge_node_order``
      - the second pick of a cycle reads the compare lane of the first pick
      - 12
-     - FNODE
+     - caught (``MergePickBeats``)
    * - ``merge_tree_order``
      - a node drops both records of a link that carries two
      - 13
-     - FTREE
+     - caught (``MergeEndAll``)
    * - ``merge_rungen_order``
      - the row ID slice is ignored, so equal keys go to side A whatever
        their row IDs
      - 12
-     - FRG
+     - caught (``MergePickBeats``)
 
 Partition buffers
 -----------------
@@ -247,6 +251,20 @@ leaves, and a word only in the first burst of a side. ``StageOnce`` (the
 tracked record reaches the encoder once, in a group of its own partition) is
 therefore checked only in simulation (``fv_sim_part_stage``), as concurrent
 SVA beside a reference model of every record.
+
+Hash reorder buffer
+-------------------
+
+The proofs of the hash reorder buffer stay undecided. The buffer's sizes
+(``RobSlots`` of 256, ``RobCols``, ``StreamDepth``) are constants of
+``qae_hash_pkg``, and ``qae_hash_rob`` has no parameters, so no parameter or
+define gives the proof a smaller buffer. At full size the planted fault of
+``hash_rob_order`` was run as a bounded check of depth 8 with ABC (``scorr``,
+then ``bmc3``). Yosys took about eleven minutes to prepare the model (556,000
+AND gates, 3,287 latches and 40,742 inputs), and ``scorr`` had not finished
+nine minutes later, when the 20-minute limit stopped the run. Both hash
+faults are therefore reported as not caught. The fault of ``hash_rob_order``
+follows the current release condition, which also checks the stream buffer.
 
 Merge tree
 ----------
@@ -308,6 +326,13 @@ Verilator starts every register at random. A leaf sends at most two records
 (one in the tree), and ``clear_i`` is held low, because the clear takes the
 same path as the reset and the testbench clears in mid-job. The reset is
 asserted in the first cycle only.
+
+In ``fv_sim_merge`` the testbench drives both harnesses at random, with up
+to 120 records a job, keys of up to six bits and ten-bit row IDs, free root
+space and clears in mid-job. It compares the root's stream with a sorted copy
+of the input, key then run for the tree and key then row ID for the run
+generator, beside the checkers' concurrent assertions. The seed in the test
+list gives 349 jobs in 30,000 cycles.
 
 The three order proofs are bounded. abc pdr on one node of the tree, with
 two-bit keys and three records a side, stopped undecided after 120 s at frame
