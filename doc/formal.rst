@@ -278,7 +278,8 @@ the row ID compared after the key and the payload carried). The harness plays
 the leaves, which send sorted runs into the room that their node offers, and
 the consumer of the root, whose space is free on every cycle. The prefetch
 (``qae_merge_fetch``) and the record fetch behind the root are not part of
-the proof.
+the proof. The harness repeats the rule by which qae_merge sets each node's
+parameters, so a change of that rule must be made in both.
 
 Every node gets a port checker (``qae_fv_merge_check``). It counts the
 records that enter each side and the picks that leave from each side, where
@@ -316,8 +317,8 @@ Keys keep their full 128 bits, because ``KeyBytes`` of ``qae_pkg`` and
 ``SliceW`` of ``qae_merge_pkg`` are package constants and a node compares in
 two or three 64-bit slices, so no parameter reaches a shorter key. The leaves
 instead drive one bit of key, placed in the last key byte (the least
-significant byte of the normalized key), and one bit of row ID, and the rest
-of every field is zero. The node registers that are never reset (the
+significant byte of the normalized key), and for the run generator one bit of
+row ID, and the rest of every field is zero. The node registers that are never reset (the
 candidate windows and the compare slices) start at zero in the proof
 (``setundef -init``), which lets ABC's ``scorr`` remove every constant bit
 before the bounded run. What the node would do with other contents in the
@@ -328,11 +329,12 @@ same path as the reset and the testbench clears in mid-job. The reset is
 asserted in the first cycle only.
 
 In ``fv_sim_merge`` the testbench drives both harnesses at random, with up
-to 120 records a job, keys of up to six bits and ten-bit row IDs, free root
-space and clears in mid-job. It compares the root's stream with a sorted copy
+to 120 records a job, three-bit keys (so that ties are common), ten-bit row
+IDs, free root space and clears in mid-job. It compares the root's stream with a sorted copy
 of the input, key then run for the tree and key then row ID for the run
-generator, beside the checkers' concurrent assertions. The seed in the test
-list gives 349 jobs in 30,000 cycles.
+generator, beside the checkers' concurrent assertions, whose tracked positions are
+drawn once per run. The seed in the test list gives 349 jobs in 30,000
+cycles.
 
 The three order proofs are bounded. abc pdr on one node of the tree, with
 two-bit keys and three records a side, stopped undecided after 120 s at frame

@@ -1,6 +1,6 @@
 `include "qae_fv.svh"
 
-// Proof harness of the merge nodes. With Rungen clear it builds the tree of
+// Proof harness of the merge nodes. With Rungen off it builds the tree of
 // qae_merge for Ways runs, with the node parameters that qae_merge gives each
 // level, and with Rungen set it is the single node of a run generator level.
 // The harness plays the leaves with short sorted runs of small keys, and every
