@@ -245,7 +245,9 @@ and the row of a staged record (``StageOwnRow``) did not close by k-induction
 within five minutes, even with a shadow of the tracked ID's place and
 invariants on the window. abc pdr ran out its 900 s on the pool and on
 ``StageOnce``, and a pdr run on the placement of the tracked word was stopped
-after six minutes. Bounded runs grow steeply past the depths above, so the
+after six minutes. abc pdr after ``scorr`` on ``part_wcb_pool`` and
+``part_stage_row`` had no result either when it was stopped after ten
+minutes. Bounded runs grow steeply past the depths above, so the
 pool is seen before it first runs dry, a staged record before its group
 leaves, and a word only in the first burst of a side. ``StageOnce`` (the
 tracked record reaches the encoder once, in a group of its own partition) is
