@@ -1,4 +1,4 @@
-# LONG the bounded run takes about four minutes and does not fit the CI budget beside the other proofs
+# LONG it is the cover of merge_rungen_order, which runs only under make formal-long
 [options]
 mode cover
 depth 12
