@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-The two reorder buffers and the partition buffers of qae_part are checked
-with SymbiYosys where simulation is weakest: ordering, slot and buffer
-ownership, nothing lost or duplicated, and the flush. The table below says
+The two reorder buffers, the partition buffers of qae_part and the merge nodes
+are checked with SymbiYosys where simulation is weakest: ordering, slot and
+buffer ownership, nothing lost or duplicated, and the flush. The table below says
 which properties are proved and which hold only to a bounded depth. Each harness in ``formal/`` plays
 the neighbours of one block and follows a single tracked burst, probe, word or
 record, picked freely by the solver when it enters. Every other item carries
@@ -17,8 +17,8 @@ Yosys proves immediate assertions only, so the harness macros in
 ``formal/qae_fv.svh`` spell each implication out as a check of the current
 state under ``FORMAL``. The same harnesses run in Verilator as concurrent SVA,
 driven at random by ``dv/formal/tb_qae_fv.sv`` with a reference model of each
-buffer (tests ``fv_sim_axi_rob``, ``fv_sim_hash_rob``, ``fv_sim_part_wcb`` and
-``fv_sim_part_stage``).
+buffer (tests ``fv_sim_axi_rob``, ``fv_sim_hash_rob``, ``fv_sim_part_wcb``,
+``fv_sim_part_stage`` and ``fv_sim_merge``).
 
 Proofs
 ------
@@ -30,7 +30,11 @@ rows marked as known issues carry the reason in a ``KNOWN`` comment at the top
 of their ``.sby`` file and do not fail the run. A bounded proof holds for
 every input sequence of its depth from reset and says nothing beyond it.
 CI runs ``make formal``, which took 411 s with two jobs (373 s of
-processor time).
+processor time) before the merge proofs were added. With ``merge_node_order``
+and ``merge_cover`` it took 814 s with two jobs on a machine shared with other
+jobs (load average 35 on eight cores), where the two merge runs took 272 s of
+the 1,614 s that the 14 runs took together. On an idle machine the two add
+about 40 s of wall time at two jobs, by the ratio of the other runs.
 
 .. list-table::
    :header-rows: 1
@@ -119,6 +123,30 @@ processor time).
        the flush walk queued
      - smtbmc yices, cover, depth 15
      - reached
+   * - ``merge_node_order``
+     - Every ``Merge`` property of one node as qae_merge builds its upper
+       levels (two picks a cycle), with runs of up to two one-bit keys
+     - abc bmc3 after scorr, bounded, depth 12
+     - passed to depth 12
+   * - ``merge_tree_order``
+     - Every ``Merge`` property at each node of the four-run tree of
+       qae_merge, with one record of a one-bit key on each leaf
+     - abc bmc3 after scorr, bounded, depth 13
+     - passed to depth 13 (``make formal-long``)
+   * - ``merge_rungen_order``
+     - Every ``Merge`` property of the run generator's node, with runs of up
+       to two records, one-bit keys and one-bit row IDs
+     - abc bmc3 after scorr, bounded, depth 12
+     - passed to depth 12 (``make formal-long``)
+   * - ``merge_cover``
+     - A pair from one side of the root right after a pick from the other
+       side, and the end of a job with a record on every leaf
+     - smtbmc yices, cover, depth 12
+     - reached at steps 8 and 10
+   * - ``merge_rungen_cover``
+     - The same for the run generator's node, with two records on each side
+     - smtbmc yices, cover, depth 12
+     - reached at steps 6 and 8 (``make formal-long``)
 
 Planted faults
 --------------
@@ -151,12 +179,12 @@ prove mode. These are deliberate test bugs and never enter the product.
    * - ``hash_rob_order``
      - a slot releases before all its results are written
      - 8
-     - not run, a bounded run of this harness took about six minutes to
-       prepare and did not get past depth 4 in two more
+     - not caught, the bounded run of this harness did not finish (see
+       below)
    * - ``hash_rob_progress``
      - the release stops one slot early
      - 8
-     - not run, as above
+     - not caught, as above
    * - ``part_stage_flush``
      - the flush walk stops after partition 1
      - 8
@@ -181,6 +209,19 @@ prove mode. These are deliberate test bugs and never enter the product.
      - a flush burst zeroes the last coded word of its final line
      - 9
      - caught (``PlaceWord``)
+   * - ``merge_node_order``
+     - the second pick of a cycle reads the compare lane of the first pick
+     - 12
+     - caught (``MergePickBeats``)
+   * - ``merge_tree_order``
+     - a node drops both records of a link that carries two
+     - 13
+     - caught (``MergeEndAll``)
+   * - ``merge_rungen_order``
+     - the row ID slice is ignored, so equal keys go to side A whatever
+       their row IDs
+     - 12
+     - caught (``MergePickBeats``)
 
 Partition buffers
 -----------------
@@ -204,9 +245,107 @@ and the row of a staged record (``StageOwnRow``) did not close by k-induction
 within five minutes, even with a shadow of the tracked ID's place and
 invariants on the window. abc pdr ran out its 900 s on the pool and on
 ``StageOnce``, and a pdr run on the placement of the tracked word was stopped
-after six minutes. Bounded runs grow steeply past the depths above, so the
+after six minutes. abc pdr after ``scorr`` on ``part_wcb_pool`` and
+``part_stage_row`` had no result either when it was stopped after ten
+minutes. Bounded runs grow steeply past the depths above, so the
 pool is seen before it first runs dry, a staged record before its group
 leaves, and a word only in the first burst of a side. ``StageOnce`` (the
 tracked record reaches the encoder once, in a group of its own partition) is
 therefore checked only in simulation (``fv_sim_part_stage``), as concurrent
-SVA beside a reference model of every record. The merge tree has no proofs yet.
+SVA beside a reference model of every record.
+
+Hash reorder buffer
+-------------------
+
+The proofs of the hash reorder buffer stay undecided. The buffer's sizes
+(``RobSlots`` of 256, ``RobCols``, ``StreamDepth``) are constants of
+``qae_hash_pkg``, and ``qae_hash_rob`` has no parameters, so no parameter or
+define gives the proof a smaller buffer. At full size the planted fault of
+``hash_rob_order`` was run as a bounded check of depth 8 with ABC (``scorr``,
+then ``bmc3``). Yosys took about eleven minutes to prepare the model (556,000
+AND gates, 3,287 latches and 40,742 inputs), and ``scorr`` had not finished
+nine minutes later, when the 20-minute limit stopped the run. Both hash
+faults are therefore reported as not caught. The fault of ``hash_rob_order``
+follows the current release condition, which also checks the stream buffer.
+
+Merge tree
+----------
+
+The merge harness (``qae_fv_merge``) is built in one of two ways. For the sort
+merge it is the tree of qae_merge for four runs, made of ``qae_merge_node``
+with the parameters that qae_merge gives each level (two picks a cycle, room
+for two, and the run tag bits of the level). For the run generator it is one
+node set up the way ``qae_rungen_level`` sets it up (two picks, room for four,
+the row ID compared after the key and the payload carried). The harness plays
+the leaves, which send sorted runs into the room that their node offers, and
+the consumer of the root, whose space is free on every cycle. The prefetch
+(``qae_merge_fetch``) and the record fetch behind the root are not part of
+the proof. The harness repeats the rule by which qae_merge sets each node's
+parameters, so a change of that rule must be made in both.
+
+Every node gets a port checker (``qae_fv_merge_check``). It counts the
+records that enter each side and the picks that leave from each side, where
+the side of a pick is the node's own bit of the run tag. It also keeps one
+record of each side, at a position that the solver picks, so each property
+below holds for every record of the stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``MergePickFed``
+     - A pick is a record that has entered its side and not left yet
+   * - ``MergePickSame``
+     - The n-th pick from a side is the n-th record that entered it, with its
+       key, run tag, row ID and payload
+   * - ``MergePickWaits``
+     - A node picks from one side only while the other side holds a record or
+       has ended
+   * - ``MergePickBeats``
+     - A pick is not larger than the next record of the other side, and a
+       pick from side B is smaller, because ties go to A. When both picks of
+       a cycle come from one side, the second one is checked against the same
+       record of the other side.
+   * - ``MergeOrdered``
+     - The output is ordered by the compared fields and then by the run tag
+   * - ``MergeEndAll``, ``MergeEndOnce``
+     - The end is signalled once, after both sides have ended and every
+       record has left, and nothing follows it
+   * - ``MergeOutFits``
+     - A node never sends more than its parent has room for
+
+Keys keep their full 128 bits, because ``KeyBytes`` of ``qae_pkg`` and
+``SliceW`` of ``qae_merge_pkg`` are package constants and a node compares in
+two or three 64-bit slices, so no parameter reaches a shorter key. The leaves
+instead drive one bit of key, placed in the last key byte (the least
+significant byte of the normalized key), and for the run generator one bit of
+row ID, and the rest of every field is zero. The node registers that are never reset (the
+candidate windows and the compare slices) start at zero in the proof
+(``setundef -init``), which lets ABC's ``scorr`` remove every constant bit
+before the bounded run. What the node would do with other contents in the
+unused window entries is therefore checked only in simulation, where
+Verilator starts every register at random. A leaf sends at most two records
+(one in the tree), and ``clear_i`` is held low, because the clear takes the
+same path as the reset and the testbench clears in mid-job. The reset is
+asserted in the first cycle only.
+
+In ``fv_sim_merge`` the testbench drives both harnesses at random, with up
+to 120 records a job, three-bit keys (so that ties are common), ten-bit row
+IDs, free root space and clears in mid-job. It compares the root's stream with a sorted copy
+of the input, key then run for the tree and key then row ID for the run
+generator, beside the checkers' concurrent assertions, whose tracked positions are
+drawn once per run. The seed in the test list gives 349 jobs in 30,000
+cycles.
+
+The three order proofs are bounded. abc pdr on one node of the tree, with
+two-bit keys and three records a side, stopped undecided after 120 s at frame
+7, and k-induction was not tried, because it would need invariants on the
+sorted contents of every window and on the compare results of every
+diagonal. Bounded runs grow by about 1.6 times per cycle for one node and
+2 times for the tree, so the depths are what fits a few minutes of run time.
+The covers show that a whole job fits the depth. The tree's four records end
+at step 10 in ``merge_cover`` and the run generator's four at step 8 in
+``merge_rungen_cover``, so the bounded runs see a whole job with three or four
+cycles of backpressure on top. A longer stall or a longer run is seen only in
+simulation.
