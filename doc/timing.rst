@@ -302,7 +302,14 @@ their runs did not finish:
   The reorder buffer alone was 745,985 cells and the insert path 219,888.
   The timing step had not ended when the run was stopped. A second run of
   the same reorder buffer stopped when ABC was killed at 4 GB while mapping
-  it. The reorder buffer has since been reworked (see below).
+  it. After the rework of the reorder buffer (its grant, result writes
+  and slot control, but not yet its registered bank rows),
+  ``make synth SYNTH_TOP=qae_hash`` mapped in 1 hour 1 minute at 2.6 GB: 1,355,269 cells, of which 320
+  macros (389,369 um2) and 105,264 flops, and 152,344 um2 of standard
+  cells. The reorder buffer is now 217,334 cells (64 of them macros) and
+  the insert window 219,888, while the write sets of the commit take
+  163,611. The timing step of that run had not ended when these figures
+  were written.
 * qae_spill. The beat queue of the encoder is now a RAM behind the wrapper,
   so the flow takes the unit, but the run had not finished when it was
   stopped.
