@@ -308,8 +308,16 @@ their runs did not finish:
   macros (389,369 um2) and 105,264 flops, and 152,344 um2 of standard
   cells. The reorder buffer is now 217,334 cells (64 of them macros) and
   the insert window 219,888, while the write sets of the commit take
-  163,611. The timing step of that run had not ended when these figures
-  were written.
+  163,611. Its timing step then ran out of the 7 GB the run was allowed,
+  in the repair of slew and load. OpenSTA alone on the netlist as mapped,
+  without that repair, gives a worst slack of -3,500.4 ps. The 5,000 worst
+  endpoints are all in the context state of the walk lanes, on paths of
+  about 140 cells from ``head_q`` of the reorder buffer through the scan
+  (82 cells) and the lane dispatch of qae_hash. Their first stage alone is
+  an unbuffered net of 27 loads that takes 580 ps, so the repair would take
+  a good part of that back, but the figure shows that the scan and the lane
+  dispatch must be timed with the repair before qae_hash can be called
+  timed.
 * qae_spill. The beat queue of the encoder is now a RAM behind the wrapper,
   so the flow takes the unit, but the run had not finished when it was
   stopped.
