@@ -416,9 +416,9 @@ no valid group ahead of it in rotating order uses one of its RAMs, its side
 bank or the stream buffer. This holds whether or not that other group is
 granted itself, so now and then a lane waits a cycle that a greedy pick would
 have spared it, but the grant takes a few gate levels instead of a chain of
-eight decisions. Each lane turns its four
-results so that result i sits at the RAM column modulo four, and each RAM
-then takes its word from the one lane granted to it. Every RAM is read in
+eight decisions. Each lane turns its four results so that result i sits
+at the RAM column modulo four, and each RAM then takes its word from the one
+lane granted to it. Every RAM is read in
 every cycle in which a release can happen, at the word of its bank's old
 slot, and one cycle later each of the four output lanes picks its result from
 any of the 32 RAMs and four stream banks, since a beat can hold results of
