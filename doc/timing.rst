@@ -302,7 +302,22 @@ their runs did not finish:
   The reorder buffer alone was 745,985 cells and the insert path 219,888.
   The timing step had not ended when the run was stopped. A second run of
   the same reorder buffer stopped when ABC was killed at 4 GB while mapping
-  it. The reorder buffer has since been reworked (see below).
+  it. After the rework of the reorder buffer (its grant, result writes
+  and slot control, but not yet its registered bank rows),
+  ``make synth SYNTH_TOP=qae_hash`` mapped in 1 hour 1 minute at 2.6 GB: 1,355,269 cells, of which 320
+  macros (389,369 um2) and 105,264 flops, and 152,344 um2 of standard
+  cells. The reorder buffer is now 217,334 cells (64 of them macros) and
+  the insert window 219,888, while the write sets of the commit take
+  163,611. Its timing step then ran out of the 7 GB the run was allowed,
+  in the repair of slew and load. OpenSTA alone on the netlist as mapped,
+  without that repair, gives a worst slack of -3,500.4 ps. The 5,000 worst
+  endpoints are all in the context state of the walk lanes, on paths of
+  about 140 cells from ``head_q`` of the reorder buffer through the scan
+  (82 cells) and the lane dispatch of qae_hash. Their first stage alone is
+  an unbuffered net of 27 loads that takes 580 ps, so the repair would take
+  a good part of that back, but the figure shows that the scan and the lane
+  dispatch must be timed with the repair before qae_hash can be called
+  timed.
 * qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``,
   before the packer held tails) was killed by the kernel after 69 minutes
   and 3.6 GB, while ABC mapped the third of its four decode lanes, so the
