@@ -291,8 +291,8 @@ their runs did not finish:
   The reorder buffer alone is 745,985 cells and the insert path 219,888.
   The timing step had not ended when the run was stopped.
 * qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``,
-  before the packer held tails) was killed by the kernel after 69 minutes
-  and 3.6 GB, while ABC mapped the third of its four decode lanes, so the
+  before the packer held tails) ended on signal 9 after 69 minutes and
+  3.6 GB, while ABC mapped the third of its four decode lanes, so the
   unit has never been timed whole. Its encoder modules were timed alone
   (see below).
 * qae_merge. With only keys in the node windows it now maps, to 1,462,505
