@@ -144,7 +144,27 @@ Verilator 5.052 computes the gated clock before it runs the flops on it, and
 flops on either clock take the values from before the edge. Verilator 5
 ignores the old ``clock_enable`` hint (Verilator Control Files), so the build
 needs no option for the gates. The always_ff blocks of a gated unit run only
-on the edges that the gate lets through.
+on the edges that the gate lets through. The engine testbench therefore runs
+much faster wherever a unit is gated. The figures below are cycles per CPU
+second of the same tests on builds before and after the gates, run side by
+side on a heavily loaded machine, so only their ratio carries over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - Before
+     - After
+     - Ratio
+   * - ``join_inner``
+     - 520
+     - 3,211
+     - 6.2
+   * - ``perf_probe_uniform``
+     - 495
+     - 2,633
+     - 5.3
 
 qae_hash and qae_part stay on the free clock for now. Neither has an idle
 report at its ports, and for qae_hash such a report would have to cover the
