@@ -560,7 +560,9 @@ package qae_ref_pkg;
       // further rows fill stripes of 1, 2, then 4 entries that are allocated
       // whole and cut at the capacity. Once grace partitioning is built, a
       // full table sends the rest of the build to partitions and the result
-      // is that of an unlimited table.
+      // is that of an unlimited table. Without a scratch region a full table
+      // ends the job, also for NOT IN with a null build key on either side
+      // of the boundary row.
       capacity = (job.capacity == 0) ? table_entries : job.capacity;
       for (int unsigned r = 0; r < build_rows; r++) begin
         int unsigned need;
@@ -576,7 +578,7 @@ package qae_ref_pkg;
         else if (room[key] > 0) need = 0;
         else need = (stripes[key] == 0) ? 1 : (stripes[key] == 1) ? 2 : 4;
         if (need > 0 && used >= capacity && !res.grace) begin
-          if (!grace_built) begin
+          if (!grace_built || job.scratch_lines == 0) begin
             res.status     = ErrTableFull;
             res.err_detail = 64'(r);
             return res;

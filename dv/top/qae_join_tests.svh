@@ -1409,6 +1409,131 @@ endtask
 // Performance
 // ---------------------------------------------------------------------------
 
+// NOT IN with no scratch region and a table that fills: ERR_TABLE_FULL with
+// the boundary row, for a null build key before the boundary row and after it
+task automatic join_test_notin_full();
+  int unsigned null_rows[2] = '{5, 30};
+  join_test_model.grace_built = 1'b1;
+  foreach (null_rows[n]) begin
+    bit     [63:0] build_keys [$];
+    bit     [63:0] probe_keys [$];
+    bit            build_nulls[$];
+    bit            no_nulls   [$];
+    bit            used       [bit [63:0]];
+    qae_job        job;
+    int            full_row;
+
+    for (int r = 0; r < 40; r++) begin
+      build_keys.push_back(join_test_unique(used));
+      build_nulls.push_back(r == int'(null_rows[n]));
+    end
+    probe_keys = '{build_keys[0], build_keys[20], join_test_unique(used)};
+    job = join_test_u64_job(OpJoinNotIn, build_keys, build_nulls, probe_keys, no_nulls);
+    job.capacity = 16;
+    job.page_rows = 7;
+    job.scratch_lines = 0;
+    full_row = join_test_model.first_full_row(job, 16);
+    if (full_row < 0 || (full_row < int'(null_rows[n])) == (n == 0))
+      join_test_error($sformatf("NOT IN boundary: the table fills at row %0d with the null on row %0d",
+                                full_row, null_rows[n]));
+    join_test_run($sformatf("NOT IN, no scratch, null build key on row %0d, table full at row %0d",
+                            null_rows[n], full_row), job);
+  end
+endtask
+
+// Page blocks of every bit-packed width and every Rice parameter. Each block
+// of 16 values has its own shape: values below 2^d for width d with the
+// exact choice, and steps of -2^k under forced Rice, which makes every
+// difference map to 2^(k+1) - 1 so that k is the cheapest parameter.
+task automatic join_test_page_codes();
+  for (int round = 0; round < 2; round++) begin
+    bit     [63:0] build_keys[$];
+    bit     [63:0] probe_keys[$];
+    bit            no_nulls  [$];
+    qae_job        job;
+    int unsigned   shapes = (round == 0) ? 65 : 64;
+
+    for (int shape = 0; shape < int'(shapes); shape++) begin
+      bit [63:0] start = {1'b1, 31'($urandom()), $urandom()};
+      for (int i = 0; i < 16; i++) begin
+        bit [63:0] value;
+        if (round == 0) begin
+          value = {$urandom(), $urandom()};
+          if (shape < 64) value &= (64'd1 << shape) - 1;
+          if (shape > 0) value |= 64'd1 << (shape - 1);
+        end else begin
+          value = start - 64'(i) * (64'd1 << shape);
+        end
+        build_keys.push_back(value);
+        if (i % 5 == 0) probe_keys.push_back(value);
+      end
+    end
+    // Equal values of a wide depth make constant blocks
+    repeat (16) build_keys.push_back(64'h0123_4567_89AB_CDEF);
+    probe_keys.push_back(64'h0123_4567_89AB_CDEF);
+    probe_keys.push_back(64'hFFFF_0000_FFFF_0000);
+    job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, probe_keys, no_nulls);
+    job.page_rows = 256;
+    job.enc_mode = (round == 0) ? -1 : 2;
+    join_test_run($sformatf("page blocks of every %s", (round == 0) ? "bit width" : "Rice parameter"),
+                  job);
+  end
+endtask
+
+// Spilled groups of every bit-packed width and Rice parameter. Every build
+// key lies in level-0 partition 0, so a group holds 16 build rows in row
+// order, and the payload of each group takes its own shape as in
+// join_test_page_codes. The last group has three rows whose payload steps
+// make k = 62 cheaper than k = 61 and than packing.
+task automatic join_test_spill_codes();
+  bit     [63:0] build_keys[$];
+  bit     [63:0] probe_keys[$];
+  bit     [63:0] payloads  [$];
+  bit            no_nulls  [$];
+  bit            used      [bit [63:0]];
+  qae_job        job;
+  qae_column     payload;
+  bit     [63:0] start;
+
+  join_test_model.grace_built = 1'b1;
+  while (build_keys.size() < 16 * (65 + 62 + 1) + 3) begin
+    bit [63:0] key = join_test_unique(used);
+    if (qae_ref_pkg::key_hash({key, 64'd0}) >> 26 == 0) build_keys.push_back(key);
+  end
+  for (int shape = 0; shape < 65; shape++) begin
+    for (int i = 0; i < 16; i++) begin
+      bit [63:0] value = {$urandom(), $urandom()};
+      if (shape < 64) value &= (64'd1 << shape) - 1;
+      if (shape > 0) value |= 64'd1 << (shape - 1);
+      payloads.push_back(value);
+    end
+  end
+  for (int k = 0; k < 62; k++) begin
+    start = {1'b1, 31'($urandom()), $urandom()};
+    for (int i = 0; i < 16; i++) payloads.push_back(start - 64'(i) * (64'd1 << k));
+  end
+  repeat (16) payloads.push_back(64'hFEDC_BA98_7654_3210);
+  start = {1'b1, 31'($urandom()), $urandom()};
+  payloads.push_back(start);
+  payloads.push_back(start + 64'h3000_0000_0000_0000);
+  payloads.push_back(start + 64'h4000_0000_0000_0000);
+
+  for (int i = 0; i < int'(build_keys.size()); i += 7) probe_keys.push_back(build_keys[i]);
+  repeat (50) probe_keys.push_back(join_test_unique(used));
+  job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, probe_keys, no_nulls);
+  payload = new(TypeU64, 8, 1'b0);
+  foreach (payloads[i]) payload.push(128'(payloads[i]));
+  job.build.cols.push_back(payload);
+  job.payload_en = 1'b1;
+  job.payload_col = 1;
+  job.fmt = 1;
+  job.capacity = 256;
+  job.page_rows = 512;
+  join_test_give_scratch(job);
+  join_test_run($sformatf("spilled groups of every shape, %0d build rows in one partition",
+                          build_keys.size()), job);
+endtask
+
 function automatic void join_perf_print(string name, real value, string op, real target);
   $display("PERF %s %0.3f target %s %0.3f", name, value, op, target);
 endfunction
@@ -1692,6 +1817,9 @@ task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, outp
       "join_grace_scratch": if (TestGroups[7]) join_test_grace_scratch(); else known = 1'b0;
       "join_grace_large": if (TestGroups[7]) join_test_grace_large(); else known = 1'b0;
       "join_long_bitmap": if (TestGroups[7]) join_test_long_bitmap(); else known = 1'b0;
+      "join_notin_full": if (TestGroups[7]) join_test_notin_full(); else known = 1'b0;
+      "join_page_codes": if (TestGroups[5]) join_test_page_codes(); else known = 1'b0;
+      "join_spill_codes": if (TestGroups[7]) join_test_spill_codes(); else known = 1'b0;
       "sort_fan_in": if (TestGroups[8]) join_test_sort_fan_in(); else known = 1'b0;
       "sort_topk_runs": if (TestGroups[8]) join_test_sort_topk_runs(); else known = 1'b0;
       "sort_edges": if (TestGroups[8]) join_test_sort_edges(); else known = 1'b0;

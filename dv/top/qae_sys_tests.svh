@@ -2308,6 +2308,87 @@ endtask
 // Dispatch
 // ---------------------------------------------------------------------------
 
+// Abort or reset while one phase of a job moves its stream, for every phase
+// of the cover points. The phase is taken from the stream times kept for
+// those points. After the abort or the reset the same job runs again and is
+// checked against the reference model.
+function automatic qae_job phase_job(int phase);
+  qae_job job;
+  case (phase)
+    CoverPhaseScan: begin
+      bit [63:0] build_keys[$];
+      bit [63:0] probe_keys[$];
+      bit        no_nulls  [$];
+      bit        used      [bit [63:0]];
+      repeat (3000) build_keys.push_back(join_test_unique(used));
+      for (int i = 0; i < 20; i++) probe_keys.push_back(build_keys[i*7]);
+      job = join_test_u64_job(OpJoinRightOuter, build_keys, no_nulls, probe_keys, no_nulls);
+      join_test_size(job);
+    end
+    CoverPhasePart, CoverPhaseReload: job = spill_job(OpJoinLeftOuter, 4000, 512);
+    CoverPhaseRungen, CoverPhaseMerge: job = sort_runs_job(3000, 256);
+    default: begin
+      job = small_job(3000, 3000, 2000);
+      join_test_size(job);
+    end
+  endcase
+  return job;
+endfunction
+
+task automatic phase_wait(int phase, longint unsigned since, string what);
+  longint unsigned limit = cycle + 3_000_000;
+  while (!(cover_phase_last[phase] > since && cycle - cover_phase_last[phase] <= 2)) begin
+    if (cycle > limit) qae_fail({what, ": the phase was never seen"});
+    @(posedge clk);
+  end
+endtask
+
+task automatic sys_phase_stop(bit reset);
+  join_test_features(1'b1, 1'b1);
+  join_test_model.pred_built = 1'b1;
+  for (int phase = 0; phase < CoverPhases; phase++) begin
+    qae_sub sub;
+    qae_job job;
+    int     ring_index;
+    int     q = phase % NumQueues;
+    string  what = $sformatf("%s in phase %0d", reset ? "reset" : "abort", phase);
+
+    fw.reset_state();
+    fw.init();
+    job = phase_job(phase);
+    sub = fw.prepare(job);
+    fw.place(q, sub, ring_index);
+    phase_wait(phase, cycle, what);
+    if (reset) begin
+      apply_reset($urandom_range(20, 3));
+      first_cycle_access(what);
+    end else begin
+      fw.abort(q);
+      fw.wait_sub(sub, 4_000_000);
+      if (sub.cpl.status == ErrAborted) begin
+        expect_halted(q, 1'b1, what);
+        fw.clear_halt(q);
+      end else if (sub.cpl.status == ErrNone) begin
+        $display("%s: the job ended before the abort", what);
+        join_test_check_sub(what, sub);
+      end else begin
+        qae_fail($sformatf("%s: status %0d detail 0x%0x, expected ERR_ABORTED", what,
+                           sub.cpl.status, sub.cpl.err_detail));
+      end
+    end
+
+    fw.reset_state();
+    fw.init();
+    job.tag = '0;
+    sub = fw.prepare(job);
+    fw.place(q, sub, ring_index);
+    fw.wait_sub(sub, 4_000_000);
+    join_test_check_sub({what, ", the job again"}, sub);
+    check_queue_regs(sub);
+  end
+  check_models(reset ? "sys_phase_reset" : "sys_phase_abort");
+endtask
+
 task automatic run_sys_test(string name, output bit known);
   known = 1'b1;
   case (name)
@@ -2331,6 +2412,8 @@ task automatic run_sys_test(string name, output bit known);
     "sys_run_err":       if (TestGroups[9]) sys_run_err(); else known = 1'b0;
     "sys_spill_reset":   if (TestGroups[9]) sys_spill_reset(); else known = 1'b0;
     "sys_merge_abort":   if (TestGroups[9]) sys_merge_abort(); else known = 1'b0;
+    "sys_phase_abort":   if (TestGroups[9]) sys_phase_stop(1'b0); else known = 1'b0;
+    "sys_phase_reset":   if (TestGroups[9]) sys_phase_stop(1'b1); else known = 1'b0;
     default:             known = 1'b0;
   endcase
 endtask

@@ -276,6 +276,8 @@ module tb_qae_top;
   `include "qae_join_monitor.svh"
 `endif
 
+  `include "qae_cover.svh"
+
   // The tests are methods of a class, because Verilator emits every class
   // method as a C++ function of its own, while it inlines module tasks into
   // their caller. Every test then fits one build and one compile.

@@ -590,7 +590,21 @@ module tb_qae_ref;
               !res.grace && !res.scratch_written,
           $sformatf("not in, null before the full row: in %0d read %0d written %0d parts %0d",
                     res.rows_in, res.bytes_read, res.bytes_written, res.parts_spilled));
+    // Without a scratch region the full table wins over the null key. With
+    // the null on row 1 the table fills at row 3, and with it on row 3 at row 2.
+    job.scratch_lines = 0;
+    res = model.run(job);
+    check(res.status == ErrTableFull && res.err_detail == 3, $sformatf(
+          "not in, no scratch, null before the full row: status %0d detail %0d", res.status,
+          res.err_detail));
     job.build.cols[0].is_null[1] = 1'b0;
+    job.build.cols[0].is_null[3] = 1'b1;
+    res = model.run(job);
+    check(res.status == ErrTableFull && res.err_detail == 2, $sformatf(
+          "not in, no scratch, null after the full row: status %0d detail %0d", res.status,
+          res.err_detail));
+    job.build.cols[0].is_null[3] = 1'b0;
+    job.scratch_lines = 64;
     res = model.run(job);
     check(res.status == ErrNone && res.grace && res.rows_in == 10 && res.rows_out == 3,
           $sformatf("not in without a null goes to grace: grace %0d in %0d out %0d", res.grace,
