@@ -459,6 +459,118 @@ point is marked as required.
        ``sys_spill_reset``
      - yes, once grace joins and sorts are built
 
+Test plan cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points of the test plan sit in ``dv/top/qae_cover.svh``, which
+``tb_qae_top`` includes. Every point is a named ``cover property``, so
+``make coverage`` (Verilator ``--coverage-user``) lists it by name. The file
+follows jobs the way firmware and the memory see them. Register writes give
+the ring layout, the doorbells and the aborts. A descriptor is read from host
+memory when the engine fetches it, and a completion record is read from host
+memory one cycle after its write response, because the memory model applies
+a write when its response is taken. The completion names the queue and ring
+index, which leads back to the descriptor. The page encodings are read from
+the page streams of every table of a job that completed without an error, and
+the spill encodings from each partition region when its reload starts (the
+``add_i`` and ``src_i`` ports of qae_spill). Paths, job phases and
+backpressure come from the valid, ready and control inputs at unit ports in
+``qae_top``.
+
+A join path counts for a job that completed without an error. A job counts
+for every path it reached, so a chunked join also counts as grace and
+second level. Inner and right outer joins run one round whatever the size of
+the probe partition, so they have no segment points.
+
+The figures below come from one coverage build of ``tb_qae_top`` and the
+tests that finished on it before the cut-off: ``join_notin_full``,
+``join_page_codes``, ``join_spill_codes``, ``sys_desc_checks``,
+``join_semi``, ``join_anti``, ``join_outer``, ``join_not_in``, ``join_cap``
+and ``sys_reset``, all of which passed. The rest of the suite, among them
+``sys_phase_abort``, ``sys_phase_reset``, the sort tests and the grace tests,
+has not yet given coverage data, so a point missed here is not yet known to
+be missed by the suite.
+
+Three points cannot be hit. ``cp_spill_rice_k63`` needs a 64-bit field whose
+Rice cost is below its full-width bit-packed cost, but with k = 63 every code
+word takes at least 64 bits, so the exact choice takes bit-packing on the tie.
+``cp_stall_axi_r`` and ``cp_stall_axi_b`` need the engine to drop RREADY or
+BREADY, which no test can force from outside. ``join_spill_codes`` shapes the
+payloads in runs of 16 build rows of one partition, but qae_part does not form
+its groups from 16 consecutive rows of a partition, so most spill widths and
+parameters stay missed until a test shapes every group as it is formed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Meaning
+     - Hit by
+   * - ``cp_join_<type>_memory``
+     - a join of the type (inner, left, right, full, semi, anti, notin) that ended without an error and never started partitioning
+     - 7 of 7, by ``join_outer``, ``join_cap``, ``join_anti``
+   * - ``cp_join_<type>_grace``
+     - the same join, with a qae_part command during the job
+     - 1 of 7, by ``join_spill_codes``. Missed: anti_grace, full_grace, left_grace, notin_grace, right_grace, semi_grace
+   * - ``cp_join_<type>_level2``
+     - a qae_part command of level 1 during the job
+     - 1 of 7, by ``join_spill_codes``. Missed: anti_level2, full_level2, left_level2, notin_level2, right_level2, semi_level2
+   * - ``cp_join_<type>_chunked``
+     - a chunk build cut at a row (``seek_i`` of qae_grace_route) or a bitmap pass of qae_grace_chunk
+     - 0 of 7
+   * - ``cp_join_<type>_segments``
+     - a bitmap pass with a nonzero ``segment_row_i``, for the five types that keep the probe bitmap
+     - 0 of 5. Missed: anti_segments, full_segments, left_segments, notin_segments, semi_segments
+   * - ``cp_page_packed``, ``_constant``, ``_rice``
+     - a page block of that mode in a table of a job that passed
+     - 3 of 3, by ``join_page_codes``, ``join_anti``, ``join_cap``
+   * - ``cp_spill_packed``, ``_constant``, ``_rice``
+     - a field of a spilled group of that mode, read as its region is reloaded
+     - 2 of 3, by ``join_spill_codes``. Missed: constant
+   * - ``cp_page_depth_0`` to ``_64``
+     - a bit-packed page block of that width
+     - 64 of 65, by ``join_page_codes``, ``join_spill_codes``, ``join_cap``. Missed: depth_63
+   * - ``cp_spill_depth_0`` to ``_64``
+     - a bit-packed spilled field of that width
+     - 12 of 65, by ``join_spill_codes``
+   * - ``cp_page_rice_k0`` to ``_k63``
+     - a Rice page block with that parameter
+     - 64 of 64, by ``join_page_codes``, ``join_spill_codes``, ``join_cap``
+   * - ``cp_spill_rice_k0`` to ``_k63``
+     - a Rice spilled field with that parameter
+     - 21 of 64, by ``join_spill_codes``
+   * - ``cp_sort_nulls_first``, ``cp_sort_nulls_last``, ``cp_sort_descending``
+     - a sort that passed with a nullable key column holding a null, placed first or last, or with a descending key column
+     - 0 of 3. Missed: sort_descending, sort_nulls_first, sort_nulls_last
+   * - ``cp_topk_0``, ``_1``, ``_in_run``, ``_across_runs``
+     - a sort that passed with top-K 0, 1, between 1 and the run size, or above the run size with more rows than K
+     - 0 of 4. Missed: topk_0, topk_1, topk_across_runs, topk_in_run
+   * - ``cp_sort_runs_64``, ``cp_sort_runs_65``
+     - a sort without predicates that passed with exactly 64 or 65 runs
+     - 0 of 2. Missed: sort_runs_64, sort_runs_65
+   * - ``cp_err_<name>``
+     - a completion with that status, for each of the 15 codes
+     - 9 of 15, by ``sys_desc_checks``, ``join_cap``, ``join_notin_full``. Missed: aborted, desc_fetch, out_overflow, page_format, scratch_overflow, write_resp
+   * - ``cp_abort_<phase>``
+     - an abort written within 32 cycles of activity of the phase (tables, build, probe, scan, partition, reload, rungen, merge, output) whose job then reports ``ERR_ABORTED``
+     - 0 of 9
+   * - ``cp_reset_<phase>``
+     - ``rst_ni`` falling within 32 cycles of activity of the phase
+     - 1 of 9, by ``sys_reset``
+   * - ``cp_reg_read_first_cycle``, ``cp_reg_write_first_cycle``
+     - a register read or write presented in the first cycle after reset and completed
+     - 2 of 2, by ``sys_reset``, ``join_anti``, ``join_cap``
+   * - ``cp_queues_all_busy``
+     - every queue holds a placed descriptor without a completion
+     - 0 of 1. Missed: queues_all_busy
+   * - ``cp_stall_<unit stream>``
+     - valid high and ready low on a stream between units, for 28 streams
+     - 12 of 28, by ``join_anti``, ``join_cap``, ``join_not_in``
+   * - ``cp_stall_axi_<ch>``, ``cp_stall_axil_<ch>``
+     - valid high and ready low on each AXI4 and AXI4-Lite channel
+     - 8 of 10, by ``join_not_in``, ``join_outer``, ``join_page_codes``. Missed: axi_b, axi_r
+
 Design review
 -------------
 
