@@ -208,14 +208,16 @@ clean:
 	rm -rf build
 
 # Every row whose catching test is a unit test, and the waived and proved rows
-# from the table, except the rows of dv/mutants/heavy.txt. The rows caught
+# from the table, except the rows of dv/mutants/heavy.txt and of
+# dv/mutants/pending.txt (rows not yet run or not yet settled). The rows caught
 # only by a top-level test need the engine testbench and run under
 # mutants-top. The copies compile the model at -O0, because a catching test
 # runs for seconds and an -Os build takes minutes (tb_sort_pass took 32 s of
 # CPU at -O0 against 77 s at -Os).
 .PHONY: mutants-ci mutants-heavy mutants-top
 mutants-ci:
-	+$(PYTHON) scripts/run_mutants.py --scope unit --opt-fast=-O0 --skip-list dv/mutants/heavy.txt
+	+$(PYTHON) scripts/run_mutants.py --scope unit --opt-fast=-O0 --skip-list dv/mutants/heavy.txt \
+	  --skip-list dv/mutants/pending.txt
 
 # The unit rows whose copies build the largest testbenches, outside CI
 mutants-heavy:

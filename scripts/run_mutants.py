@@ -460,7 +460,7 @@ def main():
     parser.add_argument("--units", help="comma-separated units to run (default: all)")
     parser.add_argument("--ids", help="comma-separated mutant ids to run")
     parser.add_argument("--only-list", help="file of mutant ids, one per line: only these rows")
-    parser.add_argument("--skip-list",
+    parser.add_argument("--skip-list", action="append", default=[],
                         help="file of mutant ids, one per line: rows left to another target, "
                              "which are named in the output")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
@@ -547,7 +547,8 @@ def main():
 
     listed = {name: (filelist, path) for name, filelist, _, path in
               read_lists("dv/**/tests.txt") + read_lists("dv/**/long_tests.txt")}
-    skipped = read_ids(args.skip_list) if args.skip_list else set()
+    skipped = set().union(*(read_ids(path) for path in args.skip_list))
+    skip_of = {row_id: path for path in args.skip_list for row_id in read_ids(path)}
     plan = {}
     proofs = []
     for row in list(rows):
@@ -569,7 +570,7 @@ def main():
                       "top-level test", flush=True)
             continue
         if row["id"] in skipped:
-            print(f"{row['id']} {row['unit']} left to the rows of {args.skip_list}", flush=True)
+            print(f"{row['id']} {row['unit']} left to the rows of {skip_of[row['id']]}", flush=True)
             continue
         if args.all_tests:
             tests = args.tests.split(",") if args.tests else unit_suite(row["unit"])
