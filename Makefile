@@ -44,8 +44,11 @@ cases:
 # The cases are written beside the builds, and only the tests that read them wait
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --prepare '$(MAKE) --no-print-directory cases'
 
+# Every test, in builds with line, branch and cover point counters, whose data
+# are merged into build/coverage/summary.txt. One set of builds gives both the
+# results and the coverage figures, and this is the test run of CI.
 test:
-	$(RUN_TESTS) $(if $(TESTS),--filter '$(TESTS)')
+	$(RUN_TESTS) --coverage $(if $(TESTS),--filter '$(TESTS)')
 
 # Tests too long for CI (dv/top/long/long_tests.txt)
 test-long:
@@ -54,10 +57,8 @@ test-long:
 perf:
 	$(RUN_TESTS) --filter '^perf_'
 
-# The tests in builds with line, branch and cover point counters, merged into
-# build/coverage/summary.txt. This is the test run of CI.
-coverage:
-	$(RUN_TESTS) --coverage $(if $(TESTS),--filter '$(TESTS)')
+# The same run as make test, kept under its own name
+coverage: test
 
 # SymbiYosys proofs at small sizes, and each proof against its planted fault
 formal:

@@ -93,8 +93,8 @@ design.
 ## Running the tests
 
 ```
-make test      # every self-checking test, with assertions on
-make coverage  # the same tests in builds with coverage counters, as CI runs them
+make test      # every self-checking test, with assertions on and coverage counters
+make coverage  # the same run as make test
 make lint      # Verilator -Wall and slang on each shipped build
 make elab      # Yosys elaboration: latches, loops, undriven and multiply driven nets
 make perf      # the performance tests alone
@@ -103,7 +103,7 @@ make elab-long # elaboration of the builds too large for CI (rtl/elab_long.txt)
 ```
 
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
-Python 3 with NumPy. `.ci/run` runs `make coverage` from a fresh clone, which
+Python 3 with NumPy. `.ci/run` runs `make test` from a fresh clone, which
 gives both the test results and the coverage figures, and beside it elab,
 lint, the unit mutant rows (`make mutants-ci`) and `make formal` one after
 another. Those four run in sequence because each of them is parallel inside,
