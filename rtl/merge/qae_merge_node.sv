@@ -1,12 +1,13 @@
 `include "qae_assert.svh"
 
 // Two-way merge node of the sort merge tree and of the run generator levels.
-// The node compares candidates along anti-diagonals of the merge path: the
-// diagonal launched at depth k holds the comparisons (A[d], B[k-d]) for every
-// way the next k picks can split between the inputs. Comparisons run through
-// pipelined 64-bit slices, so a diagonal is launched that many picks ahead,
-// and a pick only selects the finished bit that matches the picks taken since
-// its launch. Equal candidates go to A.
+// We compare candidates along anti-diagonals of the merge path: the diagonal
+// launched at depth k holds the comparisons (A[d], B[k-d]) for every way the
+// next k picks can split between the inputs. Its 64-bit slices are compared
+// side by side and combined a cycle later, so a pick only selects a finished
+// bit. Equal candidates go to A. Each input keeps the candidates that are
+// read in a small front stage that shifts, and in two-pick nodes the rest in
+// a ring that never moves.
 module qae_merge_node
   import qae_pkg::*;
   import qae_merge_pkg::*;
@@ -32,24 +33,38 @@ module qae_merge_node
   // would otherwise compile into a single very large function
   /* verilator no_inline_module */
 
+  // Slices are compared side by side in the launch cycle and combined into the
+  // ring in the next, so every comparison takes two cycles
   localparam int unsigned CmpW = KeyW + (CompareRow ? 32 : 0);
-  localparam int unsigned CmpStages = (CmpW + SliceW - 1) / SliceW;
+  localparam int unsigned CmpSlices = (CmpW + SliceW - 1) / SliceW;
+  localparam int unsigned CmpStages = 2;
   localparam int unsigned CmpLanes = Picks * (CmpStages + 1);
   localparam int unsigned Slots = 1 << $clog2(CmpLanes);
+  // The room for arrivals sits behind the front stage in a ring of its own,
+  // except in one-pick nodes. Their room of two entries costs fewer cells as
+  // part of the shifting front than as a ring with its own read and write
+  // logic.
   localparam int unsigned Window = CmpLanes + Room * Picks;
+  localparam int unsigned Back = (Room * Picks >= 4) ? Room * Picks : 0;
+  localparam int unsigned Front = Window - Back;
   localparam int unsigned LaneW = $clog2(CmpLanes);
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned OutW = $clog2(Slots + 1);
   localparam int unsigned CntW = $clog2(Window + 1);
+  localparam int unsigned FrontCntW = $clog2(Front + 1);
   localparam int unsigned PickW = $clog2(Picks + 1);
-  localparam int unsigned RestW = CmpW - SliceW;
+  localparam int unsigned BackW = Back > 1 ? $clog2(Back) : 1;
+  localparam int unsigned WriteW = Back > 0 ? Back : 1;
   localparam int unsigned TagKeepW = TagBits > 0 ? TagBits : 1;
 
   if (Picks < 1 || Picks > MaxPicks) begin : g_bad_picks
     $error("qae_merge_node takes one or two picks per cycle");
   end
-  if (CmpStages < 2 || CmpStages > 3) begin : g_bad_stages
+  if (CmpSlices < 2 || CmpSlices > 3) begin : g_bad_slices
     $error("qae_merge_node compares in two or three slices");
+  end
+  if (Back > 0 && Back != (1 << BackW)) begin : g_bad_back
+    $error("qae_merge_node needs a power-of-two ring behind the front");
   end
   if (TagBits + 1 > RunTagW) begin : g_bad_tag
     $error("qae_merge_node run tag does not fit");
@@ -64,32 +79,94 @@ module qae_merge_node
   logic [1:0][CntW-1:0] cnt_q;
   logic [1:0] end_q;
   logic [1:0][PickW-1:0] taken;
-  logic [1:0][Window-1:0][KeyW-1:0] key_win;
-  logic [1:0][Window-1:0][31:0] row_win;
-  logic [1:0][Window-1:0][PayloadW-1:0] pay_win;
-  logic [1:0][Window-1:0][TagKeepW-1:0] tag_win;
+  logic [1:0][Front-1:0][KeyW-1:0] key_win;
+  logic [1:0][Front-1:0][31:0] row_win;
+  logic [1:0][Front-1:0][PayloadW-1:0] pay_win;
+  logic [1:0][Front-1:0][TagKeepW-1:0] tag_win;
 
   for (genvar s = 0; s < 2; s++) begin : g_side
     logic [CntW-1:0] rest;
+    logic [CntW-1:0] fill;
+    logic [CntW-1:0] queued;
+    logic [CntW-1:0] to_front;
+    logic [BackW-1:0] ring_head;
+    logic [BackW-1:0] ring_tail;
+    logic [FrontCntW-1:0] front_rest;
+    logic [MaxPicks-1:0] refill_back;
+    logic [WriteW-1:0] ring_write;
     logic [MaxPicks-1:0][KeyW-1:0] in_key;
 
     assign rest = cnt_q[s] - CntW'(taken[s]);
     assign space_o[s] = SpaceW'(Window) - SpaceW'(cnt_q[s]);
+
+    // After the picks the front refills from the ring first, then from the
+    // arrivals, and the arrivals left over go to the tail of the ring
+    assign fill = (cnt_q[s] > CntW'(Front)) ? CntW'(Front) : cnt_q[s];
+    assign queued = cnt_q[s] - fill;
+
+    if (Back > 0) begin : g_ring
+      logic [ CntW-1:0] from_ring;
+      logic [ CntW-1:0] room;
+      logic [BackW-1:0] head_q;
+
+      assign from_ring = (queued < CntW'(taken[s])) ? queued : CntW'(taken[s]);
+      assign room = CntW'(Front) - fill + CntW'(taken[s]) - from_ring;
+      assign to_front = (CntW'(in_i[s].count) < room) ? CntW'(in_i[s].count) : room;
+      assign ring_head = head_q;
+      assign ring_tail = head_q + BackW'(queued);
+
+      always_comb begin
+        for (int unsigned b = 0; b < Back; b++) begin
+          ring_write[b] = (BackW'(b) == ring_tail && CntW'(in_i[s].count) > to_front) ||
+              (BackW'(b) == ring_tail + BackW'(1) && CntW'(in_i[s].count) > to_front + CntW'(1));
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          head_q <= '0;
+        end else if (clear_i) begin
+          head_q <= '0;
+        end else begin
+          head_q <= head_q + BackW'(from_ring);
+        end
+      end
+    end else begin : g_no_ring
+      assign to_front   = '0;
+      assign ring_head  = '0;
+      assign ring_tail  = '0;
+      assign ring_write = '0;
+    end
+
+    assign front_rest = FrontCntW'(fill - CntW'(taken[s]));
+
+    always_comb begin
+      for (int unsigned r = 0; r < MaxPicks; r++) begin
+        refill_back[r] = CntW'(r) < queued;
+      end
+    end
 
     for (genvar p = 0; p < MaxPicks; p++) begin : g_in
       assign in_key[p] = in_i[s].cand[p].key;
     end
 
     qae_merge_window #(
-        .Width (KeyW),
-        .Window(Window),
-        .Picks (Picks)
+        .Width(KeyW),
+        .Front(Front),
+        .Back (Back),
+        .Picks(Picks)
     ) u_key (
-        .clk_i  (clk_i),
-        .taken_i(taken[s]),
-        .rest_i (rest),
-        .in_i   (in_key),
-        .win_o  (key_win[s])
+        .clk_i              (clk_i),
+        .shift_i            (taken[s]),
+        .rest_i             (front_rest),
+        .refill_back_i      (refill_back),
+        .refill_in_second_i (queued == '0),
+        .back_head_i        (ring_head),
+        .back_tail_i        (ring_tail),
+        .back_write_i       (ring_write),
+        .back_first_second_i(to_front != '0),
+        .in_i               (in_key),
+        .front_o            (key_win[s])
     );
 
     if (CompareRow) begin : g_row
@@ -100,15 +177,22 @@ module qae_merge_node
       end
 
       qae_merge_window #(
-          .Width (32),
-          .Window(Window),
-          .Picks (Picks)
+          .Width(32),
+          .Front(Front),
+          .Back (Back),
+          .Picks(Picks)
       ) u_row (
-          .clk_i  (clk_i),
-          .taken_i(taken[s]),
-          .rest_i (rest),
-          .in_i   (in_row),
-          .win_o  (row_win[s])
+          .clk_i              (clk_i),
+          .shift_i            (taken[s]),
+          .rest_i             (front_rest),
+          .refill_back_i      (refill_back),
+          .refill_in_second_i (queued == '0),
+          .back_head_i        (ring_head),
+          .back_tail_i        (ring_tail),
+          .back_write_i       (ring_write),
+          .back_first_second_i(to_front != '0),
+          .in_i               (in_row),
+          .front_o            (row_win[s])
       );
     end else begin : g_no_row
       assign row_win[s] = '0;
@@ -122,15 +206,22 @@ module qae_merge_node
       end
 
       qae_merge_window #(
-          .Width (PayloadW),
-          .Window(Window),
-          .Picks (Picks)
+          .Width(PayloadW),
+          .Front(Front),
+          .Back (Back),
+          .Picks(Picks)
       ) u_pay (
-          .clk_i  (clk_i),
-          .taken_i(taken[s]),
-          .rest_i (rest),
-          .in_i   (in_pay),
-          .win_o  (pay_win[s])
+          .clk_i              (clk_i),
+          .shift_i            (taken[s]),
+          .rest_i             (front_rest),
+          .refill_back_i      (refill_back),
+          .refill_in_second_i (queued == '0),
+          .back_head_i        (ring_head),
+          .back_tail_i        (ring_tail),
+          .back_write_i       (ring_write),
+          .back_first_second_i(to_front != '0),
+          .in_i               (in_pay),
+          .front_o            (pay_win[s])
       );
     end else begin : g_no_pay
       assign pay_win[s] = '0;
@@ -144,15 +235,22 @@ module qae_merge_node
       end
 
       qae_merge_window #(
-          .Width (TagKeepW),
-          .Window(Window),
-          .Picks (Picks)
+          .Width(TagKeepW),
+          .Front(Front),
+          .Back (Back),
+          .Picks(Picks)
       ) u_tag (
-          .clk_i  (clk_i),
-          .taken_i(taken[s]),
-          .rest_i (rest),
-          .in_i   (in_tag),
-          .win_o  (tag_win[s])
+          .clk_i              (clk_i),
+          .shift_i            (taken[s]),
+          .rest_i             (front_rest),
+          .refill_back_i      (refill_back),
+          .refill_in_second_i (queued == '0),
+          .back_head_i        (ring_head),
+          .back_tail_i        (ring_tail),
+          .back_write_i       (ring_write),
+          .back_first_second_i(to_front != '0),
+          .in_i               (in_tag),
+          .front_o            (tag_win[s])
       );
     end else begin : g_no_tag
       assign tag_win[s] = '0;
@@ -198,7 +296,8 @@ module qae_merge_node
     logic b_none;
     logic pick_a;
     logic side;
-    logic [CntW-1:0] idx;
+    logic second;
+    logic [TagKeepW-1:0] tag;
     logic [SlotW-1:0] slot;
     logic [LaneW-1:0] lane;
 
@@ -206,7 +305,8 @@ module qae_merge_node
     b_none   = 1'b0;
     pick_a   = 1'b0;
     side     = 1'b0;
-    idx      = '0;
+    second   = 1'b0;
+    tag      = '0;
     slot     = head_q;
     lane     = '0;
     taken    = '0;
@@ -231,11 +331,20 @@ module qae_merge_node
           lane = shift_q[slot] + LaneW'(taken[0]);
           pick_a = b_none || (!a_none && vec_q[slot][lane]);
           side = !pick_a;
-          idx = CntW'(taken[side]);
-          out_cand[j].key = key_win[side][idx];
-          out_cand[j].row_id = row_win[side][idx];
-          out_cand[j].payload = pay_win[side][idx];
-          out_cand[j].run = (TagBits > 0) ? RunTagW'({side, tag_win[side][idx]}) : RunTagW'(side);
+          // Only the first two front entries can be picked
+          second = taken[side] != '0;
+          if (side) begin
+            out_cand[j].key = second ? key_win[1][1] : key_win[1][0];
+            out_cand[j].row_id = second ? row_win[1][1] : row_win[1][0];
+            out_cand[j].payload = second ? pay_win[1][1] : pay_win[1][0];
+            tag = second ? tag_win[1][1] : tag_win[1][0];
+          end else begin
+            out_cand[j].key = second ? key_win[0][1] : key_win[0][0];
+            out_cand[j].row_id = second ? row_win[0][1] : row_win[0][0];
+            out_cand[j].payload = second ? pay_win[0][1] : pay_win[0][0];
+            tag = second ? tag_win[0][1] : tag_win[0][0];
+          end
+          out_cand[j].run = (TagBits > 0) ? RunTagW'({side, tag}) : RunTagW'(side);
           taken[side] = taken[side] + PickW'(1);
           picks = picks + PickW'(1);
         end
@@ -248,7 +357,7 @@ module qae_merge_node
   assign out_o.last  = finish;
 
   // ---------------------------------------------------------------------------
-  // Launch: the first slice of every lane of up to Picks new diagonals
+  // Launch: every slice of every lane of up to Picks new diagonals
   // ---------------------------------------------------------------------------
 
   logic [Picks-1:0] launch;
@@ -256,10 +365,8 @@ module qae_merge_node
 
   logic [Picks-1:0] st1_valid_q;
   logic [Picks-1:0][SlotW-1:0] st1_slot_q;
-  logic [Picks-1:0][CmpLanes-1:0] st1_lt_q;
-  logic [Picks-1:0][CmpLanes-1:0] st1_eq_q;
-  logic [Picks-1:0][CmpLanes-1:0][RestW-1:0] st1_a_q;
-  logic [Picks-1:0][CmpLanes-1:0][RestW-1:0] st1_b_q;
+  logic [Picks-1:0][CmpLanes-1:0][CmpSlices-1:0] st1_lt_q;
+  logic [Picks-1:0][CmpLanes-1:0][CmpSlices-1:0] st1_eq_q;
 
   always_comb begin
     logic [OutW:0] depth;
@@ -281,6 +388,7 @@ module qae_merge_node
       cmp_t b;
       logic [CntW-1:0] depth;
       logic [CntW-1:0] b_idx;
+      logic [KeyW-1:0] b_key;
 
       assign depth = CntW'(count_q) + CntW'(g);
       if (d == 0) begin : g_first
@@ -288,19 +396,44 @@ module qae_merge_node
       end else begin : g_rest
         assign b_idx = (depth >= CntW'(d)) ? depth - CntW'(d) : '0;
       end
-      if (CompareRow) begin : g_with_row
-        assign a = {key_value(key_win[0][d]), row_win[0][d]};
-        assign b = {key_value(key_win[1][b_idx]), row_win[1][b_idx]};
-      end else begin : g_key_only
-        assign a = key_value(key_win[0][d]);
-        assign b = key_value(key_win[1][b_idx]);
+
+      // Lane d only ever meets the first CmpLanes - d entries of B
+      always_comb begin
+        b_key = key_win[1][0];
+        for (int unsigned e = 1; e + d < CmpLanes; e++) begin
+          if (b_idx == CntW'(e)) begin
+            b_key = key_win[1][e];
+          end
+        end
       end
 
-      always_ff @(posedge clk_i) begin
-        st1_lt_q[g][d] <= a[CmpW-1-:SliceW] < b[CmpW-1-:SliceW];
-        st1_eq_q[g][d] <= a[CmpW-1-:SliceW] == b[CmpW-1-:SliceW];
-        st1_a_q[g][d]  <= a[RestW-1:0];
-        st1_b_q[g][d]  <= b[RestW-1:0];
+      if (CompareRow) begin : g_with_row
+        logic [31:0] b_row;
+
+        always_comb begin
+          b_row = row_win[1][0];
+          for (int unsigned e = 1; e + d < CmpLanes; e++) begin
+            if (b_idx == CntW'(e)) begin
+              b_row = row_win[1][e];
+            end
+          end
+        end
+
+        assign a = {key_value(key_win[0][d]), row_win[0][d]};
+        assign b = {key_value(b_key), b_row};
+      end else begin : g_key_only
+        assign a = key_value(key_win[0][d]);
+        assign b = key_value(b_key);
+      end
+
+      for (genvar i = 0; i < CmpSlices; i++) begin : g_slice
+        localparam int unsigned Top = CmpW - 1 - i * SliceW;
+        localparam int unsigned Width = (Top + 1 < SliceW) ? Top + 1 : SliceW;
+
+        always_ff @(posedge clk_i) begin
+          st1_lt_q[g][d][i] <= a[Top-:Width] < b[Top-:Width];
+          st1_eq_q[g][d][i] <= a[Top-:Width] == b[Top-:Width];
+        end
       end
     end
 
@@ -320,69 +453,28 @@ module qae_merge_node
   end
 
   // ---------------------------------------------------------------------------
-  // Remaining slices. The last one is combined straight into the ring.
+  // Slice results combined into the ring, A on equal
   // ---------------------------------------------------------------------------
 
   logic [Picks-1:0] fin_valid;
   logic [Picks-1:0][SlotW-1:0] fin_slot;
   logic [Picks-1:0][CmpLanes-1:0] result;
 
-  if (CmpStages == 3) begin : g_three
-    localparam int unsigned LastW = RestW - SliceW;
-
-    logic [Picks-1:0] st2_valid_q;
-    logic [Picks-1:0][SlotW-1:0] st2_slot_q;
-    logic [Picks-1:0][CmpLanes-1:0] st2_lt_q;
-    logic [Picks-1:0][CmpLanes-1:0] st2_eq_q;
-    logic [Picks-1:0][CmpLanes-1:0][LastW-1:0] st2_a_q;
-    logic [Picks-1:0][CmpLanes-1:0][LastW-1:0] st2_b_q;
-
-    always_ff @(posedge clk_i) begin
-      for (int unsigned g = 0; g < Picks; g++) begin
-        st2_slot_q[g] <= st1_slot_q[g];
-        for (int unsigned d = 0; d < CmpLanes; d++) begin
-          st2_lt_q[g][d] <= st1_lt_q[g][d] ||
-              (st1_eq_q[g][d] && st1_a_q[g][d][RestW-1-:SliceW] < st1_b_q[g][d][RestW-1-:SliceW]);
-          st2_eq_q[g][d] <= st1_eq_q[g][d] &&
-              st1_a_q[g][d][RestW-1-:SliceW] == st1_b_q[g][d][RestW-1-:SliceW];
-          st2_a_q[g][d] <= st1_a_q[g][d][LastW-1:0];
-          st2_b_q[g][d] <= st1_b_q[g][d][LastW-1:0];
+  always_comb begin
+    logic a_first;
+    for (int unsigned g = 0; g < Picks; g++) begin
+      for (int unsigned d = 0; d < CmpLanes; d++) begin
+        a_first = 1'b1;
+        for (int i = int'(CmpSlices) - 1; i >= 0; i--) begin
+          a_first = st1_lt_q[g][d][i] || (st1_eq_q[g][d][i] && a_first);
         end
+        result[g][d] = a_first;
       end
     end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        st2_valid_q <= '0;
-      end else if (clear_i) begin
-        st2_valid_q <= '0;
-      end else begin
-        st2_valid_q <= st1_valid_q;
-      end
-    end
-
-    always_comb begin
-      for (int unsigned g = 0; g < Picks; g++) begin
-        for (int unsigned d = 0; d < CmpLanes; d++) begin
-          result[g][d] = st2_lt_q[g][d] || (st2_eq_q[g][d] && st2_a_q[g][d] <= st2_b_q[g][d]);
-        end
-      end
-    end
-
-    assign fin_valid = st2_valid_q;
-    assign fin_slot  = st2_slot_q;
-  end else begin : g_two
-    always_comb begin
-      for (int unsigned g = 0; g < Picks; g++) begin
-        for (int unsigned d = 0; d < CmpLanes; d++) begin
-          result[g][d] = st1_lt_q[g][d] || (st1_eq_q[g][d] && st1_a_q[g][d] <= st1_b_q[g][d]);
-        end
-      end
-    end
-
-    assign fin_valid = st1_valid_q;
-    assign fin_slot  = st1_slot_q;
   end
+
+  assign fin_valid = st1_valid_q;
+  assign fin_slot  = st1_slot_q;
 
   // ---------------------------------------------------------------------------
   // Ring update
