@@ -214,11 +214,14 @@ whose output is due goes first, and of two candidates the side with more room
 is read.
 
 The node is ``qae_merge_node`` with two picks per cycle, ``Room`` set to 4,
-and the row ID compared and the payload carried. It compares eight
-candidates ahead on each input in three-cycle slice pipelines. Its windows hold 16 records per side, eight more than the
-look-ahead, where the merge tree's nodes hold 12. The reader feeds one side per cycle and its word
-reaches the node two cycles after the choice, so with 12 the look-ahead ran
-short whenever the draw swung from one input to the other, and the level lost
+and the row ID compared and the payload carried. Its three slices (key bytes
+0 to 7, key bytes 8 to 15 and the row ID) are compared side by side and
+combined a cycle later, so it compares six candidates ahead on each input.
+Its windows hold 14 records per side, eight more than the look-ahead, and
+those eight sit in a ring behind the front stage (see the sort merge design
+note). The reader feeds one side per cycle and its word reaches the node two
+cycles after the choice. With four records of room the look-ahead ran short
+whenever the draw swung from one input to the other, and the level lost
 about one cycle in 30. A node starts empty for every pair and needs about six
 cycles after its first words before the first pick. Two nodes take pairs in
 turn, so while one finishes a pair, the other fills its windows and launches
@@ -264,8 +267,8 @@ The test fails below two records per cycle. The intake takes a beat of four
 every other cycle, so it has no slack, and a single cycle of stall anywhere
 would show. In the run no level stalled its input.
 The same job then runs again with write ready low 10% of the time and prints
-its start-to-done rate for comparison, 1.461 records per cycle. That figure
-is not a target. The last run drains for about 4,260 cycles after its last
+its start-to-done rate for comparison, 1.464 records per cycle. That figure
+is not a target. The last run drains for about 4,240 cycles after its last
 record arrives, because every level still holds about half of its last pair
 when its input ends and sends one word per cycle (2,048 cycles at level 8,
 1,024 at level 7 and so on).
@@ -316,10 +319,13 @@ bit per page.
    * - Intake stage, six records
      - 1.5 Kbit
      - 8 Kbit ring of 32 records
-   * - Node windows, 18 nodes of 2 x 16 entries of 224 bits (key, row ID,
+   * - Node windows, 18 nodes of 2 x 14 entries of 224 bits (key, row ID,
        payload)
-     - 129 Kbit
-     - 147 Kbit of whole 256-bit records
+     - 113 Kbit
+     - 129 Kbit with 16 entries per side
+   * - Slice results of the node comparators, 18 nodes of 12 lanes
+     - 1.3 Kbit
+     - 75 Kbit with the operands carried from slice to slice
    * - Page lists and free maps, levels 0 to 8
      - about 4 Kbit
      - none
@@ -421,9 +427,10 @@ come in random order.
        time, for comparison only.
 
 All nine tests pass on this RTL at full size through the test runner
-(``scripts/run_tests.py --filter rungen``), also after the node's windows
-were split by field, with ``perf_rungen`` at 2.000. The reduced size passes lint and
-the flattened Yosys check, but it is not simulated.
+(``scripts/run_tests.py --filter rungen``), also after the node moved to
+side-by-side slices and windows of 14 entries, with ``perf_rungen`` at
+2.000. The reduced size passes lint and the flattened Yosys check, but it is
+not simulated.
 
 The flattened Yosys check of ``rungen`` takes about 67 s of CPU time and
 1.5 GB (``rungen_reduced`` 50 s and 1.1 GB), so both builds are checked by
@@ -445,12 +452,12 @@ Known limits
        path), and the partner multiplexers in front of the engines'
        comparators.
      - Not run.
-   * - The node windows (129 Kbit) and the comparator stages of 18 merge
-       nodes are flops, and the windows are deeper and wider than in the
-       merge tree.
-     - The windows are read at every position each cycle. Windows of 12
-       records lost about one cycle in 30 at every level. The row ID and
-       payload stay in the windows for the reasons given under Structure.
+   * - The node windows (113 Kbit) and the comparators of 18 merge nodes
+       are flops, and the windows are deeper and wider than in the merge
+       tree. A node maps to about 60,000 cells.
+     - Windows with four records of room lost about one cycle in 30 at every
+       level. The row ID and payload stay in the windows for the reasons
+       given under Structure.
    * - The scratchpad is 2.37 Mbit, above the plan's 2 Mbit.
      - One sequence per level plus four spare pages, which cover the partly
        read and written pages.

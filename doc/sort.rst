@@ -42,10 +42,11 @@ Structure
      - Per-run read state, request issue, the two key banks and their
        feeders into the leaf windows, the tail RAMs and the run heads.
    * - ``qae_merge_node``
-     - Two input windows, the diagonal ring, the sliced comparators and the
-       pick logic of one node.
+     - The window control of both inputs, the diagonal ring, the sliced
+       comparators and the pick logic of one node.
    * - ``qae_merge_window``
-     - One field of a node's input window.
+     - One field of a node's input window, with its front stage and, in
+       two-record nodes, the ring behind it.
    * - ``qae_merge_pkg``
      - Sizes, the link and tail types, and the key and record order
        functions.
@@ -193,20 +194,22 @@ five-entry window.
 Merge nodes
 -----------
 
-A node merges inputs A and B. Each input is a window of candidates, a short
-shift queue with the head at position 0, plus a flag set when the input has
-ended. A candidate in the tree is the 16-byte key and the run bits known so
-far. A node at the leaves keeps no run bits, and each level above keeps one
-more, so the root's inputs carry five and the root adds the sixth. Node n
-merges links 2n (A) and 2n + 1 (B), so A always holds the lower runs, and a
-pick of A on equal keys is what makes equal keys leave in run order.
+A node merges inputs A and B. Each input is a window of candidates plus a
+flag set when the input has ended. A candidate in the tree is the 16-byte key
+and the run bits known so far. A node at the leaves keeps no run bits, and
+each level above keeps one more, so the root's inputs carry five and the root
+adds the sixth. Node n merges links 2n (A) and 2n + 1 (B), so A always holds
+the lower runs, and a pick of A on equal keys is what makes equal keys leave
+in run order.
 
 A pick takes the smaller head, A on equal keys, and then the next pick
 compares the winner's successor with the loser. Comparing 128 bits in one
-cycle does not fit the clock, so the comparator works in two pipelined
-slices: key bytes 0 to 7, then key bytes 8 to 15, whose result goes straight
-into the node's result register. The result of a comparison is known two
-cycles after it starts, too late for a pick that needs it in the next cycle.
+cycle does not fit the clock, so the key is cut into two 64-bit slices (key
+bytes 0 to 7 and 8 to 15). Both slices are compared side by side in the
+cycle the comparison starts, their less-than and equal bits are registered,
+and in the next cycle they are combined into the node's result register. The
+result of a comparison is therefore known two cycles after it starts, too
+late for a pick that needs it in the next cycle.
 
 We therefore compare ahead along the merge path. After k more picks the heads
 will be A[i] and B[k-i] for some i from 0 to k, depending on how those picks
@@ -227,11 +230,11 @@ A node that picks one record per cycle has three lanes and looks three
 candidates ahead on each input. A node that picks two records per cycle
 consumes two diagonals per cycle. Its second pick reads the next diagonal at
 the lane shifted by the first pick. It keeps six diagonals of up to six
-lanes, launches two per cycle and looks six candidates ahead on each input.
-The ring has a power-of-two number of slots (four and eight), of which at
-most three and six are in use. Windows hold two more entries per record
-picked per cycle (five and ten entries) so that arrivals can come in while
-the node picks.
+lanes, launches two per cycle and looks six candidates ahead on each input,
+which is three times the two stages of its comparator. The ring has a
+power-of-two number of slots (four and eight), of which at most three and six
+are in use. Windows hold two more entries per record picked per cycle (five
+and ten entries) so that arrivals can come in while the node picks.
 
 The node is shared with the run generator, where it compares the key and the
 row ID in three slices and carries the payload, for reasons given in the run
@@ -246,6 +249,79 @@ parent window has room for it at the start of the cycle.
 
 The ``NoEarlyDry`` assertion checks that a pick never finds an input empty
 unless the input has ended, which is what the launch condition guarantees.
+
+Windows
+-------
+
+Only a few window positions are ever read. Lane d of a diagonal reads A at
+position d and B at the position given by the depth, so the comparators see
+the first three (or six) candidates, and a pick reads the first two. The
+window is therefore cut in two. The front stage holds the candidates that the
+comparators and the picks read, shifts by the records picked, and refills
+behind them. In a two-record node the room for arrivals is a ring of four
+entries behind the front (eight in the run generator) that never moves. It is
+written at its tail and read at its head and the entry after it, which is
+all the front can take in one cycle. Even and odd entries of the ring form two
+banks, and the two writes of a cycle and the two reads at the head always
+fall in different banks, so every entry is written from its bank's bus. An
+arrival goes straight into the front when the ring is empty and the front has
+room, so a candidate reaches the comparators in the same cycle as with a
+single shift queue.
+
+A one-record node has no ring. Its room is two entries, and as part of the
+front they cost fewer cells than a ring with its own read and write logic.
+With a ring of two, one key window of a leaf node mapped to 5,642 cells,
+against 3,919 as a single front of five.
+
+Reads of the front are written as multiplexers over the positions that can
+occur (two for a pick, at most six for a lane), so that synthesis never
+builds an index over the whole window.
+
+Each node kind was synthesized alone, at the slow corner with the area
+script, with ``make synth SYNTH_TOP=qae_merge_node`` for the leaf node and
+the same target on a one-line wrapper module for the other two. A leaf node
+has no run bits, and the two-record node is one of nodes 2 and 3 (four run
+bits). Flops include the windows, the slice bits and the diagonal ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Node
+     - Lanes
+     - Front, ring
+     - Flops
+     - Cells
+     - Area (µm²)
+     - Before (cells, µm²)
+   * - Leaf, one record per cycle
+     - 3
+     - 5, none
+     - 1,333
+     - 11,597
+     - 1,498.3
+     - 14,608, 1,882.2
+   * - Tree, two records per cycle
+     - 6
+     - 6, 4
+     - 2,794
+     - 33,255
+     - 3,876.6
+     - 51,904, 5,883.1
+   * - Run generator level
+     - 6
+     - 6, 8
+     - 6,450
+     - 60,007
+     - 7,454.1
+     - 104,851, 12,674.5
+
+Over the whole tree the windows still hold 85 Kbit, and the slice registers
+shrank from 28 Kbit to 864 bits, because a lane now keeps only the
+less-than and equal bit of each slice instead of the lower halves of both
+keys. Most of the cells that are left in a two-record node are its twelve
+pairs of 64-bit comparators and the multiplexers in front of the B side of
+its lanes.
 
 Record fetch at the root
 ------------------------
@@ -563,52 +639,59 @@ All five passed at the reduced size. One earlier full-size build ran
 ``sort_pass_final`` through all its checks, and the full size is otherwise
 covered by the top-level sort tests.
 
-With the windows narrowed to keys, the ten earlier tests of ``tb_merge``
-passed at full size (64 ways) with the test runner, ``perf_merge_64`` at
-1.895, and so did the five tests of ``tb_sort_pass``, which is built at the
-reduced size only. The functional tests of ``tb_merge`` were not run again at
-the reduced size, and ``perf_merge_axi`` was not run again, so its figures
-above come from the design that kept whole records in the windows.
+After the node moved to side-by-side slices and front and ring windows,
+the unit tests were run at full size with the test runner
+(``scripts/run_tests.py --jobs 2``). The ten other tests of ``tb_merge``
+passed, ``perf_merge_64`` at 1.895 as before, ``perf_merge_axi`` at 1.800 as
+before, and so did the five tests of ``tb_sort_pass`` and the nine tests of
+``tb_rungen``. ``merge_skew`` ran into its 300 s limit in the runner on a
+machine loaded to about three jobs per core, after 59 s of CPU time, and the
+runner counted that as a failure. Run alone from the same build it passed in
+183 s of wall time (75 s of CPU), and its first case took 183,077 cycles, as
+before.
 
-``merge_skew`` passed. At the top level all twelve sort tests passed on this
-RTL.
-They were run outside the test runner, because on a machine loaded to about
-three jobs per core each simulation got a fifth of a core and passed its
-time limit (``sort_random`` took 622 s of wall time for 130 s of CPU).
-``perf_merge_rate``, run the same way, passed at 1.997 records per cycle, as
-before, and so did ``sort_runs``.
+The top-level sort tests and ``perf_merge_rate`` have not been run on this
+RTL yet. Their last results (all twelve sort tests passed, and
+``perf_merge_rate`` at 1.997 records per cycle) come from the node before
+the rework.
 
-``make synth SYNTH_TOP=qae_merge`` now gets through the Yosys check, where
-the design with whole records stopped, and maps the unit at full size to
-1,462,505 cells with 128,711 flops and 193,797 square microns, macros
-included. Most cells are the shift multiplexers of the 188 window fields.
-Its timing step was killed after 20 minutes at 6.6 GB, so no slack is
-claimed.
+Before the node rework, ``make synth SYNTH_TOP=qae_merge`` mapped the unit
+at full size to 1,462,505 cells with 128,711 flops and 193,797 square
+microns, macros included. Most cells were the window multiplexers, and its
+timing step was killed after 20 minutes at 6.6 GB, so no slack is claimed.
+The nodes alone are compared under Windows.
 
 Flops
 -----
 
 A window entry holds the key and the run bits, 128 to 133 bits, where it held
-a whole 256-bit record before. The slice registers keep the second key half
-of both candidates. The figures are computed from the parameters.
+a whole 256-bit record before. Each lane keeps a less-than and an equal bit
+per slice, where it kept the second key half of both candidates before the
+slices were compared side by side. The figures are computed from the
+parameters.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Flops of the 63 nodes (7 reduced)
      - Now
+     - Keys, slices in series
      - Whole records
    * - Windows, full size
      - 85.2 Kbit
+     - 85.2 Kbit
      - 202.8 Kbit
    * - Slice registers, full size
+     - 0.9 Kbit
      - 28.1 Kbit
      - 74.9 Kbit
    * - Windows, reduced size
      - 12.9 Kbit
+     - 12.9 Kbit
      - 30.7 Kbit
    * - Slice registers, reduced size
+     - 0.2 Kbit
      - 6.2 Kbit
      - 16.6 Kbit
 
@@ -634,9 +717,9 @@ Known limits
        trip. Every node below the top two levels also picks only one record
        per cycle. The rate of the design that kept whole records in the
        windows was not measured on these cases.
-   * - The node windows and comparator stages are flops (see Flops).
-     - A window is read at several positions every cycle, so it cannot be a
-       RAM.
+   * - The node windows are flops (see Flops).
+     - The front of a window is read at several positions every cycle, and
+       the ring is only a few entries deep, so neither fits a RAM.
    * - A line stays in its run's ring until the root has taken its records,
        so the records of a run inside the tree use part of its 1 KB ring.
      - The tails must wait for the root somewhere, and the ring is where they

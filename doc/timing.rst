@@ -293,11 +293,54 @@ their runs did not finish:
 * qae_spill. The beat queue of the encoder is now a RAM behind the wrapper,
   so the flow takes the unit, but the run had not finished when it was
   stopped.
-* qae_merge. With only keys in the node windows it now maps, to 1,462,505
-  cells and 128,711 flops, of which about a million cells are window shift
-  multiplexers. Its timing step ran out of memory at 6.6 GB beside other
-  jobs.
+* qae_merge. With only keys in the node windows it mapped to 1,462,505
+  cells and 128,711 flops, of which about a million cells were window shift
+  multiplexers, and its timing step ran out of memory at 6.6 GB beside other
+  jobs. The node has since been reworked (see the sort merge design note),
+  and a new run of ``make synth SYNTH_TOP=qae_merge`` had not finished when
+  these figures were written.
 * qae_rungen. It was not started.
+
+Both units are made of the merge node, which was synthesized alone in each
+of its three forms. The leaf node is ``make synth SYNTH_TOP=qae_merge_node``,
+and the other two were run with the same target on a one-line wrapper that
+sets the node's parameters. Every figure is after the repair, with the worst
+path from ``out_space_i`` to ``out_o`` (a path from input port to output
+port, with 1,112 ps to spend). The last column is the same run on the node
+as it was before the rework.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 10 12 12 14
+
+   * - Node
+     - Cells
+     - Area (µm²)
+     - Flops
+     - Worst slack (ps)
+     - Worst at a flop (ps)
+     - Before (cells)
+   * - Tree leaf, one record per cycle
+     - 11,597
+     - 1,498.3
+     - 1,333
+     - 733.8
+     - 1,361.8
+     - 14,608
+   * - Tree, two records per cycle
+     - 33,255
+     - 3,876.6
+     - 2,794
+     - 317.6
+     - 772.0
+     - 51,904
+   * - Run generator level
+     - 60,007
+     - 7,454.1
+     - 6,450
+     - 262.9
+     - 787.6
+     - 104,851
 
 The glue of qae_sort is timed, but its paths to and from qae_rungen and
 qae_merge end at black boxes and are not.
@@ -325,10 +368,12 @@ about four fifths of it. The reasons are in the RTL:
        every one is mapped separately because the front end gives each
        instance its own module.
    * - ``qae_merge_node``
-     - The candidate windows are arrays read at up to 254 indices, so they
-       become flops with 256-bit multiplexers (158 of them in each node of
-       the upper levels). The same node sits in qae_merge and in the merge
-       levels of qae_rungen.
+     - The candidate windows in flops with their shift multiplexers, and the
+       64-bit slice comparators of every lane (twelve pairs in a node that
+       picks two records per cycle). The same node sits in qae_merge and in
+       the merge levels of qae_rungen. Before the windows were cut into a
+       front stage and a ring, they were read at up to 254 indices, with 158
+       multiplexers of 256 bits in each node of the upper levels.
    * - ``qae_rungen_bitonic``
      - The bitonic network of 16 records, with 80 pairs of 32-, 64- and
        65-bit comparators and eleven 4,119-bit stage multiplexers.
