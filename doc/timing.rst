@@ -297,8 +297,10 @@ their runs did not finish:
   cells and 128,711 flops, of which about a million cells were window shift
   multiplexers, and its timing step ran out of memory at 6.6 GB beside other
   jobs. The node has since been reworked (see the sort merge design note),
-  and a new run of ``make synth SYNTH_TOP=qae_merge`` had not finished when
-  these figures were written.
+  and a new run of ``make synth SYNTH_TOP=qae_merge`` maps it to 1,170,641
+  cells in 160,964.3 µm², of which 96 are ``fakeregfile_128x64`` macros
+  (26,400 µm²) and 102,647 are flops. Its timing step had not ended when
+  these figures were written, so no slack is claimed.
 * qae_rungen. It was not started.
 
 Both units are made of the merge node, which was synthesized alone in each
