@@ -165,6 +165,10 @@ side on a heavily loaded machine, so only their ratio carries over.
      - 495
      - 2,633
      - 5.3
+   * - ``join_grace_2x``
+     - 527
+     - 2,064
+     - 3.9
 
 qae_hash and qae_part stay on the free clock for now. Neither has an idle
 report at its ports, and for qae_hash such a report would have to cover the
