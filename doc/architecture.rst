@@ -169,6 +169,10 @@ side on a heavily loaded machine, so only their ratio carries over.
      - 527
      - 2,064
      - 3.9
+   * - ``sort_random``
+     - 533
+     - 833
+     - 1.6
 
 qae_hash and qae_part stay on the free clock for now. Neither has an idle
 report at its ports, and for qae_hash such a report would have to cover the
