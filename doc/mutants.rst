@@ -187,9 +187,10 @@ Rules
   qae_grace_emit, qae_grace_route, qae_grace_skip). qae_spill itself only
   wires its parts and has no line to draw. Row M004 has left the table
   because the line of qae_out it named was rewritten when qae_out gained its
-  sort port, and row M019 left it because its copy of qae_out does not build. Row M054 left it before its first run, because the window register it named
-  (``win_q``) was replaced by the front stage and ring of the reworked merge
-  window.
+  sort port, and row M019 left it because its copy of qae_out does not
+  build. Row M054 left it before its first run, because the window register
+  it named (``win_q``) was replaced by the front stage and ring of the
+  reworked merge window.
 * The table is committed before any run. Later draws only add rows.
 * A row leaves the table only when its copy does not build or its line is
   gone from the RTL.
