@@ -267,12 +267,12 @@ path, as the architecture notes.
 | Probe partitions of more than one segment (32,768 rows) are not joined by any test in CI. The segment cases at the full size take 20 to 40 minutes each and run under `make test-long`, where only `join_segcase_at` (one segment exactly) has passed, on the engine before the segment change. The reduced size has 512-row segments, but no test list uses the reduced build yet. | CI time |
 | A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
 | The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.800 records per cycle in the last run, exactly the target, with RVALID offered on 90% of cycles. Before the merge nodes kept only their keys it measured 1.797 to 1.799 on four seeds. It stays on the known list, because one stall cycle more fails it. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
-| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.461 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages), and its 18 merge nodes keep 129 Kbit of candidate windows in flops (key, row ID and payload). qae_rungen has not been synthesized. | the scratchpad holds a spare page per level, and the node windows are read at several positions per cycle |
-| The spill packer reaches 3.204 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. | a packer beat carries one partition, so a group of another partition ends in a partial beat and takes five beats |
+| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.464 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages). A level node maps to 60,007 cells alone (`make synth SYNTH_TOP=qae_merge_node` on a wrapper with the level's parameters, +262.9 ps), but qae_rungen as a whole has not been synthesized. | the scratchpad holds a spare page per level |
+| The spill packer reaches 3.204 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. A packer that holds the tail words of each partition until its next group reached 3.636 in the unit, but it lowered the engine's partition write figure from 0.929 to 0.858 (`perf_part_write`), so it was not taken (`doc/timing.rst`). | a packer beat carries one partition, so a group of another partition ends in a partial beat and takes five beats |
 | When one run supplies the merge output alone, the merge falls far below two records per cycle: 0.14 records per cycle when each of 64 runs lies above the last, and 0.18 to 0.19 when runs take turns in streaks of 50 keys (`merge_skew`, 200-cycle latency). | a run has a 1 KB ring, 32 records per memory round trip, and records inside the tree keep their blocks busy |
-| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane change, and it has not been run again. Alone, qae_pagedec now meets the clock with +131.3 ps (`make synth SYNTH_TOP=qae_pagedec`), qae_grace_chunk with +1,499.6 ps (-870.0 before its bitmap write got a register stage), qae_cmd with +1,171.2 ps and qae_part with +871.6 ps. qae_hash finished mapping for the first time (1,934,041 cells, 203,598 um2 of standard cells, 105,248 flops, 320 macros of 389,369 um2), but its timing step had not ended when the run was stopped. qae_merge now maps (1,462,505 cells, 128,711 flops, about 1.0 million cells in window shift multiplexers), but its timing step ran out of memory. The flow no longer refuses qae_spill, whose run did not finish, and qae_rungen has not been started. The figures come before placement. | the full-size runs take hours and several GB each on this machine beside the test builds |
-| The window rows, walk results and commit key records of qae_hash moved into small RAMs, and `make synth SYNTH_TOP=qae_hash_commit` mapped the commit with +226 ps on its worst register-to-register path, before the rule that takes two rows at once only while 24 window entries are free, which was not synthesized again. Its outputs to the rest of qae_hash miss the 834 ps output budget of a unit run by up to 37 ps. The compare keys of the 64-entry insert window (8 Kbit) stay in flops, because both new rows compare against all 64 every cycle, and so do the reorder-buffer result counts and done bits (1,024 and 512 bits, written at many entries per cycle). | no full-size timing report of qae_hash yet |
-| Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (85 Kbit, with 28 Kbit of slice registers), the windows of the 18 nodes of qae_rungen (129 Kbit), the compare keys of the qae_hash insert window, the bit windows of the page decode lanes and the spill queues. Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
+| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane change, and it has not been run again, nor with the clock gates of qae_sort and qae_spill. Alone, qae_pagedec meets the clock with +131.3 ps (`make synth SYNTH_TOP=qae_pagedec`), qae_grace_chunk with +1,499.6 ps, qae_cmd with +1,171.2 ps and qae_part with +871.6 ps. After the rework of its reorder buffer, qae_hash maps to 1,355,269 cells (was 1,934,041), of which the reorder buffer is 217,334 (was 745,985), but its timing step ran out of its 7 GB, and OpenSTA on the netlist as mapped, before the repair of slew and load, gives -3,500.4 ps on paths of about 140 cells from the reorder-buffer head through the scan and the lane dispatch. The reorder buffer alone gives -231.9 ps, -44.7 ps at a flop, on paths from its group input. qae_merge maps to 1,170,641 cells and 102,647 flops after the node rework (was 1,462,505 and 128,711), and its timing step has not finished. The whole qae_spill run ended on signal 9 in ABC, and its encoder modules meet the clock alone (the packer with +435.0 ps). qae_rungen has not been started. The figures come before placement. | the full-size runs take hours and several GB each, and this machine ran them beside the test builds |
+| The window rows, walk results and commit key records of qae_hash moved into small RAMs, and `make synth SYNTH_TOP=qae_hash_commit` mapped the commit with +226 ps on its worst register-to-register path, before the rule that takes two rows at once only while 24 window entries are free, which was not synthesized again. Its outputs to the rest of qae_hash miss the 834 ps output budget of a unit run by up to 37 ps. The compare keys of the 64-entry insert window (8 Kbit) stay in flops, because both new rows compare against all 64 every cycle. The reorder buffer keeps 6 control bits per slot in flops, read once per bank, and its results in 64 register-file macros, and its probe-row RAMs (4 of 2 Kbit) stay flops behind the wrapper. | no full-size timing report of qae_hash yet |
+| Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (85 Kbit, with 0.9 Kbit of slice bits), the windows of the 18 nodes of qae_rungen (113 Kbit), the compare keys of the qae_hash insert window, the bit windows of the page decode lanes and the spill queues. The one-record merge nodes still shift a five-entry window, because a ring mapped larger (`doc/sort.rst`). Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.596 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
