@@ -278,5 +278,5 @@ path, as the architecture notes.
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
 | The test setup of this release (coverage counters in the test builds, the reduced build for most top-level tests and the segment cases, split functions, one build each for `tb_cmd` and `tb_qae_axi`) has not yet finished a clean-clone `.ci/run`. The run was started on 8 cores beside synthesis and layout jobs at load average 30 to 44, and after an hour it had finished only its first unit builds. So its time, whether the 73 tests on the reduced build and the three segment cases pass, and the line, branch and cover point figures of the whole suite are not known. The run before this setup took 26 minutes 35 seconds on 8 cores (10,750 s of CPU) with 331 passed, 1 failed (`sys_abort`, since fixed) and 3 known failures. A run pinned to 2 cores has not been made. The engine simulates at 1,000 to 1,750 cycles per second, and every rising edge evaluates the whole model including idle units. | machine load during the measurement |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. No unit has been routed yet. qae_grace_emit (16,128 cells after the clock tree) reached global routing with +723.9 ps setup and +14.7 ps hold slack over both corners, and its detailed routing was stopped twice, once by the kernel when the machine ran out of memory. `make gate-reset` passed on the synthesized netlist of qae_grace_emit (every control output known after reset from X in Icarus), not yet on a routed one. The reduced engine netlist has not been simulated. | detailed routing of even the smallest unit takes over an hour and 4.5 GB on two loaded cores |
-| `make coverage` has been run only over the unit tests of the library and four small units, so it is not known whether the RTL meets 90% of lines and branches, and it is not in CI. `make formal` runs in CI. The proofs of the hash reorder buffer are undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9, and that a record reaches the encoder exactly once is checked in simulation only. The merge tree has no proof yet (`doc/formal.rst`). | time, and the hash reorder buffer at 256 slots does not pass depth 4 in minutes, so `make formal-faults` also fails on its two planted faults |
-| `make mutants-ci` runs in CI for the rows of qae_filter, qae_keynorm, qae_bloom and qae_out. The rows of qae_hash, qae_pagedec, qae_cmd, qae_axi, qae_part, qae_spill and qae_merge were run with `make mutants` outside CI and killed by their unit tests, and their lines moved with this release's rework without a new run. M011 (qae_cmd) is now killed by `cmd_align_lowest`. M029 (qae_pagedec) survives and is neither killed nor proved equivalent yet, M008 (qae_cmd) has not finished a run, M026 is proved equivalent by eqy, the eqy proof of M035 has one partition left, M018 and M022 are waived, and the rows of qae_cmd and qae_axi were run against part of their unit tests only. The second draw added M041 to M046 (qae_rungen and qae_sort), which have not been run, and qae_grace_route, qae_grace_chunk, qae_cmd_grace and qae_rungen_level have no rows yet (`doc/mutants.rst`). | CI time, and the grace and run generator lines moved in this release |
+| The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The proofs of the hash reorder buffer are undecided and run only under `make formal-long`, because its size is a package constant, so `make formal-faults` catches 12 of its 14 planted faults and misses the two of the hash reorder buffer. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9. `make formal` (14 runs) took 814 s with two jobs on a loaded machine (`doc/formal.rst`). | the hash reorder buffer at 256 slots does not pass depth 4 in minutes, and pdr did not close the merge node or the partition buffers in ten minutes |
+| `make mutants-ci` runs in CI every row whose catching test is a unit test, compiled at -O0, except the rows of `dv/mutants/heavy.txt` (the largest unit testbenches, `make mutants-heavy`) and of `dv/mutants/pending.txt` (rows not yet run or not yet settled, each with its reason), and `make mutants-top` runs the rows caught only at the top level. A third draw added M047 to M073, one row for each module written since the first draw, before any of them ran. Killed so far: M041, M042, M044, M045 (by the new `sort_pass_carry`), M046, M049, M056 to M059. M029 is proved equivalent by eqy over the page parser and its checker, M026 stays equivalent, M018 and M022 stay waived. M008 and M047 survived every qae_cmd unit test and wait for their proofs, M063 survived the sort-pass tests (qae_sort is reached only at the top level), M043 hung the run generator tests before their cycle watchdogs were added, and M050 to M053, M055, M060 to M062 and M064 to M069 have not run. The grace rows M048 and M070 to M073 name a top-level test but have not run, so no top-level row runs in CI. M054 left the table, because the merge window register it named is gone. Rows M001 to M040 were not run again after this release's rework (`doc/mutants.rst`). | CI time, and machine time this release |
