@@ -82,11 +82,12 @@ boundary cases of the design review (`join_grace_boundary`), with the
 stops and edges of the partitioning note (`join_grace_edges`), on -0.0,
 +0.0 and NaN keys (`join_grace_f64`), and with one key of 32,768 build rows
 and more, which takes the chunked join (`join_grace_hot`). Probe partitions
-of more than one segment have been joined only outside the suite, in a
-build with an 8-row segment (35 jobs of every join type against the
-reference model), and the segment cases at the full size
-(`join_segcase_at`, `join_segcase_past`, `join_segcase_many`) run under
-`make test-long`. So do the spill error, reset and abort system tests. The
+of one, two and three segments are joined on the reduced build, whose
+segments hold 512 rows (`join_segcase_at`, `join_segcase_past`,
+`join_segcase_many`), and the same cases at the full size run under
+`make test-long`. With `scratch_lines` zero, a NOT IN join whose build side
+fills the table ends with `ERR_TABLE_FULL`, wherever its null build key lies
+(`join_notin_full`). The
 specification is `doc/interface.rst`, and `doc/architecture.rst` explains the
 design.
 
