@@ -518,11 +518,9 @@ either corner. It also prints the run time summed over the stage logs.
 
 Results go to ``build/pnr/<unit>``.
 
-No unit has been through the whole layout yet, so ``make pnr`` has not
-passed. qae_grace_emit, the smallest unit, was run first on two cores of a
-machine shared with other builds, and the figures below are what it reached.
-The slack there is the flow's worst over both corners, with parasitics
-estimated from the global routes.
+qae_grace_emit, the smallest unit, is the first to pass the whole layout
+(``make pnr PNR_TOP=qae_grace_emit``), on one core of a machine shared with
+other builds. ``syn/check_pnr.py`` read these figures from its reports:
 
 .. list-table::
    :header-rows: 1
@@ -530,28 +528,19 @@ estimated from the global routes.
 
    * - qae_grace_emit
      - Value
-   * - Cells after synthesis
-     - 14,296 (1,860 µm²)
-   * - Standard cells after the clock tree, with 217 hold buffers
-     - 16,128 (2,023.1 µm²)
-   * - Worst setup slack after global routing
-     - 723.9 ps
-   * - Worst hold slack after global routing
-     - 14.7 ps
-   * - Global routing
-     - 16,220 nets routed, no antenna violation
-   * - Detailed routing
-     - not finished
+   * - Cells after layout
+     - 15,412 (2,002.1 µm²), of which 2,080 flops, no macros
+   * - Nets
+     - 16,266, none unrouted, no router DRC violation
+   * - Setup and hold slack, slow corner (``WC``)
+     - +820.7 ps and +30.8 ps
+   * - Setup and hold slack, fast corner (``BC``)
+     - +962.8 ps and +46.0 ps
+   * - Run time and peak memory
+     - 192.3 minutes, of which 148 in detailed routing, and 5.2 GB
 
-The stages up to global routing took 27 minutes, 16.5 of them in the
-global routing step, whose routing itself took 6 seconds. The first detailed routing run was ended by the
-machine running out of memory, at 4.5 GB and 90% of its first pass with
-1,019 violations still open, which later passes would work on. A second run
-was still in its first pass when these figures were taken. qae_keynorm was
-started once and stopped after its floorplan. It mapped to 44,816 cells with
-the flow's default (speed) script, before the area script was chosen for
-layout. qae_filter, qae_out, qae_bloom and the larger units have not been
-placed.
+The other units of the reduced engine have not been placed, so ``make pnr``
+over all of them has not passed.
 
 Reset of the gate netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -566,7 +555,6 @@ cycle of reset and in each of the 16 cycles after it. With reset held
 inactive from the start, the same bench reports every control output of
 qae_grace_emit as unknown, which shows that the check can fail.
 
-The routed netlist of qae_grace_emit does not exist yet, so the check was
-run on its synthesized netlist of the layout run (``GATE_NETLIST`` set to
-``1_2_yosys.v``). It passed, with ``key_ready_o``, ``hash_ready_o``,
-``res_valid_o`` and ``idle_o`` known from the last cycle of reset on.
+The check passed on the routed netlist of qae_grace_emit (``6_final.v``),
+with ``key_ready_o``, ``hash_ready_o``, ``res_valid_o`` and ``idle_o`` known
+from the last cycle of reset on.

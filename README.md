@@ -294,6 +294,6 @@ path, as the architecture notes.
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
 | `.ci/run` from a clean clone, with an empty HOME, took 43 minutes 48 seconds on 8 cores (14,187 s of CPU) against the half-hour aim, beside a layout job and other test runs (load average 9 to 15). Lint (22 builds), elab (21 builds) and `make formal` (14 runs) were clean. `make mutants-ci` killed 28 rows and settled 5 (1,032 s wall, 1,908 s of CPU), and failed on M054, whose line is gone and which has since left the table. The test run gave 345 passed and 8 failed. The failures were `perf_part_write` (0.858, see below), six tests that need the full sizes and `sys_merge_abort`, which tripped the `ReqHeld` assertion of the merge prefetch with the clock gates of qae_sort and qae_spill that this release first carried. The six tests are back on the full build and passed there, and the clock gates are held back, because the assertion did not fire with the gates forced open. Those changes were checked on a subset of the tests only, not by a second full run. A run pinned to 2 cores was not made, and at this CPU time it would take about two hours, over the 100-minute limit. | CPU time of the engine builds and the longest tests |
-| `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. No unit has been routed yet. qae_grace_emit (16,128 cells after the clock tree) reached global routing with +723.9 ps setup and +14.7 ps hold slack over both corners, and its detailed routing was stopped twice, once by the kernel when the machine ran out of memory. `make gate-reset` passed on the synthesized netlist of qae_grace_emit (every control output known after reset from X in Icarus), not yet on a routed one. The reduced engine netlist has not been simulated. | detailed routing of even the smallest unit takes over an hour and 4.5 GB on two loaded cores |
+| `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit is the first unit to pass it: 15,412 cells, every net routed, no DRC violation, setup and hold slack of +820.7 and +30.8 ps at the slow corner and +962.8 and +46.0 ps at the fast one, in 192 minutes and 5.2 GB (`make pnr PNR_TOP=qae_grace_emit`). `make gate-reset` passed on its routed netlist. No other unit has been placed, and the reduced engine netlist has not been simulated. | detailed routing takes hours and several GB per unit on this machine |
 | The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The proofs of the hash reorder buffer are undecided and run only under `make formal-long`, because its size is a package constant, so `make formal-faults` catches 12 of its 14 planted faults and misses the two of the hash reorder buffer. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9. `make formal` (14 runs) took 814 s with two jobs on a loaded machine (`doc/formal.rst`). | the hash reorder buffer at 256 slots does not pass depth 4 in minutes, and pdr did not close the merge node or the partition buffers in ten minutes |
 | `make mutants-ci` runs in CI every row whose catching test is a unit test, compiled at -O0, except the rows of `dv/mutants/heavy.txt` (the largest unit testbenches, `make mutants-heavy`) and of `dv/mutants/pending.txt` (rows not yet run or not yet settled, each with its reason), and `make mutants-top` runs the rows caught only at the top level. A third draw added M047 to M073, one row for each module written since the first draw, before any of them ran. Killed so far: M041, M042, M044, M045 (by the new `sort_pass_carry`), M046, M049, M056 to M059. M029 is proved equivalent by eqy over the page parser and its checker, M026 stays equivalent, M018 and M022 stay waived. M008 and M047 survived every qae_cmd unit test and wait for their proofs, M063 survived the sort-pass tests (qae_sort is reached only at the top level), M043 hung the run generator tests before their cycle watchdogs were added, and M050 to M053, M055, M060 to M062 and M064 to M069 have not run. The grace rows M048 and M070 to M073 name a top-level test but have not run, so no top-level row runs in CI. M054 left the table, because the merge window register it named is gone. Rows M001 to M040 were not run again after this release's rework (`doc/mutants.rst`). | CI time, and machine time this release |
