@@ -483,13 +483,12 @@ second level. Inner and right outer joins run one round whatever the size of
 the probe partition, so they have no segment points.
 
 The figures below come from one coverage build of ``tb_qae_top`` and the
-tests that finished on it before the cut-off: ``join_notin_full``,
-``join_page_codes``, ``join_spill_codes``, ``sys_desc_checks``,
-``join_semi``, ``join_anti``, ``join_outer``, ``join_not_in``, ``join_cap``
-and ``sys_reset``, all of which passed. The rest of the suite, among them
-``sys_phase_abort``, ``sys_phase_reset``, the sort tests and the grace tests,
-has not yet given coverage data, so a point missed here is not yet known to
-be missed by the suite.
+first ten tests that finished on it. The whole suite in a later clean-clone
+run (``make test``) hit 393 of the 478 cover points of the RTL and the
+testbench. Of the points below, it still missed 75 bit depths and Rice
+parameters of spilled blocks, ``cp_err_page_format``, the three read-data
+stalls of the page decoder, the spill reload and the sort,
+``cp_stall_route_emit`` and the two AXI channels named next.
 
 Three points cannot be hit. ``cp_spill_rice_k63`` needs a 64-bit field whose
 Rice cost is below its full-width bit-packed cost, but with k = 63 every code
