@@ -244,7 +244,7 @@ The unit figures come from unit testbenches, the engine figures from
 | skewed probe rate, engine | 3.502 probes per cycle (uniform in the same run 3.908) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
 | probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
 | single-key build, engine | 2.000 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
-| partition writes of a grace join, engine | 0.858 of cycles with WREADY (0.929 in the last release) | at least 0.90 (missed) | `perf_part_write` (`make perf`) |
+| partition writes of a grace join, engine | 0.929 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
 | 64-way merge of random runs, row-ID output, engine | 1.997 records per cycle, with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make perf`) |
 | 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.800 records per cycle on seed 12 (1.797 to 1.799 on four seeds before the merge windows held only keys) | at least 1.8 (met with no margin) | `perf_merge_axi` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
@@ -287,13 +287,13 @@ path, as the architecture notes.
 | `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane change, and it has not been run again, nor with the clock gates of qae_sort and qae_spill. Alone, qae_pagedec meets the clock with +131.3 ps (`make synth SYNTH_TOP=qae_pagedec`), qae_grace_chunk with +1,499.6 ps, qae_cmd with +1,171.2 ps and qae_part with +871.6 ps. After the rework of its reorder buffer, qae_hash maps to 1,355,269 cells (was 1,934,041), of which the reorder buffer is 217,334 (was 745,985), but its timing step ran out of its 7 GB, and OpenSTA on the netlist as mapped, before the repair of slew and load, gives -3,500.4 ps on paths of about 140 cells from the reorder-buffer head through the scan and the lane dispatch. The reorder buffer alone gives -231.9 ps, -44.7 ps at a flop, on paths from its group input. qae_merge maps to 1,170,641 cells and 102,647 flops after the node rework (was 1,462,505 and 128,711), and its timing step has not finished. The whole qae_spill run ended on signal 9 in ABC, and its encoder modules meet the clock alone (the packer with +435.0 ps). qae_rungen has not been started. The figures come before placement. | the full-size runs take hours and several GB each, and this machine ran them beside the test builds |
 | The window rows, walk results and commit key records of qae_hash moved into small RAMs, and `make synth SYNTH_TOP=qae_hash_commit` mapped the commit with +226 ps on its worst register-to-register path, before the rule that takes two rows at once only while 24 window entries are free, which was not synthesized again. Its outputs to the rest of qae_hash miss the 834 ps output budget of a unit run by up to 37 ps. The compare keys of the 64-entry insert window (8 Kbit) stay in flops, because both new rows compare against all 64 every cycle. The reorder buffer keeps 6 control bits per slot in flops, read once per bank, and its results in 64 register-file macros, and its probe-row RAMs (4 of 2 Kbit) stay flops behind the wrapper. | no full-size timing report of qae_hash yet |
 | Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (85 Kbit, with 0.9 Kbit of slice bits), the windows of the 18 nodes of qae_rungen (113 Kbit), the compare keys of the qae_hash insert window, the bit windows of the page decode lanes and the spill queues. The one-record merge nodes still shift a five-entry window, because a ring mapped larger (`doc/sort.rst`). Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
-| The engine's partition write figure measured 0.858 in three builds of this release (18,818 W beats over about 21,940 cycles with WREADY), against 0.929 in the last release (`perf_part_write`). The three builds differ in the spill packer, the hash reorder buffer and the merge nodes, and share only the engine of the last release, so the cause is not yet known. | not yet found |
+| The engine's partition write figure fell from 0.929 to 0.858 (18,818 W beats over about 21,940 cycles with WREADY) both with the clock gates of qae_sort and qae_spill and with a spill packer that held tail words per partition (`perf_part_write`). Both changes are held back, and the landed engine gives 0.929. Why either change costs that much was not found. | not yet found |
 | `spill_reload_regions` on its default seed trips the decoder assertion `AddWhenReady` in builds with split functions and coverage counters, while its other nine seeds pass and the same seed passed with a packer that held tails. Either the add driver of the testbench or the decoder depends on evaluation order. It is on the known list. | not yet found |
 | Clock gates for qae_sort and qae_spill were built, raised the simulation rate of `join_inner` about six-fold and of `join_grace_2x` about four-fold, and are held back, because with the sort gate `sys_merge_abort` trips `ReqHeld` of the merge prefetch. | not yet found |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.596 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone, with an empty HOME, took 43 minutes 48 seconds on 8 cores (14,187 s of CPU) against the half-hour aim, beside a layout job and other test runs (load average 9 to 15). Lint (22 builds), elab (21 builds) and `make formal` (14 runs) were clean. `make mutants-ci` killed 28 rows and settled 5 (1,032 s wall, 1,908 s of CPU), and failed on M054, whose line is gone and which has since left the table. The test run gave 345 passed and 8 failed. The failures were `perf_part_write` (0.858, see below), six tests that need the full sizes and `sys_merge_abort`, which tripped the `ReqHeld` assertion of the merge prefetch with the clock gates of qae_sort and qae_spill that this release first carried. The six tests are back on the full build and passed there, and the clock gates are held back, because the assertion did not fire with the gates forced open. Those changes were checked on a subset of the tests only, not by a second full run. A run pinned to 2 cores was not made, and at this CPU time it would take about two hours, over the 100-minute limit. | CPU time of the engine builds and the longest tests |
+| `.ci/run` from a clean clone, with an empty HOME, took 43 minutes 48 seconds on 8 cores (14,187 s of CPU) against the half-hour aim, beside a layout job and other test runs (load average 9 to 15). Lint (22 builds), elab (21 builds) and `make formal` (14 runs) were clean. `make mutants-ci` killed 28 rows and settled 5 (1,032 s wall, 1,908 s of CPU), and failed on M054, whose line is gone and which has since left the table. The test run gave 345 passed and 8 failed. The failures were `perf_part_write` (0.858 with the clock gates, see below), six tests that need the full sizes and `sys_merge_abort`, which tripped the `ReqHeld` assertion of the merge prefetch with the clock gates of qae_sort and qae_spill that this release first carried. The six tests are back on the full build and passed there, and the clock gates are held back, because the assertion did not fire with the gates forced open. Those changes were checked on a subset of the tests only, not by a second full run. A run pinned to 2 cores was not made, and at this CPU time it would take about two hours, over the 100-minute limit. | CPU time of the engine builds and the longest tests |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit is the first unit to pass it: 15,412 cells, every net routed, no DRC violation, setup and hold slack of +820.7 and +30.8 ps at the slow corner and +962.8 and +46.0 ps at the fast one, in 192 minutes and 5.2 GB (`make pnr PNR_TOP=qae_grace_emit`). `make gate-reset` passed on its routed netlist. No other unit has been placed, and the reduced engine netlist has not been simulated. | detailed routing takes hours and several GB per unit on this machine |
 | The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The proofs of the hash reorder buffer are undecided and run only under `make formal-long`, because its size is a package constant, so `make formal-faults` catches 12 of its 14 planted faults and misses the two of the hash reorder buffer. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9. `make formal` (14 runs) took 814 s with two jobs on a loaded machine (`doc/formal.rst`). | the hash reorder buffer at 256 slots does not pass depth 4 in minutes, and pdr did not close the merge node or the partition buffers in ten minutes |
 | `make mutants-ci` runs in CI every row whose catching test is a unit test, compiled at -O0, except the rows of `dv/mutants/heavy.txt` (the largest unit testbenches, `make mutants-heavy`) and of `dv/mutants/pending.txt` (rows not yet run or not yet settled, each with its reason), and `make mutants-top` runs the rows caught only at the top level. A third draw added M047 to M073, one row for each module written since the first draw, before any of them ran. Killed so far: M041, M042, M044, M045 (by the new `sort_pass_carry`), M046, M049, M056 to M059. M029 is proved equivalent by eqy over the page parser and its checker, M026 stays equivalent, M018 and M022 stay waived. M008 and M047 survived every qae_cmd unit test and wait for their proofs, M063 survived the sort-pass tests (qae_sort is reached only at the top level), M043 hung the run generator tests before their cycle watchdogs were added, and M050 to M053, M055, M060 to M062 and M064 to M069 have not run. The grace rows M048 and M070 to M073 name a top-level test but have not run, so no top-level row runs in CI. M054 left the table, because the merge window register it named is gone. Rows M001 to M040 were not run again after this release's rework (`doc/mutants.rst`). | CI time, and machine time this release |
