@@ -547,7 +547,6 @@ def main():
 
     listed = {name: (filelist, path) for name, filelist, _, path in
               read_lists("dv/**/tests.txt") + read_lists("dv/**/long_tests.txt")}
-    skipped = set().union(*(read_ids(path) for path in args.skip_list))
     skip_of = {row_id: path for path in args.skip_list for row_id in read_ids(path)}
     plan = {}
     proofs = []
@@ -569,7 +568,7 @@ def main():
                 print(f"{row['id']} {row['unit']} left to make mutants-top: {catcher} is a "
                       "top-level test", flush=True)
             continue
-        if row["id"] in skipped:
+        if row["id"] in skip_of:
             print(f"{row['id']} {row['unit']} left to the rows of {skip_of[row['id']]}", flush=True)
             continue
         if args.all_tests:
