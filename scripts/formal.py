@@ -12,6 +12,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 FORMAL_DIR = "formal"
@@ -102,6 +103,34 @@ def proofs(long_only):
             if is_long(path) == long_only]
 
 
+class SharedSlots:
+    """Slots of the jobserver fifo that .ci/run shares between the tests and the other
+    checks (QAE_JOBSERVER is "path:count"), held while a proof runs. A k-induction proof
+    runs its base case and its induction step at once, so it takes two."""
+
+    lock = threading.Lock()
+
+    def __init__(self, count):
+        path, _, total = os.environ.get("QAE_JOBSERVER", "").rpartition(":")
+        shared = path and total.isdigit() and os.path.exists(path)
+        self.handle = os.open(path, os.O_RDWR) if shared else None
+        self.count = min(count, int(total)) if shared else 0
+        self.tokens = b""
+
+    def __enter__(self):
+        if self.handle is not None:
+            # Taken under one lock, so two proofs never each hold half of what they need
+            with SharedSlots.lock:
+                while len(self.tokens) < self.count:
+                    self.tokens += os.read(self.handle, self.count - len(self.tokens))
+        return self
+
+    def __exit__(self, *_):
+        if self.handle is not None:
+            os.write(self.handle, self.tokens)
+            os.close(self.handle)
+
+
 def run_proofs(jobs, long_only, only):
     table = [path for path in proofs(long_only)
              if not only or os.path.splitext(os.path.basename(path))[0] in only]
@@ -113,7 +142,9 @@ def run_proofs(jobs, long_only, only):
     def one(sby):
         name = os.path.splitext(os.path.basename(sby))[0]
         workdir = os.path.join("..", BUILD_DIR, name)
-        return sby, run_sby(sby, workdir, FORMAL_DIR)
+        mode, _, engine = read_sby(sby)
+        with SharedSlots(2 if mode == "prove" and "smtbmc" in engine else 1):
+            return sby, run_sby(sby, workdir, FORMAL_DIR)
 
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
@@ -206,7 +237,7 @@ def main():
     parser.add_argument("--only", help="comma-separated proof names to run")
     parser.add_argument("--long", action="store_true",
                         help="run the proofs marked LONG, which are too slow for CI")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     args = parser.parse_args()
     if not shutil.which("sby"):
         print("formal: sby not found")

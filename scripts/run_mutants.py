@@ -119,7 +119,14 @@ class Slots:
         self.lock = threading.Lock()
         self.free_implicit = 0
         match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
-        if match and os.path.exists(match.group(1)):
+        shared = os.environ.get("QAE_JOBSERVER", "").rpartition(":")[0]
+        if shared and os.path.exists(shared):
+            # The fifo of .ci/run, which the tests share, with no slot given to us apart
+            self.path = shared
+            self.handle = os.open(self.path, os.O_RDWR)
+            self.source = "shared jobserver of the CI run"
+            self.count = None
+        elif match and os.path.exists(match.group(1)):
             self.path = match.group(1)
             self.handle = os.open(self.path, os.O_RDWR)
             # make gave this process one slot of its own, beside those in the fifo
@@ -232,6 +239,8 @@ def run_tests(tree, tests, wrap, jobs, slots, tag):
                CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
     env.pop("MAKEFLAGS", None)
     env.pop("MFLAGS", None)
+    # The copy runs in the slots taken for it here
+    env.pop("QAE_JOBSERVER", None)
     # GNUMAKEFLAGS reaches the generated makefiles, where run_tests.py sets MAKEFLAGS
     env.pop("GNUMAKEFLAGS", None)
     if OPT_FAST:

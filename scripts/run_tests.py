@@ -159,11 +159,27 @@ def last_durations():
     return durations
 
 
+def shared_slots():
+    """The fifo and slot count that .ci/run shares between the tests and the other checks
+    in QAE_JOBSERVER ("path:count"), or None."""
+    value = os.environ.get("QAE_JOBSERVER", "")
+    path, _, count = value.rpartition(":")
+    if path and count.isdigit() and os.path.exists(path):
+        return path, int(count)
+    return None
+
+
 class Jobserver:
     """Slots shared by the compile jobs of every build and by the test runs, through a
-    GNU make jobserver fifo, so that all of them together keep to the CPU count."""
+    GNU make jobserver fifo, so that all of them together keep to the CPU count. Under
+    .ci/run the fifo is the one of the whole run, already filled."""
 
     def __init__(self, slots):
+        shared = shared_slots()
+        if shared:
+            self.path, self.slots = shared
+            self.handle = os.open(self.path, os.O_RDWR)
+            return
         self.slots = slots
         self.path = os.path.abspath(os.path.join(TEST_DIR, "jobserver.fifo"))
         if os.path.exists(self.path):
@@ -870,7 +886,7 @@ def main():
             print(f"test inputs: {preparation.error}")
             unexpected.append(preparation.error)
     print(f"{time.monotonic() - started:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU "
-          f"({build_cpu:.0f} s in builds, {test_cpu:.0f} s in tests) with {args.jobs} jobs "
+          f"({build_cpu:.0f} s in builds, {test_cpu:.0f} s in tests) with {jobserver.slots} jobs "
           f"on {cpus} cores, load average {os.getloadavg()[0]:.1f} at the end")
     if COVERAGE:
         start = time.monotonic()
