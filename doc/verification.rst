@@ -212,12 +212,29 @@ random order with a random gap of up to three cycles, and takes B and R with
 Running the tests
 -----------------
 
-Each line of ``dv/top/tests.txt`` names a test, its file list, its top module
-and its plusargs. ``dv/top/long/tests.txt`` has the same format and holds the
-tests that simulate for longer than CI allows (the grace join of 100,000 build
-rows and the sort of 500,000 rows). They are run by hand before a release with
-``make test TESTS='^(join_grace_large|sort_large)$'``, and the discovery of
-the test runner must leave that list out of the CI run. Every test runs under Verilator with ``--binary --timing
+Each line of a ``tests.txt`` file names a test, its file list, its top module
+and its plusargs. ``dv/top/long/long_tests.txt`` has the same format and holds
+the tests that simulate for longer than CI allows, which ``make test-long``
+runs before a release. These are the sort of 500,000 rows, the segment cases
+and the hot key of the chunked join at the full 32,768-row table and bitmap,
+and ``perf_merge_rate``. A long test keeps its path in CI where a smaller case
+reaches it: ``join_grace_hot`` and the ``join_segcase`` tests run on the
+reduced build, and the merge rate is measured in CI by ``perf_merge_64`` in
+the qae_merge testbench.
+
+``.ci/run`` starts ``make test`` beside a chain of ``make elab``, ``make
+lint``, ``make mutants-ci`` and ``make formal``. It creates one jobserver fifo
+with a slot per core it may use and passes it to the test runner, the mutant
+runner and the proof runner in ``QAE_JOBSERVER``. A Verilator run, a compile
+job, a test and a mutant copy each hold one slot while they run, and a proof
+holds one, or two for k-induction, whose base case and step run at once. The
+two halves of the run therefore share the cores without loading them past
+their count, and a run pinned to two cores runs two jobs. The largest test
+build takes every slot that comes free until it is compiled, because the
+longest tests wait for it. Note that ``make elab`` and ``make lint`` keep
+their own thread pools and take no slots.
+
+Every test runs under Verilator with ``--binary --timing
 --assert``, random initial state (``--x-assign unique --x-initial unique``,
 ``+verilator+rand+reset+2``) and a fixed seed. A test prints ``TEST PASSED`` as
 its last line, or ``TEST FAILED:`` with the reason and stops with ``$fatal``.

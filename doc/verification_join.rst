@@ -294,10 +294,12 @@ built yet" and must pass once the feature is right.
        two bitmaps of rows (three segments), through both oracles. A case
        whose partition does not hold that count for ``+bitmap_rows`` fails.
    * - ``join_grace_hot``
-     - 32,768 build rows of one key at capacity 8,192 (one partition at each
-       level, then chunks) under inner, full outer, semi and anti joins, and
-       under right outer without a match, and 32,769 rows of one key on the
-       full table
+     - as many build rows of one key as the table has entries, at a quarter
+       of the table (one partition at each level, then chunks), under inner,
+       full outer, semi and anti joins, and under right outer without a
+       match, and one row more on the full table. CI runs it on the reduced
+       build (2,048 rows at capacity 512), and ``make test-long`` runs
+       ``join_grace_hot_full`` with 32,768 rows at capacity 8,192.
    * - ``join_grace_boundary``
      - the boundary pair of the design review for every join type: at
        capacity 8, rows A A A B C D E fill the table with room left in the
@@ -394,7 +396,8 @@ and passes only when its results are correct and the figure meets its target.
      - at least 0.90
    * - ``perf_merge_rate``
      - sort of 64 runs of 8,192 random u64 keys, row-ID output, records per
-       cycle from the first output W beat to the last
+       cycle from the first output W beat to the last. It runs under ``make
+       test-long``, and ``perf_merge_64`` measures the merge tree in CI.
      - at least 1.8
 
 The uniform and skewed build rates are printed with ``target none``.
