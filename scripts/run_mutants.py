@@ -273,8 +273,13 @@ def run_tests(tree, tests, wrap, jobs, slots, tag):
 class Baseline:
     """Results of tests on the unchanged tree, each run once when a row first needs it."""
 
-    def __init__(self, listed, wrap, jobs, slots):
+    def __init__(self, listed, wrap, jobs, slots, wanted=()):
         self.listed = listed
+        # Tests that rows will need, run together with the first that a row asks for,
+        # because every run of a list verilates its testbench again
+        self.wanted = {}
+        for test in wanted:
+            self.wanted.setdefault((listed[test][0], test in LONG_TESTS), set()).add(test)
         self.wrap = wrap
         self.jobs = jobs
         self.slots = slots
@@ -288,11 +293,13 @@ class Baseline:
         by_list = {}
         for test in tests:
             by_list.setdefault((self.listed[test][0], test in LONG_TESTS), []).append(test)
-        for (filelist, _), mine in sorted(by_list.items()):
+        for (filelist, long), mine in sorted(by_list.items()):
             with self.lock:
                 list_lock = self.list_locks.setdefault(filelist, threading.Lock())
             with list_lock:
-                mine = [test for test in mine if test not in self.status]
+                with self.lock:
+                    done = set(self.status)
+                mine = sorted((set(mine) | self.wanted.get((filelist, long), set())) - done)
                 if not mine:
                     continue
                 stem = os.path.splitext(os.path.basename(filelist))[0]
@@ -610,7 +617,9 @@ def main():
     # needs it, so the mutant builds find the unchanged objects in the cache.
     os.makedirs(WORK, exist_ok=True)
     slots = Slots(max(1, args.jobs))
-    baseline = Baseline(listed, wrap, args.test_jobs, slots)
+    first_tests = {test for _, names in plan.values()
+                   for test in (names[:1] if args.stop_at_kill else names)}
+    baseline = Baseline(listed, wrap, args.test_jobs, slots, first_tests)
     print(f"run_mutants: {len(plan)} rows to run, {len(proofs)} proofs, {slots.source}, "
           f"{args.test_jobs} per copy", flush=True)
 
