@@ -8,7 +8,14 @@ create_clock -name core_clock -period $clock_period $clock_port
 set inputs [delete_from_list [all_inputs] $clock_port]
 set outputs [all_outputs]
 
-set_input_delay -clock core_clock -max [expr {0.30 * $clock_period}] $inputs
-set_input_delay -clock core_clock -min [expr {0.05 * $clock_period}] $inputs
-set_output_delay -clock core_clock -max [expr {0.30 * $clock_period}] $outputs
-set_output_delay -clock core_clock -min [expr {0.05 * $clock_period}] $outputs
+# The neighbour's flops hang on the same clock tree as ours, so port delays are
+# taken from the clock at one of our own flops. After clock tree synthesis that
+# adds its insertion delay to both ends of a port path, and before it the clock
+# is ideal and nothing changes. Delays from the clock port alone would ask the
+# flow to buffer every input for hold by the whole insertion delay.
+set reference_pin [lindex [all_registers -clock_pins] 0]
+
+set_input_delay -clock core_clock -reference_pin $reference_pin -max [expr {0.30 * $clock_period}] $inputs
+set_input_delay -clock core_clock -reference_pin $reference_pin -min [expr {0.05 * $clock_period}] $inputs
+set_output_delay -clock core_clock -reference_pin $reference_pin -max [expr {0.30 * $clock_period}] $outputs
+set_output_delay -clock core_clock -reference_pin $reference_pin -min [expr {0.05 * $clock_period}] $outputs
