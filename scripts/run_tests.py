@@ -5,10 +5,12 @@ import argparse
 import concurrent.futures
 import glob
 import heapq
+import math
 import os
 import re
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -23,6 +25,7 @@ LOG_DIR = os.path.join(TEST_DIR, "logs")
 COVERAGE_DIR = "build/coverage"
 COVERAGE = False
 DEFAULT_TIMEOUT = 300
+WALL_FACTOR = 8
 # g++ at -Os spent over 780 s of CPU on one 2.6 MB function of the engine model, so
 # functions are cut at 3,000 statements, whose pieces compile in about 34 s
 VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--x-assign", "unique",
@@ -246,27 +249,38 @@ class PriorityPool:
 def run_timed(command, stdout, stderr, timeout=None, env=None):
     """Runs a command to its end and returns (exit code or None on a time-out, CPU seconds).
 
-    The CPU time is that of the command and every process it waited for, so a make run
-    counts its compile jobs. The output goes to open files, because a pipe read by
-    communicate() would reap the process before its usage can be read.
+    A time limit is one of CPU seconds, so a test gets the same limit on a loaded
+    two-core machine as on an idle one. A wall-clock limit of WALL_FACTOR times as
+    much stops a process that waits without running. The CPU time is that of the
+    command and every process it waited for, so a make run counts its compile jobs.
+    The output goes to open files, because a pipe read by communicate() would reap
+    the process before its usage can be read.
     """
+    limit = None
+    if timeout:
+        seconds = int(math.ceil(timeout))
+        limit = lambda: resource.setrlimit(resource.RLIMIT_CPU, (seconds, seconds + 5))
     process = subprocess.Popen(command, stdout=stdout, stderr=stderr, stdin=subprocess.DEVNULL,
-                               env=env)
+                               env=env, preexec_fn=limit)
     expired = threading.Event()
 
     def stop():
         expired.set()
         process.kill()
 
-    timer = threading.Timer(timeout, stop) if timeout else None
+    timer = threading.Timer(timeout * WALL_FACTOR, stop) if timeout else None
     if timer:
         timer.start()
     _, status, usage = os.wait4(process.pid, 0)
     if timer:
         timer.cancel()
     process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if timeout and (process.returncode == -signal.SIGXCPU
+                    or (process.returncode == -signal.SIGKILL and cpu >= timeout - 1)):
+        expired.set()
     code = None if expired.is_set() else process.returncode
-    return code, usage.ru_utime + usage.ru_stime
+    return code, cpu
 
 
 def coroutine_bytes(path):
@@ -516,7 +530,7 @@ def run(test, executable):
     failures += [line.strip() for line in stderr.splitlines() + lines
                  if line.lstrip().startswith(("%Error", "%Fatal", "[")) and "%" in line]
     if timed_out:
-        passed, test.detail = False, f"timeout after {test.timeout} s"
+        passed, test.detail = False, f"timeout after {test.timeout} s of CPU"
     elif code != 0:
         passed, test.detail = False, failures[0] if failures else f"exit {code}"
     elif not lines or lines[-1] != "TEST PASSED":
