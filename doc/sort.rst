@@ -45,8 +45,8 @@ Structure
      - The window control of both inputs, the diagonal ring, the sliced
        comparators and the pick logic of one node.
    * - ``qae_merge_window``
-     - One field of a node's input window, with its front stage and, in
-       two-record nodes, the ring behind it.
+     - One input window of a node, with its front stage and, in two-record
+       nodes, the ring behind it.
    * - ``qae_merge_pkg``
      - Sizes, the link and tail types, and the key and record order
        functions.
@@ -238,9 +238,12 @@ and ten entries) so that arrivals can come in while the node picks.
 
 The node is shared with the run generator, where it compares the key and the
 row ID in three slices and carries the payload, for reasons given in the run
-generator design note. Parameters choose which fields a node keeps, and every
-field has its own window, so a tree node holds no flop for a field it does
-not use.
+generator design note. Parameters choose which fields a node keeps. The
+kept fields are packed side by side into one window per input (key on top,
+then row ID, payload and run bits), so a tree node holds no flop for a field
+it does not use, and the fields share one set of window controls. With a
+window per field, the two nodes of the largest run generator level mapped to
+143,658 cells, against 143,367 with one window.
 
 A position beyond the last candidate of an ended input counts as larger than
 any key. When both heads are beyond the end, the node sends the end of

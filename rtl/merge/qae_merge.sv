@@ -213,7 +213,6 @@ module qae_merge
   logic [OutCountW-1:0] out_count;
   logic [1:0] ahead;
 
-
   logic [MaxPicks-1:0] fill_valid_q;
   logic [MaxPicks-1:0][RunTagW-1:0] fill_run_q;
   logic [MaxPicks-1:0][KeyW-1:0] fill_key_q;

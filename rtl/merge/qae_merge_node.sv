@@ -56,6 +56,11 @@ module qae_merge_node
   localparam int unsigned BackW = Back > 1 ? $clog2(Back) : 1;
   localparam int unsigned WriteW = Back > 0 ? Back : 1;
   localparam int unsigned TagKeepW = TagBits > 0 ? TagBits : 1;
+  // One window per input holds every field the node keeps: the key on top,
+  // then the row ID, the payload and the run tag
+  localparam int unsigned PayLsb = TagBits;
+  localparam int unsigned RowLsb = PayLsb + (CarryPayload ? PayloadW : 0);
+  localparam int unsigned FieldW = RowLsb + (CompareRow ? 32 : 0) + KeyW;
 
   if (Picks < 1 || Picks > MaxPicks) begin : g_bad_picks
     $error("qae_merge_node takes one or two picks per cycle");
@@ -73,7 +78,7 @@ module qae_merge_node
   typedef logic [CmpW-1:0] cmp_t;
 
   // ---------------------------------------------------------------------------
-  // Input windows, one per field that the node keeps
+  // Input windows
   // ---------------------------------------------------------------------------
 
   logic [1:0][CntW-1:0] cnt_q;
@@ -94,7 +99,8 @@ module qae_merge_node
     logic [FrontCntW-1:0] front_rest;
     logic [MaxPicks-1:0] refill_back;
     logic [WriteW-1:0] ring_write;
-    logic [MaxPicks-1:0][KeyW-1:0] in_key;
+    logic [MaxPicks-1:0][FieldW-1:0] in_field;
+    logic [Front-1:0][FieldW-1:0] field_win;
 
     assign rest = cnt_q[s] - CntW'(taken[s]);
     assign space_o[s] = SpaceW'(Window) - SpaceW'(cnt_q[s]);
@@ -146,16 +152,28 @@ module qae_merge_node
       end
     end
 
-    for (genvar p = 0; p < MaxPicks; p++) begin : g_in
-      assign in_key[p] = in_i[s].cand[p].key;
+    always_comb begin
+      for (int unsigned p = 0; p < MaxPicks; p++) begin
+        in_field[p] = '0;
+        in_field[p][FieldW-1-:KeyW] = in_i[s].cand[p].key;
+        if (CompareRow) begin
+          in_field[p][RowLsb+:32] = in_i[s].cand[p].row_id;
+        end
+        if (CarryPayload) begin
+          in_field[p][PayLsb+:PayloadW] = in_i[s].cand[p].payload;
+        end
+        if (TagBits > 0) begin
+          in_field[p][TagKeepW-1:0] = in_i[s].cand[p].run[TagKeepW-1:0];
+        end
+      end
     end
 
     qae_merge_window #(
-        .Width(KeyW),
+        .Width(FieldW),
         .Front(Front),
         .Back (Back),
         .Picks(Picks)
-    ) u_key (
+    ) u_window (
         .clk_i              (clk_i),
         .shift_i            (taken[s]),
         .rest_i             (front_rest),
@@ -165,95 +183,16 @@ module qae_merge_node
         .back_tail_i        (ring_tail),
         .back_write_i       (ring_write),
         .back_first_second_i(to_front != '0),
-        .in_i               (in_key),
-        .front_o            (key_win[s])
+        .in_i               (in_field),
+        .front_o            (field_win)
     );
 
-    if (CompareRow) begin : g_row
-      logic [MaxPicks-1:0][31:0] in_row;
-
-      for (genvar p = 0; p < MaxPicks; p++) begin : g_in
-        assign in_row[p] = in_i[s].cand[p].row_id;
-      end
-
-      qae_merge_window #(
-          .Width(32),
-          .Front(Front),
-          .Back (Back),
-          .Picks(Picks)
-      ) u_row (
-          .clk_i              (clk_i),
-          .shift_i            (taken[s]),
-          .rest_i             (front_rest),
-          .refill_back_i      (refill_back),
-          .refill_in_second_i (queued == '0),
-          .back_head_i        (ring_head),
-          .back_tail_i        (ring_tail),
-          .back_write_i       (ring_write),
-          .back_first_second_i(to_front != '0),
-          .in_i               (in_row),
-          .front_o            (row_win[s])
-      );
-    end else begin : g_no_row
-      assign row_win[s] = '0;
-    end
-
-    if (CarryPayload) begin : g_pay
-      logic [MaxPicks-1:0][PayloadW-1:0] in_pay;
-
-      for (genvar p = 0; p < MaxPicks; p++) begin : g_in
-        assign in_pay[p] = in_i[s].cand[p].payload;
-      end
-
-      qae_merge_window #(
-          .Width(PayloadW),
-          .Front(Front),
-          .Back (Back),
-          .Picks(Picks)
-      ) u_pay (
-          .clk_i              (clk_i),
-          .shift_i            (taken[s]),
-          .rest_i             (front_rest),
-          .refill_back_i      (refill_back),
-          .refill_in_second_i (queued == '0),
-          .back_head_i        (ring_head),
-          .back_tail_i        (ring_tail),
-          .back_write_i       (ring_write),
-          .back_first_second_i(to_front != '0),
-          .in_i               (in_pay),
-          .front_o            (pay_win[s])
-      );
-    end else begin : g_no_pay
-      assign pay_win[s] = '0;
-    end
-
-    if (TagBits > 0) begin : g_tag
-      logic [MaxPicks-1:0][TagKeepW-1:0] in_tag;
-
-      for (genvar p = 0; p < MaxPicks; p++) begin : g_in
-        assign in_tag[p] = in_i[s].cand[p].run[TagKeepW-1:0];
-      end
-
-      qae_merge_window #(
-          .Width(TagKeepW),
-          .Front(Front),
-          .Back (Back),
-          .Picks(Picks)
-      ) u_tag (
-          .clk_i              (clk_i),
-          .shift_i            (taken[s]),
-          .rest_i             (front_rest),
-          .refill_back_i      (refill_back),
-          .refill_in_second_i (queued == '0),
-          .back_head_i        (ring_head),
-          .back_tail_i        (ring_tail),
-          .back_write_i       (ring_write),
-          .back_first_second_i(to_front != '0),
-          .in_i               (in_tag),
-          .front_o            (tag_win[s])
-      );
-    end else begin : g_no_tag
-      assign tag_win[s] = '0;
+    // Fields the node does not keep read as zero
+    for (genvar e = 0; e < Front; e++) begin : g_field
+      assign key_win[s][e] = field_win[e][FieldW-1-:KeyW];
+      assign row_win[s][e] = CompareRow ? field_win[e][RowLsb+:32] : '0;
+      assign pay_win[s][e] = CarryPayload ? field_win[e][PayLsb+:PayloadW] : '0;
+      assign tag_win[s][e] = (TagBits > 0) ? field_win[e][TagKeepW-1:0] : '0;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

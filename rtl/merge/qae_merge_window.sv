@@ -1,4 +1,4 @@
-// Candidate window of one merge node input, one field wide
+// Candidate window of one merge node input
 module qae_merge_window
   import qae_merge_pkg::MaxPicks;
 #(
