@@ -199,7 +199,12 @@ Both sides share one buffer of pages. A page is 16 words (8 at level 0, where
 a sequence is 8 words), and every sequence starts a page of its own. The
 writer takes the lowest free page from a map of free pages and appends its
 number to the page list of its side. The reader returns a page to the map once
-it has read the page's last word. A merge draws unevenly on its inputs, but
+it has read the page's last word. A word is written into the buffer a cycle
+after it is taken, from registers, because the write address goes to every
+RAM macro of the level (136 at level 8) and the lowest free page comes from a
+search of the map in the same cycle. The word counts of the sides follow the
+registered write, so the reader never reads a word before it is in the
+buffer. A merge draws unevenly on its inputs, but
 the level takes in one word per cycle and sends out one, so what it holds
 stays close to one sequence however the draw goes. Each buffer therefore
 holds one sequence of the level and four spare pages.
@@ -328,6 +333,9 @@ bit per page.
      - 75 Kbit with the operands carried from slice to slice
    * - Page lists and free maps, levels 0 to 8
      - about 4 Kbit
+     - none
+   * - Registered buffer writes, levels 0 to 8 (word, address, side)
+     - about 4.7 Kbit
      - none
 
 End of a job, flush and abort

@@ -136,6 +136,30 @@ module qae_rungen_level
   logic read_side;
   logic [2*$bits(sort_rec_t)-1:0] rdata;
   logic [1:0][OffW-1:0] read_off_q;
+  logic [1:0] written_q;
+  logic [PageW+OffW-1:0] write_addr_q;
+  logic [2*$bits(sort_rec_t)-1:0] write_data_q;
+
+  // The buffer is written from registers a cycle after the take, because the
+  // write address drives every macro of the level (136 in the last level at
+  // full size). The side counts follow the registered write, so a word is
+  // never read before it is in the buffer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (clear_i) begin
+      written_q <= '0;
+    end else begin
+      written_q <= write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      write_addr_q <= {write_page, write_off_q};
+      write_data_q <= in_i.rec;
+    end
+  end
 
   qae_ram_1r1w #(
       .Width(2 * $bits(sort_rec_t)),
@@ -145,9 +169,9 @@ module qae_rungen_level
       .re_i   (read != '0),
       .raddr_i({page_head[read_side], read_off_q[read_side]}),
       .rdata_o(rdata),
-      .we_i   (take),
-      .waddr_i({write_page, write_off_q}),
-      .wdata_i(in_i.rec)
+      .we_i   (written_q != '0),
+      .waddr_i(write_addr_q),
+      .wdata_i(write_data_q)
   );
 
   for (genvar s = 0; s < 2; s++) begin : g_side
@@ -193,7 +217,7 @@ module qae_rungen_level
       end else if (clear_i) begin
         count_q[s] <= '0;
       end else begin
-        count_q[s] <= count_q[s] + CountW'(write[s]) - CountW'(read[s]);
+        count_q[s] <= count_q[s] + CountW'(written_q[s]) - CountW'(read[s]);
       end
     end
   end
