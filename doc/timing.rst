@@ -330,8 +330,14 @@ their runs did not finish:
   and a new run of ``make synth SYNTH_TOP=qae_merge`` maps it to 1,170,641
   cells in 160,964.3 µm², of which 96 are ``fakeregfile_128x64`` macros
   (26,400 µm²) and 102,647 are flops. Its timing step had not ended when
-  these figures were written, so no slack is claimed.
-* qae_rungen. It was not started.
+  these figures were written, so no slack is claimed. No later run of the
+  whole unit was made, and its modules were timed alone instead (see
+  qae_merge and qae_rungen by module).
+* qae_rungen. A run of the whole unit (``make synth SYNTH_TOP=qae_rungen``)
+  was started on the run generator as it was before the level change below,
+  and it was still mapping the fourth of its nine levels after 65 minutes on
+  a loaded machine, so the unit has never been timed whole. Its modules were
+  timed alone.
 
 Both units are made of the merge node, which was synthesized alone in each
 of its three forms. The leaf node is ``make synth SYNTH_TOP=qae_merge_node``,
@@ -437,6 +443,113 @@ to 0.858 with it (``perf_part_write``), so it was not taken. The decoder modules
 (``qae_spill_dec``, ``qae_spill_fetch``, ``qae_spill_parse``) were not run
 alone. Their lanes are those of the page decoder, which met the clock
 alone with 991.3 ps (see above).
+
+qae_merge and qae_rungen by module
+----------------------------------
+
+The modules of both units were synthesized alone from the unit's file list,
+mapped without ABC's choices. A parameter of the top module is set through
+``VERILOG_TOP_PARAMS``, which the flow hands to the front end, for example:
+
+.. code-block:: text
+
+   VERILOG_TOP_PARAMS="Depth 2048" make synth-one SYNTH_TOP=qae_rungen_level \
+        SYNTH_FLIST=rtl/rungen/unit.f SYNTH_ABC_FAST=qae_rungen_level FLOW_HOME=<flow>
+
+The level was built at ``Depth`` 2048, which is level 8, the largest, with
+136 ``fakeregfile_128x64`` macros. The root node of qae_merge is
+``qae_merge_node`` with ``Picks`` 2 and ``TagBits`` 5. The cell count
+includes the macros, and the area is the area after the repair, macros
+included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 10 11 8 12 12 30
+
+   * - Module
+     - Cells
+     - Area (µm²)
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Worst path
+   * - ``qae_rungen_intake``
+     - 21,121
+     - 3,666.1
+     - 1,452
+     - 12 ``fakeregfile_32x46``
+     - 1,406.4
+     - ``key_i`` to ``records_o``, 12 cells
+   * - ``qae_rungen_bitonic``
+     - 411,158
+     - 41,467.9
+     - 16,713
+     - none
+     - 994.3 (1,527.8 at a flop)
+     - ``block_valid_i`` to ``block_pop_o``, 2 cells
+   * - ``qae_rungen_level``, level 8
+     - 192,761
+     - 60,736.7
+     - 17,331
+     - 136 ``fakeregfile_128x64``
+     - -327.3
+     - ``cnt_q`` of a node to the read address of the buffer, 20 cells
+   * - ``qae_rungen_write``
+     - 28,780
+     - 4,043.4
+     - 5,079
+     - none
+     - 1,446.4
+     - ``in_i`` to the request queue, 16 cells
+   * - ``qae_merge_fetch``
+     - 190,648
+     - 46,835.1
+     - 10,033
+     - 96 ``fakeregfile_128x64``
+     - -98.4
+     - ``rd_data_i`` to the write address of the key and tail RAMs, 13
+       cells
+   * - ``qae_merge_node``, root
+     - 40,058
+     - 4,488.7
+     - 2,814
+     - none
+     - 386.8 (693.4 at a flop)
+     - ``out_space_i`` to ``out_o``, 20 cells
+
+The level first failed by 1,213.9 ps at 1,360 endpoints (191,300 cells,
+60,500.5 µm², 16,805 flops). The 408 worst started at the map of free
+pages, ran through the search for the lowest free page, which ABC mapped as
+a chain of about 55 gates (1,680 ps), and ended at the write address of
+the buffer. That address drives 136 macro pins, a net of 680 fF which
+takes 2,215 ps in a single stage, because the repair neither buffers nor
+splits it. The buffer is now written from registers a cycle after the take
+(see the run generator design note), and no path into the write port fails.
+Apart from the read address below, the worst endpoint now has 633.1 ps
+(from the map of free pages to a page list).
+
+What still fails in the level is the read address, at all 952 of its
+macro pins. The reader chooses a side from the room left in the nodes
+(``cnt_q``) and then picks that side's page and offset, which takes 840 ps
+and 19 cells, and the same unbuffered net of 136 pins then takes 2,217 ps.
+Registering the read address would put a third cycle between the choice and
+the word's arrival at the node, so it was not done here. A repair with a
+fanout limit of 16 (``set_max_fanout``, outside the project flow) left this
+net unbuffered and the slack unchanged, so the figure stands until
+placement buffers the net.
+
+In qae_merge_fetch, the 192 worst endpoints start at the read data port,
+which the budget puts 834 ps into the cycle, and end at the RAM write
+addresses through a net of 96 macro pins (1,554 ps). Next come 1,323
+endpoints from ``leaf_space_i`` to ``recs_q`` with -58.0 ps and 47 cells.
+Inside qae_merge the first of these ports comes from the read buffer of
+qae_axi and the second from ``cnt_q`` of a leaf node, so both start far
+earlier in the cycle than the budget assumes, but neither was timed in
+place.
+
+The other modules meet the clock alone. The worst path of the root node
+runs from ``out_space_i`` to ``out_o``. In qae_merge both ends of it belong
+to the loop through top-K and the output room, which was not timed here.
 
 Where the cells are
 -------------------
