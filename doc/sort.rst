@@ -241,9 +241,10 @@ row ID in three slices and carries the payload, for reasons given in the run
 generator design note. Parameters choose which fields a node keeps. The
 kept fields are packed side by side into one window per input (key on top,
 then row ID, payload and run bits), so a tree node holds no flop for a field
-it does not use, and the fields share one set of window controls. With a
-window per field, the two nodes of the largest run generator level mapped to
-143,658 cells, against 143,367 with one window.
+it does not use, and the fields share one set of window controls. Mapped
+without ABC's choices, a two-record tree node with four run bits went from
+39,978 cells with a window per field to 39,871 with one window, and the two
+nodes of the largest run generator level from 143,658 to 143,367.
 
 A position beyond the last candidate of an ended input counts as larger than
 any key. When both heads are beyond the end, the node sends the end of
