@@ -272,8 +272,9 @@ The test fails below two records per cycle. The intake takes a beat of four
 every other cycle, so it has no slack, and a single cycle of stall anywhere
 would show. In the run no level stalled its input.
 The same job then runs again with write ready low 10% of the time and prints
-its start-to-done rate for comparison, 1.464 records per cycle. That figure
-is not a target. The last run drains for about 4,240 cycles after its last
+its start-to-done rate for comparison, 1.460 records per cycle (1.464 before
+the level buffers were written from registers). That figure is not a target.
+The last run drains for about 4,240 cycles after its last
 record arrives, because every level still holds about half of its last pair
 when its input ends and sends one word per cycle (2,048 cycles at level 8,
 1,024 at level 7 and so on).
