@@ -334,10 +334,13 @@ their runs did not finish:
   whole unit was made, and its modules were timed alone instead (see
   qae_merge and qae_rungen by module).
 * qae_rungen. A run of the whole unit (``make synth SYNTH_TOP=qae_rungen``)
-  was started on the run generator as it was before the level change below,
-  and it was still mapping the fourth of its nine levels after 65 minutes on
-  a loaded machine, so the unit has never been timed whole. Its modules were
-  timed alone.
+  was made on the run generator as it was before the level change below and
+  before the merge node kept one window per input. Its mapping took 1 hour
+  30 minutes at 3.8 GB on a loaded machine: 1,944,345 cells, of which 332
+  macros (312 ``fakeregfile_128x64``, 12 ``fakeregfile_32x46`` and 8
+  ``fakeregfile_64x64``, 88,719.0 µm²) and 158,164 flops, in 309,564.7 µm²
+  as mapped. Its timing step had not ended when these figures were written,
+  so the unit has never been timed whole. Its modules were timed alone.
 
 Both units are made of the merge node, which was synthesized alone in each
 of its three forms. The leaf node is ``make synth SYNTH_TOP=qae_merge_node``,
