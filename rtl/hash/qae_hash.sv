@@ -78,6 +78,9 @@ module qae_hash
   logic       [         WalkLanes-1:0]                lane_new_valid;
   walk_new_t  [         WalkLanes-1:0]                lane_new;
   logic       [         WalkLanes-1:0]                lane_new_ready;
+  logic       [         WalkLanes-1:0]                lane_spare;
+  logic       [         WalkLanes-1:0]                lane_open;
+  logic       [         WalkLanes-1:0]                pend_valid_q;
   logic       [         WalkLanes-1:0]                lane_idle;
   logic       [         WalkLanes-1:0]                group_valid;
   logic       [         WalkLanes-1:0]                group_ready;
@@ -143,10 +146,10 @@ module qae_hash
 
   always_comb begin
     lanes_ready = '0;
-    for (int unsigned l = 0; l < WalkLanes; l++) lanes_ready += (LaneW + 1)'(lane_new_ready[l]);
+    for (int unsigned l = 0; l < WalkLanes; l++) lanes_ready += (LaneW + 1)'(lane_open[l]);
   end
 
-  assign lanes_idle = lane_idle == '1;
+  assign lanes_idle = (lane_idle == '1) && (pend_valid_q == '0);
 
   // ---------------------------------------------------------------------------
   // Probe dispatch: every row takes a slot, rows with a key also a lane
@@ -233,36 +236,59 @@ module qae_hash
     end
   end
 
-  logic [LaneW-1:0] lane_start_q;
-  logic [LaneW-1:0] lane_start_d;
+  // The dispatch decision is registered in front of each lane, so the
+  // walk sources never reach the context state in one cycle. A lane whose
+  // register is full takes another walk only with two idle contexts, since
+  // the walk in the register will use one of them.
+  walk_new_t [WalkLanes-1:0] pend_q;
+  logic      [    LaneW-1:0] lane_start_q;
+  logic      [    LaneW-1:0] lane_start_d;
 
-  // Lanes are searched from just after the last one used, to spread walks.
-  // An insert walk goes to the lane named by its window slot instead, so
-  // that every window slot has a single lane writing its walk result.
+  assign lane_open = (pend_valid_q & lane_spare) | (~pend_valid_q & lane_new_ready);
+
+  // Rank of each open lane, counted from lane_start_q
+  logic [WalkLanes-1:0][LaneW-1:0] lane_rank;
+
   always_comb begin
-    logic [2:0] n;
-    logic [LaneW-1:0] l;
-    n = '0;
-    l = '0;
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      logic [LaneW-1:0] distance;
+      distance = LaneW'(l) - lane_start_q;
+      lane_rank[l] = '0;
+      for (int unsigned m = 0; m < WalkLanes; m++) begin
+        if (lane_open[m] && (LaneW'(LaneW'(m) - lane_start_q) < distance)) begin
+          lane_rank[l] = lane_rank[l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The walk of rank k goes to the open lane of rank k. Lanes are taken from
+  // just after the last one used, to spread walks. An insert walk goes to the
+  // lane named by its window slot instead, so that every window slot has a
+  // single lane writing its walk result.
+  always_comb begin
+    logic [LaneW-1:0] target;
+    logic [      1:0] rank;
+    target = '0;
+    rank = '0;
     lane_new_valid = '0;
     lane_new = '0;
     lane_start_d = lane_start_q;
     if (build_phase) begin
       for (int unsigned k = 0; k < 2; k++) begin
-        l = ins_walk[k].slot[LaneW-1:0];
+        target = ins_walk[k].slot[LaneW-1:0];
         if (ins_walk_valid[k]) begin
-          lane_new_valid[l] = 1'b1;
-          lane_new[l] = ins_walk[k];
+          lane_new_valid[target] = 1'b1;
+          lane_new[target] = ins_walk[k];
         end
       end
     end else begin
-      for (int unsigned s = 0; s < WalkLanes; s++) begin
-        l = lane_start_q + LaneW'(s);
-        lane_new[l] = walk[n[1:0]];
-        if (lane_new_ready[l] && n < 3'd4 && walk_valid[n[1:0]]) begin
+      for (int unsigned l = 0; l < WalkLanes; l++) begin
+        rank = lane_rank[l][1:0];
+        lane_new[l] = walk[rank];
+        if (lane_open[l] && (32'(lane_rank[l]) < 4) && walk_valid[rank]) begin
           lane_new_valid[l] = 1'b1;
-          lane_start_d = l + 1'b1;
-          n = n + 3'd1;
+          if (rank == 2'd3 || !walk_valid[rank+1'b1]) lane_start_d = LaneW'(l) + 1'b1;
         end
       end
     end
@@ -271,8 +297,19 @@ module qae_hash
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_start_q <= '0;
+      pend_valid_q <= '0;
+    end else if (flush_i) begin
+      lane_start_q <= lane_start_d;
+      pend_valid_q <= '0;
     end else begin
       lane_start_q <= lane_start_d;
+      pend_valid_q <= lane_new_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      if (lane_new_valid[l]) pend_q[l] <= lane_new[l];
     end
   end
 
@@ -286,9 +323,10 @@ module qae_hash
         .rst_ni        (rst_ni),
         .flush_i       (flush_i),
         .cfg_i         (cfg_i),
-        .new_valid_i   (lane_new_valid[l]),
-        .new_i         (lane_new[l]),
+        .new_valid_i   (pend_valid_q[l]),
+        .new_i         (pend_q[l]),
         .new_ready_o   (lane_new_ready[l]),
+        .new_spare_o   (lane_spare[l]),
         .idle_o        (lane_idle[l]),
         .rob_head_i    (rob_head),
         .rob_head_rel_i(rob_head_rel),
@@ -392,7 +430,7 @@ module qae_hash
       .key_valid_i (key_valid_i),
       .key_ready_o (ins_key_ready),
       .key_i       (key_i),
-      .lane_ready_i(lane_new_ready),
+      .lane_ready_i(lane_open),
       .walk_valid_o(ins_walk_valid),
       .walk_o      (ins_walk),
       .wres_valid_i(wres_valid),
@@ -583,7 +621,8 @@ module qae_hash
   `QAE_ASSERT(OutPushFits, out_in_valid |-> out_in_ready)
   `QAE_ASSERT(OneOutSource, !(rob_beat_valid && ins_res_valid))
   `QAE_ASSERT(WalksAllPlaced, $countones(lane_new_valid) == $countones(walk_valid))
-  `QAE_ASSERT(InsertLaneReady, (lane_new_valid & ~lane_new_ready) == '0)
+  `QAE_ASSERT(InsertLaneReady, (lane_new_valid & ~lane_open) == '0)
+  `QAE_ASSERT(PendingWalkTaken, (pend_valid_q & ~lane_new_ready) == '0)
   `QAE_ASSERT(StartWhenReady, (start_i && !flush_i) |-> ready_o)
   `QAE_ASSERT(ClearWhenIdle, (clear_i && !flush_i) |-> (state_q == StIdle))
   `QAE_ASSERT_KNOWN(ResValidKnown, res_valid_o)

@@ -147,6 +147,26 @@ module qae_hash_rob
     for (int unsigned l = 0; l < WalkLanes; l++) gnt_stream[l] = gnt[l] && group_i[l].stream;
   end
 
+  // Only the first valid lane in rotating order that uses a RAM can be
+  // granted it, since every later user yields to it. The write data are
+  // therefore picked by that order alone, off the path through the grant.
+  logic [WalkLanes-1:0][WalkLanes-1:0] lane_ahead;
+  logic [WalkLanes-1:0]                first_stream;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      for (int unsigned m = 0; m < WalkLanes; m++) begin
+        lane_ahead[l][m] = LaneW'(LaneW'(m) - rr_q) < LaneW'(LaneW'(l) - rr_q);
+      end
+    end
+    for (int unsigned l = 0; l < WalkLanes; l++) begin
+      first_stream[l] = group_valid_i[l] && group_i[l].stream;
+      for (int unsigned m = 0; m < WalkLanes; m++) begin
+        if (lane_ahead[l][m] && group_valid_i[m] && group_i[m].stream) first_stream[l] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_q <= '0;
@@ -155,21 +175,51 @@ module qae_hash_rob
     end
   end
 
-  // Match bits, one granted lane per side bank at most
+  // Match bits, one granted lane per side bank at most. The writes go out
+  // a cycle late from registers, because the grant ends late in the cycle
+  // and the side RAM ports are shared with the commit. A probe that reads
+  // the entry in between sees the bit clear and sets it again, which is
+  // harmless.
+  logic  [HashBanks-1:0]               side_we_d;
+  logic  [HashBanks-1:0][BankRowW-1:0] side_row_d;
+  side_t [HashBanks-1:0]               side_data_d;
+  logic  [HashBanks-1:0]               side_we_q;
+  logic  [HashBanks-1:0][BankRowW-1:0] side_row_q;
+  side_t [HashBanks-1:0]               side_data_q;
+
   always_comb begin
-    side_we_o   = '0;
-    side_row_o  = '0;
-    side_data_o = '0;
+    side_we_d   = '0;
+    side_row_d  = '0;
+    side_data_d = '0;
     for (int unsigned k = 0; k < HashBanks; k++) begin
       for (int unsigned l = 0; l < WalkLanes; l++) begin
         logic pick;
         pick = gnt[l] && lane_side[l][k];
-        side_we_o[k] |= pick;
-        side_row_o[k] |= pick ? group_i[l].match_idx[EntryIdxW-1:BankSelW] : '0;
-        side_data_o[k] |= pick ? group_i[l].match_side : '0;
+        side_we_d[k] |= pick;
+        side_row_d[k] |= pick ? group_i[l].match_idx[EntryIdxW-1:BankSelW] : '0;
+        side_data_d[k] |= pick ? group_i[l].match_side : '0;
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_we_q <= '0;
+    end else if (flush_i) begin
+      side_we_q <= '0;
+    end else begin
+      side_we_q <= side_we_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    side_row_q  <= side_row_d;
+    side_data_q <= side_data_d;
+  end
+
+  assign side_we_o   = side_we_q;
+  assign side_row_o  = side_row_q;
+  assign side_data_o = side_data_q;
 
   // ---------------------------------------------------------------------------
   // Release decision
@@ -306,6 +356,7 @@ module qae_hash_rob
     localparam int unsigned Part = (r % RobCols) % GroupRes;
 
     logic       [WalkLanes-1:0] pick;
+    logic       [WalkLanes-1:0] first;
     logic                       we;
     logic       [  RobRowW-1:0] waddr;
     build_res_t                 wdata;
@@ -316,10 +367,16 @@ module qae_hash_rob
       waddr = '0;
       wdata = '0;
       for (int unsigned l = 0; l < WalkLanes; l++) begin
+        first[l] = group_valid_i[l] && lane_rams[l][r];
+        for (int unsigned m = 0; m < WalkLanes; m++) begin
+          if (lane_ahead[l][m] && group_valid_i[m] && lane_rams[m][r]) first[l] = 1'b0;
+        end
+      end
+      for (int unsigned l = 0; l < WalkLanes; l++) begin
         pick[l] = gnt[l] && lane_rams[l][r];
         we |= pick[l];
-        waddr |= pick[l] ? group_i[l].slot[SlotW-1:BankW] : '0;
-        wdata |= pick[l] ? lane_res[l][Part] : '0;
+        waddr |= first[l] ? group_i[l].slot[SlotW-1:BankW] : '0;
+        wdata |= first[l] ? lane_res[l][Part] : '0;
       end
     end
 
@@ -337,6 +394,7 @@ module qae_hash_rob
     );
 
     `QAE_ASSERT_ONEHOT0(OneLanePerRam, pick)
+    `QAE_ASSERT(RamGrantFirst, (pick & ~first) == '0)
   end
 
   // ---------------------------------------------------------------------------
@@ -377,7 +435,7 @@ module qae_hash_rob
     always_comb begin
       wdata = '0;
       for (int unsigned l = 0; l < WalkLanes; l++) begin
-        wdata |= gnt_stream[l] ? lane_res[l][b] : '0;
+        wdata |= first_stream[l] ? lane_res[l][b] : '0;
       end
     end
 
@@ -586,7 +644,7 @@ module qae_hash_rob
   end
 
   assign beat_valid_o = r1_valid_q;
-  assign empty_o = (occupied == '0) && !r1_valid_q;
+  assign empty_o = (occupied == '0) && !r1_valid_q && (side_we_q == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -603,6 +661,7 @@ module qae_hash_rob
                 bank_row_q[b] == RobRowW'((head_q[SlotW-1:0] + SlotW'(RobBanks - 1 - b)) >> BankW))
   end
   `QAE_ASSERT_ONEHOT0(OneStreamLane, gnt_stream)
+  `QAE_ASSERT(StreamGrantFirst, (gnt_stream & ~first_stream) == '0)
   for (genvar l = 0; l < WalkLanes; l++) begin : g_group_checks
     logic [SlotW-1:0] slot;
     assign slot = group_i[l].slot;

@@ -36,38 +36,50 @@ module qae_hash_scan
     ScanSend = 3'd4
   } scan_state_e;
 
-  scan_state_e                 state_q;
-  logic        [   OccWordW:0] next_word_q;
-  logic        [ OccWordW-1:0] word_q;
-  occ_word_t                   bits_q;
-  logic        [ OccWords-1:0] occ_busy;
-  logic        [   OccWordW:0] found;
-  logic        [          1:0] wait_q;
-  logic        [HashBanks-1:0] pending_q;
-  entry_idx_t  [HashBanks-1:0] head_q;
+  scan_state_e                             state_q;
+  logic        [   OccWordW:0]             next_word_q;
+  logic        [ OccWordW-1:0]             word_q;
+  occ_word_t                               bits_q;
+  logic        [ OccWords-1:0]             occ_busy;
+  logic        [   OccWordW:0]             found;
+  logic        [          1:0]             wait_q;
+  logic        [HashBanks-1:0]             pending_q;
+  entry_idx_t  [HashBanks-1:0]             head_q;
 
-  logic        [          2:0] limit;
-  logic        [HashBanks-1:0] sent;
+  logic        [          2:0]             limit;
+  logic        [HashBanks-1:0]             sent;
+
+  // The rank of each pending bucket comes from flops only, so the lane and
+  // slot limits gate the valids at the end instead of running through a
+  // chain of sixteen picks.
+  logic        [HashBanks-1:0][BankSelW:0] rank;
+  logic        [   BankSelW:0]             pending_count;
 
   always_comb begin
-    logic [2:0] count;
+    pending_count = '0;
+    for (int unsigned b = 0; b < HashBanks; b++) begin
+      rank[b] = pending_count;
+      pending_count = pending_count + (BankSelW + 1)'(pending_q[b]);
+    end
+  end
+
+  always_comb begin
     limit = 3'd4;
     if (32'(lanes_ready_i) < 32'(limit)) limit = 3'(lanes_ready_i);
     if (32'(rob_free_i) < 32'(limit)) limit = 3'(rob_free_i);
-    count = '0;
-    sent = '0;
-    walk_valid_o = '0;
+    if (state_q != ScanSend) limit = 3'd0;
+
+    for (int unsigned b = 0; b < HashBanks; b++) begin
+      sent[b] = pending_q[b] && (32'(rank[b]) < 32'(limit));
+    end
+
     walk_o = '0;
-    if (state_q == ScanSend) begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      walk_valid_o[k]  = (32'(k) < 32'(limit)) && (32'(k) < 32'(pending_count));
+      walk_o[k].kind   = WalkScan;
+      walk_o[k].at_key = 1'b1;
       for (int unsigned b = 0; b < HashBanks; b++) begin
-        if (pending_q[b] && count < limit) begin
-          sent[b] = 1'b1;
-          walk_valid_o[count[1:0]] = 1'b1;
-          walk_o[count[1:0]].kind = WalkScan;
-          walk_o[count[1:0]].at_key = 1'b1;
-          walk_o[count[1:0]].head = head_q[b];
-          count = count + 3'd1;
-        end
+        if (pending_q[b] && 32'(rank[b]) == 32'(k)) walk_o[k].head |= head_q[b];
       end
     end
   end

@@ -20,6 +20,7 @@ module qae_hash_walk
     input  logic                                      new_valid_i,
     input  walk_new_t                                 new_i,
     output logic                                      new_ready_o,
+    output logic                                      new_spare_o,
     output logic                                      idle_o,
     input  logic       [    SlotW-1:0]                rob_head_i,
     input  logic       [  RobPosW-1:0]                rob_head_rel_i,
@@ -171,6 +172,7 @@ module qae_hash_walk
   end
 
   assign new_ready_o = idle_vec != '0;
+  assign new_spare_o = (idle_vec & (idle_vec - 1'b1)) != '0;
 
   logic [WalkCtx-1:0] dir_pick;
   logic [   CtxW-1:0] dir_pick_idx;
