@@ -234,6 +234,15 @@ the same cycle when the register is free, so a chain step takes four cycles.
 Otherwise it waits in its context and a round-robin pick among ready contexts
 refills the register.
 
+New walks reach a lane through a dispatch register of its own, one walk deep,
+so a walk enters its context one cycle after its probe beat, scan row or
+insert row was taken. The dispatch counts a lane as open when it has an idle
+context, or two idle contexts while its register still holds a walk, because
+that walk takes one of them in the next cycle. Probe and scan walks go to
+open lanes in rotating order from just after the last lane used, the walk of
+rank k to the open lane of rank k. The ranks come from flops, so the walk
+valids only gate the last step.
+
 An entry request is presented only when the lane's group FIFO has room for one
 group per response in flight, and a probe or scan request only when the walk's
 slot has enough free result columns for what the step can return. A stripe
@@ -463,7 +472,11 @@ Match bits and scan
 -------------------
 
 A match bit lives in the side word of the key entry. It is cleared when the key
-entry is allocated, so only the directory needs the clear sweep. The sweep
+entry is allocated, so only the directory needs the clear sweep. The reorder
+buffer writes a match bit one cycle after it grants the group that carries
+it. A probe of the same key that reads the side word in between finds the
+bit clear and writes the same word again, which does no harm, because during
+a probe phase nothing else changes a side word. The sweep
 visits only the rows whose occupancy bit is set, one row per cycle, and picks
 the next occupied word of 32 rows with a priority encoder. The first clear
 after reset sweeps all 1,024 rows, and a clear of an empty table takes two
@@ -592,9 +605,31 @@ it was the add that derived each bank's row from head_q and drove every RAM
 read address. We therefore keep the rows in registers and register only the
 raw outcome of the decision, and work out the RAM and column of each output
 lane in the next cycle. After that every path between registers of the
-buffer meets the clock. The paths that still fail start at group_i, which a
-unit run times from 834 ps into the cycle, while inside qae_hash it comes
-from the output register of a lane's group FIFO.
+buffer meets the clock. The paths that then still failed started at
+group_i, which a unit run times from 834 ps into the cycle, while inside
+qae_hash it comes from the output register of a lane's group FIFO.
+
+Two more changes took the grant off the paths out of the buffer. The match
+bit writes to the side RAMs go out of registers a cycle later (Match bits
+and scan). The address and data of each result RAM and stream bank are
+picked by rotating order alone, from the first valid lane that uses it,
+and only the write enable waits for the grant. This is exact, because every
+later lane that uses the same RAM yields to that first lane, so no other
+lane can be granted it. With both, the buffer alone meets the clock after
+the repair of slew and load, with 11.3 ps at the worst port and 46.4 ps at
+the worst flop (Timing note, unit results).
+
+Inside qae_hash the netlist as mapped missed the clock by 3,500.4 ps, on
+paths of about 140 cells from head_q of the reorder buffer through the free
+slot count, the scan and the lane dispatch into the context state of the
+walk lanes. Three changes cut that path. The dispatch decision is
+registered in front of each lane (Walk lanes), so a lane's context state is
+loaded from flops. The dispatch ranks the open lanes from flops, so a walk
+valid passes through one multiplexer level on its way to the dispatch
+register. The scan ranks its pending buckets from flops in the same way,
+so the lane and slot limits only gate the walk valids, where before they ran
+through a chain of sixteen picks. The whole unit has not been synthesized
+again since these changes, so their effect on its slack is not yet known.
 
 Phases, flush and clear
 -----------------------

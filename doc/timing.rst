@@ -150,16 +150,24 @@ paths that end at an output port.
      - ``start_i`` to ``sort_ready_o``, 4 cells
      - ``make synth SYNTH_TOP=qae_out``
    * - ``qae_hash_rob``
-     - -1,183.2
-     - -231.9
-     - -44.7
-     - ``group_i`` to ``side_row_o``, through the group grant. Every failing
-       path starts at ``group_i``, which inside qae_hash comes from the
-       output register of a lane's group FIFO rather than 834 ps into the
-       cycle. The worst path between two registers has +145.8 ps
-       (``bank_row_q`` through the release decision to ``bank_row_q``).
+     - -1,172.3
+     - 11.3
+     - 46.4
+     - ``group_i`` to ``group_ready_o``, 26 cells, through the group grant.
+       At a flop, ``group_i`` to ``written_q`` (54 cells). The worst path
+       between two registers has +176.8 ps (``bank_row_q`` through the
+       release decision to the beat valid register, 68 cells). 218,355
+       cells in 38,797.4 um2, of which 64 are ``fakeregfile_64x64`` macros,
+       and 13,691 flops.
      - ``make synth-one SYNTH_TOP=qae_hash_rob SYNTH_FLIST=rtl/hash/rob_unit.f
        SYNTH_ABC_FAST=qae_hash_rob``
+
+Before the match bit writes were registered and the result RAM data were
+picked by rotating order (see the hash table design note, Timing), the
+same run of qae_hash_rob gave -231.9 ps (-44.7 ps at a flop), and every
+failing path started at ``group_i``. The paths that start there are now
+the worst ones, timed from 834 ps into the cycle, while inside qae_hash
+``group_i`` comes from the output register of a lane's group FIFO.
 
 Before the lane change below, qae_pagedec missed the clock by 230.2 ps at
 343 endpoints, all in the lanes. Every failing path started at ``old_q`` of
@@ -318,6 +326,15 @@ their runs did not finish:
   a good part of that back, but the figure shows that the scan and the lane
   dispatch must be timed with the repair before qae_hash can be called
   timed.
+
+  The lane dispatch has since been cut. Its decision is registered in front
+  of each lane, the open lanes are ranked from flops, and the scan ranks its
+  pending buckets from flops, so neither the free slot count nor a walk
+  valid reaches the context state of a lane in the same cycle. The whole of
+  qae_hash has not been synthesized again since this change, so no slack is
+  claimed for it, and neither qae_hash_scan nor qae_hash_commit was run
+  alone. The commit outputs that missed the output budget by up to 37 ps
+  (``mark_o`` and the null-key results) were not changed.
 * qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``)
   ended on signal 9 after 69 minutes and
   3.6 GB, while ABC mapped the third of its four decode lanes, so the
