@@ -650,7 +650,8 @@ Measured in the unit testbenches
 These figures come from the tests named, with full key beats and the result
 port always ready unless stated. The tb_hash_smoke tests are in our own
 testbench, the hash_v tests in the independent one. Rates over the result
-port count from the first result beat to the last.
+port count from the first result beat to the last. They were measured with
+the dispatch register in front of every lane (Walk lanes).
 
 .. list-table::
    :header-rows: 1
@@ -666,34 +667,34 @@ port count from the first result beat to the last.
      - 1.99 rows per cycle
      - hash_one_key_full
    * - uniform probe at 50% load, one match per probe
-     - 3.91 probes per cycle
+     - 3.90 probes per cycle
      - hash_perf_uniform
    * - one key on 10% of build rows, each key probed once
-     - 3.51 probes per cycle
+     - 3.52 probes per cycle
      - hash_perf_skew
    * - one probe with 32,768 matches
      - 3.996 results per cycle
      - perf_hash_chain_ready
-   * - same, result port ready in 8,198 of 9,151 cycles
-     - 3.580 results per cycle, 3.997 per ready cycle
+   * - same, result port ready in 8,198 of 9,113 cycles
+     - 3.596 results per cycle, 3.997 per ready cycle
      - perf_hash_chain
    * - uniform build and probe at 50% load
-     - 1.992 rows and 3.950 probes per cycle
+     - 1.991 rows and 3.935 probes per cycle
      - hash_v_full_rate
    * - one key on 10% of build rows
-     - 3.980 probes per cycle
+     - 3.447 probes per cycle
      - hash_v_full_rate
    * - 32,768 rows of one key
-     - 1.999 rows per cycle
+     - 1.997 rows per cycle
      - hash_v_full_one_key
    * - scan of an empty table
      - 4 cycles
      - hash_clear_empty
    * - scan of 12 keys
-     - 38 cycles
+     - 39 cycles
      - hash_clear_sparse
    * - clear after reset, of an empty table, of 12 keys, of 3,000 keys
-     - 1,026, 2, 9 and 926 cycles until ready_o
+     - 1,026, 2, 9 and 904 cycles until ready_o
      - hash_clear_empty (first and second), hash_clear_sparse,
        hash_clear_loaded
 
@@ -703,6 +704,14 @@ cycles.
 
 The setups with the result port ready in 90% of cycles for the uniform and
 skewed probes were not rerun after the stripe links went in.
+
+The dispatch register cost the skewed probe of hash_v_full_rate about an
+eighth of its rate. On the same seed, the unit before the change gave 3.980
+skewed and 3.956 uniform probes per cycle, against 3.447 and 3.935 now. The
+skewed figure is still above half the uniform one, but we have not yet found
+why it fell so much more than the others. A likely cause is that a probe
+beat waits until four lanes are open, and under a hot key more lanes hold
+their last idle context for the walk in their register.
 
 Limits
 ------
