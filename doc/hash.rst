@@ -234,6 +234,15 @@ the same cycle when the register is free, so a chain step takes four cycles.
 Otherwise it waits in its context and a round-robin pick among ready contexts
 refills the register.
 
+New walks reach a lane through a dispatch register of its own, one walk deep,
+so a walk enters its context one cycle after its probe beat, scan row or
+insert row was taken. The dispatch counts a lane as open when it has an idle
+context, or two idle contexts while its register still holds a walk, because
+that walk takes one of them in the next cycle. Probe and scan walks go to
+open lanes in rotating order from just after the last lane used, the walk of
+rank k to the open lane of rank k. The ranks come from flops, so the walk
+valids only gate the last step.
+
 An entry request is presented only when the lane's group FIFO has room for one
 group per response in flight, and a probe or scan request only when the walk's
 slot has enough free result columns for what the step can return. A stripe
@@ -463,7 +472,11 @@ Match bits and scan
 -------------------
 
 A match bit lives in the side word of the key entry. It is cleared when the key
-entry is allocated, so only the directory needs the clear sweep. The sweep
+entry is allocated, so only the directory needs the clear sweep. The reorder
+buffer writes a match bit one cycle after it grants the group that carries
+it. A probe of the same key that reads the side word in between finds the
+bit clear and writes the same word again, which does no harm, because during
+a probe phase nothing else changes a side word. The sweep
 visits only the rows whose occupancy bit is set, one row per cycle, and picks
 the next occupied word of 32 rows with a priority encoder. The first clear
 after reset sweeps all 1,024 rows, and a clear of an empty table takes two
@@ -592,9 +605,31 @@ it was the add that derived each bank's row from head_q and drove every RAM
 read address. We therefore keep the rows in registers and register only the
 raw outcome of the decision, and work out the RAM and column of each output
 lane in the next cycle. After that every path between registers of the
-buffer meets the clock. The paths that still fail start at group_i, which a
-unit run times from 834 ps into the cycle, while inside qae_hash it comes
-from the output register of a lane's group FIFO.
+buffer meets the clock. The paths that then still failed started at
+group_i, which a unit run times from 834 ps into the cycle, while inside
+qae_hash it comes from the output register of a lane's group FIFO.
+
+Two more changes took the grant off the paths out of the buffer. The match
+bit writes to the side RAMs go out of registers a cycle later (Match bits
+and scan). The address and data of each result RAM and stream bank are
+picked by rotating order alone, from the first valid lane that uses it,
+and only the write enable waits for the grant. This is exact, because every
+later lane that uses the same RAM yields to that first lane, so no other
+lane can be granted it. With both, the buffer alone meets the clock after
+the repair of slew and load, with 11.3 ps at the worst port and 46.4 ps at
+the worst flop (Timing note, unit results).
+
+Inside qae_hash the netlist as mapped missed the clock by 3,500.4 ps, on
+paths of about 140 cells from head_q of the reorder buffer through the free
+slot count, the scan and the lane dispatch into the context state of the
+walk lanes. Three changes cut that path. The dispatch decision is
+registered in front of each lane (Walk lanes), so a lane's context state is
+loaded from flops. The dispatch ranks the open lanes from flops, so a walk
+valid passes through one multiplexer level on its way to the dispatch
+register. The scan ranks its pending buckets from flops in the same way,
+so the lane and slot limits only gate the walk valids, where before they ran
+through a chain of sixteen picks. The whole unit has not been synthesized
+again since these changes, so their effect on its slack is not yet known.
 
 Phases, flush and clear
 -----------------------
@@ -615,7 +650,8 @@ Measured in the unit testbenches
 These figures come from the tests named, with full key beats and the result
 port always ready unless stated. The tb_hash_smoke tests are in our own
 testbench, the hash_v tests in the independent one. Rates over the result
-port count from the first result beat to the last.
+port count from the first result beat to the last. They were measured with
+the dispatch register in front of every lane (Walk lanes).
 
 .. list-table::
    :header-rows: 1
@@ -631,34 +667,34 @@ port count from the first result beat to the last.
      - 1.99 rows per cycle
      - hash_one_key_full
    * - uniform probe at 50% load, one match per probe
-     - 3.91 probes per cycle
+     - 3.90 probes per cycle
      - hash_perf_uniform
    * - one key on 10% of build rows, each key probed once
-     - 3.51 probes per cycle
+     - 3.52 probes per cycle
      - hash_perf_skew
    * - one probe with 32,768 matches
      - 3.996 results per cycle
      - perf_hash_chain_ready
-   * - same, result port ready in 8,198 of 9,151 cycles
-     - 3.580 results per cycle, 3.997 per ready cycle
+   * - same, result port ready in 8,198 of 9,113 cycles
+     - 3.596 results per cycle, 3.997 per ready cycle
      - perf_hash_chain
    * - uniform build and probe at 50% load
-     - 1.992 rows and 3.950 probes per cycle
+     - 1.991 rows and 3.935 probes per cycle
      - hash_v_full_rate
    * - one key on 10% of build rows
-     - 3.980 probes per cycle
+     - 3.447 probes per cycle
      - hash_v_full_rate
    * - 32,768 rows of one key
-     - 1.999 rows per cycle
+     - 1.997 rows per cycle
      - hash_v_full_one_key
    * - scan of an empty table
      - 4 cycles
      - hash_clear_empty
    * - scan of 12 keys
-     - 38 cycles
+     - 39 cycles
      - hash_clear_sparse
    * - clear after reset, of an empty table, of 12 keys, of 3,000 keys
-     - 1,026, 2, 9 and 926 cycles until ready_o
+     - 1,026, 2, 9 and 904 cycles until ready_o
      - hash_clear_empty (first and second), hash_clear_sparse,
        hash_clear_loaded
 
@@ -668,6 +704,14 @@ cycles.
 
 The setups with the result port ready in 90% of cycles for the uniform and
 skewed probes were not rerun after the stripe links went in.
+
+The dispatch register cost the skewed probe of hash_v_full_rate about an
+eighth of its rate. On the same seed, the unit before the change gave 3.980
+skewed and 3.956 uniform probes per cycle, against 3.447 and 3.935 now. The
+skewed figure is still above half the uniform one, but we have not yet found
+why it fell so much more than the others. A likely cause is that a probe
+beat waits until four lanes are open, and under a hot key more lanes hold
+their last idle context for the walk in their register.
 
 Limits
 ------
