@@ -67,23 +67,22 @@ about 40 s of wall time at two jobs, by the ratio of the other runs.
    * - ``hash_rob_order``
      - Results leave in probe order, the tracked probe's results in order and
        each once, beats packed from lane 0
-     - smtbmc yices, k-induction, k = 1
+     - smtbmc yices, k-induction, k = 1, 32 slots
      - known issue, undecided within 900 s (``make formal-long``)
    * - ``hash_rob_slots``
      - Slot and ring invariants that the order proof assumes
-     - smtbmc yices, k-induction, k = 1
+     - smtbmc yices, k-induction, k = 1, 32 slots
      - known issue, undecided within 900 s (``make formal-long``)
    * - ``hash_rob_progress``
      - The head probe's results leave in the cycle after the decision
-     - smtbmc yices, k-induction, k = 1
-     - known issue, the invariant ``InvLastAge`` is not inductive yet
-       (``make formal-long``)
+     - smtbmc yices, k-induction, k = 1, 32 slots
+     - known issue, undecided within 900 s (``make formal-long``)
    * - ``hash_rob_cover``
      - A tracked probe streaming past its eight columns, a full beat that
        ends one probe and starts the next, and a synthetic result are
        reachable
-     - smtbmc yices, cover, depth 10
-     - reached (``make formal-long``)
+     - smtbmc yices, cover, depth 10, 32 slots
+     - reached, 141 s on the loaded machine
    * - ``part_stage_flush``
      - After the flush walk no staging group holds a record
      - smtbmc yices, k-induction, k = 1
@@ -177,14 +176,13 @@ prove mode. These are deliberate test bugs and never enter the product.
      - 12
      - caught (``DrainStep``)
    * - ``hash_rob_order``
-     - a slot releases before all its results are written
+     - a done slot retires before all its results have left
      - 8
-     - not caught, the bounded run of this harness did not finish (see
-       below)
+     - caught (``InvTrackedGone``)
    * - ``hash_rob_progress``
      - the release stops one slot early
      - 8
-     - not caught, as above
+     - caught (``ProgressHead``)
    * - ``part_stage_flush``
      - the flush walk stops after partition 1
      - 8
@@ -257,16 +255,35 @@ SVA beside a reference model of every record.
 Hash reorder buffer
 -------------------
 
-The proofs of the hash reorder buffer stay undecided. The buffer's sizes
-(``RobSlots`` of 256, ``RobCols``, ``StreamDepth``) are constants of
-``qae_hash_pkg``, and ``qae_hash_rob`` has no parameters, so no parameter or
-define gives the proof a smaller buffer. At full size the planted fault of
-``hash_rob_order`` was run as a bounded check of depth 8 with ABC (``scorr``,
-then ``bmc3``). Yosys took about eleven minutes to prepare the model (556,000
-AND gates, 3,287 latches and 40,742 inputs), and ``scorr`` had not finished
-nine minutes later, when the 20-minute limit stopped the run. Both hash
-faults are therefore reported as not caught. The fault of ``hash_rob_order``
-follows the current release condition, which also checks the stream buffer.
+``qae_hash_rob`` takes its slot count from the parameter ``Slots``, which
+defaults to ``RobSlots`` (256) of ``qae_hash_pkg``, so qae_hash and synthesis
+build the same buffer as before. The proofs build it with 32 slots
+(``-G Slots=32`` in each ``.sby`` file). That is the smallest count at which
+the column turn of a slot, its bits 2 to 4, still comes from the slot number
+and not from the wrap bit of the head pointer. The four release banks, the
+eight columns of a slot and the stream buffer keep their sizes. The harness
+ties the slot bits above the fifth to zero (``GroupSlotFits``).
+
+Induction first failed on states that the old invariants allowed but no run
+can reach: a bank row register that did not follow the head, a head count
+left over in an empty ring, and a beat with the unused age code 3. The
+invariants ``InvBankRow``, ``InvHeadRel``, ``InvStreamEmpty`` and the age
+check in ``InvBeatLive`` close those. The stream buffer is still left out of
+the proofs (``GroupInColumns``), so ``InvStreamEmpty`` holds only under that
+rule.
+
+With these invariants the proofs are still undecided. We ran them by hand on
+the shared machine (load average about 40 on eight cores), with every
+invariant asserted for all 32 slots in one run. k-induction with yices did
+not finish within 900 s at k = 1 or at k = 3, bitwuzla at k = 1 had no
+result either, and abc pdr on all properties kept timing out on its outputs
+in frame 3 and was stopped after ten minutes. The proofs therefore stay under ``make formal-long`` with their
+``KNOWN`` reason. The size change makes the planted faults cheap, though. At
+32 slots both are caught as bounded runs of depth 8 from reset, the fault of
+``hash_rob_order`` by ``InvTrackedGone`` in 282 s and the fault of
+``hash_rob_progress`` by ``ProgressHead`` in 202 s. ``fv_sim_hash_rob`` runs
+the same harness at the full 256 slots, with every property and invariant
+as concurrent SVA.
 
 Merge tree
 ----------

@@ -1,4 +1,3 @@
-# LONG the proofs of the hash reorder buffer take minutes to prepare and do not fit the CI budget
 [options]
 mode cover
 depth 10
@@ -7,7 +6,7 @@ depth 10
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D QAE_FV_KEEP_BITS=4 -D QAE_FV_ONE_ROW_BITS=4096 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/hash/qae_hash_pkg.sv formal/model/qae_ram_1r1w.sv rtl/hash/qae_hash_rob.sv formal/qae_fv_hash_rob.sv --top qae_fv_hash_rob
+read_slang -D FORMAL -D QAE_FV_KEEP_BITS=4 -D QAE_FV_ONE_ROW_BITS=512 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/hash/qae_hash_pkg.sv formal/model/qae_ram_1r1w.sv rtl/hash/qae_hash_rob.sv formal/qae_fv_hash_rob.sv -G Slots=32 --top qae_fv_hash_rob
 hierarchy -top qae_fv_hash_rob
 proc
 opt_expr -keepdc

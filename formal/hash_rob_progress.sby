@@ -1,5 +1,5 @@
-# LONG the proofs of the hash reorder buffer take minutes to prepare and do not fit the CI budget
-# KNOWN undecided: induction fails on InvLastAge, the invariant set is not yet inductive
+# LONG undecided at 32 slots, kept out of the CI budget until the invariants close
+# KNOWN undecided: k-induction at 32 slots does not close within the 900 s limit
 [options]
 mode prove
 depth 1
@@ -8,7 +8,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D QAE_FV_EVERY_SLOT -D QAE_FV_KEEP_BITS=4 -D QAE_FV_ONE_ROW_BITS=4096 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/hash/qae_hash_pkg.sv formal/model/qae_ram_1r1w.sv rtl/hash/qae_hash_rob.sv formal/qae_fv_hash_rob.sv --top qae_fv_hash_rob
+read_slang -D FORMAL -D QAE_FV_EVERY_SLOT -D QAE_FV_KEEP_BITS=4 -D QAE_FV_ONE_ROW_BITS=512 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/hash/qae_hash_pkg.sv formal/model/qae_ram_1r1w.sv rtl/hash/qae_hash_rob.sv formal/qae_fv_hash_rob.sv -G Slots=32 --top qae_fv_hash_rob
 hierarchy -top qae_fv_hash_rob
 proc
 opt_expr -keepdc

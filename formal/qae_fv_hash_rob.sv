@@ -9,7 +9,12 @@
 module qae_fv_hash_rob
   import qae_pkg::*;
   import qae_hash_pkg::*;
-(
+#(
+    parameter  int unsigned Slots    = RobSlots,
+    localparam int unsigned SlotNumW = $clog2(Slots),
+    localparam int unsigned SlotRows = Slots / RobBanks,
+    localparam int unsigned SlotRowW = $clog2(SlotRows)
+) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                flush_i,
@@ -23,9 +28,9 @@ module qae_fv_hash_rob
     input  rob_group_t [WalkLanes-1:0]          group_i,
     input  logic                                out_space_i,
     output logic       [WalkLanes-1:0]          group_ready_o,
-    output logic       [    SlotW-1:0]          head_o,
-    output logic       [    SlotW-1:0]          tail_o,
-    output logic       [      SlotW:0]          free_o,
+    output logic       [    SlotNumW-1:0]          head_o,
+    output logic       [    SlotNumW-1:0]          tail_o,
+    output logic       [      SlotNumW:0]          free_o,
     output logic       [  RobPosW-1:0]          head_rel_o,
     output logic                                beat_valid_o,
     output res_beat_t                           beat_o
@@ -46,7 +51,7 @@ module qae_fv_hash_rob
   // ---------------------------------------------------------------------------
 
   logic                      armed_q;
-  logic [        SlotW-1:0]  p_slot_q;
+  logic [        SlotNumW-1:0]  p_slot_q;
   logic [       CountW-1:0]  p_written_q;
   logic                      p_done_q;
   logic                      p_synth_q;
@@ -84,7 +89,9 @@ module qae_fv_hash_rob
   // Unit under proof
   // ---------------------------------------------------------------------------
 
-  qae_hash_rob u_dut (
+  qae_hash_rob #(
+      .Slots(Slots)
+  ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
@@ -117,12 +124,12 @@ module qae_fv_hash_rob
   logic [CountW-1:0] p_inflight_q;
 
 
-  logic [ SlotW-1:0] p_alloc_slot;
+  logic [ SlotNumW-1:0] p_alloc_slot;
   logic [CountW-1:0] p_granted;
   logic              p_group_done;
   logic              p_group_synth;
 
-  assign p_alloc_slot = tail_o + SlotW'(track_lane_i);
+  assign p_alloc_slot = tail_o + SlotNumW'(track_lane_i);
 
   always_comb begin
     p_granted     = '0;
@@ -208,12 +215,12 @@ module qae_fv_hash_rob
   // Stimulus rules
   // ---------------------------------------------------------------------------
 
-  logic [SlotW:0] occupied;
+  logic [SlotNumW:0] occupied;
 
-  assign occupied = (SlotW + 1)'(RobSlots) - free_o;
+  assign occupied = (SlotNumW + 1)'(Slots) - free_o;
 
   `QAE_FV_ASSUME(AllocPacked, 1'b1, ((alloc_valid_i + 1'b1) & alloc_valid_i) == '0)
-  `QAE_FV_ASSUME(AllocFits, 1'b1, (SlotW + 1)'($countones(alloc_valid_i)) <= free_o)
+  `QAE_FV_ASSUME(AllocFits, 1'b1, (SlotNumW + 1)'($countones(alloc_valid_i)) <= free_o)
   `QAE_FV_ASSUME(FlushQuiet, flush_i, (alloc_valid_i == '0) && (group_valid_i == '0))
 `ifdef QAE_FV_LANES
   `QAE_FV_ASSUME(FewLanes, 1'b1, (group_valid_i >> `QAE_FV_LANES) == '0)
@@ -223,21 +230,22 @@ module qae_fv_hash_rob
   end
 
   // Results released from a slot, which only the head slot can have
-  function automatic logic [RobPosW-1:0] released(logic [SlotW-1:0] slot);
-    return (slot == u_dut.head_q[SlotW-1:0]) ? u_dut.head_rel_q : '0;
+  function automatic logic [RobPosW-1:0] released(logic [SlotNumW-1:0] slot);
+    return (slot == u_dut.head_q[SlotNumW-1:0]) ? u_dut.head_rel_q : '0;
   endfunction
 
   // A walk lane sends the groups of its own slots in ring order, within the
   // slot's eight columns, and nothing after the slot's last group
   for (genvar l = 0; l < WalkLanes; l++) begin : g_group_rules
-    logic [SlotW-1:0] slot;
+    logic [SlotNumW-1:0] slot;
     logic [RobPosW-1:0] held;
 
-    assign slot = group_i[l].slot;
+    assign slot = SlotNumW'(group_i[l].slot);
     assign held = (slot == head_o) ? head_rel_o : '0;
 
+    `QAE_FV_ASSUME(GroupSlotFits, group_valid_i[l], (group_i[l].slot >> SlotNumW) == '0)
     `QAE_FV_ASSUME(GroupLive, group_valid_i[l],
-                   ({1'b0, SlotW'(slot - head_o)} < occupied) && !u_dut.done_q[slot])
+                   ({1'b0, SlotNumW'(slot - head_o)} < occupied) && !u_dut.done_q[slot])
     `QAE_FV_ASSUME(GroupInOrder, group_valid_i[l],
                    (group_i[l].pos == u_dut.written_q[slot]) && (group_i[l].count <= 3'd4)
                    && ((group_i[l].pos + RobPosW'(group_i[l].count) - held)
@@ -250,7 +258,7 @@ module qae_fv_hash_rob
                    && (released(slot) == '0) && (!armed_q || p_done_q || (slot != p_slot_q) || (p_written_q == '0)))
     for (genvar m = l + 1; m < WalkLanes; m++) begin : g_other
       `QAE_FV_ASSUME(GroupOwnSlot, group_valid_i[l] && group_valid_i[m],
-                     slot != group_i[m].slot)
+                     slot != SlotNumW'(group_i[m].slot))
     end
   end
 
@@ -301,16 +309,16 @@ module qae_fv_hash_rob
   // ---------------------------------------------------------------------------
 
   logic [CountW-1:0] p_decided;
-  logic [ SlotW-1:0] head;
-  logic [   SlotW:0] used;
+  logic [ SlotNumW-1:0] head;
+  logic [   SlotNumW:0] used;
   logic              p_in_ring;
   logic              p_live;
   logic              p_held_q;
   logic [CountW-1:0] p_released;
 
-  assign head = u_dut.head_q[SlotW-1:0];
+  assign head = u_dut.head_q[SlotNumW-1:0];
   assign used = u_dut.tail_q - u_dut.head_q;
-  assign p_in_ring = {1'b0, SlotW'(p_slot_q - head)} < used;
+  assign p_in_ring = {1'b0, SlotNumW'(p_slot_q - head)} < used;
   assign p_live = armed_q && p_held_q && p_in_ring;
   assign p_released = p_out_q + p_inflight_q;
 
@@ -324,11 +332,11 @@ module qae_fv_hash_rob
   end
 
   // Age of a live slot follows from its place in the ring
-  function automatic age_e slot_age(logic [SlotW-1:0] slot);
+  function automatic age_e slot_age(logic [SlotNumW-1:0] slot);
     if (!armed_q) return AgeOlder;
     if (!p_live) return AgeYounger;
     if (slot == p_slot_q) return AgeTracked;
-    if (SlotW'(slot - head) < SlotW'(p_slot_q - head)) return AgeOlder;
+    if (SlotNumW'(slot - head) < SlotNumW'(p_slot_q - head)) return AgeOlder;
     return AgeYounger;
   endfunction
 
@@ -347,8 +355,15 @@ module qae_fv_hash_rob
     end
   end
 
-  `QAE_FV_ASSERT(InvRingUsed, 1'b1, used <= (SlotW + 1)'(RobSlots))
-  `QAE_FV_ASSERT(InvRingFree, 1'b1, (free_o == (SlotW + 1)'(RobSlots) - used) && (head_o == head))
+  `QAE_FV_ASSERT(InvRingUsed, 1'b1, used <= (SlotNumW + 1)'(Slots))
+  `QAE_FV_ASSERT(InvRingFree, 1'b1, (free_o == (SlotNumW + 1)'(Slots) - used) && (head_o == head))
+  `QAE_FV_ASSERT(InvHeadRel, used == '0, u_dut.head_rel_q == '0)
+  // Stream groups are left out above, so the stream buffer stays empty
+  `QAE_FV_ASSERT(InvStreamEmpty, 1'b1, u_dut.stream_wr_q == u_dut.stream_rd_q)
+  for (genvar b = 0; b < RobBanks; b++) begin : g_inv_bank
+    `QAE_FV_ASSERT(InvBankRow, 1'b1,
+                   u_dut.bank_row_q[b] == SlotRowW'((head + SlotNumW'(RobBanks - 1 - b)) >> 2))
+  end
   `QAE_FV_ASSERT(InvHeadAge, used != '0, last_age_q <= slot_age(head))
   `QAE_FV_ASSERT(InvLastAge, 1'b1, (last_age_q != age_e'(2'd3))
                  && (armed_q || (last_age_q == AgeOlder))
@@ -356,13 +371,14 @@ module qae_fv_hash_rob
   `QAE_FV_ASSERT(InvBeatTracked, 1'b1, p_inflight_q == out_tracked_count)
   for (genvar o = 0; o < Lanes; o++) begin : g_inv_lane
     `QAE_FV_ASSERT(InvBeatLive, beat_valid_o && beat_o.valid[o],
-                   (armed_q || (out_age[o] == AgeOlder)) && ((used == '0) || (out_age[o] <= slot_age(head))))
+                   (out_age[o] != age_e'(2'd3)) && (armed_q || (out_age[o] == AgeOlder))
+                   && ((used == '0) || (out_age[o] <= slot_age(head))))
   end
 
   // Slot invariant: only the head has released results, no slot holds more
   // than its columns, and a synthetic result is the slot's only one
-  function automatic logic slot_ok(logic [SlotW-1:0] slot);
-    if ({1'b0, SlotW'(slot - head)} >= used) return 1'b1;
+  function automatic logic slot_ok(logic [SlotNumW-1:0] slot);
+    if ({1'b0, SlotNumW'(slot - head)} >= used) return 1'b1;
     return ((slot == head) || (released(slot) == '0))
         && (RobPosW'(u_dut.written_q[slot] - released(slot)) <= RobPosW'(RobCols))
         && (!u_dut.synth_q[slot] || (u_dut.done_q[slot] && (u_dut.written_q[slot] == 4'd1)
@@ -370,8 +386,8 @@ module qae_fv_hash_rob
   endfunction
 
 `ifdef QAE_FV_EVERY_SLOT
-  for (genvar s = 0; s < RobSlots; s++) begin : g_inv_slot
-    `QAE_FV_ASSERT(InvSlotAll, 1'b1, slot_ok(SlotW'(s)))
+  for (genvar s = 0; s < Slots; s++) begin : g_inv_slot
+    `QAE_FV_ASSERT(InvSlotAll, 1'b1, slot_ok(SlotNumW'(s)))
   end
 `endif
 
@@ -387,36 +403,36 @@ module qae_fv_hash_rob
 `ifdef FORMAL
   // Probe row RAMs keep every row, result RAMs one row, picked here as the
   // tracked probe's row. A live slot's probe row carries the slot's age.
-  function automatic logic row_ok(logic [SlotW-1:0] slot, logic [1:0] age);
-    return ({1'b0, SlotW'(slot - head)} >= used) || (age == slot_age(slot));
+  function automatic logic row_ok(logic [SlotNumW-1:0] slot, logic [1:0] age);
+    return ({1'b0, SlotNumW'(slot - head)} >= used) || (age == slot_age(slot));
   endfunction
 
 `ifdef QAE_FV_EVERY_SLOT
-  logic [1:0] row_age[RobSlots];
+  logic [1:0] row_age[Slots];
 
   for (genvar k = 0; k < RobBanks; k++) begin : g_row_ram
     always_comb begin
-      for (int unsigned r = 0; r < RobRows; r++) begin
+      for (int unsigned r = 0; r < SlotRows; r++) begin
         row_age[r*RobBanks+k] = u_dut.g_probe_row[k].u_ram.g_full.mem[r][1:0];
       end
     end
   end
 
-  for (genvar s = 0; s < RobSlots; s++) begin : g_inv_row
-    `QAE_FV_ASSERT(InvRowAll, 1'b1, row_ok(SlotW'(s), row_age[s]))
+  for (genvar s = 0; s < Slots; s++) begin : g_inv_row
+    `QAE_FV_ASSERT(InvRowAll, 1'b1, row_ok(SlotNumW'(s), row_age[s]))
   end
 `endif
 
   // The same two invariants for one slot picked by the solver, which proves
   // them for every slot. The other proofs then assume them for all slots.
-  logic [      SlotW-1:0] any_slot_q;
+  logic [      SlotNumW-1:0] any_slot_q;
   logic [RobBanks-1:0][1:0] any_bank_age;
   logic [            1:0] any_age;
 
   always_ff @(posedge clk_i) any_slot_q <= any_slot_q;
 
   for (genvar k = 0; k < RobBanks; k++) begin : g_any_row
-    always_comb any_bank_age[k] = u_dut.g_probe_row[k].u_ram.g_full.mem[any_slot_q[SlotW-1:2]][1:0];
+    always_comb any_bank_age[k] = u_dut.g_probe_row[k].u_ram.g_full.mem[any_slot_q[SlotNumW-1:2]][1:0];
   end
 
   assign any_age = any_bank_age[any_slot_q[1:0]];
@@ -432,7 +448,7 @@ module qae_fv_hash_rob
 
     always_comb word = u_dut.g_ram[r].u_ram.g_one_row.word_q[PosMarkW-1:0];
 
-    `QAE_FV_ASSUME(TrackRow, armed_q, u_dut.g_ram[r].u_ram.g_one_row.track_q == p_slot_q[SlotW-1:2])
+    `QAE_FV_ASSUME(TrackRow, armed_q, u_dut.g_ram[r].u_ram.g_one_row.track_q == p_slot_q[SlotNumW-1:2])
 
     for (genvar j = 0; j < RobCols; j++) begin : g_pos
       logic [CountW-1:0] pos;

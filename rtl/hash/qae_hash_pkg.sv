@@ -28,8 +28,6 @@ package qae_hash_pkg;
   localparam int unsigned RobCols = 8;  // result columns of a slot
   localparam int unsigned RobColW = $clog2(RobCols);
   localparam int unsigned RobPosW = RobColW + 1;
-  localparam int unsigned RobRows = RobSlots / RobBanks;
-  localparam int unsigned RobRowW = $clog2(RobRows);
   localparam int unsigned GroupRes = 4;  // results of one walk step
   localparam int unsigned StreamDepth = 32;  // head slot results past its columns
   localparam int unsigned StreamW = $clog2(StreamDepth);

@@ -13,7 +13,13 @@
 module qae_hash_rob
   import qae_pkg::*;
   import qae_hash_pkg::*;
-(
+#(
+    // At least 32, because the column turn of a slot takes its bits 2 to 4
+    parameter  int unsigned Slots    = RobSlots,
+    localparam int unsigned SlotNumW = $clog2(Slots),
+    localparam int unsigned SlotRows = Slots / RobBanks,
+    localparam int unsigned SlotRowW = $clog2(SlotRows)
+) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     flush_i,
@@ -21,15 +27,15 @@ module qae_hash_rob
     input  row_id_t    [    Lanes-1:0]               alloc_row_i,
     input  logic       [    Lanes-1:0]               alloc_done_i,
     input  logic       [    Lanes-1:0]               alloc_synth_i,
-    output logic       [    SlotW-1:0]               tail_o,
-    output logic       [      SlotW:0]               free_o,
+    output logic       [ SlotNumW-1:0]               tail_o,
+    output logic       [   SlotNumW:0]               free_o,
     input  logic       [WalkLanes-1:0]               group_valid_i,
     output logic       [WalkLanes-1:0]               group_ready_o,
     input  rob_group_t [WalkLanes-1:0]               group_i,
     output logic       [HashBanks-1:0]               side_we_o,
     output logic       [HashBanks-1:0][BankRowW-1:0] side_row_o,
     output side_t      [HashBanks-1:0]               side_data_o,
-    output logic       [    SlotW-1:0]               head_o,
+    output logic       [ SlotNumW-1:0]               head_o,
     output logic       [  RobPosW-1:0]               head_rel_o,
     output logic       [    StreamW:0]               stream_free_o,
     output logic                                     empty_o,
@@ -44,27 +50,27 @@ module qae_hash_rob
   localparam int unsigned StreamRowW = $clog2(StreamRows);
   localparam int unsigned BankW = $clog2(RobBanks);
 
-  logic [     SlotW:0]              head_q;
-  logic [     SlotW:0]              tail_q;
-  logic [ RobPosW-1:0]              head_rel_q;
-  logic [   StreamW:0]              stream_wr_q;
-  logic [   StreamW:0]              stream_rd_q;
+  logic [ SlotNumW:0]              head_q;
+  logic [ SlotNumW:0]              tail_q;
+  logic [RobPosW-1:0]              head_rel_q;
+  logic [  StreamW:0]              stream_wr_q;
+  logic [  StreamW:0]              stream_rd_q;
 
   // Slot control
-  logic [RobSlots-1:0][RobPosW-1:0] written_q;
-  logic [RobSlots-1:0]              done_q;
-  logic [RobSlots-1:0]              synth_q;
+  logic [  Slots-1:0][RobPosW-1:0] written_q;
+  logic [  Slots-1:0]              done_q;
+  logic [  Slots-1:0]              synth_q;
 
-  logic [     SlotW:0]              occupied;
-  logic [   StreamW:0]              stream_count;
+  logic [ SlotNumW:0]              occupied;
+  logic [  StreamW:0]              stream_count;
 
   assign stream_count = stream_wr_q - stream_rd_q;
   assign stream_free_o = (StreamW + 1)'(StreamDepth) - stream_count;
 
   assign occupied = tail_q - head_q;
-  assign free_o = (SlotW + 1)'(RobSlots) - occupied;
-  assign tail_o = tail_q[SlotW-1:0];
-  assign head_o = head_q[SlotW-1:0];
+  assign free_o = (SlotNumW + 1)'(Slots) - occupied;
+  assign tail_o = tail_q[SlotNumW-1:0];
+  assign head_o = head_q[SlotNumW-1:0];
   assign head_rel_o = head_rel_q;
 
   // ---------------------------------------------------------------------------
@@ -179,20 +185,20 @@ module qae_hash_rob
   // control is read once per bank and then put in age order. The row of each
   // bank's old slot is kept in its own register, because the row derived
   // from head_q drove every RAM read address and cost 500 ps.
-  logic [RobBanks-1:0][RobRows-1:0][RobPosW-1:0] written_bank;
-  logic [RobBanks-1:0][RobRows-1:0]              done_bank;
-  logic [RobBanks-1:0][RobRows-1:0]              synth_bank;
-  logic [RobBanks-1:0][RobRowW-1:0]              bank_row_q;
-  logic [RobBanks-1:0][RobPosW-1:0]              bank_written;
-  logic [RobBanks-1:0]                           bank_done;
-  logic [RobBanks-1:0]                           bank_synth;
-  logic [RobBanks-1:0][RobPosW-1:0]              old_written;
-  logic [RobBanks-1:0]                           old_done;
-  logic [RobBanks-1:0]                           old_synth;
+  logic [RobBanks-1:0][SlotRows-1:0][RobPosW-1:0] written_bank;
+  logic [RobBanks-1:0][SlotRows-1:0]              done_bank;
+  logic [RobBanks-1:0][SlotRows-1:0]              synth_bank;
+  logic [RobBanks-1:0][SlotRowW-1:0]              bank_row_q;
+  logic [RobBanks-1:0][ RobPosW-1:0]              bank_written;
+  logic [RobBanks-1:0]                            bank_done;
+  logic [RobBanks-1:0]                            bank_synth;
+  logic [RobBanks-1:0][ RobPosW-1:0]              old_written;
+  logic [RobBanks-1:0]                            old_done;
+  logic [RobBanks-1:0]                            old_synth;
 
   always_comb begin
     for (int unsigned b = 0; b < RobBanks; b++) begin
-      for (int unsigned r = 0; r < RobRows; r++) begin
+      for (int unsigned r = 0; r < SlotRows; r++) begin
         written_bank[b][r] = written_q[r*RobBanks+b];
         done_bank[b][r] = done_q[r*RobBanks+b];
         synth_bank[b][r] = synth_q[r*RobBanks+b];
@@ -214,17 +220,17 @@ module qae_hash_rob
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The slots of the decision, kept for the proof harness
-  logic [3:0][  SlotW-1:0] rel_slot;
+  logic [3:0][SlotNumW-1:0] rel_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [3:0]              rel_take_valid;
-  logic [3:0][        1:0] rel_src;  // which of the four oldest slots
-  logic [3:0][RobPosW-1:0] rel_pos;
-  logic [3:0]              rel_stream;  // taken from the stream buffer
-  logic [3:0][StreamW-1:0] rel_spos;
-  logic [2:0]              stream_taken;
-  logic [3:0][        2:0] rel_taken;  // results taken per slot
-  logic [2:0]              rel_retire;  // slots finished, counted from head
-  logic                    release_any;
+  logic [3:0]               rel_take_valid;
+  logic [3:0][         1:0] rel_src;  // which of the four oldest slots
+  logic [3:0][ RobPosW-1:0] rel_pos;
+  logic [3:0]               rel_stream;  // taken from the stream buffer
+  logic [3:0][ StreamW-1:0] rel_spos;
+  logic [2:0]               stream_taken;
+  logic [3:0][         2:0] rel_taken;  // results taken per slot
+  logic [2:0]               rel_retire;  // slots finished, counted from head
+  logic                     release_any;
 
   always_comb begin
     logic [2:0] room;
@@ -242,19 +248,19 @@ module qae_hash_rob
     rel_taken = '0;
     rel_retire = '0;
     for (int unsigned i = 0; i < 4; i++) begin
-      logic [SlotW-1:0] slot;
+      logic [SlotNumW-1:0] slot;
       logic [RobPosW-1:0] avail;
       logic [2:0] take;
       logic [StreamW:0] stream_avail;
       logic [2:0] stream_take;
-      slot = head_q[SlotW-1:0] + SlotW'(i);
+      slot = head_q[SlotNumW-1:0] + SlotNumW'(i);
       rel_slot[i] = slot;
       avail = old_written[i] - ((i == 0) ? head_rel_q : '0);
       take = (avail < RobPosW'(room)) ? 3'(avail) : room;
       // Only the head slot owns the stream buffer
       stream_avail = (i == 0) ? stream_count : '0;
       stream_take = (stream_avail < (StreamW + 1)'(room - take)) ? 3'(stream_avail) : room - take;
-      if (go_on && ((SlotW + 1)'(i) < occupied)) begin
+      if (go_on && ((SlotNumW + 1)'(i) < occupied)) begin
         rel_taken[i] = take;
         for (int unsigned t = 0; t < 4; t++) begin
           if (3'(t) < take) begin
@@ -307,7 +313,7 @@ module qae_hash_rob
 
     logic       [WalkLanes-1:0] pick;
     logic                       we;
-    logic       [  RobRowW-1:0] waddr;
+    logic       [ SlotRowW-1:0] waddr;
     build_res_t                 wdata;
 
     // The grant gives a RAM to one lane at most
@@ -318,14 +324,14 @@ module qae_hash_rob
       for (int unsigned l = 0; l < WalkLanes; l++) begin
         pick[l] = gnt[l] && lane_rams[l][r];
         we |= pick[l];
-        waddr |= pick[l] ? group_i[l].slot[SlotW-1:BankW] : '0;
+        waddr |= pick[l] ? group_i[l].slot[SlotNumW-1:BankW] : '0;
         wdata |= pick[l] ? lane_res[l][Part] : '0;
       end
     end
 
     qae_ram_1r1w #(
         .Width(ResBits),
-        .Depth(RobRows)
+        .Depth(SlotRows)
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (read_any),
@@ -399,9 +405,9 @@ module qae_hash_rob
   // Slot state
   // ---------------------------------------------------------------------------
 
-  logic [RobSlots-1:0][RobPosW-1:0] written_d;
-  logic [RobSlots-1:0]              done_d;
-  logic [RobSlots-1:0]              synth_d;
+  logic [Slots-1:0][RobPosW-1:0] written_d;
+  logic [Slots-1:0]              done_d;
+  logic [Slots-1:0]              synth_d;
 
   always_comb begin
     written_d = written_q;
@@ -411,8 +417,8 @@ module qae_hash_rob
     // Groups landing. A group starts where its slot's last group ended, so
     // the new count is a plain write and needs no read of the slot.
     for (int unsigned l = 0; l < WalkLanes; l++) begin
-      logic [SlotW-1:0] slot;
-      slot = group_i[l].slot;
+      logic [SlotNumW-1:0] slot;
+      slot = SlotNumW'(group_i[l].slot);
       if (gnt[l] && !group_i[l].stream) begin
         written_d[slot] = lane_end[l];
       end
@@ -422,8 +428,8 @@ module qae_hash_rob
 
     // Allocation at the tail
     for (int unsigned i = 0; i < Lanes; i++) begin
-      logic [SlotW-1:0] slot;
-      slot = tail_q[SlotW-1:0] + SlotW'(i);
+      logic [SlotNumW-1:0] slot;
+      slot = tail_q[SlotNumW-1:0] + SlotNumW'(i);
       if (alloc_valid_i[i]) begin
         written_d[slot] = RobPosW'(alloc_synth_i[i]);
         done_d[slot] = alloc_done_i[i];
@@ -462,7 +468,7 @@ module qae_hash_rob
     end else begin
       stream_wr_q <= stream_wr_q + (StreamW + 1)'(stream_added);
       stream_rd_q <= stream_rd_q + (StreamW + 1)'(stream_taken);
-      tail_q <= tail_q + (SlotW + 1)'($countones(alloc_valid_i));
+      tail_q <= tail_q + (SlotNumW + 1)'($countones(alloc_valid_i));
 
       // Release. Only the head slot can be partly released, because release
       // moves to the next slot only when every slot before it retires in
@@ -474,7 +480,7 @@ module qae_hash_rob
         3'd3: head_rel_q <= RobPosW'(rel_taken[3]);
         default: head_rel_q <= '0;
       endcase
-      head_q <= head_q + (SlotW + 1)'(rel_retire);
+      head_q <= head_q + (SlotNumW + 1)'(rel_retire);
       for (int unsigned b = 0; b < RobBanks; b++) begin
         logic [BankW-1:0] age;
         age = BankW'(b) - head_q[BankW-1:0];
@@ -488,20 +494,20 @@ module qae_hash_rob
   row_id_t [RobBanks-1:0] probe_row;
 
   for (genvar k = 0; k < RobBanks; k++) begin : g_probe_row
-    logic                  row_we;
-    logic    [RobRowW-1:0] row_waddr;
-    row_id_t               row_wdata;
+    logic                   row_we;
+    logic    [SlotRowW-1:0] row_waddr;
+    row_id_t                row_wdata;
 
     always_comb begin
       row_we = 1'b0;
       row_waddr = '0;
       row_wdata = '0;
       for (int unsigned i = 0; i < Lanes; i++) begin
-        logic [SlotW-1:0] slot;
-        slot = tail_q[SlotW-1:0] + SlotW'(i);
+        logic [SlotNumW-1:0] slot;
+        slot = tail_q[SlotNumW-1:0] + SlotNumW'(i);
         if (alloc_valid_i[i] && slot[BankW-1:0] == BankW'(k)) begin
           row_we = 1'b1;
-          row_waddr = slot[SlotW-1:BankW];
+          row_waddr = slot[SlotNumW-1:BankW];
           row_wdata = alloc_row_i[i];
         end
       end
@@ -509,7 +515,7 @@ module qae_hash_rob
 
     qae_ram_1r1w #(
         .Width(32),
-        .Depth(RobRows)
+        .Depth(SlotRows)
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (read_any),
@@ -597,21 +603,23 @@ module qae_hash_rob
   `QAE_ASSERT(BeatPacked, beat_valid_o |-> (((beat_o.valid + 1'b1) & beat_o.valid) == '0))
   `QAE_ASSERT(AtMostFour, $countones(rel_take_valid) <= 4)
   `QAE_ASSERT(RetireInOrder, 32'(rel_retire) <= 32'(occupied))
-  `QAE_ASSERT(HeadNeverPassesTail, occupied <= (SlotW + 1)'(RobSlots))
+  `QAE_ASSERT(HeadNeverPassesTail, occupied <= (SlotNumW + 1)'(Slots))
   for (genvar b = 0; b < RobBanks; b++) begin : g_bank_checks
-    `QAE_ASSERT(BankRowFollowsHead,
-                bank_row_q[b] == RobRowW'((head_q[SlotW-1:0] + SlotW'(RobBanks - 1 - b)) >> BankW))
+    `QAE_ASSERT(
+        BankRowFollowsHead,
+        bank_row_q[b] == SlotRowW'((head_q[SlotNumW-1:0] + SlotNumW'(RobBanks - 1 - b)) >> BankW))
   end
   `QAE_ASSERT_ONEHOT0(OneStreamLane, gnt_stream)
   for (genvar l = 0; l < WalkLanes; l++) begin : g_group_checks
-    logic [SlotW-1:0] slot;
-    assign slot = group_i[l].slot;
+    logic [SlotNumW-1:0] slot;
+    assign slot = SlotNumW'(group_i[l].slot);
 
     // Groups of a slot land in ring order and never overfill its columns
-    `QAE_ASSERT(GroupToLiveSlot, gnt[l] |-> ({1'b0, SlotW'(slot - head_q[SlotW-1:0])} < occupied))
+    `QAE_ASSERT(GroupToLiveSlot,
+                gnt[l] |-> ({1'b0, SlotNumW'(slot - head_q[SlotNumW-1:0])} < occupied))
     `QAE_ASSERT(GroupInOrder,
                 (gnt[l] && !group_i[l].stream) |-> (group_i[l].pos == written_q[slot]))
-    `QAE_ASSERT(StreamOnlyForHead, (gnt[l] && group_i[l].stream) |-> (slot == head_q[SlotW-1:0]))
+    `QAE_ASSERT(StreamOnlyForHead, (gnt[l] && group_i[l].stream) |-> (slot == head_q[SlotNumW-1:0]))
     `QAE_ASSERT(StreamWithinDepth,
                 (gnt[l] && group_i[l].stream) |->
                 ((StreamW + 1)'(stream_count) + (StreamW + 1)'(group_i[l].count)
@@ -619,17 +627,17 @@ module qae_hash_rob
     `QAE_ASSERT(GroupWithinShare,
                 (gnt[l] && !group_i[l].stream) |->
                 ((group_i[l].pos + RobPosW'(group_i[l].count)
-                  - ((slot == head_q[SlotW-1:0]) ? head_rel_q : '0))
+                  - ((slot == head_q[SlotNumW-1:0]) ? head_rel_q : '0))
                  <= RobPosW'(RobCols)))
     `QAE_ASSERT(NoGroupAfterDone, gnt[l] |-> !done_q[slot])
     // A slot's walk runs in one lane, so two groups never meet on one slot
     for (genvar m = l + 1; m < WalkLanes; m++) begin : g_pair
-      `QAE_ASSERT(OneGroupPerSlot, !(gnt[l] && gnt[m] && group_i[m].slot == slot))
+      `QAE_ASSERT(OneGroupPerSlot, !(gnt[l] && gnt[m] && SlotNumW'(group_i[m].slot) == slot))
     end
   end
   `QAE_COVER(FourResults, release_any && rel_take_valid == 4'b1111)
   `QAE_COVER(FourRetired, rel_retire == 3'd4)
-  `QAE_COVER(StreamingHead, release_any && !done_q[head_q[SlotW-1:0]])
+  `QAE_COVER(StreamingHead, release_any && !done_q[head_q[SlotNumW-1:0]])
   `QAE_COVER(StreamRelease, release_any && rel_stream == 4'b1111)
   `QAE_ASSERT(StreamBound, stream_count <= (StreamW + 1)'(StreamDepth))
 
