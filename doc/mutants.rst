@@ -324,7 +324,7 @@ M047   cmd       zero-to-one       open                                     this
 M048   cmd       plus-to-minus     not run         join_segcase_past        this release
 M049   filter    invert-condition  killed          filter_types             this release
 M050   hash      and-to-or         not run
-M051   hash      zero-to-one       not run
+M051   hash      zero-to-one       killed          hash_flush_build         this release
 M052   merge     one-to-zero       not run
 M053   merge     invert-condition  not run
 M054   merge     hold-register     not run
