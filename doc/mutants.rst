@@ -323,7 +323,7 @@ M046   rungen    drop-not          killed          rungen_random            this
 M047   cmd       zero-to-one       open                                     this release
 M048   cmd       plus-to-minus     not run         join_segcase_past        this release
 M049   filter    invert-condition  killed          filter_types             this release
-M050   hash      and-to-or         not run
+M050   hash      and-to-or         open                                     this release
 M051   hash      zero-to-one       killed          hash_flush_build         this release
 M052   merge     one-to-zero       not run
 M053   merge     invert-condition  not run
@@ -381,6 +381,17 @@ grace sequencer stays idle. The job sequencer reads that signal only in its
 grace state, which a job reaches long after the clear, so the row is most
 likely equivalent. It stays open until a proof over qae_cmd_grace and
 qae_cmd_seq, or an engine test, settles it.
+
+M050 turns ``kind == WalkProbe && cfg_i.emit_unmatched_probe`` into an
+``||`` in the end branch of the hash walk decoder (qae_hash_walk_dec), which a
+walk reaches through ``ReqEnd`` with no entry to read. The group it sends then
+carries the synthetic flag with a count of zero for a scan walk, or for a
+probe walk when unmatched probes are not emitted. The flag only changes the
+results of its slot, and the slot gets no result from that group. The row
+survived all 76 hash unit tests (387 s of CPU for the copy). It is most likely
+equivalent as long as a walk never reaches ``ReqEnd`` after a group with
+results, but we have not shown that, so the row stays open until a test or an
+eqy proof over the walk and the reorder buffer settles it.
 
 M043 inverts the end-of-job test of the run generator intake. Without a
 cycle limit it passed ``rungen_random`` and hung the other ``tb_rungen``
