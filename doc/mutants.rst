@@ -326,7 +326,7 @@ M049   filter    invert-condition  killed          filter_types             this
 M050   hash      and-to-or         open                                     this release
 M051   hash      zero-to-one       killed          hash_flush_build         this release
 M052   merge     one-to-zero       not run
-M053   merge     invert-condition  not run
+M053   merge     invert-condition  killed          merge_random             this release
 M054   merge     hold-register     not run
 M055   pagedec   drop-term         not run
 M056   pagedec   minus-to-plus     killed          pagedec_types_modes      this release
