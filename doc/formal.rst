@@ -70,9 +70,11 @@ about 40 s of wall time at two jobs, by the ratio of the other runs.
      - smtbmc yices, k-induction, k = 1, 32 slots
      - known issue, undecided within 900 s (``make formal-long``)
    * - ``hash_rob_slots``
-     - Slot and ring invariants that the order proof assumes
-     - smtbmc yices, k-induction, k = 1, 32 slots
-     - known issue, undecided within 900 s (``make formal-long``)
+     - Slot, ring, bank row and stream invariants that the order proof
+       assumes
+     - abc pdr, 32 slots
+     - known issue, ``InvHeadRel`` and ``InvSlotAny`` undecided within 900 s
+       (``make formal-long``)
    * - ``hash_rob_progress``
      - The head probe's results leave in the cycle after the decision
      - smtbmc yices, k-induction, k = 1, 32 slots
@@ -273,12 +275,16 @@ the proofs (``GroupInColumns``), so ``InvStreamEmpty`` holds only under that
 rule.
 
 With these invariants the proofs are still undecided. We ran them by hand on
-the shared machine (load average about 40 on eight cores), with every
-invariant asserted for all 32 slots in one run. k-induction with yices did
-not finish within 900 s at k = 1 or at k = 3, bitwuzla at k = 1 had no
-result either, and abc pdr on all properties kept timing out on its outputs
-in frame 3 and was stopped after ten minutes. The proofs therefore stay under ``make formal-long`` with their
-``KNOWN`` reason. The size change makes the planted faults cheap, though. At
+the shared machine (load average about 40 on eight cores). k-induction of the
+invariants alone, asserted for all 32 slots in one run, did not finish within
+900 s with yices at k = 1 or at k = 3, nor within 1,200 s with bitwuzla at
+k = 1. abc pdr on every property kept timing out on its outputs in frame 3
+and was stopped after ten minutes. ``hash_rob_slots`` does better with abc
+pdr. It proved ``InvRingUsed``, ``InvRingFree``, ``InvStreamEmpty`` and the
+four ``InvBankRow`` checks within six minutes (the last one in frame 20), but
+``InvHeadRel`` and ``InvSlotAny`` were still open when the run reached its
+1,200 s limit. The proofs therefore stay under ``make formal-long`` with
+their ``KNOWN`` reason. The size change makes the planted faults cheap, though. At
 32 slots both are caught as bounded runs of depth 8 from reset, the fault of
 ``hash_rob_order`` by ``InvTrackedGone`` in 282 s and the fault of
 ``hash_rob_progress`` by ``ProgressHead`` in 202 s. ``fv_sim_hash_rob`` runs

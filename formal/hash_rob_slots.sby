@@ -1,11 +1,11 @@
 # LONG undecided at 32 slots, kept out of the CI budget until the invariants close
-# KNOWN undecided: k-induction at 32 slots does not close within the 900 s limit
+# KNOWN undecided: abc pdr at 32 slots leaves InvHeadRel and InvSlotAny open within the 900 s limit
 [options]
 mode prove
 depth 1
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL -D QAE_FV_KEEP_BITS=4 -D QAE_FV_ONE_ROW_BITS=512 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/hash/qae_hash_pkg.sv formal/model/qae_ram_1r1w.sv rtl/hash/qae_hash_rob.sv formal/qae_fv_hash_rob.sv -G Slots=32 --top qae_fv_hash_rob
@@ -17,7 +17,7 @@ opt -noff -keepdc
 wreduce -keepdc
 memory_collect
 opt_clean
-chformal -assert -remove c:* c:*InvSlotAny* c:*InvRing* %u %d
+chformal -assert -remove c:* c:*InvSlotAny* c:*InvRing* %u c:*InvBankRow* %u c:*InvHeadRel* %u c:*InvStreamEmpty* %u %d
 
 [files]
 rtl/include/qae_assert.svh ../rtl/include/qae_assert.svh
