@@ -73,7 +73,7 @@ about 40 s of wall time at two jobs, by the ratio of the other runs.
      - Slot, ring, bank row and stream invariants that the order proof
        assumes
      - abc pdr, 32 slots
-     - known issue, ``InvHeadRel`` and ``InvSlotAny`` undecided within 900 s
+     - known issue, ``InvSlotAny`` undecided, every other invariant proved
        (``make formal-long``)
    * - ``hash_rob_progress``
      - The head probe's results leave in the cycle after the decision
@@ -281,8 +281,8 @@ invariants alone, asserted for all 32 slots in one run, did not finish within
 k = 1. abc pdr on every property kept timing out on its outputs in frame 3
 and was stopped after ten minutes. ``hash_rob_slots`` does better with abc
 pdr. It proved ``InvRingUsed``, ``InvRingFree``, ``InvStreamEmpty`` and the
-four ``InvBankRow`` checks within six minutes (the last one in frame 20), but
-``InvHeadRel`` and ``InvSlotAny`` were still open when the run reached its
+four ``InvBankRow`` checks within six minutes and ``InvHeadRel`` after twelve
+(frame 20), but ``InvSlotAny`` was still open when the run reached its
 1,200 s limit. The proofs therefore stay under ``make formal-long`` with
 their ``KNOWN`` reason. The size change makes the planted faults cheap, though. At
 32 slots both are caught as bounded runs of depth 8 from reset, the fault of

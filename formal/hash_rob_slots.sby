@@ -1,5 +1,5 @@
 # LONG undecided at 32 slots, kept out of the CI budget until the invariants close
-# KNOWN undecided: abc pdr at 32 slots leaves InvHeadRel and InvSlotAny open within the 900 s limit
+# KNOWN undecided: abc pdr at 32 slots proves every invariant but InvSlotAny, which stays open past 900 s
 [options]
 mode prove
 depth 1
