@@ -382,6 +382,17 @@ grace state, which a job reaches long after the clear, so the row is most
 likely equivalent. It stays open until a proof over qae_cmd_grace and
 qae_cmd_seq, or an engine test, settles it.
 
+The rows that had never run (M043, M050 to M053, M055, M060 to M062 and
+M064 to M069) were started in this release against every unit test of their
+unit with ``--stop-at-kill`` at -O0, with two slots on a machine shared with
+other builds (load average near 40 on eight cores). The unchanged builds of
+the hash unit alone took about 25 minutes of wall time there. The table
+records the rows that finished, and the others still show "not run". The
+rerun of M001 to M040 against their catching tests after the hash, merge and
+grace rework has not been done yet, so those rows keep their earlier outcome.
+The cost of a top-level row on the reduced engine build has not been
+measured either.
+
 M050 turns ``kind == WalkProbe && cfg_i.emit_unmatched_probe`` into an
 ``||`` in the end branch of the hash walk decoder (qae_hash_walk_dec), which a
 walk reaches through ``ReqEnd`` with no entry to read. The group it sends then
