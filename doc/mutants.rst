@@ -316,17 +316,17 @@ M039   bloom     one-to-zero       killed          bloom_jobs               earl
 M040   spill     one-to-zero       killed          spill_roundtrip          earlier
 M041   rungen    plus-to-minus     killed          rungen_random            this release
 M042   sort      invert-condition  killed          sort_pass_final          this release
-M043   rungen    invert-condition  not run
+M043   rungen    invert-condition  killed          rungen_random            this release
 M044   rungen    one-to-zero       killed          rungen_random            this release
 M045   sort      plus-to-minus     killed          sort_pass_carry          this release
 M046   rungen    drop-not          killed          rungen_random            this release
 M047   cmd       zero-to-one       open                                     this release
 M048   cmd       plus-to-minus     not run         join_segcase_past        this release
 M049   filter    invert-condition  killed          filter_types             this release
-M050   hash      and-to-or         not run
-M051   hash      zero-to-one       not run
+M050   hash      and-to-or         open                                     this release
+M051   hash      zero-to-one       killed          hash_flush_build         this release
 M052   merge     one-to-zero       not run
-M053   merge     invert-condition  not run
+M053   merge     invert-condition  killed          merge_random             this release
 M054   merge     hold-register     not run
 M055   pagedec   drop-term         not run
 M056   pagedec   minus-to-plus     killed          pagedec_types_modes      this release
@@ -382,12 +382,35 @@ grace state, which a job reaches long after the clear, so the row is most
 likely equivalent. It stays open until a proof over qae_cmd_grace and
 qae_cmd_seq, or an engine test, settles it.
 
-M043 inverts the end-of-job test of the run generator intake. It passed
-``rungen_random`` and hung the other ``tb_rungen`` tests until their
-wall-clock limit, which is no kill. ``dv/mutants/watchdogs.txt`` now gives
-the ``tb_rungen`` tests of a mutant copy about five times the cycles of a
-passing run. The row has not been run again with those limits, so it names no catching
-test yet.
+The rows that had never run (M043, M050 to M053, M055, M060 to M062 and
+M064 to M069) were started in this release against every unit test of their
+unit with ``--stop-at-kill`` at -O0, with two slots on a machine shared with
+other builds (load average near 40 on eight cores). The unchanged builds of
+the hash unit alone took about 25 minutes of wall time there. The table
+records the rows that finished, and the others still show "not run". The
+rerun of M001 to M040 against their catching tests after the hash, merge and
+grace rework has not been done yet, so those rows keep their earlier outcome.
+The cost of a top-level row on the reduced engine build has not been
+measured either.
+
+M050 turns ``kind == WalkProbe && cfg_i.emit_unmatched_probe`` into an
+``||`` in the end branch of the hash walk decoder (qae_hash_walk_dec), which a
+walk reaches through ``ReqEnd`` with no entry to read. The group it sends then
+carries the synthetic flag with a count of zero for a scan walk, or for a
+probe walk when unmatched probes are not emitted. The flag only changes the
+results of its slot, and the slot gets no result from that group. The row
+survived all 76 hash unit tests (387 s of CPU for the copy). It is most likely
+equivalent as long as a walk never reaches ``ReqEnd`` after a group with
+results, but we have not shown that, so the row stays open until a test or an
+eqy proof over the walk and the reorder buffer settles it.
+
+M043 inverts the end-of-job test of the run generator intake. Without a
+cycle limit it passed ``rungen_random`` and hung the other ``tb_rungen``
+tests until their wall-clock limit, which is no kill.
+``dv/mutants/watchdogs.txt`` gives the ``tb_rungen`` tests of a mutant copy
+about five times the cycles of a passing run. With that limit
+``rungen_random`` stops at its watchdog after 60,001 cycles, which kills the
+row (103 s of CPU for the copy and its test).
 
 M035 turns ``total - 4`` into ``total + 4`` in the carry count of
 qae_filter_pack. Both sides are three bits wide, and 4 and -4 are the same
