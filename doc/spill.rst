@@ -397,5 +397,15 @@ the decoder, which then read the next region where the testbench expected the
 lost one. The testbench now makes one assignment per time step and checks
 that the decoder saw one add for every region of a batch after the first.
 
+Later, seed 14 tripped the decoder assertion ``AddWhenReady`` in the builds
+with split functions and coverage counters. The decoder was again not at
+fault. The testbench read ``add_ready_o`` just after a rising edge, and
+Verilator returns the value from before that edge there (a small bench with
+a counter behind a ready flag shows it). After a back-to-back add that
+filled a region queue, the testbench still saw room and added once more.
+Whether a seed reaches a full queue depends on the read timing, so a change
+anywhere in the unit could hide or expose it. The batches are now driven on
+falling edges, where ``add_ready_o`` has settled, and seed 14 passes.
+
 Reset in mid-traffic, SLVERR on reload reads and formal proofs were not run
 on this unit.

@@ -448,7 +448,11 @@ module tb_spill;
       last = first + $urandom_range(0, 12);
       if (last > PartFanout - 1) last = PartFanout - 1;
       for (int p = first; p <= last; p++) all = {all, part_recs[p]};
-      while (busy) @(posedge clk);
+      // Drive the batch on falling edges, where add_ready has settled. Read
+      // just after a rising edge, it could still show the room from before an
+      // add taken at that edge, and the next add then hit a full region queue.
+      @(negedge clk);
+      while (busy) @(negedge clk);
       exp_keys = all;
       reload_done = 1'b0;
       allow_err = 1'b0;
@@ -459,19 +463,18 @@ module tb_spill;
         int lines;
         int gap;
         lines = store_region(RegionBase + p * RegionStride, exp_stream[p]);
-        // Start and add get one assignment per time step. A second nonblocking
-        // assignment in the step of a back-to-back add lost that add in Verilator.
+        // Start and add get one assignment per time step
         if (p != first) begin
           gap = $urandom_range(0, 40);
           if (gap != 0) begin
             start <= 1'b0;
             add   <= 1'b0;
-            repeat (gap) @(posedge clk);
+            repeat (gap) @(negedge clk);
           end
           while (!add_ready) begin
             start <= 1'b0;
             add   <= 1'b0;
-            @(posedge clk);
+            @(negedge clk);
           end
         end
         src   <= '{addr: AxiAddrW'(RegionBase + p * RegionStride), lines: 32'(lines),
@@ -479,7 +482,7 @@ module tb_spill;
         more  <= p != last;
         start <= p == first;
         add   <= p != first;
-        @(posedge clk);
+        @(negedge clk);
       end
       start <= 1'b0;
       add   <= 1'b0;
