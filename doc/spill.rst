@@ -340,9 +340,20 @@ Measured rates
 Such a group of random keys and payloads codes to 35 words, so at eight words
 per cycle it cannot go faster than 3.66 records per cycle. When every group
 belongs to another partition its last beat holds three words, and a group
-takes five beats. Holding the tail words of each partition until its next
-group (64 tails of up to seven words) would remove this, and it has not been
-built.
+takes five beats.
+
+A packer that holds the words past a group's last full beat until the next
+group of the same partition (64 tails of up to seven words in a RAM) reaches
+3.636 records per cycle in ``perf_spill_pack_scatter``, and 0.960 in the
+qae_part unit test ``perf_part_scatter_spill``. We keep it out of the design,
+because the engine's partition write figure falls with it from 0.929 to
+0.858 (``perf_part_write``, 18,818 W beats over 21,933 cycles with WREADY
+offered in a window of 24,434 cycles). That run had no clock gates. A build
+with clock gates on qae_sort and qae_spill and the packer as it is gave 0.858
+too, with the same 18,818 beats and about 21,940 offered cycles. Two
+unrelated changes with identical counts suggest that the figure follows the
+ends of the test's window of W beats rather than the packer's rate, but the
+W beats of these runs were not traced, so the cause is not known.
 
 Verification
 ------------
