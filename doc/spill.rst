@@ -345,15 +345,21 @@ takes five beats.
 A packer that holds the words past a group's last full beat until the next
 group of the same partition (64 tails of up to seven words in a RAM) reaches
 3.636 records per cycle in ``perf_spill_pack_scatter``, and 0.960 in the
-qae_part unit test ``perf_part_scatter_spill``. We keep it out of the design,
-because the engine's partition write figure falls with it from 0.929 to
-0.858 (``perf_part_write``, 18,818 W beats over 21,933 cycles with WREADY
-offered in a window of 24,434 cycles). That run had no clock gates. A build
-with clock gates on qae_sort and qae_spill and the packer as it is gave 0.858
-too, with the same 18,818 beats and about 21,940 offered cycles. Two
-unrelated changes with identical counts suggest that the figure follows the
-ends of the test's window of W beats rather than the packer's rate, but the
-W beats of these runs were not traced, so the cause is not known.
+qae_part unit test ``perf_part_scatter_spill``. It is not in the design yet,
+because the engine test ``perf_part_write`` gives 0.858 with it, against
+0.929 without. That drop comes from the test's window, not from the packer.
+The test takes the first run of W beats into scratch with no gap over 2,000
+cycles, which should be the build side's scatter. With held tails the first
+beat of the probe side came 1,967 cycles after the last beat of the build
+side, so the window took in that gap and the 352 beats of the probe side
+(18,818 beats over 21,933 cycles with WREADY offered). The build side alone
+was 18,466 beats in 21,904 cycles. Its offered cycles were not counted, and
+at the 90% of cycles on which the memory model offers WREADY it comes to
+about 0.94. A build with clock gates on qae_sort and qae_spill and the
+packer without held tails gave exactly the same counts, most likely in the
+same way. The W beats of the packer without held tails and without gates
+were not traced, so the length of its gap is not known. The held tails can
+go in once the test ends its window at the build side by address or phase.
 
 Verification
 ------------
