@@ -326,8 +326,9 @@ their runs did not finish:
   SYNTH_FLIST=rtl/spill/spill_unit.f SYNTH_ABC_FAST=qae_spill_dec``, with
   a limit of 8 GB) mapped in 1 hour 24 minutes at a peak of 3.6 GB, beside
   other jobs: 1,835,311 cells in 190,592.9 µm², of which 63,440 flops and
-  16 ``fakeregfile_128x64`` macros. Each of its four lanes is 353,346
-  cells. Its timing step had not ended when this was written, so no slack
+  16 ``fakeregfile_128x64`` macros. The own logic of each of its four
+  lanes, without the Rice steps and the reconstruction, is 353,346 to
+  353,357 cells. Its timing step had not ended when this was written, so no slack
   is claimed for it, and a second run of the whole unit had just started.
 * qae_merge. With only keys in the node windows it mapped to 1,462,505
   cells and 128,711 flops, of which about a million cells were window shift
