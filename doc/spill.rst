@@ -340,9 +340,26 @@ Measured rates
 Such a group of random keys and payloads codes to 35 words, so at eight words
 per cycle it cannot go faster than 3.66 records per cycle. When every group
 belongs to another partition its last beat holds three words, and a group
-takes five beats. Holding the tail words of each partition until its next
-group (64 tails of up to seven words) would remove this, and it has not been
-built.
+takes five beats.
+
+A packer that holds the words past a group's last full beat until the next
+group of the same partition (64 tails of up to seven words in a RAM) reaches
+3.636 records per cycle in ``perf_spill_pack_scatter``, and 0.960 in the
+qae_part unit test ``perf_part_scatter_spill``. It is not in the design yet,
+because the engine test ``perf_part_write`` gives 0.858 with it, against
+0.929 without. That drop comes from the test's window, not from the packer.
+The test takes the first run of W beats into scratch with no gap over 2,000
+cycles, which should be the build side's scatter. With held tails the first
+beat of the probe side came 1,967 cycles after the last beat of the build
+side, so the window took in that gap and the 352 beats of the probe side
+(18,818 beats over 21,933 cycles with WREADY offered). The build side alone
+was 18,466 beats in 21,904 cycles. Its offered cycles were not counted, and
+at the 90% of cycles on which the memory model offers WREADY it comes to
+about 0.94. A build with clock gates on qae_sort and qae_spill and the
+packer without held tails gave exactly the same counts, most likely in the
+same way. The W beats of the packer without held tails and without gates
+were not traced, so the length of its gap is not known. The held tails can
+go in once the test ends its window at the build side by address or phase.
 
 Verification
 ------------
@@ -396,6 +413,16 @@ time step, and in Verilator the clearing one won. That region never reached
 the decoder, which then read the next region where the testbench expected the
 lost one. The testbench now makes one assignment per time step and checks
 that the decoder saw one add for every region of a batch after the first.
+
+Later, seed 14 tripped the decoder assertion ``AddWhenReady`` in the builds
+with split functions and coverage counters. The decoder was again not at
+fault. The testbench read ``add_ready_o`` just after a rising edge, and
+Verilator returns the value from before that edge there (a small bench with
+a counter behind a ready flag shows it). After a back-to-back add that
+filled a region queue, the testbench still saw room and added once more.
+Whether a seed reaches a full queue depends on the read timing, so a change
+anywhere in the unit could hide or expose it. The batches are now driven on
+falling edges, where ``add_ready_o`` has settled, and seed 14 passes.
 
 Reset in mid-traffic, SLVERR on reload reads and formal proofs were not run
 on this unit.
