@@ -58,6 +58,8 @@
   bit              cover_rst_seen;
   bit              cover_tables[longint unsigned];
 
+  `include "qae_cover_spill.svh"
+
   // One-cycle strobes that the cover properties sample
   bit              cover_cpl_seen;
   bit [7:0]        cover_cpl_status;
@@ -80,9 +82,6 @@
   bit [2:0]        cover_page_mode_now;
   bit [64:0]       cover_page_depth_now;
   bit [63:0]       cover_page_rice_now;
-  bit [2:0]        cover_spill_mode_now;
-  bit [64:0]       cover_spill_depth_now;
-  bit [63:0]       cover_spill_rice_now;
   bit              cover_queues_busy;
   int unsigned     cover_key;
   cover_desc_t     cover_fetched;
@@ -189,17 +188,10 @@
     longint unsigned left = src.records;
     while (left > 0 && pos + 8 <= stop) begin
       bit [63:0] head = mem.read64(pos);
-      int unsigned words = 0;
+      int words;
       if (head[63:60] != 0 || head[3:0] + 1 > left) break;
-      for (int f = 0; f < 4; f++) begin
-        bit [1:0] mode = head[4+14*f+:2];
-        bit [6:0] param = head[4+14*f+2+:7];
-        if (mode == 2'd3) return;
-        cover_spill_mode_now[mode] = 1'b1;
-        if (mode == 2'd0 && param <= 64) cover_spill_depth_now[param] = 1'b1;
-        if (mode == 2'd2 && param < 64) cover_spill_rice_now[param] = 1'b1;
-        words += head[4+14*f+9+:5];
-      end
+      words = cover_spill_header(head);
+      if (words < 0) return;
       pos += 8 + 8 * longint'(words);
       left -= head[3:0] + 1;
     end
@@ -411,20 +403,15 @@
   `QAE_CP_SEGMENTS(anti, 4'd5)
   `QAE_CP_SEGMENTS(notin, 4'd6)
 
-  // Block coding options and bit depths in pages and in spilled groups
+  // Block coding options and bit depths in pages
   cp_page_packed: cover property (@(posedge clk) cover_page_mode_now[0]);
   cp_page_constant: cover property (@(posedge clk) cover_page_mode_now[1]);
   cp_page_rice: cover property (@(posedge clk) cover_page_mode_now[2]);
-  cp_spill_packed: cover property (@(posedge clk) cover_spill_mode_now[0]);
-  cp_spill_constant: cover property (@(posedge clk) cover_spill_mode_now[1]);
-  cp_spill_rice: cover property (@(posedge clk) cover_spill_mode_now[2]);
 
 `define QAE_CP_DEPTH(n) \
-  cp_page_depth_``n: cover property (@(posedge clk) cover_page_depth_now[n]); \
-  cp_spill_depth_``n: cover property (@(posedge clk) cover_spill_depth_now[n]);
+  cp_page_depth_``n: cover property (@(posedge clk) cover_page_depth_now[n]);
 `define QAE_CP_RICE(n) \
-  cp_page_rice_k``n: cover property (@(posedge clk) cover_page_rice_now[n]); \
-  cp_spill_rice_k``n: cover property (@(posedge clk) cover_spill_rice_now[n]);
+  cp_page_rice_k``n: cover property (@(posedge clk) cover_page_rice_now[n]);
 
   `QAE_CP_DEPTH(0)
   `QAE_CP_DEPTH(1)

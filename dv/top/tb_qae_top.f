@@ -9,6 +9,7 @@
 -f rtl/top/top.f
 -f rtl/sort/sort.f
 +incdir+dv/top
++incdir+dv/tb
 +incdir+dv/top/filter
 dv/tb/qae_tb_pkg.sv
 dv/tb/qae_ref_pkg.sv

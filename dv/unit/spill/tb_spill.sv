@@ -283,6 +283,37 @@ module tb_spill;
     end
   end
 
+  // Group headers on the packer output
+  `include "qae_cover_spill.svh"
+
+  bit cover_watch;
+  int cover_words[PartFanout];
+  int cover_next_head[PartFanout];
+
+  always @(posedge clk) begin
+    cover_spill_mode_now  = '0;
+    cover_spill_depth_now = '0;
+    cover_spill_rice_now  = '0;
+    if (!rst_n || flush) begin
+      for (int p = 0; p < PartFanout; p++) begin
+        cover_words[p] = 0;
+        cover_next_head[p] = 0;
+      end
+    end else if (cover_watch && code_valid && code_ready) begin
+      int p;
+      p = int'(code.part);
+      for (int j = 0; j < code.count; j++) begin
+        if (cover_words[p] == cover_next_head[p]) begin
+          int words;
+          words = cover_spill_header(code.word[j]);
+          if (words < 0) fail($sformatf("partition %0d: header %h of mode 3", p, code.word[j]));
+          cover_next_head[p] += 1 + words;
+        end
+        cover_words[p]++;
+      end
+    end
+  end
+
   function automatic bit streams_complete();
     for (int p = 0; p < PartFanout; p++) if (got_words[p] != exp_stream[p].size()) return 1'b0;
     return 1'b1;
@@ -921,6 +952,7 @@ module tb_spill;
     lat_max = 80;
     last_due = 0;
     inject_err = 1'b0;
+    cover_watch = 1'b0;
     records_in = 0;
     words_out = 0;
     keys_out = 0;
@@ -935,6 +967,13 @@ module tb_spill;
         check_option_coverage();
       end
       "spill_roundtrip": test_roundtrip(1500);
+      "spill_cover_options": begin
+        cover_watch = 1'b1;
+        queue_option_sweep();
+        run_encoder();
+        check_option_coverage();
+        reload_partitions();
+      end
       "spill_reload_regions": begin
         test_enc_random(1500);
         reload_batches();
