@@ -635,6 +635,45 @@ def source_points():
     return found
 
 
+def read_exclusions(path="dv/coverage/exclusions.txt"):
+    """Excluded cover points as (target, reason, origin). A target is a point name or a
+    source file and line (rtl/out/qae_out_lineq.sv:99). Returns them and the bad lines."""
+    exclusions, bad = [], []
+    if not os.path.isfile(path):
+        return exclusions, [f"{path} is missing"]
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            target, _, reason = line.partition(" ")
+            if not reason.strip():
+                bad.append(f"{path}:{number}: {target} has no reason")
+                continue
+            exclusions.append((target, reason.strip(), f"{path}:{number}"))
+    return exclusions, bad
+
+
+def apply_exclusions(listed, exclusions):
+    """Marks the missed points that an exclusion names. Returns the reasons by point and the
+    exclusions that name no point, or a name that belongs to more than one."""
+    reasons, problems = {}, []
+    for target, reason, origin in exclusions:
+        source, _, number = target.rpartition(":")
+        if source and number.isdigit():
+            keys = [key for key, _ in listed if key[:2] == (source, int(number))]
+        else:
+            keys = [key for key, _ in listed if key[2] == target]
+        if not keys:
+            problems.append(f"{origin}: exclusion {target} names no cover point")
+        elif len(keys) > 1 and not (source and number.isdigit()):
+            problems.append(f"{origin}: exclusion {target} names {len(keys)} cover points, "
+                            "give its file and line")
+        for key in keys:
+            reasons[key] = reason
+    return reasons, problems
+
+
 def coverage_summary(tests):
     """Merges the data of the tests that ran, writes line and branch coverage of every RTL
     unit and lists every cover point of dv/ and rtl/ as hit or missed.
@@ -712,11 +751,21 @@ def coverage_summary(tests):
         if (source, name) not in seen:
             listed.append(((source, number, name), "MISSED"))
             unbuilt += 1
+    # An excluded point that a test hits anyway counts as hit
+    exclusions, bad_lines = read_exclusions()
+    problems += bad_lines
+    reasons, unknown = apply_exclusions(listed, exclusions)
+    problems += unknown
+    listed = [(key, "EXCLUDED" if state == "MISSED" and key in reasons else state)
+              for key, state in listed]
     hit_count = sum(state == "hit" for _, state in listed)
-    report += ["", f"cover points: {hit_count} of {len(listed)} hit, {unbuilt} of them not in "
-               "the data of any test"]
+    excluded = sum(state == "EXCLUDED" for _, state in listed)
+    report += ["", f"cover points: {hit_count} of {len(listed)} hit, {excluded} excluded, "
+               f"{len(listed) - hit_count - excluded} missed, {unbuilt} not in the data of any "
+               "test"]
     for (source, number, name), state in sorted(listed):
-        report.append(f"{state:7} {name} ({source}:{number})")
+        report.append(f"{state:8} {name} ({source}:{number})" +
+                      (f" {reasons[(source, number, name)]}" if state == "EXCLUDED" else ""))
     if missing:
         report += ["", "without coverage data: " + " ".join(missing)]
     with open(summary_path, "w") as handle:
