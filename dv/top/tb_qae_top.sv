@@ -286,6 +286,7 @@ module tb_qae_top;
 `ifdef QAE_JOIN_TESTS
     `include "qae_join_tests.svh"
     `include "qae_filter_tests.svh"
+    `include "qae_cover_tests.svh"
 `endif
   endclass
 
@@ -321,6 +322,9 @@ module tb_qae_top;
     known = 1'b0;
     if (test_name.substr(0, 3) == "sys_") begin
       tests.run_sys_test(test_name, known);
+`ifdef QAE_JOIN_TESTS
+      if (!known) tests.run_cover_test(test_name, known);
+`endif
     end else if (test_name.substr(0, 10) == "filter_top_" ||
                  test_name == "perf_probe_uniform_bloom") begin
 `ifdef QAE_JOIN_TESTS
