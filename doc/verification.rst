@@ -463,7 +463,11 @@ Test plan cover points
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The cover points of the test plan sit in ``dv/top/qae_cover.svh``, which
-``tb_qae_top`` includes. Every point is a named ``cover property``, so
+``tb_qae_top`` includes, except the spill points (``cp_spill_*``), which sit
+in ``dv/tb/qae_cover_spill.svh`` and are included by both ``tb_qae_top`` and
+the qae_spill unit testbench ``tb_spill``. A point counts once per source
+line and name over every build, so the unit testbench can reach the widths
+and Rice parameters that the engine seldom forms. Every point is a named ``cover property``, so
 ``make coverage`` (Verilator ``--coverage-user``) lists it by name. The file
 follows jobs the way firmware and the memory see them. Register writes give
 the ring layout, the doorbells and the aborts. A descriptor is read from host
@@ -473,7 +477,9 @@ a write when its response is taken. The completion names the queue and ring
 index, which leads back to the descriptor. The page encodings are read from
 the page streams of every table of a job that completed without an error, and
 the spill encodings from each partition region when its reload starts (the
-``add_i`` and ``src_i`` ports of qae_spill). Paths, job phases and
+``add_i`` and ``src_i`` ports of qae_spill). In ``tb_spill`` the spill
+encodings are read from each group header as it leaves the packer
+(``code_o``), after the testbench has compared the word with its model. Paths, job phases and
 backpressure come from the valid, ready and control inputs at unit ports in
 ``qae_top``.
 
@@ -488,16 +494,8 @@ run (``make test``) hit 393 of the 478 cover points of the RTL and the
 testbench. Of the points below, it still missed 75 bit depths and Rice
 parameters of spilled blocks, ``cp_err_page_format``, the three read-data
 stalls of the page decoder, the spill reload and the sort,
-``cp_stall_route_emit`` and the two AXI channels named next.
-
-Three points cannot be hit. ``cp_spill_rice_k63`` needs a 64-bit field whose
-Rice cost is below its full-width bit-packed cost, but with k = 63 every code
-word takes at least 64 bits, so the exact choice takes bit-packing on the tie.
-``cp_stall_axi_r`` and ``cp_stall_axi_b`` need the engine to drop RREADY or
-BREADY, which no test can force from outside. ``join_spill_codes`` shapes the
-payloads in runs of 16 build rows of one partition, but qae_part does not form
-its groups from 16 consecutive rows of a partition, so most spill widths and
-parameters stay missed until a test shapes every group as it is formed.
+``cp_stall_route_emit`` and the two AXI channels named next. The tests and
+exclusions under Closing the cover points were added for them.
 
 .. list-table::
    :header-rows: 1
@@ -569,6 +567,89 @@ parameters stay missed until a test shapes every group as it is formed.
    * - ``cp_stall_axi_<ch>``, ``cp_stall_axil_<ch>``
      - valid high and ready low on each AXI4 and AXI4-Lite channel
      - 8 of 10, by ``join_not_in``, ``join_outer``, ``join_page_codes``. Missed: axi_b, axi_r
+
+Closing the cover points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points missed by the whole suite get either a test or an exclusion. The
+spill widths and parameters are reached in the unit testbench, where we shape
+each group ourselves, and the rest at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - What it does and checks
+     - Cover points
+   * - ``spill_cover_options`` (``tb_spill``)
+     - groups drawn until the model's exact choice lands on every bit-packed
+       depth from 0 to W, the constant block and every Rice k from 0 to
+       W - 3 in each field. Every output word is compared with the model,
+       which sums the cost of every option itself, and every partition is
+       then reloaded and compared record by record.
+     - ``cp_spill_depth_<n>``, ``cp_spill_rice_k<n>`` up to k = 61
+   * - ``sys_page_format``
+     - eight queues with a join each, where the first block of the first
+       probe page of queue 4 has mode 3. That job must end with
+       ``ERR_PAGE_FORMAT`` and detail 0x100 (probe, column 0, page 0) and
+       halt its queue, and the seven others must be correct and unhalted.
+       After the clear the repaired job must run correctly.
+     - ``cp_err_page_format``
+   * - ``sys_cpl_head_race``
+     - 32 jobs over the eight queues complete while firmware writes
+       ``CPL_HEAD`` back to back, mostly rewriting its current value and
+       every 16th write moving it past the new records. Every record must
+       arrive once, every result must be correct, and ``CPL_TAIL`` must end
+       at 32 with the interrupt low.
+     - ``regs_cpl_head_meets_tail``
+   * - ``sys_overflow_then_error``
+     - a join whose output region is one line, so it overflows on its first
+       results, with SLVERR on the last 256 bytes of its probe key stream.
+       The test checks that the SLVERR range was read, that the completion
+       keeps ``ERR_OUT_OVERFLOW`` with ``ROWS_OUT`` equal to the records that
+       fit in one line, that nothing was written outside the region and
+       that a join on another queue is correct.
+     - ``seq_overflow_then_hard``
+   * - ``sys_out_backpressure``
+     - WREADY on 3% of cycles, first for an inner join with about 15,000
+       results, then for a right outer grace join with null build keys,
+       whose null rows leave through the grace emitter. Both are compared
+       with the reference model.
+     - ``Full`` of ``qae_out_lineq``, ``cp_stall_route_emit``
+
+The exclusions are listed in ``dv/coverage/exclusions.txt``, one a line:
+the point's name (or its source file and line, where a name such as
+``Full`` belongs to several points), then the reason. The coverage summary
+lists an excluded point as ``EXCLUDED`` with its reason instead of
+``MISSED``. An exclusion that names no point, or a bare name that belongs to
+more than one point, fails the run. An excluded point that a test hits is
+counted as hit.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``cp_stall_pagedec_rd_data``, ``cp_stall_spill_rd_data``
+     - ``rd_data_ready_o`` of qae_pagedec and of qae_spill is always high
+       (their design notes, Ports)
+   * - ``cp_stall_sort_rd_data``
+     - qae_sort always takes read data (Sort merge design note, Ports)
+   * - ``cp_stall_axi_r``, ``cp_stall_axi_b``
+     - RREADY and BREADY stay high once the port is enabled, because every
+       read owns its buffer lines before it is issued and every write
+       response is taken at once (qae_axi design note)
+   * - ``cp_spill_rice_k63``
+     - a Rice code with k = 63 takes at least 64 bits per value, so it is
+       never cheaper than bit-packing at depth 64, and the exact choice
+       gives a tie to bit-packing
+
+Note that ``cp_spill_rice_k62`` is not excluded. With k = 62 a code word
+takes 63 bits plus its quotient, one bit less than a bit-packed value of
+depth 64, so k = 62 can win when the quotients are small. The engine tests
+reach it, while the unit sweep stops at W - 3.
 
 Design review
 -------------
