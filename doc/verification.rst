@@ -622,9 +622,12 @@ The exclusions are listed in ``dv/coverage/exclusions.txt``, one a line:
 the point's name (or its source file and line, where a name such as
 ``Full`` belongs to several points), then the reason. The coverage summary
 lists an excluded point as ``EXCLUDED`` with its reason instead of
-``MISSED``. An exclusion that names no point, or a bare name that belongs to
-more than one point, fails the run. An excluded point that a test hits is
-counted as hit.
+``MISSED``. A bare name that belongs to more than one point fails the run,
+and so does an exclusion that names no point in a run of every test. A run
+of some tests only (``TESTS``) prints how many exclusions it could not
+check, because a point written through a macro is known only from the data
+of a build that contains it. An excluded point that a test hits is counted
+as hit.
 
 .. list-table:: Exclusions
    :header-rows: 1

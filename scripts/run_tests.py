@@ -655,9 +655,9 @@ def read_exclusions(path="dv/coverage/exclusions.txt"):
 
 
 def apply_exclusions(listed, exclusions):
-    """Marks the missed points that an exclusion names. Returns the reasons by point and the
-    exclusions that name no point, or a name that belongs to more than one."""
-    reasons, problems = {}, []
+    """Marks the missed points that an exclusion names. Returns the reasons by point, the
+    exclusions that name no point and those whose name belongs to more than one."""
+    reasons, unknown, ambiguous = {}, [], []
     for target, reason, origin in exclusions:
         source, _, number = target.rpartition(":")
         if source and number.isdigit():
@@ -665,13 +665,13 @@ def apply_exclusions(listed, exclusions):
         else:
             keys = [key for key, _ in listed if key[2] == target]
         if not keys:
-            problems.append(f"{origin}: exclusion {target} names no cover point")
+            unknown.append(f"{origin}: exclusion {target} names no cover point")
         elif len(keys) > 1 and not (source and number.isdigit()):
-            problems.append(f"{origin}: exclusion {target} names {len(keys)} cover points, "
-                            "give its file and line")
+            ambiguous.append(f"{origin}: exclusion {target} names {len(keys)} cover points, "
+                             "give its file and line")
         for key in keys:
             reasons[key] = reason
-    return reasons, problems
+    return reasons, unknown, ambiguous
 
 
 def coverage_summary(tests):
@@ -754,8 +754,15 @@ def coverage_summary(tests):
     # An excluded point that a test hits anyway counts as hit
     exclusions, bad_lines = read_exclusions()
     problems += bad_lines
-    reasons, unknown = apply_exclusions(listed, exclusions)
-    problems += unknown
+    reasons, unknown, ambiguous = apply_exclusions(listed, exclusions)
+    problems += ambiguous
+    # Points written through macros are known only from the data of a build that
+    # contains them, so only a run of every test can tell that a point is gone
+    if {test.name for test in tests} >= {test.name for test in discover("tests.txt")}:
+        problems += unknown
+    elif unknown:
+        report += ["", f"{len(unknown)} exclusions name no point of this run, which does "
+                   "not run every test, so they were not checked"]
     listed = [(key, "EXCLUDED" if state == "MISSED" and key in reasons else state)
               for key, state in listed]
     hit_count = sum(state == "hit" for _, state in listed)
