@@ -5,13 +5,13 @@
 // page 0, and halts its queue. The seven joins beside it are correct and
 // their queues stay unhalted. After the clear the repaired job runs correctly.
 task automatic sys_page_format();
-  qae_sub          subs       [NumQueues];
-  qae_result       want       [NumQueues];
-  qae_sub          retry;
-  int              ring_index;
-  longint unsigned block_at;
-  bit       [63:0] head;
-  bit       [63:0] block;
+  qae_sub                 subs       [NumQueues];
+  qae_result              want       [NumQueues];
+  qae_sub                 retry;
+  int                     ring_index;
+  longint unsigned        block_at;
+  bit              [63:0] head;
+  bit              [63:0] block;
 
   fw.init();
   engine_enable(1'b0);
@@ -53,8 +53,8 @@ endtask
 // must keep both, so every record arrives once, in ring order, and the ring
 // ends empty with the interrupt low.
 task automatic sys_cpl_head_race();
-  qae_sub          subs[$];
-  qae_result       want[$];
+  qae_sub          subs       [$];
+  qae_result       want       [$];
   int              ring_index;
   int unsigned     writes;
   longint unsigned start;
@@ -74,7 +74,7 @@ task automatic sys_cpl_head_race();
   end
   engine_enable(1'b1);
 
-  start = mem.cycle;
+  start  = mem.cycle;
   writes = 0;
   do begin
     if (writes % 16 == 15) fw.drain();
@@ -139,8 +139,11 @@ task automatic sys_overflow_then_error();
       hard_seen = 1'b1;
   if (!hard_seen) qae_fail("the SLVERR range was never read, so no hard error followed");
   if (sub.cpl.status != ErrOutOverflow)
-    qae_fail($sformatf("overflow then SLVERR: status %0d detail 0x%0x, expected ERR_OUT_OVERFLOW",
-                       sub.cpl.status, sub.cpl.err_detail));
+    qae_fail($sformatf(
+             "overflow then SLVERR: status %0d detail 0x%0x, expected ERR_OUT_OVERFLOW",
+             sub.cpl.status,
+             sub.cpl.err_detail
+             ));
   fit = 64 / qae_ref_pkg::record_bytes(job);
   if (sub.cpl.rows_out != fit)
     qae_fail($sformatf("overflow then SLVERR: rows_out %0d, expected %0d", sub.cpl.rows_out, fit));
