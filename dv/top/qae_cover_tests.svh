@@ -50,8 +50,8 @@ endtask
 // Thirty-two jobs over the eight queues complete while firmware writes
 // CPL_HEAD back to back, rewriting its current value and now and then moving
 // it past the new records. A CPL_HEAD write in the cycle CPL_TAIL advances
-// must keep both, so every record arrives once, in ring order, and the ring
-// ends empty with the interrupt low.
+// must keep both, so every record arrives once and the ring ends empty with
+// the interrupt low.
 task automatic sys_cpl_head_race();
   qae_sub          subs       [$];
   qae_result       want       [$];
@@ -97,7 +97,9 @@ task automatic sys_cpl_head_race();
 endtask
 
 // A join whose output region holds one line, so it overflows on its first
-// results, and whose last probe page then returns SLVERR. The completion
+// results, and whose last probe page then returns SLVERR. The probe key
+// stream is about 50 KB, far more than the read slots hold, so its last
+// bytes are read long after the first results. The completion
 // keeps ERR_OUT_OVERFLOW, the region holds as many whole records as fit and
 // nothing was written outside it. A job on another queue is unaffected.
 task automatic sys_overflow_then_error();
@@ -114,8 +116,7 @@ task automatic sys_overflow_then_error();
 
   fw.init();
   engine_enable(1'b0);
-  job = small_job(64, 3000, 16);
-  job.page_rows = 256;
+  job = small_job(64, 40_000, 1024);
   job.out_lines = 1;
   sub = fw.prepare(job);
   want = join_test_model.run(job);
