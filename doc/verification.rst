@@ -618,6 +618,12 @@ each group ourselves, and the rest at the top level.
        with the reference model.
      - ``Full`` of ``qae_out_lineq``, ``cp_stall_route_emit``
 
+``spill_cover_options`` passed on seed 24 (7,168 records, 11,736 coded words,
+every record reloaded) and hit 131 of the 132 spill points, all but
+``cp_spill_rice_k63``. The four top-level tests had not finished a run when
+this was written, so their results and the points they reach are not known
+yet.
+
 The exclusions are listed in ``dv/coverage/exclusions.txt``, one a line:
 the point's name (or its source file and line, where a name such as
 ``Full`` belongs to several points), then the reason. The coverage summary
