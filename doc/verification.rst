@@ -620,9 +620,13 @@ each group ourselves, and the rest at the top level.
 
 ``spill_cover_options`` passed on seed 24 (7,168 records, 11,736 coded words,
 every record reloaded) and hit 131 of the 132 spill points, all but
-``cp_spill_rice_k63``. The four top-level tests had not finished a run when
-this was written, so their results and the points they reach are not known
-yet.
+``cp_spill_rice_k63``. On the reduced engine build with coverage counters,
+``sys_page_format`` passed and hit ``cp_err_page_format``, and
+``sys_cpl_head_race`` passed (11,392 ``CPL_HEAD`` writes over 52,655
+cycles) and hit ``regs_cpl_head_meets_tail``. ``sys_overflow_then_error``
+and ``sys_out_backpressure`` had not finished when this was written, so
+whether they pass and reach ``seq_overflow_then_hard``, ``Full`` and
+``cp_stall_route_emit`` is not known yet.
 
 The exclusions are listed in ``dv/coverage/exclusions.txt``, one a line:
 the point's name (or its source file and line, where a name such as
