@@ -623,10 +623,13 @@ every record reloaded) and hit 131 of the 132 spill points, all but
 ``cp_spill_rice_k63``. On the reduced engine build with coverage counters,
 ``sys_page_format`` passed and hit ``cp_err_page_format``, and
 ``sys_cpl_head_race`` passed (11,392 ``CPL_HEAD`` writes over 52,655
-cycles) and hit ``regs_cpl_head_meets_tail``. ``sys_overflow_then_error``
-and ``sys_out_backpressure`` had not finished when this was written, so
-whether they pass and reach ``seq_overflow_then_hard``, ``Full`` and
-``cp_stall_route_emit`` is not known yet.
+cycles) and hit ``regs_cpl_head_meets_tail``. ``sys_out_backpressure``
+passed but reached neither ``Full`` of ``qae_out_lineq`` nor
+``cp_stall_route_emit``, which stay missed. ``sys_overflow_then_error``
+fails and is on the known list. Its completion keeps ``ERR_OUT_OVERFLOW``
+after the SLVERR, but reports ``ROWS_OUT`` 0 where 8 records fit in the
+line, and a failing test writes no coverage data, so
+``seq_overflow_then_hard`` is not known to be reached.
 
 The exclusions are listed in ``dv/coverage/exclusions.txt``, one a line:
 the point's name (or its source file and line, where a name such as
