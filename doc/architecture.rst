@@ -85,6 +85,100 @@ Sizes come in two sets chosen by the ``QAE_REDUCED`` define: the full set
 (32,768 table entries, 64 outstanding reads) and a reduced set (2,048 entries,
 16 outstanding reads) that ``make pnr`` lays out. Both come from the same RTL.
 
+Clock gating
+------------
+
+Two large units sit idle for whole jobs, so qae_top puts each of them behind
+its own qae_clk_gate. qae_sort is idle during joins, and qae_spill works only
+while a grace join scatters or reloads partitions. The gate is a latch and an
+AND gate in simulation and the ASAP7 ICG cell in synthesis. Every other unit
+runs on the free clock.
+
+The enable of a gate is the OR of three groups of terms. The first says that
+the unit is needed (its phase, or its own busy report). The second holds every
+command and input beat that can reach the unit, and the third every output
+beat it can offer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 30 30
+
+   * - Unit
+     - Phase and busy
+     - Commands and input beats
+     - Output beats
+   * - qae_sort
+     - ``sort_job`` of the output configuration, ``busy_o``
+     - flush, sort start, RdMerge read data
+     - RdMerge read requests, WrRun requests and data, sorted records,
+       ``done_o``
+   * - qae_spill
+     - encoder not idle (``enc_idle_o`` low), decoder ``busy_o``
+     - flush, encoder input beat, reload start and add, RdSpill read data
+     - RdSpill read requests, packer output, reload keys
+
+The latch takes the enable while the clock is low, so an edge passes exactly
+when the enable was set in the cycle before it. The edge at which a unit
+samples a command or a beat is therefore never gated, because that command
+or beat is itself a term of the enable. An output beat holds the gate open
+until the unit sees the ready that takes it, and the registered ``done_o``
+of qae_sort holds it open for the edge that clears the pulse. The
+asynchronous reset needs no clock. For example, a join that follows a sort
+clears ``sort_job`` at its start, and the sort gate closes once qae_sort has
+nothing left in flight. It opens again for the flush of an aborted job and
+for the next sort start.
+
+The enable is not registered. Its terms are already register outputs or
+short decodes of unit state, and a copy one cycle late would close the gate
+on the edge that takes a start or a flush. The SDC needs no new line, because
+the ICG cell propagates the clock and the timer checks the enable against the
+cell's own setup and hold arcs. There is no scan chain, so the test enable of
+both gates is tied low.
+
+Assertions in qae_top check the busy reports on which the enable does not
+rely. Outside its phase and busy report, qae_sort gets no read data and
+offers no beat or done pulse, qae_spill gets no read data or reload add and
+offers no beat, and a sort start comes only in a sort job.
+
+Verilator 5.052 computes the gated clock before it runs the flops on it, and
+flops on either clock take the values from before the edge. Verilator 5
+ignores the old ``clock_enable`` hint (Verilator Control Files), so the build
+needs no option for the gates. The always_ff blocks of a gated unit run only
+on the edges that the gate lets through. The engine testbench therefore runs
+much faster wherever a unit is gated. The figures below are cycles per CPU
+second of the same tests on builds before and after the gates, run side by
+side on a heavily loaded machine, so only their ratio carries over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - Before
+     - After
+     - Ratio
+   * - ``join_inner``
+     - 520
+     - 3,211
+     - 6.2
+   * - ``perf_probe_uniform``
+     - 495
+     - 2,633
+     - 5.3
+   * - ``join_grace_2x``
+     - 527
+     - 2,064
+     - 3.9
+   * - ``sort_random``
+     - 533
+     - 833
+     - 1.6
+
+qae_hash and qae_part stay on the free clock for now. Neither has an idle
+report at its ports, and for qae_hash such a report would have to cover the
+walk lanes, the commit RAMs and the reorder buffer. qae_hash is also cleared
+at the start of every job, sorts included.
+
 Decisions that differ from the first plan
 -----------------------------------------
 

@@ -272,3 +272,70 @@ records of one run at odd alignment.
      - low
      - The sort note gives the reduced-size figures too.
      - not a test
+
+Review of the clock gates
+-------------------------
+
+qae_sort and qae_spill now run on clocks that qae_top gates while they are
+idle (Clock gating in the architecture document). A reader who had no part
+in the change got the requirements, the architecture document with the new
+section, and the port lists of the two units, and worked through a done
+pulse on the last open edge, an error from a read response, a read response
+that arrives after the busy report has dropped, a join after a sort, an
+abort in the middle of a reload, and the random state of the enable latch
+before reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The done pulse of qae_sort is a register. If the gate shut on the
+       edge that set it, the pulse would stay high and qae_cmd would count
+       a second end of the sort.
+     - high
+     - ``done_o`` is a term of the sort enable, so the edge that clears
+       the pulse always passes.
+     - every sort test, and ``sort_idle_quiet_a``
+   * - 2
+     - The error output of qae_spill is not a term of the enable, so it
+       holds its value while the gate is shut.
+     - none
+     - No change. The error comes only with read data, which opens the
+       gate, and it must stay visible until the flush, which opens the gate
+       again and clears it.
+     - ``sys_spill_err``
+   * - 3
+     - A read response can reach a unit whose busy report has already
+       dropped (after an error, with reads still in flight). A shut gate
+       would leave it in the read reorder buffer and block the other
+       clients.
+     - high
+     - The read data valid of the client is a term of the enable, so the
+       beat is taken on that edge.
+     - ``sys_spill_err``, ``sys_merge_abort``
+   * - 4
+     - The enable latch starts at any value, so a gated unit can see extra
+       edges before reset ends.
+     - none
+     - No change. The unit is held in its asynchronous reset, so an extra
+       edge does nothing.
+     - every test, with random initial state
+   * - 5
+     - ``sort_job`` holds from a sort until the next job starts, so the
+       sort gate stays open while the engine is idle after a sort.
+     - low
+     - No change. It costs clock power only.
+     - none
+   * - 6
+     - The enable is an OR of several unit outputs and of qae_axi read
+       valids, and each ICG drives the whole clock tree of its unit. Neither
+       the enable path nor the gated trees have been timed.
+     - medium
+     - Open. It goes into the next synthesis of the linked engine.
+     - none yet

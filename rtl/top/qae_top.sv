@@ -596,8 +596,29 @@ module qae_top
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Spill clock gate
+  // The gate opens for the unit's own busy report and, whatever that says, for
+  // every command, input beat and output beat, so a gap in the busy report can
+  // never lose an edge. The enable is not registered again, because a copy one
+  // cycle late would shut the gate on the edge that takes a start or a flush.
+  logic spill_need;
+  logic spill_clk_en;
+  logic spill_clk;
+
+  assign spill_need = !enc_idle || reload_busy;
+  assign spill_clk_en = spill_need || flush || enc_valid || reload_start || reload_add
+      || rd_data_valid[RdSpill] || rd_req_valid[RdSpill] || code_valid || reload_valid;
+
+  qae_clk_gate u_spill_gate (
+    .clk_i    (clk_i),
+    .en_i     (spill_clk_en),
+    // There is no scan chain, so the test enable stays low
+    .test_en_i(1'b0),
+    .clk_o    (spill_clk)
+  );
+
   qae_spill u_spill (
-    .clk_i          (clk_i),
+    .clk_i          (spill_clk),
     .rst_ni         (rst_n),
     .flush_i        (flush),
     .enc_valid_i    (enc_valid),
@@ -659,8 +680,29 @@ module qae_top
   logic     sort_wr_data_ready;
   wr_data_t sort_wr_data;
 
+  // Sort clock gate
+  // Sort jobs keep the gate open from their start to the next job, and the
+  // busy report, commands and beats hold it open as for the spill gate.
+  logic sort_busy;
+  logic sort_need;
+  logic sort_clk_en;
+  logic sort_clk;
+
+  assign sort_need = sort_job || sort_busy;
+  assign sort_clk_en = sort_need || flush || sort_start || rd_data_valid[RdMerge]
+      || rd_req_valid[RdMerge] || sort_wr_req_valid || sort_wr_data_valid || sorted_valid
+      || sort_done;
+
+  qae_clk_gate u_sort_gate (
+    .clk_i    (clk_i),
+    .en_i     (sort_clk_en),
+    // There is no scan chain, so the test enable stays low
+    .test_en_i(1'b0),
+    .clk_o    (sort_clk)
+  );
+
   qae_sort u_sort (
-    .clk_i          (clk_i),
+    .clk_i          (sort_clk),
     .rst_ni         (rst_n),
     .flush_i        (flush),
     .start_i        (sort_start),
@@ -685,9 +727,7 @@ module qae_top
     .out_ready_i    (sorted_ready),
     .out_o          (sorted),
     .done_o         (sort_done),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .busy_o         ()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .busy_o         (sort_busy)
   );
 
   // WrPart and WrRun are one client, driven by the sort unit in sort jobs
@@ -699,6 +739,16 @@ module qae_top
   assign sort_wr_data_ready   = sort_job && wr_data_ready[WrRun];
   assign part_wr_req_ready    = !sort_job && wr_req_ready[WrPart];
   assign part_wr_data_ready   = !sort_job && wr_data_ready[WrPart];
+
+  // Gated units
+  // Outside its phase and busy report, a unit takes only a start, a flush or
+  // the first beat of a scatter, and offers nothing
+  `QAE_ASSERT(sort_idle_quiet_a, !sort_need |-> !(sorted_valid || sort_done || rd_req_valid[RdMerge]
+      || rd_data_valid[RdMerge] || sort_wr_req_valid || sort_wr_data_valid), clk_i, rst_n)
+  `QAE_ASSERT(sort_start_in_job_a, sort_start |-> sort_job, clk_i, rst_n)
+  `QAE_ASSERT(spill_idle_quiet_a, !spill_need |-> !(code_valid || reload_valid || reload_add
+      || rd_req_valid[RdSpill] || rd_data_valid[RdSpill]), clk_i, rst_n)
+  `QAE_ASSERT_KNOWN(gate_en_known_a, {sort_clk_en, spill_clk_en}, clk_i, rst_n)
 
   `QAE_ASSERT_KNOWN(irq_known_a, irq_o, clk_i, rst_n)
   `QAE_ASSERT(burst_len_a, !m_axi_awvalid_o || m_axi_awlen_o < 8'(AxiMaxBeats), clk_i, rst_n)

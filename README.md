@@ -69,6 +69,9 @@ below say which features have not yet been seen to pass at the top level.
   them into runs in scratch memory, and qae_sort merges up to 64 runs per
   pass with qae_merge, runs extra passes through scratch memory when there
   are more runs, and stops early for top-K (doc/rungen.rst, doc/sort.rst).
+- Clock gates in front of qae_sort and qae_spill, which shut their clocks
+  for whole jobs in which they have nothing to do (Clock gating in
+  doc/architecture.rst).
 
 The joins run end to end in memory, with the Bloom filter and with
 predicates: inner, left, right and full outer, semi, anti and NOT IN. Sorts
