@@ -122,11 +122,22 @@ when the enable was set in the cycle before it. The edge at which a unit
 samples a command or a beat is therefore never gated, because that command
 or beat is itself a term of the enable. An output beat holds the gate open
 until the unit sees the ready that takes it, and the registered ``done_o``
-of qae_sort holds it open for the edge that clears the pulse. The
-asynchronous reset needs no clock. For example, a join that follows a sort
-clears ``sort_job`` at its start, and the sort gate closes once qae_sort has
-nothing left in flight. It opens again for the flush of an aborted job and
-for the next sort start.
+of qae_sort holds it open for the edge that clears the pulse. For example,
+a join that follows a sort clears ``sort_job`` at its start, and the sort
+gate closes once qae_sort has nothing left in flight. It opens again for the
+flush of an aborted job and for the next sort start.
+
+Both gates are also open while the engine is held in reset. The reset is
+asynchronous and needs no clock, but Verilator tests the ``disable iff`` of
+an assertion only on clock edges. With the gate shut through a reset, an
+assertion that was waiting for its next edge is judged on the first edge
+after reset, against state that the reset has cleared. This is how
+``sys_merge_abort`` tripped ``ReqHeld`` of qae_merge_fetch: a read request of
+the merge was held by backpressure when the test reset the engine, and the
+next sort opened the gate with the request gone. Under the language standard
+the reset disables the check wherever it falls, so the assertion was right
+and the gate was changed. An edge in reset costs nothing, because every
+control register of both units is held in its asynchronous reset.
 
 The enable is not registered. Its terms are already register outputs or
 short decodes of unit state, and a copy one cycle late would close the gate

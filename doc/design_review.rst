@@ -339,3 +339,14 @@ before reset.
      - medium
      - Open. It goes into the next synthesis of the linked engine.
      - none yet
+   * - 7
+     - A reset comes while a read request of the merge is held by
+       backpressure. The sort gate stays shut through the reset, so
+       Verilator judges ``ReqHeld`` of qae_merge_fetch on the first edge
+       after it, when the request is gone.
+     - medium
+     - Both enables also hold the gate open while the engine is in reset,
+       so every assertion of a gated unit sees the reset on an edge.
+     - ``sys_merge_abort``, ``sys_phase_reset``, ``sys_spill_reset``
+
+Row 7 was found by ``sys_merge_abort`` after the review, not by the reader.

@@ -601,12 +601,16 @@ module qae_top
   // every command, input beat and output beat, so a gap in the busy report can
   // never lose an edge. The enable is not registered again, because a copy one
   // cycle late would shut the gate on the edge that takes a start or a flush.
+  // Both gates also stay open while the engine is held in reset. Verilator
+  // tests disable iff only on clock edges, so an assertion that was waiting
+  // for its next edge when reset came would otherwise be judged on the first
+  // edge after reset, against state that reset has cleared.
   logic spill_need;
   logic spill_clk_en;
   logic spill_clk;
 
   assign spill_need = !enc_idle || reload_busy;
-  assign spill_clk_en = spill_need || flush || enc_valid || reload_start || reload_add
+  assign spill_clk_en = !rst_n || spill_need || flush || enc_valid || reload_start || reload_add
       || rd_data_valid[RdSpill] || rd_req_valid[RdSpill] || code_valid || reload_valid;
 
   qae_clk_gate u_spill_gate (
@@ -681,15 +685,15 @@ module qae_top
   wr_data_t sort_wr_data;
 
   // Sort clock gate
-  // Sort jobs keep the gate open from their start to the next job, and the
-  // busy report, commands and beats hold it open as for the spill gate.
+  // Sort jobs keep the gate open from their start to the next job, and reset,
+  // the busy report, commands and beats hold it open as for the spill gate.
   logic sort_busy;
   logic sort_need;
   logic sort_clk_en;
   logic sort_clk;
 
   assign sort_need = sort_job || sort_busy;
-  assign sort_clk_en = sort_need || flush || sort_start || rd_data_valid[RdMerge]
+  assign sort_clk_en = !rst_n || sort_need || flush || sort_start || rd_data_valid[RdMerge]
       || rd_req_valid[RdMerge] || sort_wr_req_valid || sort_wr_data_valid || sorted_valid
       || sort_done;
 
