@@ -157,33 +157,24 @@ ignores the old ``clock_enable`` hint (Verilator Control Files), so the build
 needs no option for the gates. The always_ff blocks of a gated unit run only
 on the edges that the gate lets through. The engine testbench therefore runs
 much faster wherever a unit is gated. The figures below are cycles per CPU
-second of the same tests on builds before and after the gates, run side by
-side on a heavily loaded machine, so only their ratio carries over.
+second of the same tests in one build of the full engine, once with the
+gates working and once with both enables forced high from the testbench.
+Both runs were made on a heavily loaded machine, so only their ratio carries
+over. The tests that normally run on the reduced build were run on the full
+one here.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 22 22 22
 
    * - Test
-     - Before
-     - After
+     - Forced open
+     - Gated
      - Ratio
    * - ``join_inner``
-     - 520
-     - 3,211
-     - 6.2
-   * - ``perf_probe_uniform``
-     - 495
-     - 2,633
-     - 5.3
-   * - ``join_grace_2x``
-     - 527
-     - 2,064
-     - 3.9
-   * - ``sort_random``
-     - 533
-     - 833
-     - 1.6
+     - 1,375
+     - 4,796
+     - 3.5
 
 qae_hash and qae_part stay on the free clock for now. Neither has an idle
 report at its ports, and for qae_hash such a report would have to cover the
