@@ -176,6 +176,11 @@ one here.
      - 4,796
      - 3.5
 
+The gates do not slow the engine down. ``perf_part_write``, which runs the
+spill encoder through a whole grace scatter, gave 0.936 of the cycles with
+WREADY (18,467 W beats over 19,727 cycles) with the gates working, and
+``sys_merge_abort`` passed in the same build.
+
 qae_hash and qae_part stay on the free clock for now. Neither has an idle
 report at its ports, and for qae_hash such a report would have to cover the
 walk lanes, the commit RAMs and the reorder buffer. qae_hash is also cleared
