@@ -175,10 +175,24 @@ one here.
      - 1,375
      - 4,796
      - 3.5
+   * - ``join_grace_2x``
+     - 1,314
+     - 2,829
+     - 2.2
+   * - ``sort_random``
+     - 1,145
+     - 1,511
+     - 1.3
+
+Note that the two runs of a test do not take the same number of cycles
+(``sort_random`` 67,877 gated and 74,985 forced open, ``join_inner`` 14,870
+and 14,814). Both runs pass, and the cause of the difference has not been
+found.
 
 The gates do not slow the engine down. ``perf_part_write``, which runs the
 spill encoder through a whole grace scatter, gave 0.936 of the cycles with
-WREADY (18,467 W beats over 19,727 cycles) with the gates working, and
+WREADY (18,467 W beats over 19,727 cycles) with the gates working and 0.929
+(the same beats over 19,877 cycles) with them forced open, and
 ``sys_merge_abort`` passed in the same build.
 
 qae_hash and qae_part stay on the free clock for now. Neither has an idle
