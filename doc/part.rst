@@ -321,9 +321,12 @@ counts.
 
 The performance figure is W beats over the cycles in which WREADY was
 offered, counted while the scatter input streams. With random partitions the
-stage takes about 3.1 records per cycle, and the packer ends a beat at every
-change of partition, so a group of 16 records with 8-byte keys and payloads
-(about 37 words) leaves in five beats.
+stage takes about 3.1 records per cycle. The encoder model ends a beat at
+every group, so a group of 16 records with 8-byte keys and payloads (about
+37 words) leaves in five beats. qae_spill_enc holds the words of a group
+past its last full beat until the next group of the same partition, so its
+beats are full (0.875 packed beats per cycle against 0.957 for the model, at
+about the same record rate).
 
 .. list-table::
    :header-rows: 1
@@ -334,12 +337,12 @@ change of partition, so a group of 16 records with 8-byte keys and payloads
      - qae_spill_enc
      - Target
    * - 8-byte keys with 8-byte payloads
-     - 0.976
-     - 0.936
+     - 0.974
+     - 0.962
      - at least 0.90
    * - 8-byte keys alone
-     - 0.577
-     - 0.554
+     - 0.580
+     - 0.552
      - none, bounded by four records per cycle
 
 Driving a grace join

@@ -93,12 +93,12 @@ Ports
    * - ``out_valid_o``, ``out_ready_i``, ``out_o``
      - out/in/out
      - Coded words (``spill_out_beat_t``), ``word[count-1:0]`` valid, all of
-       one partition. Groups of one partition that follow each other share
-       beats. ``last`` is set when the beat's last word ends a group, so a
-       beat before a change of partition always has it.
+       one partition and in stream order per partition. Every beat holds
+       eight words except a held tail written out on its own (see Code stage
+       and packer). ``last`` is set when the beat's last word ends a group.
    * - ``idle_o``
      - out
-     - No record, group or word is inside.
+     - No record, group, word or held tail is inside.
 
 .. list-table:: qae_spill_dec
    :header-rows: 1
@@ -203,13 +203,35 @@ The packer has to emit the header and then the four blocks in order, while
 the code stage fills all four queues at once. Its serializer takes up to 12
 words per cycle from the current group in stream order, so a group of 35
 words takes three cycles, and puts them in a 48-word output queue. The
-output register takes up to eight words from the queue, stopping where the
-partition changes. The serializer claims words one cycle before it reads
-them, and a queue frees them only when they are read, so the code stage never
-overwrites a claimed word. The code stage stalls as a whole when a field
-queue holds more than 20 words. A group's block never exceeds 20 words, so
-the serializer can always finish the group it is on, and the stall cannot
-deadlock.
+output register takes eight words from the queue. The serializer claims
+words one cycle before it reads them, and a queue frees them only when they
+are read, so the code stage never overwrites a claimed word. The code stage
+stalls as a whole when a field queue holds more than 20 words. A group's
+block never exceeds 20 words, so the serializer can always finish the group
+it is on, and the stall cannot deadlock.
+
+A beat carries one partition, because qae_part writes its eight words into
+eight banks of that partition's buffer (see the qae_part note). If a group
+ended in a partial beat, the next group of another partition, which is the
+normal case in a scatter, would start a new beat, and a 35-word group would
+take five beats instead of 4.4. The packer therefore holds the words of a
+group past its last full beat, at most seven, in a tail RAM with one
+448-bit entry per partition, and the next group of that partition sends
+them ahead of its header. For example, a group of 35 words sends 32 and
+holds 3, and the next group of that partition sends 3 + 35 = 38 words as 32
+and holds 6. The serializer treats the held tail as a sixth source in front
+of the header. It reads the tail RAM with the first gather of a group and
+uses the data a cycle later, when the words are placed. A tail written in
+the cycle it is read is taken from a forward register, because the RAM
+returns undefined data then. The tail lengths sit in flops, so the length
+of the next group's tail is known when its first gather is planned.
+
+Held tails leave only when the encoder holds nothing else (no beat, header
+or group words). The packer then writes out one tail per cycle, lowest
+partition first, each as a short beat with ``last`` set. ``idle_o`` stays
+low until every tail has left, so the Flush of qae_part, which waits for
+the encoder to be idle, sees every word before it writes the partial
+buffers. A flush drops the held tails with the rest.
 
 Decoder
 -------
@@ -278,8 +300,16 @@ one cycle, which a RAM port cannot do. Sizes are in bits.
        cycle
    * - output queue
      - ``qae_spill_pack``
-     - 48 x 71
+     - 48 x 72
      - flops, written at up to twelve and read at up to eight words per cycle
+   * - tail RAM
+     - ``qae_spill_pack``
+     - 64 x 448
+     - RAM (28,672 bits)
+   * - tail lengths
+     - ``qae_spill_pack``
+     - 64 x 3
+     - flops, read at the partition of every group and written with it
    * - value stores
      - ``qae_spill_dec``
      - 4 of 16 x 256
@@ -327,9 +357,9 @@ Measured rates
        zero), random payloads, consecutive row IDs, 64 groups per partition
        in a row, output always ready
    * - ``perf_spill_pack_scatter``
-     - 3.204 records per cycle
+     - 3.636 records per cycle (7.95 words per cycle)
      - at least 3.6
-     - as above, with a random partition for every group (known issue)
+     - as above, with a random partition for every group
    * - ``perf_spill_reload``
      - 3.893 records per cycle
      - at least 3.6
@@ -338,28 +368,19 @@ Measured rates
        deasserted, output always ready
 
 Such a group of random keys and payloads codes to 35 words, so at eight words
-per cycle it cannot go faster than 3.66 records per cycle. When every group
-belongs to another partition its last beat holds three words, and a group
-takes five beats.
+per cycle it cannot go faster than 3.66 records per cycle. Before the tails
+were held, a group of another partition ended in a beat of three words and
+took five beats, which gave 3.204 records per cycle in the scatter test. The
+scatter figure includes the held tails written out at the end of the run,
+about one short beat for each of the 64 partitions.
 
-A packer that holds the words past a group's last full beat until the next
-group of the same partition (64 tails of up to seven words in a RAM) reaches
-3.636 records per cycle in ``perf_spill_pack_scatter``, and 0.960 in the
-qae_part unit test ``perf_part_scatter_spill``. It is not in the design yet,
-because the engine test ``perf_part_write`` gives 0.858 with it, against
-0.929 without. That drop comes from the test's window, not from the packer.
-The test takes the first run of W beats into scratch with no gap over 2,000
-cycles, which should be the build side's scatter. With held tails the first
-beat of the probe side came 1,967 cycles after the last beat of the build
-side, so the window took in that gap and the 352 beats of the probe side
-(18,818 beats over 21,933 cycles with WREADY offered). The build side alone
-was 18,466 beats in 21,904 cycles. Its offered cycles were not counted, and
-at the 90% of cycles on which the memory model offers WREADY it comes to
-about 0.94. A build with clock gates on qae_sort and qae_spill and the
-packer without held tails gave exactly the same counts, most likely in the
-same way. The W beats of the packer without held tails and without gates
-were not traced, so the length of its gap is not known. The held tails can
-go in once the test ends its window at the build side by address or phase.
+The held tails once seemed to lower the engine's partition write figure
+from 0.929 to 0.858 (``perf_part_write``). That came from the test's window,
+which took the first run of W beats into scratch with no gap over 2,000 cycles
+as the build side's scatter. With held tails the probe side began 1,967 cycles
+after the build side ended, so the window took in that gap and the probe
+side's beats. The test's probe side is now 16,384 rows, whose histogram pass
+alone outlasts the gap limit, so the window ends with the build side.
 
 Verification
 ------------

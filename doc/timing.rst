@@ -335,8 +335,8 @@ their runs did not finish:
   claimed for it, and neither qae_hash_scan nor qae_hash_commit was run
   alone. The commit outputs that missed the output budget by up to 37 ps
   (``mark_o`` and the null-key results) were not changed.
-* qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``)
-  ended on signal 9 after 69 minutes and
+* qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``,
+  before the packer held tails) ended on signal 9 after 69 minutes and
   3.6 GB, while ABC mapped the third of its four decode lanes, so the
   unit has never been timed whole. Its encoder modules were timed alone
   (see below). The decoder alone (``make synth SYNTH_TOP=qae_spill_dec
@@ -453,7 +453,16 @@ standard-cell area.
      - 1,394.2
      - ``value_i`` to ``a_mapped_q``, 14 cells. Between flops, ``c_or_q``
        to ``d_cand_q`` with 1,465.8 ps, 43 cells.
-   * - ``qae_spill_pack``
+   * - ``qae_spill_pack`` with held tails
+     - 592,138
+     - 56,069.8
+     - 14,296
+     - 7 ``fakeregfile_64x64`` (1,605.3 µm²)
+     - 85.3
+     - ``u_info_fifo/out_data_o`` (partition of the next group) through
+       its tail length, the gather plan and the pop of the group to
+       ``u_info_fifo/buffer_q``, 77 cells
+   * - ``qae_spill_pack`` before held tails
      - 567,825
      - 54,882.7
      - 13,097
@@ -462,11 +471,11 @@ standard-cell area.
      - ``g2_valid_q`` through the gather plan to ``u_info_fifo/buffer_q``,
        66 cells
 
-No module has a failing path. A packer that holds the tail words of each
-partition until its next group was also built and synthesized (592,138
-cells, +85.3 ps), and it raised the unit scatter figure from 3.204 to 3.636
-records per cycle, but the engine's partition write figure fell from 0.929
-to 0.858 with it (``perf_part_write``), so it was not taken. The decoder modules
+No module has a failing path. The packer is the closest, because its
+gather plan of six sources is one chain of compares and adds from the
+claimed words and the next group's tail length to the pop of the group
+info FIFO. Its 85.3 ps are measured before placement, so it is the first
+place to look if the unit fails after layout. The decoder modules
 (``qae_spill_dec``, ``qae_spill_fetch``, ``qae_spill_parse``) were not run
 alone. Their lanes are those of the page decoder, which met the clock
 alone with 991.3 ps (see above).

@@ -1645,7 +1645,10 @@ endtask
 
 // Partition write bandwidth in the scatter of a grace join: random 8-byte
 // keys with 8-byte payloads, twice the table on the build side. The first
-// run of W beats into scratch is the build side's scatter.
+// run of W beats into scratch is the build side's scatter. The probe side
+// is large enough that its histogram pass alone outlasts the 2,000-cycle gap
+// that ends the window, because with a small probe side the window could run
+// on into the probe side's scatter.
 task automatic join_perf_part_write(output real bandwidth, output bit measured);
   bit              [63:0] build_keys[$];
   bit              [63:0] probe_keys[$];
@@ -1661,7 +1664,7 @@ task automatic join_perf_part_write(output real bandwidth, output bit measured);
 
   join_test_model.grace_built = 1'b1;
   for (int i = 0; i < 2 * int'(TableEntries); i++) build_keys.push_back(join_test_unique(used));
-  for (int i = 0; i < 2048; i++) probe_keys.push_back(build_keys[$urandom_range(build_keys.size() - 1, 0)]);
+  for (int i = 0; i < 16384; i++) probe_keys.push_back(build_keys[$urandom_range(build_keys.size() - 1, 0)]);
   job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, probe_keys, no_nulls);
   payload = new(TypeU64, 8, 1'b0);
   foreach (build_keys[i]) payload.push(128'({$urandom(), $urandom()}));

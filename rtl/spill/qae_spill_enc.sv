@@ -26,6 +26,9 @@ module qae_spill_enc
 
   localparam int unsigned BeatDepth = 16;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
+  localparam int unsigned CostingW = $clog2(BeatDepth + 2);
+
+  logic [CostingW-1:0] costing_q;
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -156,6 +159,10 @@ module qae_spill_enc
   logic [SpillFields-1:0][FieldPushWords-1:0][63:0] push_word;
   logic code_busy;
   logic pack_idle;
+  logic upstream_idle;
+
+  assign upstream_idle = !s0_valid_q && first_q && costing_q == '0 && beat_count == '0 &&
+                         !hdr_valid && !code_busy && !info_valid;
 
   qae_spill_code u_code (
       .clk_i       (clk_i),
@@ -176,27 +183,25 @@ module qae_spill_enc
   );
 
   qae_spill_pack u_pack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .info_valid_i(info_valid),
-      .info_i      (info),
-      .push_count_i(push_count),
-      .push_word_i (push_word),
-      .stall_o     (stall),
-      .out_valid_o (out_valid_o),
-      .out_ready_i (out_ready_i),
-      .out_o       (out_o),
-      .idle_o      (pack_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .info_valid_i   (info_valid),
+      .info_i         (info),
+      .push_count_i   (push_count),
+      .push_word_i    (push_word),
+      .stall_o        (stall),
+      .upstream_idle_i(upstream_idle),
+      .out_valid_o    (out_valid_o),
+      .out_ready_i    (out_ready_i),
+      .out_o          (out_o),
+      .idle_o         (pack_idle)
   );
 
   // ---------------------------------------------------------------------------
   // Groups still being costed
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned CostingW = $clog2(BeatDepth + 2);
-
-  logic [CostingW-1:0] costing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,8 +213,7 @@ module qae_spill_enc
     end
   end
 
-  assign idle_o = !s0_valid_q && first_q && costing_q == '0 && beat_count == '0 &&
-                  !hdr_valid && !code_busy && pack_idle;
+  assign idle_o = upstream_idle && pack_idle;
 
   // Assertions
 `ifndef SYNTHESIS
