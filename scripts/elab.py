@@ -153,7 +153,7 @@ def main():
         table = [build for build in table if build[0] not in long_names]
     waivers = load_waivers()
     failed = 0
-    with concurrent.futures.ThreadPoolExecutor(os.cpu_count()) as pool:
+    with concurrent.futures.ThreadPoolExecutor(len(os.sched_getaffinity(0))) as pool:
         for name, problems in pool.map(lambda build: elab(build, waivers), table):
             if problems:
                 failed += 1

@@ -44,7 +44,7 @@ def main():
     if not table:
         sys.exit("lint: no builds in rtl/builds.txt")
     failed = 0
-    with concurrent.futures.ThreadPoolExecutor(os.cpu_count()) as pool:
+    with concurrent.futures.ThreadPoolExecutor(len(os.sched_getaffinity(0))) as pool:
         for name, problems in pool.map(lint, table):
             if problems:
                 failed += 1
