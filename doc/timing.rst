@@ -657,7 +657,14 @@ Each unit is mapped with the area script, like the full size, and placed at
 checked at two corners, the slow one (``WC``) and the fast one (``BC``).
 Every port except the clock has a maximum delay of 30% of the period
 (834 ps) and a minimum delay of 5% (139 ps), so hold is checked against a
-neighbour that launches early. After the flow's final report, which
+neighbour that launches early. Both are taken from the clock at the clock
+pin of one of the unit's own flops (``-reference_pin``), because the
+neighbour's flops hang on the same clock tree. Before clock tree synthesis
+the clock is ideal and this changes nothing. After it, the insertion delay
+reaches both ends of a port path, as it does inside the engine. Timed from
+the clock port alone, every input of qae_grace_route failed hold by about
+104 ps after clock tree synthesis, and the flow stopped when it reached its
+limit of hold buffers (10,379 inserted). After the flow's final report, which
 extracts parasitics from the routed wires, ``syn/pnr_report.tcl`` writes the
 cell counts, the unrouted signal nets and the worst setup and hold slack of
 each corner into ``6_signoff.rpt``. ``syn/check_pnr.py`` then fails the unit if that report
@@ -688,8 +695,16 @@ other builds. ``syn/check_pnr.py`` read these figures from its reports:
    * - Run time and peak memory
      - 192.3 minutes, of which 148 in detailed routing, and 5.2 GB
 
-The other units of the reduced engine have not been placed, so ``make pnr``
-over all of them has not passed.
+qae_grace_emit passed with port delays taken from the clock port, before
+the change above, and has not been run again since.
+
+qae_grace_route (46,324 cells before placement at the reduced size) was run
+with the port delays above (``make pnr PNR_TOP=qae_grace_route``). Clock
+tree synthesis found no hold violation, and after global routing the worst
+slack at the slow corner was +291.2 ps for setup and +47.3 ps for hold.
+Detailed routing had not ended when these figures were written, so the unit
+has not passed ``syn/check_pnr.py``. The other units of the reduced engine
+have not been placed, so ``make pnr`` over all of them has not passed.
 
 Reset of the gate netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~

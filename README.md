@@ -110,37 +110,49 @@ The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
 Python 3 with NumPy. `.ci/run` runs `make test` from a fresh clone, which
 gives both the test results and the coverage figures, and beside it elab,
 lint, the unit mutant rows (`make mutants-ci`) and `make formal` one after
-another. Those four run in sequence because each of them is parallel inside,
-and running them at once only raises the memory peak. The 500,000-row sort
-runs only under `make test-long`, because it takes about 11 minutes
-(`sort_large` passed in 668 s, 563,448 cycles). The 100,000-row grace join
-(`join_grace_large`, 249 s) runs in CI.
+another. One jobserver with a slot per core that the run may use serves the
+whole run: the test builds and runs, the mutant copies and the proofs take
+their slots from it, so `taskset -c 0,1 .ci/run` runs two jobs at a time.
+Lint and elab run one job per core they may use. A test's time limit
+(`timeout=` in `tests.txt`, 300 s unless given) counts CPU seconds, with a
+wall-clock limit eight times as long, so a loaded or small machine gives a
+test the same limit as an idle one. A test that runs out of its limit fails,
+and in a mutant run it is not a kill.
 
 Most top-level tests run on `dv/top/tb_qae_top_reduced.f`, the engine
 testbench at the reduced sizes of `qae_pkg` (2,048 table entries,
 1,024-record runs, an 8-way merge tree, a 16 Kbit Bloom filter, 16 read slots
 and a 512-row probe match bitmap). The full build keeps the tests that need
-the full sizes. These are the performance tests, `join_single_key_chain`,
-`join_every_key_twice_full`, `join_last_insert_full`, `join_grace_hot`
-(32,768 rows of one key), `join_grace_large`, `join_random_large` and
-`join_long_bitmap` (build sides larger than the reduced table), `sort_fan_in`
-(the 64-way tree) and `sort_large`. A test moves between the two by naming
-the other list in `tests.txt`. The tests that scale with the package sizes
-(`sort_runs`, for example, sorts three runs and 100 records more) take fewer cycles
-there, and every cycle is cheaper because the merge tree has 7 nodes in place
-of 63. The reduced model is still about 115 MB of C++, because the spill
-coder, qae_rungen and the page decoder do not shrink with the size set.
+the full sizes: the performance tests, `join_single_key_chain`,
+`join_every_key_twice_full`, `join_last_insert_full`, `join_grace_large`,
+`join_random_large` and `join_long_bitmap` (build sides larger than the
+reduced table), `sort_fan_in` (the 64-way tree), and `sort_edges`,
+`sort_region`, `sort_oracle`, `sys_reserved_bits`, `sys_cpl_order`,
+`sys_run_err` and `sys_merge_abort`, whose jobs or model counts assume the
+full table, run size or tree. A test moves between the two by naming the
+other list in `tests.txt`. The reduced model is still about 115 MB of C++,
+because the spill coder, qae_rungen and the page decoder do not shrink with
+the size set.
 
-The segment cases of the chunked join run in CI on the reduced build
-(`join_segcase_at`, `join_segcase_past` and `join_segcase_many`), where
-their probe partitions of 512, 513 and 1,031 rows take one, two and three
-segments.
+The segment cases of the chunked join run on the reduced build
+(`join_segcase_at`, `join_segcase_past` and `join_segcase_many`), where their
+probe partitions of 512, 513 and 1,031 rows take one, two and three segments.
 `make cases` writes their cases for the 512-row bitmap into
-`build/cases_reduced` (`gen_cases.py --bitmap-rows 512 --table-entries
-2048`) beside the full set in `build/cases`. The same cases at the full
-32,768-row bitmap take 20 to 40 minutes each and stay under `make test-long`
-as `join_segcase_at_full`, `join_segcase_past_full` and
-`join_segcase_many_full`.
+`build/cases_reduced` (`gen_cases.py --bitmap-rows 512 --table-entries 2048`)
+beside the full set in `build/cases`. The hot key of the chunked join runs
+in CI as `join_grace_hot` with 2,048 rows of one key at a capacity of 512 on
+the reduced build.
+
+These tests run only under `make test-long`, because each takes longer than
+CI can give it. CI keeps their paths at smaller sizes, and `perf_merge_64`
+keeps the merge rate.
+
+| Test | Last result |
+| --- | --- |
+| `sort_large` (500,000 rows, the two-column key of the firmware example) | passed in 668 s, 563,448 cycles |
+| `join_grace_hot_full` (32,768 rows of one key and more) | passed in 862 s (575.7 s of CPU, 783,736 cycles), with the clock gates of qae_sort and qae_spill and the spill packer that holds tails |
+| `perf_merge_rate` (64-way merge of 8,192-record runs through the engine) | 1.997 records per cycle (786 s, 550.0 s of CPU) |
+| `join_segcase_at_full`, `join_segcase_past_full`, `join_segcase_many_full` | 20 to 40 minutes each; only the case of one segment exactly has passed, on the engine before the segment change |
 
 Verilator inlines a module task into the initial block that calls it, so a
 testbench with many tests ends in one C++ coroutine of several megabytes, and
@@ -148,49 +160,34 @@ g++ time grows faster than its size. The tests of `tb_qae_top` are therefore
 methods of one class in the testbench, which Verilator emits as C++ functions
 of their own. `scripts/run_tests.py` compiles a generated file holding more
 than 256 KB of coroutine at -O0, as Verilator does its slow-path files, while
-the RTL logic stays at -Os. It also cuts every generated function at 3,000
-statements (`--output-split-cfuncs 3000`), because g++ at -Os spent more than
-780 s of CPU on one 2.6 MB function of the engine model and 34 s on its
-pieces. `tb_cmd` and `tb_qae_axi` are one build each with all their test
-groups compiled in, since their test coroutines go to -O0 and the RTL is then
-compiled once in place of four times. Their four group builds took 200 s and
-400 s of CPU in the last clean-clone run, and the single builds have not been
-timed yet.
-
-The Verilator runs, every compile job, the case generator and the test runs
-share the cores through one make jobserver with one slot per core that the
-run may use, so `taskset -c 0,1 make test` runs two jobs. The join cases are
-written beside the builds, and only the tests that read them wait for them.
-The largest build compiles its biggest files first, and it takes each
-jobserver slot that comes free until its compile ends, because the longest
-tests wait for it. Long tests start first. All objects go through ccache
-(which `.ci/run` installs) in `build/ccache`, so a second run over unchanged
-sources compiles nothing. `builds.tsv` gives the verilate time, C++ size,
-compile time and CPU time of each build, and `results.tsv` the wall and CPU
-time, cycles and build of each test, both in `build/test` (or
-`build/coverage/test` for `make coverage`). The run ends with its wall time
-and its CPU time in builds and in tests.
-
-The last clean-clone run of `.ci/run` before these changes took 26 minutes
-35 seconds on 8 cores and 10,750 s of CPU. Its test run took 1,536 s and
-9,303 s of CPU, of which 4,920 s went to builds, and the engine simulated at
-1,000 to 1,750 cycles per second. The full engine build took 121 s to
-verilate, 136.3 MB of C++ and 1,440 s of CPU. With functions split at 3,000
-statements and no counters it took 140 s, 132.8 MB and 1,238 s of CPU, and
-with the counters it is 151.4 MB of C++ (116.8 MB for the reduced engine).
-Those builds ran on a machine shared with several synthesis jobs (load
-average 30 to 40), where `perf_probe_uniform` ran at 628 cycles per CPU
-second against 1,162 in the earlier run, so CPU times from then are
-inflated and the cycle rate of the split build is not known. A clean-clone
-run of the new setup was started under the same load, and it had not ended
-when this was written, so its wall time, CPU time and test results are not
-given here. Neither is a run pinned to 2 cores (`taskset -c 0,1 .ci/run`),
-which the earlier CPU time puts at about 90 minutes.
+the RTL logic stays at -Os, and it cuts every generated function at 3,000
+statements (`--output-split-cfuncs 3000`), because g++ at -Os spent more
+than 780 s of CPU on one 2.6 MB function of the engine model. The largest
+build compiles its biggest files first, long tests start first, and all
+objects go through ccache (which `.ci/run` installs) in `build/ccache`.
+`builds.tsv` and `results.tsv` in `build/test` give the time of every build
+and test, and the run ends with its wall time and its CPU time.
 
 A group of tests is one bit of the `QAE_TEST_GROUPS` define, and `tests.txt`
 names the list of each test's group where a testbench has groups. Lists with
 the same contents share one build, so every group list of `tb_qae_top`, which
 names the full list, leads to the same full build.
+
+The last clean-clone run of `.ci/run` (this release, with an empty HOME)
+passed in 55 minutes 33 seconds pinned to 6 cores (`taskset -c 2-7`), beside
+a second clean-clone run pinned to the other 2 cores and a layout job, and
+used 13,178 s of CPU. Lint (22 builds), elab (21 builds), `make formal`
+(15 runs) and `make mutants-ci` (28 killed, 5 settled, 1,681 s of CPU) were
+clean, and the test run gave 355 passed and 0 failed, with 2 known failures,
+in 10,209 s of CPU, of which 6,302 s went to builds (1,456 s for the full
+engine and about 1,100 s for the reduced one) and 3,840 s to tests. At that
+CPU time a machine of 2 cores needs at least 110 minutes, over the
+100-minute limit, and 8 cores about 30 minutes at best. The clock gates of
+qae_sort and qae_spill raised the engine's simulation rate to 1,250 to 1,950
+cycles per second over the longest engine tests (`join_inner` 1,958,
+`join_grace_2x` 1,624, `sort_random` 1,452 and `join_grace_large` 1,245, from
+`results.tsv`). `doc/architecture.rst` compares three tests with the gates
+working and forced open.
 
 ## Coverage
 
@@ -206,23 +203,33 @@ and bin. A point written in the sources that no test build reached is listed
 as missed too. A line counts once, and a branch or cover point once per source
 line and name, so a point in a module with many instances is covered when any
 instance reaches it. Testbench files are left out of the line and branch
-figures, and nothing in the RTL is excluded. The run fails when a figure
+figures, and no RTL line or branch is excluded. Cover points that no test can
+reach are listed with their reason in `dv/coverage/exclusions.txt`, and the
+summary reports them as excluded. In a run of every test, an exclusion that
+names no point fails the run. The run fails when a figure
 cannot be produced (no data, a passing test without data, a tool error or an
 unreadable data line), while a figure under 90% is printed and the run goes
 on. `TESTS` selects tests as for `make test`.
 
-The clean-clone run of this release (see Known issues) gave 99.2% of the
-RTL's lines (5,252 of 5,296) and 99.2% of its branches (4,184 of 4,218) over
-the 345 tests that passed, and 393 of the 478 cover points. Every unit is at
-94.6% of lines or more (qae_filter is the lowest) and 97.6% of branches or
-more (qae_out). Nothing is excluded. Verilator counts one line per statement
-block, so these totals are coarse. The missed cover points are 75 bit depths
-and Rice parameters of spilled blocks, which no test shapes (the groups of a
-spill are formed by qae_part, not by the test), a page format error, three
-stall points of read data that the engine never refuses, the AXI R and B
-channels, whose ready the engine never drops, a stall of the grace emitter,
-and three cover points of the RTL (`regs_cpl_head_meets_tail`,
-`seq_overflow_then_hard`, and `Full` of the output line queue).
+The clean-clone run of this release gave 99.2% of the RTL's lines (5,309 of
+5,352) and 99.2% of its branches (4,202 of 4,236) over the 355 tests that
+passed, and 468 of the 478 cover points, with 6 excluded and 4 missed. Every
+unit is at 94.6% of lines or more (qae_filter is the lowest) and 97.6% of
+branches or more (qae_out). Verilator counts one line per statement block,
+so these totals are coarse. The bit depths and Rice parameters of spilled
+blocks are reached in the qae_spill unit testbench (`spill_cover_options`),
+which counts the same points as the engine testbench. The excluded points
+are the read-data stalls of qae_pagedec, qae_spill and qae_sort and the
+stalls of the AXI R and B channels, whose readies the engine never drops,
+and Rice parameter 63 of a spilled field, which never codes shorter than
+64-bit packing and loses the tie. The missed points are a stall of the grace
+emitter (`cp_stall_route_emit`), a stall of the sorted output
+(`cp_stall_sort_out`, hit in the previous release's run, where
+`perf_merge_rate` still ran in CI; which test reached it was not checked),
+`Full` of the output line queue, which
+`sys_out_backpressure` did not reach with WREADY on 3% of cycles, and
+`seq_overflow_then_hard`, whose test `sys_overflow_then_error` is a known
+failure.
 
 The counters are compiled into the test builds themselves, so CI builds
 everything once. On the library testbench they made the C++ 40% larger
@@ -242,13 +249,13 @@ The unit figures come from unit testbenches, the engine figures from
 
 | Figure | Measured | Target | Test (make target) |
 | --- | --- | --- | --- |
-| uniform probe rate, engine | 3.896 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
-| uniform probe rate with the Bloom filter on, engine | 3.868 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
-| skewed probe rate, engine | 3.502 probes per cycle (uniform in the same run 3.908) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
+| uniform probe rate, engine | 3.871 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
+| uniform probe rate with the Bloom filter on, engine | 3.871 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
+| skewed probe rate, engine | 3.502 probes per cycle (uniform in the same run 3.857) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
 | probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
-| single-key build, engine | 2.000 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
-| partition writes of a grace join, engine | 0.929 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
-| 64-way merge of random runs, row-ID output, engine | 1.997 records per cycle, with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make perf`) |
+| single-key build, engine | 1.995 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
+| partition writes of a grace join, engine | 0.934 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
+| 64-way merge of random runs, row-ID output, engine | 1.997 records per cycle, with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make test-long`, last run before this release) |
 | 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.800 records per cycle on seed 12 (1.797 to 1.799 on four seeds before the merge windows held only keys) | at least 1.8 (met with no margin) | `perf_merge_axi` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
 | AXI read, 64 streams | 0.940 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
@@ -262,6 +269,7 @@ The unit figures come from unit testbenches, the engine figures from
 | 64-way merge of 8,192-record runs, qae_merge alone | 1.895 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
 | sort input taken by qae_rungen alone, run write ready held high | 2.000 records per cycle | 2 | `perf_rungen` (`make perf`) |
 | spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
+| spill encoder and packer, every group to another partition | 3.636 records per cycle | at least 3.6 | `perf_spill_pack_scatter` (`make perf`) |
 | spill reload, random 8-byte keys | 3.893 records per cycle | at least 3.6 | `perf_spill_reload` (`make perf`) |
 | worst slack at 2,780 ps, ASAP7 slow corner, before placement, engine without qae_hash, qae_spill, qae_merge and qae_rungen | -230.2 ps (343 endpoints in the qae_pagedec lanes, measured before the lane change of `doc/timing.rst`) | at least 0 (missed) | `make -j2 synth SYNTH_SKIP="qae_hash qae_spill qae_merge qae_rungen"` (outside CI) |
 
@@ -281,22 +289,21 @@ path, as the architecture notes.
 
 | Issue | Reason |
 | --- | --- |
-| The segment cases of the chunked join run in CI on the reduced build, with 512-row segments (`join_segcase_at`, `join_segcase_past`, `join_segcase_many`, all passed). At the full size they take 20 to 40 minutes each and run under `make test-long`, where only the case of one segment exactly has passed, on the engine before the segment change. Six system and sort tests (`sort_edges`, `sort_region`, `sort_oracle`, `sys_reserved_bits`, `sys_cpl_order`, `sys_run_err`) and `sys_merge_abort` stay on the full build, because their jobs or the model's counters assume the full table, run size or 64-way tree; on the reduced build they failed on those counts. | CI time, and tests written for the full sizes |
+| The segment cases of the chunked join run in CI on the reduced build, with 512-row segments (`join_segcase_at`, `join_segcase_past`, `join_segcase_many`, all passed). At the full size they take 20 to 40 minutes each and run under `make test-long`, where only the case of one segment exactly has passed, on the engine before the segment change. | CI time |
 | A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
 | The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.800 records per cycle in the last run, exactly the target, with RVALID offered on 90% of cycles. Before the merge nodes kept only their keys it measured 1.797 to 1.799 on four seeds. It stays on the known list, because one stall cycle more fails it. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
-| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.464 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages). A level node maps to 60,007 cells alone (`make synth SYNTH_TOP=qae_merge_node` on a wrapper with the level's parameters, +262.9 ps), but qae_rungen as a whole has not been synthesized. | the scratchpad holds a spare page per level |
-| The spill packer reaches 3.204 records per cycle when every group goes to another partition (`perf_spill_pack_scatter`), below 3.6. A packer that holds the tail words of each partition until its next group reached 3.636 in the unit, but it lowered the engine's partition write figure from 0.929 to 0.858 (`perf_part_write`), so it was not taken (`doc/timing.rst`). | a packer beat carries one partition, so a group of another partition ends in a partial beat and takes five beats |
-| When one run supplies the merge output alone, the merge falls far below two records per cycle: 0.14 records per cycle when each of 64 runs lies above the last, and 0.18 to 0.19 when runs take turns in streaks of 50 keys (`merge_skew`, 200-cycle latency). | a run has a 1 KB ring, 32 records per memory round trip, and records inside the tree keep their blocks busy |
-| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane change, and it has not been run again, nor with the clock gates of qae_sort and qae_spill. Alone, qae_pagedec meets the clock with +131.3 ps (`make synth SYNTH_TOP=qae_pagedec`), qae_grace_chunk with +1,499.6 ps, qae_cmd with +1,171.2 ps and qae_part with +871.6 ps. After the rework of its reorder buffer, qae_hash maps to 1,355,269 cells (was 1,934,041), of which the reorder buffer is 217,334 (was 745,985), but its timing step ran out of its 7 GB, and OpenSTA on the netlist as mapped, before the repair of slew and load, gives -3,500.4 ps on paths of about 140 cells from the reorder-buffer head through the scan and the lane dispatch. The reorder buffer alone gives -231.9 ps, -44.7 ps at a flop, on paths from its group input. qae_merge maps to 1,170,641 cells and 102,647 flops after the node rework (was 1,462,505 and 128,711), and its timing step has not finished. The whole qae_spill run ended on signal 9 in ABC, and its encoder modules meet the clock alone (the packer with +435.0 ps). qae_rungen has not been started. The figures come before placement. | the full-size runs take hours and several GB each, and this machine ran them beside the test builds |
+| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.460 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages). | the scratchpad holds a spare page per level |
+| When one run supplies the merge output alone, the merge falls far below two records per cycle: 0.140 records per cycle when each of 64 runs lies above the last, and 0.18 to 0.19 when runs take turns in streaks of 50 keys (`merge_skew`, 200-cycle latency). Keeping 1.8 records per cycle from one run needs about 200 lines in flight for it. A shared pool of the same 1,024 prefetch lines, with a guaranteed block per run and free blocks handed to the run that drains fastest, would cost a free list and next-block pointers of about 5 Kbit, but a lone run still passes one-pick nodes and stays under one record per cycle (`doc/sort.rst`). | a run has a 1 KB ring, 32 records per memory round trip, and records inside the tree keep their blocks busy |
+| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane change, and it has not been run again. Alone, qae_pagedec meets the clock with +131.3 ps, qae_grace_chunk with +1,499.6 ps, qae_cmd with +1,171.2 ps and qae_part with +871.6 ps. In qae_hash, the lane dispatch that failed by -3,500.4 ps as mapped is now registered in front of each lane and the scan ranks its buckets from flops, and the reorder buffer alone meets the clock with +11.3 ps (+46.4 ps at a flop; `make synth-one SYNTH_TOP=qae_hash_rob SYNTH_FLIST=rtl/hash/rob_unit.f SYNTH_ABC_FAST=qae_hash_rob`), but the whole of qae_hash has not been synthesized since. qae_rungen maps to 1,944,345 cells (332 macros, 158,164 flops, before its level write was registered) and its timing step has not finished. Alone, its intake, bitonic network and writer meet the clock, and its largest level fails by 327.3 ps on the read-address net of 136 RAM macros (-1,213.9 ps before the write was registered). qae_merge_fetch alone fails by 98.4 ps from `rd_data_i` through a 96-pin RAM write-address net, with port budgets that may be pessimistic inside qae_merge, and qae_merge has not been timed whole. The qae_spill decoder alone maps to 1,835,311 cells, and neither it nor the whole qae_spill has been timed. The figures come before placement. | the full-size runs take hours and several GB each, and this machine ran them beside the test builds |
 | The window rows, walk results and commit key records of qae_hash moved into small RAMs, and `make synth SYNTH_TOP=qae_hash_commit` mapped the commit with +226 ps on its worst register-to-register path, before the rule that takes two rows at once only while 24 window entries are free, which was not synthesized again. Its outputs to the rest of qae_hash miss the 834 ps output budget of a unit run by up to 37 ps. The compare keys of the 64-entry insert window (8 Kbit) stay in flops, because both new rows compare against all 64 every cycle. The reorder buffer keeps 6 control bits per slot in flops, read once per bank, and its results in 64 register-file macros, and its probe-row RAMs (4 of 2 Kbit) stay flops behind the wrapper. | no full-size timing report of qae_hash yet |
 | Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (85 Kbit, with 0.9 Kbit of slice bits), the windows of the 18 nodes of qae_rungen (113 Kbit), the compare keys of the qae_hash insert window, the bit windows of the page decode lanes and the spill queues. The one-record merge nodes still shift a five-entry window, because a ring mapped larger (`doc/sort.rst`). Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
-| The engine's partition write figure fell from 0.929 to 0.858 (18,818 W beats over about 21,940 cycles with WREADY) both with the clock gates of qae_sort and qae_spill and with a spill packer that held tail words per partition (`perf_part_write`). Both changes are held back, and the landed engine gives 0.929. Why either change costs that much was not found. | not yet found |
-| `spill_reload_regions` on its default seed trips the decoder assertion `AddWhenReady` in builds with split functions and coverage counters, while its other nine seeds pass and the same seed passed with a packer that held tails. Either the add driver of the testbench or the decoder depends on evaluation order. It is on the known list. | not yet found |
-| Clock gates for qae_sort and qae_spill were built, raised the simulation rate of `join_inner` about six-fold and of `join_grace_2x` about four-fold, and are held back, because with the sort gate `sys_merge_abort` trips `ReqHeld` of the merge prefetch. | not yet found |
+| The same test takes a different number of cycles with the clock gates working and with their enables forced high from the testbench (`sort_random` 67,877 against 74,985, `join_inner` 14,870 against 14,814). Every test passes both ways. Whether the testbench's random stream or a gated unit that is not cycle-transparent causes it was not found. The enable paths and the gated clock trees have not been timed. | not yet found |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.596 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone, with an empty HOME, took 43 minutes 48 seconds on 8 cores (14,187 s of CPU) against the half-hour aim, beside a layout job and other test runs (load average 9 to 15). Lint (22 builds), elab (21 builds) and `make formal` (14 runs) were clean. `make mutants-ci` killed 28 rows and settled 5 (1,032 s wall, 1,908 s of CPU), and failed on M054, whose line is gone and which has since left the table. The test run gave 345 passed and 8 failed. The failures were `perf_part_write` (0.858 with the clock gates, see below), six tests that need the full sizes and `sys_merge_abort`, which tripped the `ReqHeld` assertion of the merge prefetch with the clock gates of qae_sort and qae_spill that this release first carried. The six tests are back on the full build and passed there, and the clock gates are held back, because the assertion did not fire with the gates forced open. Those changes were checked on a subset of the tests only, not by a second full run. A run pinned to 2 cores was not made, and at this CPU time it would take about two hours, over the 100-minute limit. | CPU time of the engine builds and the longest tests |
-| `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit is the first unit to pass it: 15,412 cells, every net routed, no DRC violation, setup and hold slack of +820.7 and +30.8 ps at the slow corner and +962.8 and +46.0 ps at the fast one, in 192 minutes and 5.2 GB (`make pnr PNR_TOP=qae_grace_emit`). `make gate-reset` passed on its routed netlist. No other unit has been placed, and the reduced engine netlist has not been simulated. | detailed routing takes hours and several GB per unit on this machine |
-| The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The proofs of the hash reorder buffer are undecided and run only under `make formal-long`, because its size is a package constant, so `make formal-faults` catches 12 of its 14 planted faults and misses the two of the hash reorder buffer. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9. `make formal` (14 runs) took 814 s with two jobs on a loaded machine (`doc/formal.rst`). | the hash reorder buffer at 256 slots does not pass depth 4 in minutes, and pdr did not close the merge node or the partition buffers in ten minutes |
-| `make mutants-ci` runs in CI every row whose catching test is a unit test, compiled at -O0, except the rows of `dv/mutants/heavy.txt` (the largest unit testbenches, `make mutants-heavy`) and of `dv/mutants/pending.txt` (rows not yet run or not yet settled, each with its reason), and `make mutants-top` runs the rows caught only at the top level. A third draw added M047 to M073, one row for each module written since the first draw, before any of them ran. Killed so far: M041, M042, M044, M045 (by the new `sort_pass_carry`), M046, M049, M056 to M059. M029 is proved equivalent by eqy over the page parser and its checker, M026 stays equivalent, M018 and M022 stay waived. M008 and M047 survived every qae_cmd unit test and wait for their proofs, M063 survived the sort-pass tests (qae_sort is reached only at the top level), M043 hung the run generator tests before their cycle watchdogs were added, and M050 to M053, M055, M060 to M062 and M064 to M069 have not run. The grace rows M048 and M070 to M073 name a top-level test but have not run, so no top-level row runs in CI. M054 left the table, because the merge window register it named is gone. Rows M001 to M040 were not run again after this release's rework (`doc/mutants.rst`). | CI time, and machine time this release |
+| `.ci/run` from a clean clone took 55 minutes 33 seconds on 6 cores beside a second run on the other 2 cores, and 13,178 s of CPU (see Running the tests). At that CPU time 2 cores need at least 110 minutes, over the 100-minute limit, and 8 cores about half an hour at best. Most of it is the two engine builds (about 2,550 s), the other test builds (about 3,750 s) and the engine tests. The run on 2 cores was still going when this was written. | CPU time of the test builds and the engine tests |
+| `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. | detailed routing takes hours and several GB per unit on this machine |
+| The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults, but its order, slot and progress proofs are still undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9 (`doc/formal.rst`). | pdr and k-induction did not close the hash reorder buffer, the merge node or the partition buffers within 10 to 20 minutes |
+| `make mutants-ci` runs in CI every row whose catching test is a unit test, compiled at -O0, except the rows of `dv/mutants/heavy.txt` (the largest unit testbenches, `make mutants-heavy`) and of `dv/mutants/pending.txt` (rows not yet run or not yet settled, each with its reason), and `make mutants-top` runs the rows caught only at the top level. Killed so far beyond the CI rows: M043 (by its cycle watchdog), M051, M053, M041, M042, M044, M045, M046, M049, M056 to M059. M029 is proved equivalent by eqy, M026 stays equivalent, M018 and M022 stay waived. M050 survived all 76 hash unit tests and is open. M008 and M047 survived every qae_cmd unit test and wait for their proofs, M063 survived the sort-pass tests, and M052, M055, M060 to M062 and M064 to M069 have not run. The top-level rows M048 and M070 to M073 have not run, so no top-level row runs in CI. Rows M001 to M040 were not run again after the reworks of the last two releases, other than those of mutants-ci (`doc/mutants.rst`). | CI time, and machine time this release |
+| `sys_overflow_then_error` is a known failure: after an output overflow (`ERR_OUT_OVERFLOW`, one output line of 8 records) followed by a SLVERR on the probe side, the completion keeps `ERR_OUT_OVERFLOW` as it should but reports ROWS_OUT 0, where the test expects the 8 records written. Whether the engine or the test's reading of the specification is wrong was not found. | not yet found |
+| Since the lane dispatch of qae_hash is registered, the skewed probe rate of the full-size unit testbench fell from 3.980 to 3.447 (`hash_v_full_rate`), above half the uniform 3.935, while the engine figures held (`perf_probe_skewed` 3.502). Every walk starts one cycle later. The cause of the fall was not found. | not yet found |
