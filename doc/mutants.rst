@@ -328,20 +328,20 @@ M051   hash      zero-to-one       killed          hash_flush_build         this
 M052   merge     one-to-zero       not run
 M053   merge     invert-condition  killed          merge_random             this release
 M054   merge     hold-register     not run
-M055   pagedec   drop-term         not run
+M055   pagedec   drop-term         open                                     this release
 M056   pagedec   minus-to-plus     killed          pagedec_types_modes      this release
 M057   part      invert-condition  killed          part_random              this release
-M058   part      zero-to-one       not run
-M059   part      zeros-to-ones     not run
+M058   part      zero-to-one       killed          part_overflow            this release
+M059   part      zeros-to-ones     killed          part_random              this release
 M060   rungen    or-to-and         not run
 M061   rungen    eq-to-ne          not run
 M062   rungen    zeros-to-ones     not run
 M063   sort      invert-condition  not run
-M064   sort      one-to-zero       not run
-M065   spill     zeros-to-ones     not run
-M066   spill     zero-to-one       not run
-M067   spill     minus-to-plus     not run
-M068   spill     zeros-to-ones     not run
+M064   sort      one-to-zero       killed          sort_pass_multi          this release
+M065   spill     zeros-to-ones     killed          spill_flush              this release
+M066   spill     zero-to-one       killed          spill_enc_random         this release
+M067   spill     minus-to-plus     killed          spill_enc_random         this release
+M068   spill     zeros-to-ones     killed          spill_enc_random         this release
 M069   spill     invert-condition  not run
 M070   top       drop-term         not run         join_grace_hot
 M071   top       invert-condition  not run         join_grace_2x

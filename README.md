@@ -304,6 +304,6 @@ path, as the architecture notes.
 | `.ci/run` from a clean clone took 55 minutes 33 seconds on 6 cores beside a second run on the other 2 cores, and 13,178 s of CPU (see Running the tests). At that CPU time 2 cores need at least 110 minutes, over the 100-minute limit, and 8 cores about half an hour at best. Most of it is the two engine builds (about 2,550 s), the other test builds (about 3,750 s) and the engine tests. The run on 2 cores was still going when this was written. | CPU time of the test builds and the engine tests |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. | detailed routing takes hours and several GB per unit on this machine |
 | The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults, but its order, slot and progress proofs are still undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9 (`doc/formal.rst`). | pdr and k-induction did not close the hash reorder buffer, the merge node or the partition buffers within 10 to 20 minutes |
-| `make mutants-ci` runs in CI every row whose catching test is a unit test, compiled at -O0, except the rows of `dv/mutants/heavy.txt` (the largest unit testbenches, `make mutants-heavy`) and of `dv/mutants/pending.txt` (rows not yet run or not yet settled, each with its reason), and `make mutants-top` runs the rows caught only at the top level. Killed so far beyond the CI rows: M043 (by its cycle watchdog), M051, M053, M041, M042, M044, M045, M046, M049, M056 to M059. M029 is proved equivalent by eqy, M026 stays equivalent, M018 and M022 stay waived. M050 survived all 76 hash unit tests and is open. M008 and M047 survived every qae_cmd unit test and wait for their proofs, M063 survived the sort-pass tests, and M052, M055, M060 to M062 and M064 to M069 have not run. The top-level rows M048 and M070 to M073 have not run, so no top-level row runs in CI. Rows M001 to M040 were not run again after the reworks of the last two releases, other than those of mutants-ci (`doc/mutants.rst`). | CI time, and machine time this release |
+| `make mutants-ci` runs in CI every row whose catching test is a unit test, compiled at -O0, except the rows of `dv/mutants/heavy.txt` (the largest unit testbenches, `make mutants-heavy`) and of `dv/mutants/pending.txt` (rows not yet run or not yet settled, each with its reason), and `make mutants-top` runs the rows caught only at the top level. Killed so far beyond the CI rows: M043 (by its cycle watchdog), M051, M053, M041, M042, M044, M045, M046, M049, M056 to M059, and M064 to M068, whose rows now run in `make mutants-ci`. M029 is proved equivalent by eqy, M026 stays equivalent, M018 and M022 stay waived. M050 survived all 76 hash unit tests and M055 the 38 qae_pagedec unit tests, and both are open. M008 and M047 survived every qae_cmd unit test and wait for their proofs, M063 survived the sort-pass tests, and M052, M060 to M062 and M069 have not run. The top-level rows M048 and M070 to M073 have not run, so no top-level row runs in CI. Rows M001 to M040 were not run again after the reworks of the last two releases, other than those of mutants-ci (`doc/mutants.rst`). | CI time, and machine time this release |
 | `sys_overflow_then_error` is a known failure: after an output overflow (`ERR_OUT_OVERFLOW`, one output line of 8 records) followed by a SLVERR on the probe side, the completion keeps `ERR_OUT_OVERFLOW` as it should but reports ROWS_OUT 0, where the test expects the 8 records written. Whether the engine or the test's reading of the specification is wrong was not found. | not yet found |
 | Since the lane dispatch of qae_hash is registered, the skewed probe rate of the full-size unit testbench fell from 3.980 to 3.447 (`hash_v_full_rate`), above half the uniform 3.935, while the engine figures held (`perf_probe_skewed` 3.502). Every walk starts one cycle later. The cause of the fall was not found. | not yet found |
