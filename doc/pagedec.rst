@@ -46,8 +46,8 @@ Structure
      - Every format check that does not need the decoded values, one to two
        cycles behind the parser, and the per-column done flags.
    * - ``qae_pagedec_lane``
-     - Descriptor FIFO, payload line FIFO, two block contexts with their bit
-       windows, the issue stage and the second locate stage.
+     - Descriptor queue, payload line FIFO, the bit window, the issue stage
+       and the second locate stage.
    * - ``qae_pagedec_rice_step``
      - One Rice code word step of the issue stage, instantiated four times
        per lane.
@@ -138,47 +138,156 @@ twice when both blocks go to one lane.
 Decode lanes
 ------------
 
-A lane holds two block contexts. Each context keeps its block's payload in a
-1,160-bit window whose bit 0 is the next unread payload bit, and it takes the
-block's lines from the lane's line FIFO one per cycle while the window has
-room for a whole line. The older context issues one group of up to four
-values per cycle, and the younger one loads the next block meanwhile, so a
-lane moves from block to block without a gap. A new block takes its first
-line in the cycle it loads.
+A lane decodes its blocks one after another from a single bit window. The
+payloads of consecutive blocks are laid end to end in the window, so a block
+switch is an ordinary shift and the lane issues one group of up to four
+values per cycle across block and page boundaries. The lane has four parts:
+a descriptor queue, a short line FIFO, the window with its append logic, and
+the issue stage with the Rice taps.
 
-* Bit-packed groups find their fields at offsets 0, b, 2b and 3b, and the
-  window then drops 4b bits. A group may already use the line its context
-  takes in the same cycle. Width zero needs no payload.
-* Constant groups repeat the first W bits of the payload.
-* Rice groups are the hard case, because the next group starts only after
-  all four code words of this one are found. We keep the dependence in one
-  cycle by working with quotient sums rather than bit positions.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Contents
+   * - descriptor queue
+     - Four block descriptors, read at two places: the block being appended
+       and the block being issued. An entry is freed after its last group
+       issues.
+   * - line FIFO
+     - Four payload lines in flops, read only at the head.
+   * - window
+     - 1,160 bits with a fill count. The head line is appended at the fill
+       position when the window keeps at most 648 bits after this cycle's
+       shift.
+   * - issue stage
+     - The issued block's state (values left, bits left ``rest``, pending
+       quotient bits ``pend``, the fixed shift of the next group) and four
+       Rice taps of 17, 33, 49 and 65 bits.
+
+**Append.** A block's lines come in order from the FIFO. The first line is
+shifted down by ``start`` words and the last one is cut at the block's end
+(``payload_words`` times 64 bits), so the next block's first line lands
+exactly behind it. A block without payload lines is passed in one cycle.
+Groups of fewer than 512 bits leave the FIFO waiting while the window is
+full, and groups of four 128-bit values take one line per cycle, which is
+what the parser can push.
+
+**Issue.** Bit 0 of the window is the start of the current group less
+``pend``. The window shifts once per cycle by an amount that comes from
+registers only:
+
+* A bit-packed group shifts by 4b and needs 4b bits (``count`` times b in
+  the last group). Width zero needs none.
+* A constant group shifts by nothing and needs W bits.
+* A Rice group shifts by its fixed part plus the previous group's ``pend``,
+  which gives the same stream position one cycle later, and needs 648 bits
+  in the window.
+* The last group of a block shifts by ``rest``, the bits from bit 0 to the
+  end of the block. That skips the payload's zero fill, and the window then
+  starts at the next block's first payload bit with ``pend`` zero.
+
+A group also issues when the whole rest of its block is in the window
+(fill at least ``rest``), so a short block never waits for lines it does
+not have. A last group whose ``rest`` is larger than the window can only
+belong to a block whose payload is too long, and it issues with 648 bits so
+that the payload check below reports it instead of the lane waiting forever.
 
 For a Rice group, code word j of a non-first group starts at j(k + 1) plus
 the quotients of the words before it, and each quotient is at most 16. The
-context therefore keeps four taps of the window, taken at j(k + 1) and 17 +
-16j bits wide (at W + (j - 1)(k + 1) for the first group, whose slot 0 is the
-raw value). A step searches its tap for the lowest one bit at every offset
-that the incoming sum allows and moves the result by that offset. Sums are
-one-hot (17, 33, 49 and 65 bits), so the four steps are AND-OR planes without
-carries. The sum after the fourth word selects the taps of the next group
-out of a copy of the window that was shifted by the fixed part of the group
-length beforehand, again as a one-hot select. The window itself drops only
-the fixed part of the group length and keeps the quotient sum as a pending
-shift of at most 64 bits for the next cycle. The binary sums and the field
+lane therefore keeps four taps, taken at j(k + 1) and 17 + 16j bits wide (at
+W + (j - 1)(k + 1) for the first group, whose slot 0 is the raw value). A
+step searches its tap for the lowest one bit at every offset that the
+incoming sum allows and moves the result by that offset. Sums are one-hot
+(17, 33, 49 and 65 bits), so the four steps are AND-OR planes without
+carries. The taps of the next group are cut from the registered window in
+the same cycle:
+
+* after a group that is not the block's last, at ``pend`` plus the fixed
+  part plus j(k + 1), 64 bits wider than the tap, and the final one-hot sum
+  selects the tap out of that span;
+* after a block's last group, at ``rest`` plus the first-group offsets of
+  the next block, when the next descriptor is there and its first 257 bits
+  (or all of its payload) are in the window;
+* otherwise from the current group start, in a cycle in which the group
+  does not issue (``taps_ok`` clear). This costs one cycle only when a Rice
+  block follows one whose last group issued before the new block's first
+  bits had arrived.
+
+The window and its fill never wait for the quotient sum, because the shift
+uses the ``pend`` of the cycle before. The binary sums and the field
 positions are formed one stage later, together with the Rice payload check.
+The loop of one cycle is therefore the taps, the four one-hot steps and the
+select of the next taps, as before, and every other input of the next state
+comes from registers.
 
 For example, with k = 3 a non-first group has taps at 0, 4, 8 and 12. If the
 quotients are 2, 0, 5 and 1, the one-hot sums are at 2, 2, 7 and 8, the
 fields start at 3, 7, 16 and 21, and the window drops 16 bits and keeps 8
 pending.
 
-A Rice group issues only when its window holds 648 bits or the whole rest of
-the block. That is the worst case of 64 pending bits, 256 fixed bits and 64
-quotient bits of the group and 257 bits for the next group's taps, 641 bits
-rounded up. The
-window is 648 + 512 bits, so it can take a line whenever it falls below that
-mark, and one Rice block issues a group every cycle while lines arrive.
+The 648 bits are the worst case of 64 pending bits, 256 fixed bits and 64
+quotient bits of a group and 257 bits for the next group's taps, 641 bits
+rounded up. With 648 + 512 bits the window takes a line whenever it falls
+below that mark, so a Rice block issues a group every cycle while lines
+arrive. After a block's last group the span read for the next taps ends at
+most 64 + 383 + 257 = 704 bits into the window.
+
+Stalls and errors. A stall of the quad output (``wr_ready_i`` low) holds
+every register of the lane, and the line FIFO and descriptor queue still
+take pushes while they have room. A format error found in a block leaves
+the lane running on whatever follows, because the unit stops at its first
+error and is flushed. ``clear_i`` and reset empty the queue, the FIFO and the
+window (the window bits above the fill count must be zero, since lines are
+ORed in).
+
+Area of a lane
+~~~~~~~~~~~~~~
+
+Estimated from widths and stages, counting a two-input multiplexer, a flop
+or a two-input gate as one cell:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Block
+     - Widths times stages
+     - Cells
+   * - line FIFO
+     - 2,048 flops, their write select, a 4:1 head read of 512 bits
+     - 5,600
+   * - window
+     - 1,160 flops with clear, head shift 1,160 x 10, insert shift about
+       800 x 10, start shift 512 x 3, end mask, hold select and OR
+     - 25,000
+   * - group view
+     - 512 bits shifted by ``pend``, 512 x 7
+     - 3,600
+   * - tap spans
+     - (81 + 97 + 113 + 129) x 11 and the span offset adders
+     - 4,800
+   * - tap select
+     - 164 outputs of a 65-term AND-OR
+     - 7,000
+   * - Rice steps
+     - 100 lowest-one searches of 17 bits, planes of 147 outputs
+     - 7,000
+   * - queue, taps, second stage, control
+     - 320 + 164 + 850 flops and their logic
+     - 4,000
+   * - ``qae_pagedec_recon``
+     - 2,600 flops, field cut 4 x 128 x 9, nine 64-bit adders, zigzag
+     - 12,000
+   * - lane
+     -
+     - about 69,000
+
+The lane of before held two windows with 20 shifters of 1,160 bits, the
+one-hot selects of two contexts' taps and an 8-line FIFO read at two
+positions, and mapped to about 500,000 cells. The two lanes of qae_pagedec
+come to about 140,000 cells, and the rest of the unit is not changed.
 
 ``qae_pagedec_recon`` then extracts the four fields with their quotients,
 inverts the zigzag mapping of signed bit-packed values and of Rice
@@ -305,11 +414,11 @@ Sizes
      - 40.5 Kbit
      - 576 x 72, one read and one write port
    * - lane line FIFOs
-     - 8 Kbit flops
-     - 2 x 8 lines
-   * - context windows and Rice taps
-     - about 5.2 Kbit flops
-     - 2 lanes x 2 contexts x (1,160 + 164)
+     - 4 Kbit flops
+     - 2 x 4 lines
+   * - lane windows and Rice taps
+     - about 2.6 Kbit flops
+     - 2 lanes x (1,160 + 164)
    * - refetch lines
      - 1 Kbit flops
      - 2 lines
@@ -352,20 +461,20 @@ each switch is what keeps the rate below 4.
 Timing
 ------
 
-The unit meets 2,780 ps at the ASAP7 slow corner after synthesis alone at
-the full size (``make synth SYNTH_TOP=qae_pagedec``), with 131.3 ps of slack
+With the lane of two contexts, the unit met 2,780 ps at the ASAP7 slow
+corner after synthesis alone at the full size (``make synth SYNTH_TOP=qae_pagedec``), with 131.3 ps of slack
 before placement. The worst path runs from ``free_slot_o[0]`` of the parser
 to the write pointer of the null bitmap buffer, and most of its delay is a
 chain of 26 buffers on the fanout of that flop. The worst path that starts
 in a lane has 448.1 ps. The figures and the history of the lane's Rice
 issue loop are in the Unit results section of the Timing document.
 
-The Rice issue loop runs from the taps of the older context through the
-four one-hot steps (a lowest-one search of 17 bits, then three AND-OR planes
-of up to 17 terms) to the one-hot select of the next taps. The data of that
-select (window shifted by the fixed group length and then by the pending
-bits) comes from registers and is ready before the sum. The window and fill
-updates depend only on registers.
+The Rice issue loop runs from the taps through the four one-hot steps (a
+lowest-one search of 17 bits, then three AND-OR planes of up to 17 terms) to
+the one-hot select of the next taps. The data of that select (the window
+shifted by the pending bits, the fixed group length and the tap offset, one
+shifter per tap) comes from registers and is ready before the sum. The
+window and fill updates depend only on registers and on the issue decision.
 
 Verification
 ------------
