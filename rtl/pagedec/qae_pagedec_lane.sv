@@ -1,7 +1,7 @@
-// Decode lane: block contexts, payload line FIFO and value location.
-// Each context holds its block's payload in a bit window that starts at the
-// next group, so the lane issues one group of up to four values per cycle from
-// the older context while the younger one loads. A Rice group finds its four
+// Decode lane: descriptor queue, payload line FIFO, one bit window and value
+// location. The payloads of the lane's blocks are appended to the window end
+// to end, each cut to its own length, so the lane issues one group of up to
+// four values per cycle across block switches. A Rice group finds its four
 // code words with one-hot quotient sums over taps kept aligned to the group
 // start, and the binary positions and the payload check follow a stage later.
 `include "qae_assert.svh"
@@ -32,8 +32,8 @@ module qae_pagedec_lane
     output err_loc_t   err_loc_o
 );
 
-  localparam int unsigned PtrW = 6;
-  localparam int unsigned NumCtx = 2;
+  localparam int unsigned LinePtrW = $clog2(LaneLines) + 1;
+  localparam int unsigned DescPtrW = $clog2(LaneDescs) + 1;
 
   // A Rice group may need 648 window bits: 64 pending, 256 for its own code
   // words beyond the quotients, 64 of quotients, then the next group's taps.
@@ -42,26 +42,28 @@ module qae_pagedec_lane
   localparam int unsigned FirstTapsNeed = 257;
   localparam int unsigned WindowW = RiceNeed + LineW;
   localparam int unsigned FillW = $clog2(WindowW + 1);
+  localparam int unsigned RestW = 12;
   localparam int unsigned StepW = 10;
-  localparam int unsigned AmountW = 9;
+  localparam int unsigned AmountW = 11;
   localparam int unsigned OffsetW = 8;
   localparam int unsigned UsedW = 12;
-  localparam int unsigned WideTapW = 4 * SpanW - 3;
+  localparam int unsigned SelW = 65;
 
-  typedef logic [PtrW-1:0] lptr_t;
+  typedef logic [LinePtrW-1:0] lptr_t;
+  typedef logic [DescPtrW-1:0] dptr_t;
   typedef logic [WindowW-1:0] window_t;
+  typedef logic [AmountW-1:0] amount_t;
 
+  // Block being issued
   typedef struct packed {
     logic                          active;
     logic                          first;
     logic                          taps_ok;
     lane_desc_t                    desc;
-    lptr_t                         lp;
-    logic [2:0]                    lines;
     logic [4:0]                    left;
     logic [2:0]                    grp;
     logic [7:0]                    bits;
-    logic [FillW-1:0]              fill;
+    logic [RestW-1:0]              rest;
     logic [QuotSumW-1:0]           pend;
     logic [StepW-1:0]              step_now;
     logic [StepW-1:0]              step_rest;
@@ -69,7 +71,7 @@ module qae_pagedec_lane
     logic [Lanes-1:0][AmountW-1:0] next_rest;
     logic [Lanes-1:0][OffsetW-1:0] offs_first;
     logic [Lanes-1:0][OffsetW-1:0] offs_rest;
-  } lctx_t;
+  } issue_t;
 
   // Second locate stage of a group
   typedef struct packed {
@@ -83,94 +85,53 @@ module qae_pagedec_lane
     grp_t                          grp;
   } loc_t;
 
-  logic                       stall;
-  logic                       en;
+  logic stall;
+  logic en;
 
-  // Descriptor FIFO
-  logic                       desc_valid;
-  lane_desc_t                 desc_head;
-  logic                       desc_pop;
+  // ---------------------------------------------------------------------------
+  // Descriptor queue and line FIFO
+  // ---------------------------------------------------------------------------
 
-  // Payload lines
-  line_t      [LaneLines-1:0] line_q;
-  lptr_t wr_q, rd_q, rd_d, ap_q, ap_d;
+  lane_desc_t [LaneDescs-1:0] desc_q;
+  dptr_t dwr_q, dapp_q, dapp_d, diss_q, diss_d;
 
-  // Contexts, their windows and Rice taps
-  lctx_t [NumCtx-1:0] ctx_q, ctx_d;
-  window_t [NumCtx-1:0] win_q, win_d;
-  rice_taps_t [NumCtx-1:0] taps_q, taps_d;
-  logic old_q, old_d;
-  logic              old_taps_nq;
-  logic              load;
-  logic              load_ctx;
-
-  // Issue from the older context
-  lctx_t             cur;
-  window_t           cur_win;
-  rice_taps_t        cur_taps;
-  logic       [ 2:0] cnt;
-  logic              issue_ready;
-  logic              fire;
-  rice_sums_t        sums;
-  logic       [16:0] first_sum;
-
-  // Locate stages
-  loc_t l2_q, l2_d;
-  grp_t x_d;
-  logic x_valid_d;
-  logic [UsedW-1:0] used_q, used_d;
-
-  logic     err_q;
-  err_loc_t err_loc_q;
-  logic     l2_err;
-  err_loc_t l2_loc;
+  line_t [LaneLines-1:0] line_q;
+  lptr_t lwr_q, lrd_q, lrd_d;
 
   assign stall = wr_valid_o && !wr_ready_i;
-  assign en    = !stall;
+  assign en = !stall;
 
-  qae_fifo #(
-      .T    (lane_desc_t),
-      .Depth(LaneDescs)
-  ) u_desc_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (clear_i),
-      .in_valid_i (desc_push_i),
-      .in_ready_o (desc_space_o),
-      .in_data_i  (desc_i),
-      .out_valid_o(desc_valid),
-      .out_ready_i(desc_pop),
-      .out_data_o (desc_head),
-      // Space is taken from in_ready_o
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Payload line FIFO, read at each context's own line
+  // A block whose rest of lines is dropped keeps its entry until the drop ends
+  assign desc_space_o  = ((dwr_q - diss_q) < dptr_t'(LaneDescs)) &&
+                         (!drop_q || (dwr_q - dapp_q) < dptr_t'(LaneDescs));
   // The same line may go in twice when it ends one block and starts the next
-  assign line_space_o  = (wr_q - rd_q) < lptr_t'(LaneLines);
-  assign line_space2_o = (wr_q - rd_q) < lptr_t'(LaneLines - 1);
+  assign line_space_o = (lwr_q - lrd_q) < lptr_t'(LaneLines);
+  assign line_space2_o = (lwr_q - lrd_q) < lptr_t'(LaneLines - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_q <= '0;
+      dwr_q <= '0;
+      lwr_q <= '0;
     end else if (clear_i) begin
-      wr_q <= '0;
-    end else if (line_push_i) begin
-      wr_q <= wr_q + (line_push2_i ? lptr_t'(2) : lptr_t'(1));
+      dwr_q <= '0;
+      lwr_q <= '0;
+    end else begin
+      if (desc_push_i) dwr_q <= dwr_q + 1'b1;
+      if (line_push_i) lwr_q <= lwr_q + (line_push2_i ? lptr_t'(2) : lptr_t'(1));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (line_push_i) line_q[wr_q[2:0]] <= line_i;
-    if (line_push_i && line_push2_i) line_q[wr_q[2:0]+3'd1] <= line_i;
+    if (desc_push_i) desc_q[dwr_q[DescPtrW-2:0]] <= desc_i;
+    if (line_push_i) line_q[lwr_q[LinePtrW-2:0]] <= line_i;
+    if (line_push_i && line_push2_i) line_q[lwr_q[LinePtrW-2:0]+1'b1] <= line_i;
   end
 
-  function automatic logic line_here(lptr_t lp, lptr_t wr);
-    lptr_t avail;
-    avail = wr - lp;
-    return (avail != '0) && !avail[PtrW-1];
+  // A block is in the window once the append side has passed it
+  function automatic logic appended(dptr_t app, dptr_t ptr);
+    dptr_t ahead;
+    ahead = app - ptr;
+    return (ahead != '0) && (ahead <= dptr_t'(LaneDescs));
   endfunction
 
   // Binary value of a one-hot quotient sum, one OR tree per result bit
@@ -184,73 +145,91 @@ module qae_pagedec_lane
     return value;
   endfunction
 
+  function automatic amount_t clamp(logic [RestW:0] value);
+    return (value > (RestW + 1)'(2 ** AmountW - 1)) ? '1 : amount_t'(value);
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Issue stage
+  // Issue decision
   // ---------------------------------------------------------------------------
 
-  assign cur      = ctx_q[old_q];
-  assign cur_win  = win_q[old_q];
-  assign cur_taps = taps_q[!old_taps_nq];
-  assign cnt      = (cur.left > 5'd4) ? 3'd4 : 3'(cur.left);
+  window_t             win_q;
+  logic    [FillW-1:0] fill_q;
+  issue_t cur_q, cur_d;
+  rice_taps_t taps_q, taps_d;
+  logic             drop_q;
 
-  // A bit-packed or constant group may already use the line its context takes
-  // in this cycle. Rice groups do not, because their taps come from the window
-  // of the cycle before.
-  logic                early_take;
-  window_t             early_win;
-  logic    [FillW-1:0] early_fill;
+  logic       [2:0] cnt;
+  logic             last;
+  logic             too_long;
+  logic             cur_in;
+  logic             issue_ready;
+  logic             fire;
+  amount_t          amount;
+
+  // Next block to load into the issue stage
+  dptr_t            nxt_ptr;
+  logic             nxt_valid;
+  lane_desc_t       nxt_desc;
+  issue_t           fresh;
+
+  assign cnt = (cur_q.left > 5'd4) ? 3'd4 : 3'(cur_q.left);
+  assign last = (5'(cnt) == cur_q.left);
+  assign cur_in = appended(dapp_q, diss_q);
+
+  // A legal block ends at most 575 bits past the start of its last group, so a
+  // longer rest means a payload that is too long. That group issues without
+  // the rest, and the payload check reports it.
+  assign too_long = cur_q.rest > RestW'(RiceNeed);
 
   always_comb begin
-    line_t       line;
-    logic  [8:0] skip;
-    line = line_q[cur.lp[2:0]];
-    skip = {cur.desc.start, 6'd0};
-    early_take = (cur.desc.mode != BlkRice) && (cur.lines != '0) && line_here(cur.lp, wr_q) &&
-        (cur.fill <= FillW'(WindowW - LineW));
-    early_win = cur_win;
-    early_fill = cur.fill;
-    if (early_take && cur.lines == cur.desc.lines) begin
-      early_win  = window_t'(line_t'(line >> skip));
-      early_fill = FillW'(LineW) - FillW'(skip);
-    end else if (early_take) begin
-      early_win  = cur_win | (window_t'(line) << cur.fill);
-      early_fill = cur.fill + FillW'(LineW);
-    end
-  end
-
-  always_comb begin
-    logic [9:0] packed_need;
-    logic       all_taken;
-    all_taken = (cur.lines == 3'(early_take));
+    logic [9:0] need;
+    logic       enough;
     unique case (cnt)
-      3'd1: packed_need = {2'b00, cur.bits};
-      3'd2: packed_need = {1'b0, cur.bits, 1'b0};
-      3'd3: packed_need = {2'b00, cur.bits} + {1'b0, cur.bits, 1'b0};
-      default: packed_need = {cur.bits, 2'b00};
+      3'd1: need = {2'b00, cur_q.bits};
+      3'd2: need = {1'b0, cur_q.bits, 1'b0};
+      3'd3: need = {2'b00, cur_q.bits} + {1'b0, cur_q.bits, 1'b0};
+      default: need = {cur_q.bits, 2'b00};
     endcase
-    unique case (cur.desc.mode)
-      BlkRice:   issue_ready = cur.taps_ok && (cur.fill >= FillW'(RiceNeed) || cur.lines == '0);
-      BlkPacked: issue_ready = early_fill >= FillW'(packed_need) || all_taken;
-      default:   issue_ready = early_fill >= FillW'(cur.desc.width) || all_taken;
+    unique case (cur_q.desc.mode)
+      BlkRice:   enough = fill_q >= FillW'(RiceNeed);
+      BlkPacked: enough = fill_q >= FillW'(need);
+      default:   enough = fill_q >= FillW'(cur_q.desc.width);
     endcase
-    issue_ready = issue_ready && cur.active;
+    if (last) issue_ready = cur_in || (too_long && enough);
+    else issue_ready = cur_in || enough;
+    if (cur_q.desc.mode == BlkRice && !cur_q.taps_ok) issue_ready = 1'b0;
+    issue_ready = issue_ready && cur_q.active;
   end
 
   assign fire = en && run_i && issue_ready;
+  assign amount = last ? clamp(
+      (RestW + 1)'(cur_q.rest)
+  ) : amount_t'(cur_q.step_now) + amount_t'(cur_q.pend);
 
-  // Rice code words: the first group starts with the raw value, so its sum
-  // after word 0 is zero
+  assign nxt_ptr = cur_q.active ? diss_q + 1'b1 : diss_q;
+  assign nxt_valid = nxt_ptr != dwr_q;
+  assign nxt_desc = desc_q[nxt_ptr[DescPtrW-2:0]];
+
+  // ---------------------------------------------------------------------------
+  // Rice code words of the issued group
+  // ---------------------------------------------------------------------------
+
+  rice_sums_t sums;
+  logic [16:0] first_sum;
+
+  // The first group starts with the raw value, so its sum after word 0 is zero
   qae_pagedec_rice_step #(
       .InW(1)
   ) u_rice0 (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .sum_i (1'b1),
-      .taps_i(cur_taps.t0),
+      .taps_i(taps_q.t0),
       .sum_o (first_sum)
   );
 
-  assign sums.s0 = ctx_q[!old_taps_nq].first ? 17'd1 : first_sum;
+  assign sums.s0 = cur_q.first ? 17'd1 : first_sum;
 
   qae_pagedec_rice_step #(
       .InW(SpanW)
@@ -258,7 +237,7 @@ module qae_pagedec_lane
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .sum_i (sums.s0),
-      .taps_i(cur_taps.t1),
+      .taps_i(taps_q.t1),
       .sum_o (sums.s1)
   );
 
@@ -268,7 +247,7 @@ module qae_pagedec_lane
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .sum_i (sums.s1),
-      .taps_i(cur_taps.t2),
+      .taps_i(taps_q.t2),
       .sum_o (sums.s2)
   );
 
@@ -278,158 +257,91 @@ module qae_pagedec_lane
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .sum_i (sums.s2),
-      .taps_i(cur_taps.t3),
+      .taps_i(taps_q.t3),
       .sum_o (sums.s3)
   );
 
-  // Group handed to the second stage
+  // ---------------------------------------------------------------------------
+  // Taps of the next group
+  // ---------------------------------------------------------------------------
+
+  // Each tap is cut from the window at the start of the next group's slot.
+  // After a group inside a block the span is 64 bits wider and the quotient
+  // sum picks the tap out of it as a one-hot select, so the sum never reaches
+  // a binary shifter. After a block's last group the taps are those of the
+  // next block's first group, and a block whose taps could not be cut in
+  // time cuts them itself in a cycle in which it does not issue.
+  logic [Lanes-1:0][OffsetW-1:0] fresh_offs;
+  logic [80:0] span0;
+  logic [96:0] span1;
+  logic [112:0] span2;
+  logic [128:0] span3;
+  logic next_taps_ok;
+
   always_comb begin
-    logic [6:0] kp1;
-    kp1 = 7'(cur.desc.param[5:0]) + 7'd1;
-
-    l2_d = '0;
-    l2_d.valid = fire;
-    l2_d.last = (5'(cnt) == cur.left);
-    l2_d.words = cur.desc.words;
-    l2_d.kp1 = kp1;
-    l2_d.page = cur.desc.page;
-    l2_d.offs = cur.first ? cur.offs_first : cur.offs_rest;
-    l2_d.sums = sums;
-    l2_d.grp.ctx = old_q;
-    l2_d.grp.mode = cur.desc.mode;
-    l2_d.grp.first = cur.first;
-    l2_d.grp.count = cnt;
-    l2_d.grp.width = cur.desc.width;
-    l2_d.grp.k = cur.desc.param[5:0];
-    l2_d.grp.is_signed = cur.desc.is_signed;
-    l2_d.grp.slot = cur.desc.slot;
-    l2_d.grp.quad = cur.desc.quad + QuadW'(cur.grp);
-    l2_d.grp.win = (cur.desc.mode == BlkRice) ? line_t'(cur_win >> cur.pend) : line_t'(early_win);
+    amount_t [Lanes-1:0] at;
     for (int j = 0; j < Lanes; j++) begin
-      l2_d.grp.len[j]   = (cur.desc.mode == BlkPacked) ? cur.bits : cur.desc.width;
-      l2_d.grp.shift[j] = (cur.desc.mode == BlkPacked) ? 9'(j * int'(cur.bits)) : 9'd0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Context updates
-  // ---------------------------------------------------------------------------
-
-  // A context not issuing takes one line when its window has room, and a
-  // context at its first group cuts the taps of that group from the window.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic void idle_update(input lctx_t c, input window_t win, input rice_taps_t taps,
-                                      input line_t line, input lptr_t wr, output lctx_t n,
-                                      output window_t n_win, output rice_taps_t n_taps);
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic take;
-    logic first_line;
-    logic [8:0] skip;
-    n = c;
-    n_win = win;
-    n_taps = taps;
-    take = c.active && (c.lines != '0) && line_here(c.lp, wr) &&
-        (c.fill <= FillW'(WindowW - LineW));
-    first_line = (c.lines == c.desc.lines);
-    skip = {c.desc.start, 6'd0};
-    if (take) begin
-      n.lp = c.lp + 1'b1;
-      n.lines = c.lines - 1'b1;
-      if (first_line) begin
-        n_win  = window_t'(line_t'(line >> skip));
-        n.fill = FillW'(LineW) - FillW'(skip);
+      if (issue_ready && !last) begin
+        at[j] = cur_q.next_now[j] + amount_t'(cur_q.pend);
+      end else if (issue_ready) begin
+        at[j] = clamp((RestW + 1)'(cur_q.rest) + (RestW + 1)'(fresh_offs[j]));
       end else begin
-        n_win  = win | (window_t'(line) << c.fill);
-        n.fill = c.fill + FillW'(LineW);
+        at[j] = amount_t'(cur_q.offs_first[j]);
       end
     end
-    if (c.first) begin
-      n_taps.t0 = win[SpanW-1:0];
-      n_taps.t1 = 33'(win >> c.offs_first[1]);
-      n_taps.t2 = 49'(win >> c.offs_first[2]);
-      n_taps.t3 = 65'(win >> c.offs_first[3]);
-      n.taps_ok = (c.fill >= FillW'(FirstTapsNeed)) || (c.lines == '0);
-    end
-  endfunction
-
-  // Window and taps of the issuing context after its group: the window drops
-  // the bits before the group's quotients, which stay pending, and the taps
-  // of the next group are cut past them with the quotient sum as a one-hot
-  // select, so the sum never goes through a binary shifter in this cycle.
-  lctx_t      fire_ctx;
-  window_t    fire_win;
-  rice_taps_t fire_taps;
-
-  always_comb begin
-    logic  [FillW-1:0]                 amount;
-    logic  [FillW-1:0]                 kept;
-    logic                              take;
-    line_t                             line;
-    logic  [Lanes-1:0][WideTapW+127:0] ahead;
-    logic  [Lanes-1:0][ WideTapW+63:0] ahead_pend;
-
-    line = line_q[cur.lp[2:0]];
-    amount = FillW'(cur.step_now) + FillW'(cur.pend);
-    kept = (cur.fill > amount) ? cur.fill - amount : '0;
-    take = (cur.lines != '0) && line_here(cur.lp, wr_q) && (kept <= FillW'(WindowW - LineW));
-
-    fire_ctx = cur;
-    fire_ctx.left = cur.left - 5'(cnt);
-    fire_ctx.grp = cur.grp + 1'b1;
-    fire_ctx.first = 1'b0;
-    fire_ctx.taps_ok = 1'b1;
-    fire_ctx.active = (cur.left != 5'(cnt));
-    fire_ctx.step_now = cur.step_rest;
-    fire_ctx.next_now = cur.next_rest;
-    fire_ctx.pend = (cur.desc.mode == BlkRice) ? sum_value(sums.s3) : '0;
-    fire_ctx.fill = kept;
-    fire_win = cur_win >> amount;
-    if (early_take) begin
-      fire_ctx.lp = cur.lp + 1'b1;
-      fire_ctx.lines = cur.lines - 1'b1;
-      fire_ctx.fill = (early_fill > amount) ? early_fill - amount : '0;
-      fire_win = early_win >> amount;
-    end else if (take) begin
-      fire_ctx.lp = cur.lp + 1'b1;
-      fire_ctx.lines = cur.lines - 1'b1;
-      fire_ctx.fill = kept + FillW'(LineW);
-      fire_win = fire_win | (window_t'(line) << kept);
-    end
-
-    for (int j = 0; j < Lanes; j++) begin
-      ahead[j] = (WideTapW + 128)'(cur_win >> cur.next_now[j]);
-      ahead_pend[j] = (WideTapW + 64)'(ahead[j] >> cur.pend);
-    end
-    fire_taps = '0;
-    for (int b = 0; b < 17; b++) fire_taps.t0[b] = |(sums.s3 & ahead_pend[0][b+:65]);
-    for (int b = 0; b < 33; b++) fire_taps.t1[b] = |(sums.s3 & ahead_pend[1][b+:65]);
-    for (int b = 0; b < 49; b++) fire_taps.t2[b] = |(sums.s3 & ahead_pend[2][b+:65]);
-    for (int b = 0; b < 65; b++) fire_taps.t3[b] = |(sums.s3 & ahead_pend[3][b+:65]);
+    span0 = 81'(win_q >> at[0]);
+    span1 = 97'(win_q >> at[1]);
+    span2 = 113'(win_q >> at[2]);
+    span3 = 129'(win_q >> at[3]);
   end
 
-  // A new block's context, with its shift amounts worked out once
-  lctx_t fresh;
+  assign next_taps_ok = nxt_valid && (appended(
+      dapp_q, nxt_ptr
+  ) || ((RestW + 1)'(fill_q) >= (RestW + 1)'(cur_q.rest) + (RestW + 1)'(FirstTapsNeed)));
 
+  always_comb begin
+    rice_taps_t sel;
+    sel = '0;
+    for (int b = 0; b < 17; b++) sel.t0[b] = |(sums.s3 & span0[b+:SelW]);
+    for (int b = 0; b < 33; b++) sel.t1[b] = |(sums.s3 & span1[b+:SelW]);
+    for (int b = 0; b < 49; b++) sel.t2[b] = |(sums.s3 & span2[b+:SelW]);
+    for (int b = 0; b < 65; b++) sel.t3[b] = |(sums.s3 & span3[b+:SelW]);
+
+    taps_d = taps_q;
+    if (fire && !last) begin
+      taps_d = sel;
+    end else if (fire || (cur_q.active && !cur_q.taps_ok)) begin
+      taps_d.t0 = span0[16:0];
+      taps_d.t1 = span1[32:0];
+      taps_d.t2 = span2[48:0];
+      taps_d.t3 = span3[64:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue state
+  // ---------------------------------------------------------------------------
+
+  // A new block's state, with its shift amounts worked out once
   always_comb begin
     logic [6:0] kp1;
     logic [7:0] width;
     logic [StepW-1:0] step_first;
     logic [StepW-1:0] step_rest;
-    kp1 = 7'(desc_head.param[5:0]) + 7'd1;
-    width = desc_head.width;
+    kp1 = 7'(nxt_desc.param[5:0]) + 7'd1;
+    width = nxt_desc.width;
     fresh = '0;
     fresh.active = 1'b1;
     fresh.first = 1'b1;
-    fresh.desc = desc_head;
-    fresh.lp = ap_q;
-    fresh.lines = desc_head.lines;
-    fresh.left = desc_head.count;
-    fresh.bits = (desc_head.param > 8'd128) ? 8'd128 : desc_head.param;
+    fresh.desc = nxt_desc;
+    fresh.left = nxt_desc.count;
+    fresh.bits = (nxt_desc.param > 8'd128) ? 8'd128 : nxt_desc.param;
+    fresh.rest = {nxt_desc.words, 6'd0};
     for (int j = 0; j < Lanes; j++) begin
       fresh.offs_rest[j]  = OffsetW'(j * int'(kp1));
       fresh.offs_first[j] = (j == 0) ? '0 : OffsetW'(int'(width) + (j - 1) * int'(kp1));
     end
-    unique case (desc_head.mode)
+    unique case (nxt_desc.mode)
       BlkRice: begin
         step_first = StepW'(width) + StepW'(3 * int'(kp1));
         step_rest  = StepW'(4 * int'(kp1));
@@ -449,111 +361,214 @@ module qae_pagedec_lane
       fresh.next_now[j]  = AmountW'(step_first) + AmountW'(fresh.offs_rest[j]);
       fresh.next_rest[j] = AmountW'(step_rest) + AmountW'(fresh.offs_rest[j]);
     end
+    fresh_offs = fresh.offs_first;
   end
 
   always_comb begin
-    lctx_t      [NumCtx-1:0] upd;
-    window_t    [NumCtx-1:0] upd_win;
-    rice_taps_t [NumCtx-1:0] upd_taps;
-    window_t                 first_win;
+    logic [RestW:0] rest_left;
+    cur_d = cur_q;
+    diss_d = diss_q;
+    rest_left = (RestW + 1)'(cur_q.rest) - (RestW + 1)'(amount);
 
-    for (int c = 0; c < NumCtx; c++) begin
-      idle_update(ctx_q[c], win_q[c], taps_q[c], line_q[ctx_q[c].lp[2:0]], wr_q, upd[c], upd_win[c],
-                  upd_taps[c]);
+    if (fire && !last) begin
+      cur_d.left = cur_q.left - 5'(cnt);
+      cur_d.grp = cur_q.grp + 1'b1;
+      cur_d.first = 1'b0;
+      cur_d.taps_ok = 1'b1;
+      cur_d.step_now = cur_q.step_rest;
+      cur_d.next_now = cur_q.next_rest;
+      cur_d.pend = (cur_q.desc.mode == BlkRice) ? sum_value(sums.s3) : '0;
+      cur_d.rest = rest_left[RestW] ? '0 : rest_left[RestW-1:0];
+    end else if (fire) begin
+      // A too long block still has lines to come, and they are dropped
+      diss_d = diss_q + 1'b1;
+      cur_d  = '0;
+      if (nxt_valid) begin
+        cur_d = fresh;
+        cur_d.taps_ok = next_taps_ok;
+      end
+    end else if (!cur_q.active && nxt_valid) begin
+      cur_d = fresh;
+    end else if (cur_q.active && !cur_q.taps_ok) begin
+      cur_d.taps_ok = cur_in || (fill_q >= FillW'(FirstTapsNeed));
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window and append
+  // ---------------------------------------------------------------------------
+
+  // The head line goes in behind the bits kept after this cycle's shift. A
+  // block's first line is shifted down to its first payload word and its last
+  // line is cut at the payload end, so the next block follows without a gap.
+  // The append side reads only the payload geometry of its block
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_desc_t             app_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   app_valid;
+  logic                   take;
+  logic                   drop_now;
+  logic                   block_end;
+  logic       [RestW-1:0] count;
+  logic       [      2:0] app_line_q;
+  logic       [      2:0] app_line_d;
+  logic       [RestW-1:0] app_bits_q;
+  logic       [RestW-1:0] app_bits_d;
+  window_t                win_d;
+  logic       [FillW-1:0] fill_d;
+
+  assign app_valid = dapp_q != dwr_q;
+  assign app_desc  = desc_q[dapp_q[DescPtrW-2:0]];
+
+  always_comb begin
+    logic [FillW-1:0] kept;
+    logic [8:0] skip;
+    logic [RestW-1:0] left_bits;
+    logic [RestW-1:0] room;
+    logic has_line;
+    line_t piece;
+    line_t mask;
+
+    kept  = fill_q;
+    win_d = win_q;
     if (fire) begin
-      upd[old_q] = fire_ctx;
-      upd_win[old_q] = fire_win;
-      upd_taps[old_q] = fire_taps;
+      kept  = ({1'b0, amount} >= (AmountW + 1)'(fill_q)) ? '0 : fill_q - FillW'(amount);
+      win_d = win_q >> amount;
     end
 
-    old_d = old_q;
-    if (ctx_q[old_q].active && !upd[old_q].active) old_d = !old_q;
+    skip = (app_line_q == '0) ? {app_desc.start, 6'd0} : 9'd0;
+    left_bits = {app_desc.words, 6'd0} - app_bits_q;
+    room = RestW'(LineW) - RestW'(skip);
+    count = (left_bits < room) ? left_bits : room;
+    has_line = lrd_q != lwr_q;
+    block_end = app_line_q + 1'b1 == app_desc.lines;
 
-    load_ctx = ctx_q[old_q].active ? !old_q : old_q;
-    load = en && desc_valid && !ctx_q[load_ctx].active;
-    desc_pop = load;
-    ap_d = ap_q;
-    // A new block takes its first line as it loads, when the line is here
-    first_win = window_t'(line_t'(line_q[ap_q[2:0]] >> {desc_head.start, 6'd0}));
-    if (load) begin
-      upd[load_ctx] = fresh;
-      upd_win[load_ctx] = '0;
-      upd_taps[load_ctx] = '0;
-      ap_d = ap_q + lptr_t'(desc_head.lines);
-      if (fresh.lines != '0 && line_here(ap_q, wr_q)) begin
-        upd_win[load_ctx] = first_win;
-        upd[load_ctx].lp = ap_q + 1'b1;
-        upd[load_ctx].lines = fresh.lines - 1'b1;
-        upd[load_ctx].fill = FillW'(LineW) - FillW'({desc_head.start, 6'd0});
-        upd[load_ctx].taps_ok = (upd[load_ctx].fill >= FillW'(FirstTapsNeed)) ||
-                                (fresh.lines == 3'd1);
-        upd_taps[load_ctx].t0 = first_win[SpanW-1:0];
-        upd_taps[load_ctx].t1 = 33'(first_win >> fresh.offs_first[1]);
-        upd_taps[load_ctx].t2 = 49'(first_win >> fresh.offs_first[2]);
-        upd_taps[load_ctx].t3 = 65'(first_win >> fresh.offs_first[3]);
+    dapp_d = dapp_q;
+    lrd_d = lrd_q;
+    app_line_d = app_line_q;
+    app_bits_d = app_bits_q;
+    take = 1'b0;
+
+    if (app_valid && app_desc.lines == '0) begin
+      dapp_d = dapp_q + 1'b1;
+    end else if (app_valid && has_line && (drop_now || kept <= FillW'(WindowW - LineW))) begin
+      take = 1'b1;
+      lrd_d = lrd_q + 1'b1;
+      app_line_d = app_line_q + 1'b1;
+      app_bits_d = app_bits_q + count;
+      if (block_end) begin
+        dapp_d = dapp_q + 1'b1;
+        app_line_d = '0;
+        app_bits_d = '0;
       end
     end
 
-    ctx_d  = upd;
-    win_d  = upd_win;
-    taps_d = upd_taps;
-
-    // Lines stay in the FIFO until a window took them
-    if (upd[old_d].active && upd[old_d].lines != '0) rd_d = upd[old_d].lp;
-    else if (upd[!old_d].active && upd[!old_d].lines != '0) rd_d = upd[!old_d].lp;
-    else rd_d = ap_d;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_q  <= '0;
-      old_q  <= 1'b0;
-      ap_q   <= '0;
-      rd_q   <= '0;
-      l2_q   <= '0;
-      used_q <= '0;
-    end else if (clear_i) begin
-      ctx_q  <= '0;
-      old_q  <= 1'b0;
-      ap_q   <= '0;
-      rd_q   <= '0;
-      l2_q   <= '0;
-      used_q <= '0;
-    end else if (en) begin
-      ctx_q  <= ctx_d;
-      old_q  <= old_d;
-      ap_q   <= ap_d;
-      rd_q   <= rd_d;
-      l2_q   <= l2_d;
-      used_q <= used_d;
+    mask   = (count >= RestW'(LineW)) ? '1 : ((line_t'(1) << count) - 1'b1);
+    piece  = (line_q[lrd_q[LinePtrW-2:0]] >> skip) & mask;
+    fill_d = kept;
+    if (take && !drop_now) begin
+      win_d  = win_d | (window_t'(piece) << kept);
+      fill_d = kept + FillW'(count);
     end
   end
 
-  // The Rice tap select takes its own copy of old_q, because old_q fans out
-  // to every context field. It is kept inverted so that synthesis does not
-  // merge it back into old_q.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      old_taps_nq <= 1'b1;
-    end else if (clear_i) begin
-      old_taps_nq <= 1'b1;
-    end else if (en) begin
-      old_taps_nq <= !old_d;
+  // The drop starts in the cycle of the too long group and ends with its block
+  logic drop_next;
+  assign drop_now  = drop_q || (fire && last && !cur_in);
+  assign drop_next = (take && block_end) ? 1'b0 : drop_now;
+
+  // ---------------------------------------------------------------------------
+  // Second locate stage input
+  // ---------------------------------------------------------------------------
+
+  loc_t l2_q, l2_d;
+  grp_t x_d;
+  logic x_valid_d;
+  logic [UsedW-1:0] used_q, used_d;
+
+  always_comb begin
+    logic [6:0] kp1;
+    kp1 = 7'(cur_q.desc.param[5:0]) + 7'd1;
+
+    l2_d = '0;
+    l2_d.valid = fire;
+    l2_d.last = last;
+    l2_d.words = cur_q.desc.words;
+    l2_d.kp1 = kp1;
+    l2_d.page = cur_q.desc.page;
+    l2_d.offs = cur_q.first ? cur_q.offs_first : cur_q.offs_rest;
+    l2_d.sums = sums;
+    l2_d.grp.ctx = 1'b0;
+    l2_d.grp.mode = cur_q.desc.mode;
+    l2_d.grp.first = cur_q.first;
+    l2_d.grp.count = cnt;
+    l2_d.grp.width = cur_q.desc.width;
+    l2_d.grp.k = cur_q.desc.param[5:0];
+    l2_d.grp.is_signed = cur_q.desc.is_signed;
+    l2_d.grp.slot = cur_q.desc.slot;
+    l2_d.grp.quad = cur_q.desc.quad + QuadW'(cur_q.grp);
+    l2_d.grp.win = line_t'(win_q >> cur_q.pend);
+    for (int j = 0; j < Lanes; j++) begin
+      l2_d.grp.len[j]   = (cur_q.desc.mode == BlkPacked) ? cur_q.bits : cur_q.desc.width;
+      l2_d.grp.shift[j] = (cur_q.desc.mode == BlkPacked) ? 9'(j * int'(cur_q.bits)) : 9'd0;
     end
   end
 
-  // Windows and taps are cleared on load, so they need no reset
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q      <= '0;
+      diss_q     <= '0;
+      dapp_q     <= '0;
+      lrd_q      <= '0;
+      app_line_q <= '0;
+      app_bits_q <= '0;
+      drop_q     <= 1'b0;
+      fill_q     <= '0;
+      win_q      <= '0;
+      l2_q       <= '0;
+      used_q     <= '0;
+    end else if (clear_i) begin
+      cur_q      <= '0;
+      diss_q     <= '0;
+      dapp_q     <= '0;
+      lrd_q      <= '0;
+      app_line_q <= '0;
+      app_bits_q <= '0;
+      drop_q     <= 1'b0;
+      fill_q     <= '0;
+      win_q      <= '0;
+      l2_q       <= '0;
+      used_q     <= '0;
+    end else if (en) begin
+      cur_q      <= cur_d;
+      diss_q     <= diss_d;
+      dapp_q     <= dapp_d;
+      lrd_q      <= lrd_d;
+      app_line_q <= app_line_d;
+      app_bits_q <= app_bits_d;
+      drop_q     <= drop_next;
+      fill_q     <= fill_d;
+      win_q      <= win_d;
+      l2_q       <= l2_d;
+      used_q     <= used_d;
+    end
+  end
+
+  // Taps are cut again before a block's first group uses them
   always_ff @(posedge clk_i) begin
-    if (en) begin
-      win_q  <= win_d;
-      taps_q <= taps_d;
-    end
+    if (en) taps_q <= taps_d;
   end
 
   // ---------------------------------------------------------------------------
   // Second locate stage: Rice field positions and the payload check
   // ---------------------------------------------------------------------------
+
+  logic     l2_err;
+  err_loc_t l2_loc;
 
   always_comb begin
     logic [   Lanes-1:0][QuotSumW-1:0] total;
@@ -636,6 +651,9 @@ module qae_pagedec_lane
   );
 
   // First error of the lane
+  logic     err_q;
+  err_loc_t err_loc_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q     <= 1'b0;
@@ -653,15 +671,22 @@ module qae_pagedec_lane
   assign err_loc_o = err_loc_q;
 
   // Checks
-  `QAE_ASSERT(line_fifo_bound_a, (wr_q - rd_q) <= lptr_t'(LaneLines))
+  `QAE_ASSERT(line_fifo_bound_a, (lwr_q - lrd_q) <= lptr_t'(LaneLines))
+  `QAE_ASSERT(desc_queue_bound_a, (dwr_q - diss_q) <= dptr_t'(LaneDescs))
   `QAE_ASSERT(line_push_space_a, line_push_i |-> (line_push2_i ? line_space2_o : line_space_o))
   `QAE_ASSERT(desc_push_space_a, desc_push_i |-> desc_space_o)
-  `QAE_ASSERT(old_taps_copy_a, old_taps_nq == !old_q)
-  `QAE_ASSERT(old_ctx_active_a, (ctx_q[0].active || ctx_q[1].active) |-> ctx_q[old_q].active)
-  `QAE_ASSERT(young_ctx_first_a, ctx_q[!old_q].active |-> ctx_q[!old_q].first)
-  `QAE_ASSERT(fill_bound_a,
-              (ctx_q[0].fill <= FillW'(WindowW)) && (ctx_q[1].fill <= FillW'(WindowW)))
-  `QAE_ASSERT(packed_no_pend_a, (cur.active && cur.desc.mode != BlkRice) |-> (cur.pend == '0))
+  `QAE_ASSERT(fill_bound_a, fill_q <= FillW'(WindowW))
+  `QAE_ASSERT(window_clean_a, (win_q >> fill_q) == '0)
+  `QAE_ASSERT(issue_has_desc_a, cur_q.active |-> (dwr_q != diss_q))
+  `QAE_ASSERT(append_ahead_a,
+              (drop_q || err_q || l2_err) || ((dapp_q - diss_q) <= (dwr_q - diss_q)))
+  `QAE_ASSERT(block_bits_a,
+              (take && !drop_now && block_end) |-> (app_bits_q + count == {app_desc.words, 6'd0}))
+  `QAE_ASSERT(last_rest_in_a,
+              (fire && last && cur_in && !(err_q || l2_err)) |-> (RestW'(fill_q) >= cur_q.rest))
+  `QAE_ASSERT(packed_no_pend_a, (cur_q.active && cur_q.desc.mode != BlkRice) |-> (cur_q.pend == '0))
   `QAE_ASSERT_HANDSHAKE(wr_hs, wr_valid_o, wr_ready_i, wr_o, clk_i, (rst_ni && !clear_i))
+  `QAE_COVER(block_switch_gapless_c, fire && last && nxt_valid && next_taps_ok)
+  `QAE_COVER(taps_cut_late_c, cur_q.active && cur_q.desc.mode == BlkRice && !cur_q.taps_ok)
 
 endmodule

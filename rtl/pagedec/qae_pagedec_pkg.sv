@@ -12,7 +12,7 @@ package qae_pagedec_pkg;
 
   // Decode lanes and value stores
   localparam int unsigned NumLanes = 2;
-  localparam int unsigned LaneLines = 8;
+  localparam int unsigned LaneLines = 4;
   localparam int unsigned LaneDescs = 4;
   localparam int unsigned MaxPayloadWords = 32;
   localparam int unsigned StoreQuads = 16;
