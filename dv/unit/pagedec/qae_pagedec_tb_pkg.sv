@@ -40,6 +40,8 @@ package qae_pagedec_tb_pkg;
     InjCount,
     InjPayloadPacked,
     InjPayloadRice,
+    InjRiceShort,
+    InjRiceLong,
     InjPageBytes,
     InjFirstRow,
     InjStreamLong,
@@ -220,7 +222,8 @@ package qae_pagedec_tb_pkg;
 
     // One block: header word then payload
     function void encode_block(val_t vals[$], ref bit [63:0] out[$], input bit force_big_q = 1'b0,
-                               input bit pad_word = 1'b0);
+                               input bit pad_word = 1'b0, input bit drop_word = 1'b0,
+                               input bit pad_full = 1'b0);
       val_t               mapped    [$];
       val_t               orv;
       int unsigned        n;
@@ -313,6 +316,9 @@ package qae_pagedec_tb_pkg;
         mode_count[2]++;
       end
       if (pad_word) bw.words.push_back('0);
+      // Payload errors of Rice blocks: one word short, or zero words up to 32
+      if (best >= 2 && drop_word) void'(bw.words.pop_back());
+      if (best >= 2 && pad_full) while (bw.words.size() < 32) bw.words.push_back('0);
 
       hdr = '0;
       hdr[1:0] = (best == 0) ? 2'd0 : (best == 1) ? 2'd1 : 2'd2;
@@ -371,7 +377,9 @@ package qae_pagedec_tb_pkg;
           for (int unsigned j = i; j < i + 16 && j < nvals; j++) bv.push_back(vals[j]);
           first_word = page.size();
           encode_block(bv, page, inj && inject == InjQuotient && blk == 0,
-                       inj && inject == InjPayloadRice && blk == 0);
+                       inj && inject == InjPayloadRice && blk == 0,
+                       inj && inject == InjRiceShort && blk == 0,
+                       inj && inject == InjRiceLong && blk == 0);
           if (inj && blk == 0) begin
             case (inject)
               InjMode3: page[first_word][1:0] = 2'd3;

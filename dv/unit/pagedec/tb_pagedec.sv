@@ -758,6 +758,60 @@ module tb_pagedec;
     end
   endtask
 
+  // Rice blocks with long code words: a fixed k per column and quotients of
+  // up to 16, so groups reach 304 bits (k = 59 or 60). Other columns of the
+  // table share the lanes with their own modes, and pages end inside groups.
+  task automatic test_rice_long();
+    longint unsigned cyc;
+    int unsigned ks[8] = '{0, 5, 31, 58, 59, 60, 62, 63};
+    int unsigned long_blocks = 0;
+    for (int j = 0; j < 8; j++) begin
+      pd_table t;
+      int unsigned ncols;
+      t = new();
+      t.rows = $urandom_range(1200, 200);
+      ncols = $urandom_range(4, 1);
+      for (int i = 0; i < int'(ncols); i++) begin
+        pd_col c;
+        if (i == 0 || $urandom_range(1, 0) == 0) begin
+          int unsigned k;
+          val_t cur;
+          c = new(($urandom_range(1, 0) == 0) ? TypeU64 : TypeI64, 0, 1'b0);
+          k = ks[$urandom_range(7, 0)];
+          c.fixed_k = int'(k);
+          cur = rand_val(64);
+          for (int unsigned r = 0; r < t.rows; r++) begin
+            val_t q_max;
+            val_t q;
+            val_t m;
+            val_t d;
+            q_max = wmask(64) >> k;
+            if (q_max > 16) q_max = 16;
+            q = ($urandom_range(1, 0) == 0) ? q_max : val_t'($urandom_range(int'(q_max), 0));
+            m = ((q << k) | (rand_val(64) & wmask(k))) & wmask(64);
+            if ((m >> k) > 16) m = val_t'(16) << k;
+            d = ((m >> 1) ^ (m[0] ? wmask(64) : '0)) & wmask(64);
+            cur = (cur + d) & wmask(64);
+            c.value.push_back(cur);
+            c.is_null.push_back(1'b0);
+          end
+          c.mode = EncRice;
+        end else begin
+          c = random_col(t.rows);
+        end
+        c.split_pages(20, 300);
+        c.encode();
+        if (c.fixed_k >= 0) begin
+          if (c.mode_count[2] == 0) fail("no Rice block made");
+          if (c.fixed_k >= 58) long_blocks += c.mode_count[2];
+        end
+        t.cols.push_back(c);
+      end
+      run_job(t, cyc);
+    end
+    $display("Rice blocks with k of 58 and up: %0d", long_blocks);
+  endtask
+
   // Reset in the middle of a table, and a start in the first cycle after it
   task automatic test_reset();
     longint unsigned cyc;
@@ -858,6 +912,11 @@ module tb_pagedec;
               wm = $urandom_range(15, 8);
             end
             InjKGeW, InjPayloadRice: if (ty == TypeBytes) wm = $urandom_range(7, 0);
+            // A walk with k = 16 has no quotient above 16, so the block is Rice
+            InjRiceShort, InjRiceLong: begin
+              ty = ($urandom_range(1, 0) == 0) ? TypeU32 : TypeI64;
+              g  = GenWalk;
+            end
             InjQuotient: begin
               ty = TypeU8;
               g  = GenUniform;
@@ -877,6 +936,10 @@ module tb_pagedec;
           if (kind == InjPayloadRice || kind == InjKGeW) c.mode = EncRice;
           if (kind == InjPayloadPacked) c.mode = EncPackedMin;
           if (kind == InjQuotient) c.fixed_k = 0;
+          if (kind inside {InjRiceShort, InjRiceLong}) begin
+            c.mode = EncRice;
+            c.fixed_k = 16;
+          end
           if (kind == InjValuesBitmap) c.bitmap_always = 1'b1;
         end else begin
           c = random_col(rows);
@@ -925,6 +988,7 @@ module tb_pagedec;
       "zero_rows": test_zero_rows();
       "flush_restart": test_flush_restart();
       "reset_restart": test_reset();
+      "rice_long": test_rice_long();
       "perf_pagedec_1col": test_perf(test_name, 1, 1'b0);
       "perf_pagedec_2col": test_perf(test_name, 2, 1'b0);
       "perf_pagedec_rice1": test_perf(test_name, 1, 1'b1);
