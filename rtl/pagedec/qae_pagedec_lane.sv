@@ -44,7 +44,7 @@ module qae_pagedec_lane
   localparam int unsigned FillW = $clog2(WindowW + 1);
   localparam int unsigned RestW = 12;
   localparam int unsigned StepW = 10;
-  localparam int unsigned AmountW = 11;
+  localparam int unsigned AmountW = 10;
   localparam int unsigned OffsetW = 8;
   localparam int unsigned UsedW = 12;
   localparam int unsigned SelW = 65;
@@ -278,8 +278,9 @@ module qae_pagedec_lane
   logic [128:0] span3;
   logic next_taps_ok;
 
+  amount_t [Lanes-1:0] at;
+
   always_comb begin
-    amount_t [Lanes-1:0] at;
     for (int j = 0; j < Lanes; j++) begin
       if (issue_ready && !last) begin
         at[j] = cur_q.next_now[j] + amount_t'(cur_q.pend);
@@ -289,11 +290,47 @@ module qae_pagedec_lane
         at[j] = amount_t'(cur_q.offs_first[j]);
       end
     end
-    span0 = 81'(win_q >> at[0]);
-    span1 = 97'(win_q >> at[1]);
-    span2 = 113'(win_q >> at[2]);
-    span3 = 129'(win_q >> at[3]);
   end
+
+  qae_pagedec_shift #(
+      .InW (WindowW),
+      .OutW(81),
+      .AmtW(AmountW)
+  ) u_span0 (
+      .data_i  (win_q),
+      .amount_i(at[0]),
+      .data_o  (span0)
+  );
+
+  qae_pagedec_shift #(
+      .InW (WindowW),
+      .OutW(97),
+      .AmtW(AmountW)
+  ) u_span1 (
+      .data_i  (win_q),
+      .amount_i(at[1]),
+      .data_o  (span1)
+  );
+
+  qae_pagedec_shift #(
+      .InW (WindowW),
+      .OutW(113),
+      .AmtW(AmountW)
+  ) u_span2 (
+      .data_i  (win_q),
+      .amount_i(at[2]),
+      .data_o  (span2)
+  );
+
+  qae_pagedec_shift #(
+      .InW (WindowW),
+      .OutW(129),
+      .AmtW(AmountW)
+  ) u_span3 (
+      .data_i  (win_q),
+      .amount_i(at[3]),
+      .data_o  (span3)
+  );
 
   assign next_taps_ok = nxt_valid && (appended(
       dapp_q, nxt_ptr
@@ -481,6 +518,19 @@ module qae_pagedec_lane
   // Second locate stage input
   // ---------------------------------------------------------------------------
 
+  // Group bits from the group start, for the field cut
+  line_t group_win;
+
+  qae_pagedec_shift #(
+      .InW (WindowW),
+      .OutW(LineW),
+      .AmtW(QuotSumW)
+  ) u_group (
+      .data_i  (win_q),
+      .amount_i(cur_q.pend),
+      .data_o  (group_win)
+  );
+
   loc_t l2_q, l2_d;
   grp_t x_d;
   logic x_valid_d;
@@ -507,7 +557,7 @@ module qae_pagedec_lane
     l2_d.grp.is_signed = cur_q.desc.is_signed;
     l2_d.grp.slot = cur_q.desc.slot;
     l2_d.grp.quad = cur_q.desc.quad + QuadW'(cur_q.grp);
-    l2_d.grp.win = line_t'(win_q >> cur_q.pend);
+    l2_d.grp.win = group_win;
     for (int j = 0; j < Lanes; j++) begin
       l2_d.grp.len[j]   = (cur_q.desc.mode == BlkPacked) ? cur_q.bits : cur_q.desc.width;
       l2_d.grp.shift[j] = (cur_q.desc.mode == BlkPacked) ? 9'(j * int'(cur_q.bits)) : 9'd0;

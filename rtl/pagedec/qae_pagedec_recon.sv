@@ -79,16 +79,27 @@ module qae_pagedec_recon
 
   // Cut the four fields from the window
   logic [Lanes-1:0][ValueW-1:0] field;
+  logic [Lanes-1:0][ValueW-1:0] raw;
+
+  for (genvar j = 0; j < Lanes; j++) begin : g_field
+    qae_pagedec_shift #(
+        .InW (LineW),
+        .OutW(ValueW),
+        .AmtW(9)
+    ) u_cut (
+        .data_i  (in_i.win),
+        .amount_i(in_i.shift[j]),
+        .data_o  (raw[j])
+    );
+  end
 
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
-      logic [ValueW-1:0] raw;
       logic [ValueW-1:0] mask;
       logic [ValueW-1:0] quot;
-      raw = ValueW'(in_i.win >> in_i.shift[j]);
       mask = (in_i.len[j] >= 8'd128) ? '1 : ((ValueW'(1) << in_i.len[j]) - 1'b1);
       quot = ValueW'(in_i.quot[j]) << in_i.k;
-      field[j] = (raw & mask) | quot;
+      field[j] = (raw[j] & mask) | quot;
     end
   end
 

@@ -1,6 +1,7 @@
 // The spill unit alone, with the lanes and hashing it borrows
 -f rtl/lib.f
 rtl/pagedec/qae_pagedec_pkg.sv
+rtl/pagedec/qae_pagedec_shift.sv
 rtl/pagedec/qae_pagedec_recon.sv
 rtl/pagedec/qae_pagedec_rice_step.sv
 rtl/pagedec/qae_pagedec_lane.sv

@@ -3,6 +3,7 @@
 -f rtl/axi/axi.f
 -f rtl/part/part.f
 rtl/pagedec/qae_pagedec_pkg.sv
+rtl/pagedec/qae_pagedec_shift.sv
 rtl/pagedec/qae_pagedec_recon.sv
 rtl/pagedec/qae_pagedec_rice_step.sv
 rtl/pagedec/qae_pagedec_lane.sv
