@@ -97,6 +97,7 @@ module qae_pagedec_lane
 
   line_t [LaneLines-1:0] line_q;
   lptr_t lwr_q, lrd_q, lrd_d;
+  logic drop_q;
 
   assign stall = wr_valid_o && !wr_ready_i;
   assign en = !stall;
@@ -157,7 +158,6 @@ module qae_pagedec_lane
   logic    [FillW-1:0] fill_q;
   issue_t cur_q, cur_d;
   rice_taps_t taps_q, taps_d;
-  logic             drop_q;
 
   logic       [2:0] cnt;
   logic             last;
