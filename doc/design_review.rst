@@ -350,3 +350,82 @@ before reset.
      - ``sys_merge_abort``, ``sys_phase_reset``, ``sys_spill_reset``
 
 Row 7 was found by ``sys_merge_abort`` after the review, not by the reader.
+
+Review of the single-window decode lane
+---------------------------------------
+
+The decode lane of qae_pagedec (also four times in the reload decoder of
+qae_spill) was redesigned around one bit window per lane, with the payloads
+of its blocks laid end to end (Decode lanes in the page decoder design
+note). A reader who had no part in it got the requirements, the
+architecture document and the note, and worked through block switches, the
+longest Rice group, a page that ends inside a group, stalls, and a clear or
+reset in the middle of a block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The note estimates the lane but not the unit. If the old lanes were
+       about 500,000 cells each, the rest of qae_pagedec is about 220,000,
+       and the unit lands well over its budget of 250,000 cells.
+     - high
+     - Not fixed. The unit maps to 756,417 standard cells with the new
+       lanes (1,222,021 before). The rest of the unit alone is about
+       367,000 cells (nine value stores of 17,724 each, the null
+       expanders, the parser and the row assembler), so the budget cannot
+       be met by the lanes. The figures by module are in the Timing
+       document, and the miss is a known issue.
+     - ``make synth SYNTH_TOP=qae_pagedec``
+   * - 2
+     - Bits past a block's end are the next block's payload. A Rice block
+       whose payload is a word short finds a terminating one bit in the
+       next block and decodes plausible values.
+     - high
+     - No change to the lane. The payload check compares the end of every
+       group, summed over the block, with ``payload_words`` times 64, so a
+       group that ends past the payload is reported whatever bits follow.
+       A test with exactly that case was added.
+     - ``pagedec_err_riceshort`` (new), ``pagedec_err_payloadrice``
+   * - 3
+     - A corrupt ``payload_words`` makes the rest of a last group larger
+       than the window. The shift by that rest can wrap the fill count or
+       stop the appends before the error is seen.
+     - medium
+     - Already in the lane, and now in the note: such a group issues when
+       its own bits are in, the shift is clamped, the fill count saturates
+       at zero, and the block's remaining lines are dropped. An assertion
+       bounds the fill at 1,160 bits. A test pads a Rice payload to 32 words,
+       which the header checks accept, and must end in the format error.
+     - ``pagedec_err_ricelong`` (new), assertion ``fill_bound_a``
+   * - 4
+     - A clear in the middle of a block must also drop the group in the
+       second stage and in the reconstruction, or it is written after the
+       clear.
+     - medium
+     - No change. The clear resets the issue state with ``taps_ok``,
+       ``pend`` and ``rest``, and the valid bits of both stages. The note
+       now says so.
+     - ``pagedec_flush_restart``, ``pagedec_reset_restart``,
+       ``spill_flush``, ``spill_reset``
+   * - 5
+     - Short Rice blocks of one column could lose a cycle at every block
+       switch to the late tap cut, which gives 3.2 values per cycle.
+     - low
+     - No change. A one-line block is appended long before its turn,
+       because the window takes a line per cycle and a block takes four
+       cycles. A column of short Rice blocks (a random walk, a few words
+       per block) decodes at 3.914 rows per cycle, against 3.915 before.
+     - ``perf_pagedec_rice1``
+   * - 6
+     - The append cuts a block's last line and shifts its first, which
+       relies on a line shared by two blocks being pushed once for each.
+     - low
+     - The note says so again in the lane section.
+     - every qae_pagedec and qae_spill unit test

@@ -169,7 +169,9 @@ the issue stage with the Rice taps.
 **Append.** A block's lines come in order from the FIFO. The first line is
 shifted down by ``start`` words and the last one is cut at the block's end
 (``payload_words`` times 64 bits), so the next block's first line lands
-exactly behind it. A block without payload lines is passed in one cycle.
+exactly behind it. That relies on the parser, which pushes a line that ends
+one block and starts the next once for each of the two blocks. A block
+without payload lines is passed in one cycle.
 Groups of fewer than 512 bits leave the FIFO waiting while the window is
 full, and groups of four 128-bit values take one line per cycle, which is
 what the parser can push.
@@ -188,11 +190,19 @@ registers only:
   end of the block. That skips the payload's zero fill, and the window then
   starts at the next block's first payload bit with ``pend`` zero.
 
-A group also issues when the whole rest of its block is in the window
-(fill at least ``rest``), so a short block never waits for lines it does
-not have. A last group whose ``rest`` is larger than the window can only
-belong to a block whose payload is too long, and it issues with 648 bits so
-that the payload check below reports it instead of the lane waiting forever.
+A group also issues when the whole rest of its block is in the window, so a
+short block never waits for lines it does not have. A last group whose
+``rest`` is above 648 bits can only belong to a block whose payload is too
+long, because a legal block has at most 575 bits left at its last group. It issues as soon as the window holds what the group needs, so that
+the payload check below reports it instead of the lane waiting for lines
+that do not fit. The shift is then clamped to 2,047 bits, the fill count
+saturates at zero, and the block's remaining lines are taken from the FIFO
+and dropped.
+
+Bits past a block's end are the next block's payload, not zeros, so a
+malformed Rice block can find a terminating one bit there. That is caught
+because the payload check compares the end of every group, summed over the
+block, with ``payload_words`` times 64, whatever the bits behind it are.
 
 For a Rice group, code word j of a non-first group starts at j(k + 1) plus
 the quotients of the words before it, and each quotient is at most 16. The
@@ -239,8 +249,18 @@ every register of the lane, and the line FIFO and descriptor queue still
 take pushes while they have room. A format error found in a block leaves
 the lane running on whatever follows, because the unit stops at its first
 error and is flushed. ``clear_i`` and reset empty the queue, the FIFO and the
-window (the window bits above the fill count must be zero, since lines are
-ORed in).
+window, clear the issue state (with ``taps_ok``, ``pend`` and ``rest``) and
+the valid bits of the second stage and of ``qae_pagedec_recon``, so no group
+in flight is written after a clear. The window bits above the fill count
+must be zero, since lines are ORed in, and the window is cleared with the
+rest.
+
+``qae_pagedec_recon`` then extracts the four fields with their quotients,
+inverts the zigzag mapping of signed bit-packed values and of Rice
+differences, forms the prefix sums of the four differences in two stages and
+adds the running value of the context in a third. Every group takes the same
+number of cycles, so quads of one lane leave in issue order. A lane stalls
+only when the other lane writes the same value store in the same cycle.
 
 Area of a lane
 ~~~~~~~~~~~~~~
@@ -286,15 +306,43 @@ or a two-input gate as one cell:
 
 The lane of before held two windows with 20 shifters of 1,160 bits, the
 one-hot selects of two contexts' taps and an 8-line FIFO read at two
-positions, and mapped to about 500,000 cells. The two lanes of qae_pagedec
-come to about 140,000 cells, and the rest of the unit is not changed.
+positions, and mapped to about 430,000 cells with its Rice steps and
+reconstruction.
 
-``qae_pagedec_recon`` then extracts the four fields with their quotients,
-inverts the zigzag mapping of signed bit-packed values and of Rice
-differences, forms the prefix sums of the four differences in two stages and
-adds the running value of the context in a third. Every group takes the same
-number of cycles, so quads of one lane leave in issue order. A lane stalls
-only when the other lane writes the same value store in the same cycle.
+The estimate was low by a factor of almost three. ``make synth
+SYNTH_TOP=qae_pagedec`` maps a two-input multiplexer to two or three cells,
+and its fanout buffers add more. The first run also built every shift
+operator from the smallest step up, so a shift with a narrow result kept
+nearly the whole input width in all but its last stage. The four tap spans,
+the group view and the field cut are therefore written as
+``qae_pagedec_shift``, which takes the largest step first. The mapped lane
+of the second run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Part
+     - Estimate
+     - Mapped
+   * - window, line FIFO, tap select, queue, second stage, control
+     - 41,600
+     - 114,961
+   * - tap spans and group view
+     - 8,400
+     - 29,996
+   * - Rice steps
+     - 7,000
+     - 4,676
+   * - ``qae_pagedec_recon`` with its field cut
+     - 12,000
+     - 44,939
+   * - lane
+     - 69,000
+     - 194,572
+
+The unit has 756,417 standard cells against its budget of 250,000, and the
+rest of the unit alone is about 367,000 (Timing document, qae_pagedec).
 
 Value stores and nulls
 ----------------------
@@ -461,13 +509,14 @@ each switch is what keeps the rate below 4.
 Timing
 ------
 
-With the lane of two contexts, the unit met 2,780 ps at the ASAP7 slow
-corner after synthesis alone at the full size (``make synth SYNTH_TOP=qae_pagedec``), with 131.3 ps of slack
+The unit meets 2,780 ps at the ASAP7 slow corner after synthesis alone at
+the full size (``make synth SYNTH_TOP=qae_pagedec``), with 131.3 ps of slack
 before placement. The worst path runs from ``free_slot_o[0]`` of the parser
 to the write pointer of the null bitmap buffer, and most of its delay is a
 chain of 26 buffers on the fanout of that flop. The worst path that starts
-in a lane has 448.1 ps. The figures and the history of the lane's Rice
-issue loop are in the Unit results section of the Timing document.
+in a lane has 438.2 ps (448.1 ps with the lane of two contexts). The figures
+and the history of the lane's Rice issue loop are in the Unit results
+section of the Timing document.
 
 The Rice issue loop runs from the taps through the four one-hot steps (a
 lowest-one search of 17 bits, then three AND-OR planes of up to 17 terms) to
@@ -490,8 +539,10 @@ packing, eos, ``rows_o`` and ``done_o``, and for an error the exact detail
 value. Tests are listed in ``dv/unit/pagedec/tests.txt``: every type and mode,
 1, 2, 5 and 9 columns, nulls, small and large pages, pages of up to 9,000
 rows with bitmaps and a flush while their words are read again, zero rows,
-flush and reset in mid-table followed by a new start, the three rates and
-one test per format error. The read responder checks that every line of a
+flush and reset in mid-table followed by a new start, Rice blocks with a
+fixed k up to 63 and quotients of up to 16 (``pagedec_rice_long``), the three
+rates and one test per format error, with a Rice payload one word short and
+one padded to 32 words among them. The read responder checks that every line of a
 stream is read once and that the second reads are exactly the lines holding
 bitmap words 64 and up of each page.
 

@@ -103,6 +103,7 @@ paths that end at an output port.
      - ``u_parse/free_slot_o[0]`` to ``u_nullbuf/wr_q[13]``, 43 cells, of
        which 26 are the buffer chain that ABC built for the loads of
        ``free_slot_o[0]``. The repair resized 142 cells and added no buffer.
+       With the single-window lanes (756,551 instances, see below).
      - ``make synth SYNTH_TOP=qae_pagedec``
    * - ``qae_filter``
      - 561.7
@@ -210,6 +211,101 @@ which 134 are RAM macros (26 ``fakeregfile_128x64`` and 108
 ``fakeregfile_32x46``, 18,334.9 µm²). That leaves 1,222,021 standard cells
 in 124,549.6 µm², and 47,675 of them are flops. The engine figures below
 are still those of the lane before the change.
+
+The lane was then redesigned around one bit window (Decode lanes in the page
+decoder design note), against the unit's budget of 250,000 cells. Two runs
+of ``make synth SYNTH_TOP=qae_pagedec`` were made. The first mapped the new
+lane with plain shift operators, and the second builds the narrow shifts
+(tap spans, group view and field cut) from the largest step down, so that
+every stage keeps only the bits its result needs. Standard cells are the
+instances less the 134 RAM macros, as above, and the areas leave out the
+18,334.9 µm² of the macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 10 8 12 18
+
+   * - qae_pagedec
+     - Standard cells
+     - Area (µm²)
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Worst endpoint from a lane (ps)
+   * - budget
+     - 250,000
+     -
+     -
+     -
+     - 0
+     -
+   * - lanes of two contexts
+     - 1,222,021
+     - 124,549.6
+     - 47,675
+     - 134
+     - 131.3
+     - 448.1
+   * - one window, first run
+     - 955,774
+     - 101,533.3
+     - 40,259
+     - 134
+     - 131.3
+     - 379.6
+   * - one window, narrow shifts
+     - 756,417
+     - 81,570.9
+     - 40,247
+     - 134
+     - 131.3
+     - 438.2
+
+The worst path is the same parser path as before in all three runs, and the
+worst slack as mapped is -315.2 ps on that path before the repair. From a
+lane, the worst endpoint in the last run runs from the line FIFO read
+pointer through the parser's line space to the stream buffer read address
+(438.2 ps), and the worst one inside a lane has 491.4 ps. The 5,000 worst
+endpoints end at 542.0 ps, and no endpoint of the Rice issue loop is among
+them.
+
+The unit misses its budget by a factor of three, and the lanes are only
+half of it. By module, the last run gives (counts as the flow lists them,
+with the macros among the value stores):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Part
+     - Cells
+     - Main contents
+   * - two decode lanes
+     - 389,144
+     - per lane 114,961 of window, line FIFO, tap select and control,
+       29,996 of tap spans and group view, 44,939 of reconstruction with
+       its field cut, 4,676 of Rice steps
+   * - nine value stores
+     - 159,516
+     - head buffers of eight 128-bit values, each read at five offsets
+   * - nine null expanders
+     - 50,454
+     -
+   * - parser
+     - 45,283
+     -
+   * - row assembler
+     - 40,731
+     -
+   * - fetch, bitmap refetch and its line FIFO
+     - 46,197
+     -
+   * - unit glue, checker, null rings
+     - 25,091
+     -
+
+The rest of the unit alone is about 367,000 cells, so the budget cannot be
+met by the lanes. The miss is listed as a known issue.
 
 The engine
 ----------
