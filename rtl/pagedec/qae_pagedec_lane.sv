@@ -417,7 +417,7 @@ module qae_pagedec_lane
       cur_d.pend = (cur_q.desc.mode == BlkRice) ? sum_value(sums.s3) : '0;
       cur_d.rest = rest_left[RestW] ? '0 : rest_left[RestW-1:0];
     end else if (fire) begin
-      // A too long block still has lines to come, and they are dropped
+      // Last group, the next block moves in
       diss_d = diss_q + 1'b1;
       cur_d  = '0;
       if (nxt_valid) begin
@@ -608,7 +608,7 @@ module qae_pagedec_lane
     end
   end
 
-  // Taps are cut again before a block's first group uses them
+  // Taps need no reset, because a block cuts its own before its first group
   always_ff @(posedge clk_i) begin
     if (en) taps_q <= taps_d;
   end
