@@ -199,39 +199,107 @@ Each field keeps up to 63 held bits, appends the chunk, and writes the whole
 words, at most six per cycle, into its own 32-word queue. The last beat of a
 group pads the held bits to a word.
 
-The packer has to emit the header and then the four blocks in order, while
-the code stage fills all four queues at once. Its serializer takes up to 12
-words per cycle from the current group in stream order, so a group of 35
-words takes three cycles, and puts them in a 48-word output queue. The
-output register takes eight words from the queue. The serializer claims
-words one cycle before it reads them, and a queue frees them only when they
-are read, so the code stage never overwrites a claimed word. The code stage
-stalls as a whole when a field queue holds more than 20 words. A group's
-block never exceeds 20 words, so the serializer can always finish the group
-it is on, and the stall cannot deadlock.
+Packer
+------
 
-A beat carries one partition, because qae_part writes its eight words into
-eight banks of that partition's buffer (see the qae_part note). If a group
-ended in a partial beat, the next group of another partition, which is the
-normal case in a scatter, would start a new beat, and a 35-word group would
-take five beats instead of 4.4. The packer therefore holds the words of a
-group past its last full beat, at most seven, in a tail RAM with one
-448-bit entry per partition, and the next group of that partition sends
-them ahead of its header. For example, a group of 35 words sends 32 and
-holds 3, and the next group of that partition sends 3 + 35 = 38 words as 32
-and holds 6. The serializer treats the held tail as a sixth source in front
-of the header. It reads the tail RAM with the first gather of a group and
-uses the data a cycle later, when the words are placed. A tail written in
-the cycle it is read is taken from a forward register, because the RAM
-returns undefined data then. The tail lengths sit in flops, so the length
-of the next group's tail is known when its first gather is planned.
+The packer turns the four field queues back into one stream per partition,
+the header and then the four blocks of every group, and hands it out in
+beats of eight words that never mix partitions. It is built around the
+output shifter of the paper on a high-speed CCSDS 122.0-B-1 compression
+architecture with region of interest support (section Output Module). The
+words of a beat are shifted together and ORed into a beat register at its
+fill, a full register leaves as the output, and the words that do not fit
+stay for the next beat. Here the unit of compaction is the word, because the
+code stage has already packed the valid bits of each field into whole words.
 
-Held tails leave only when the encoder holds nothing else (no beat, header
-or group words). The packer then writes out one tail per cycle, lowest
-partition first, each as a short beat with ``last`` set. ``idle_o`` stays
-low until every tail has left, so the Flush of qae_part, which waits for
-the encoder to be idle, sees every word before it writes the partial
-buffers. A flush drops the held tails with the rest.
+Every cycle the planner fills one beat. Its sources, in stream order, are
+the beat register (the words of the beat so far), the held tail of the
+partition, the group header and the four field queues. Each field queue is
+32 words in flops, stored as eight banks of four words by word index mod 8,
+so the eight words after the read pointer always sit in eight different
+banks. A source gives at most eight words, so its words reach their place
+in the beat through one rotation by three levels, and the beat is the OR of
+the placed sources. The planner decides in one cycle and the words are read
+and placed in the next, and a field frees words only when they are placed,
+so the code stage never overwrites a claimed word.
+
+A beat holds one partition, and a group seldom ends on a beat boundary.
+When a group ends inside the beat, the planner goes on with the next group
+in the same cycle:
+
+* If the next group has the same partition, its header and blocks continue
+  the same beat. With 64 groups of a partition in a row, every beat is
+  full.
+* If it has another partition, the words of the ended group, at most seven,
+  are written to the tail RAM (64 entries of 448 bits, one per partition),
+  and the next group starts a second beat with its own held tail from the
+  tail RAM. Either beat that fills leaves, and the other stays in the beat
+  register or the tail RAM.
+
+For example, a group of 35 words of partition 5 that starts with a held
+tail of 3 words gives 4 full beats and holds 6 words. If the next group is
+of partition 9 with a held tail of 2, the cycle of the last 6 words also
+sends partition 9's first beat (2 tail words, its header and 5 words of its
+first block), so no output cycle is lost at the switch. Because the planner
+would otherwise need two reads of one field in a cycle, the next group
+stops at a field that the ending group still takes words from, and it
+stops at the first group end, so three groups never meet in one cycle. Both
+cases need groups shorter than a beat and cost at most a cycle.
+
+The tail length of every partition sits in flops and is updated when a
+group enters the packer, so each group carries the fill at which it starts.
+The planner therefore never reads the table of tail lengths. The tail RAM
+is read in the cycle of the plan and used in the next. A tail written in
+the cycle it is read comes from a forward register, because the RAM
+returns undefined data then.
+
+Held tails, and a beat register that holds the end of a group, leave only
+when the encoder holds nothing else. The packer then sends them one at a
+time, each as a short beat with ``last`` set, the beat register first and
+then the tails from the lowest partition up. ``idle_o`` stays low until all
+have left, so the Flush of qae_part, which waits for the encoder to be
+idle, sees every word. A flush drops them with the rest.
+
+The cell estimate of the packer comes from its widths and stages. The
+earlier packer gathered 12 words a cycle from six sources into a 48-word
+output queue, read every field queue at 12 positions and wrote the output
+queue at 12, which made it 592,138 cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Block
+     - Widths and stages
+     - Cells
+   * - field queues, storage
+     - 4 x 32 x 64 flops with write enable
+     - 16,400
+   * - field queues, write rotation
+     - 4 x 8 x 64 x 3 levels
+     - 6,100
+   * - field queues, read
+     - 4 x 8 x 64 x (3 row select + 3 rotation) levels, and the mask
+     - 14,300
+   * - beat assembly
+     - 2 beats x 512 bits x 7 sources, header and tail placement
+     - 8,200
+   * - beat register, output register, tail forward
+     - 512 + 532 + 448 flops with their multiplexers
+     - 4,500
+   * - group queue
+     - 8 x 80 flops, two read ports
+     - 2,200
+   * - planner
+     - two chains of five sources of 5-bit adds and compares, tail lengths
+       (64 x 3 flops) and the drain pick
+     - 4,000
+   * - total
+     -
+     - about 56,000
+
+The tail RAM (64 x 448) is a macro, as before. The whole of qae_spill has a
+budget of 600,000 cells, and the packer takes about a tenth of it.
 
 Decoder
 -------
