@@ -1,10 +1,11 @@
-// Valid-bit packer: word queues of the four fields and the group serializer.
-// Each field writes its dense words into its own queue. The serializer walks
-// a group in stream order (held tail, header, then the four blocks) and moves
-// up to Gather words of it per cycle into the output queue, which hands out
-// full beats of eight words that never mix partitions. The words past a
-// group's last full beat wait in the tail RAM for the partition's next group,
-// and they leave on their own only while nothing else is coming in.
+// Valid-bit packer: the four field queues back into one stream per partition.
+// Every cycle the planner fills one beat of eight words from the beat
+// register, the partition's held tail, the group header and the field queues
+// in stream order, and the words are read, rotated into place and ORed into
+// the beat a cycle later. When a group ends inside a beat, the next group
+// continues that beat (same partition) or starts a second one while the
+// ended group's words go to the tail RAM, so a switch of partition costs no
+// output cycle. Held words leave on their own only while nothing else comes.
 `include "qae_assert.svh"
 
 module qae_spill_pack
@@ -29,141 +30,566 @@ module qae_spill_pack
     output logic                                                        idle_o
 );
 
-  localparam int unsigned QueueDepth = 32;
+  localparam int unsigned Banks = SpillWords;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned QueueDepth = 40;
+  localparam int unsigned BankRows = QueueDepth / Banks;
+  localparam int unsigned RowW = $clog2(BankRows);
   localparam int unsigned QPtrW = $clog2(QueueDepth);
   localparam int unsigned QCountW = QPtrW + 1;
   localparam int unsigned StallLevel = QueueDepth - 2 * FieldPushWords;
   localparam int unsigned InfoDepth = 8;
-  localparam int unsigned Gather = 12;
-  localparam int unsigned GatherW = $clog2(Gather + 1);
-  localparam int unsigned SrcTail = 0;
-  localparam int unsigned SrcHeader = 1;
-  localparam int unsigned SrcField = 2;
-  localparam int unsigned Sources = SpillFields + SrcField;
-  localparam int unsigned OutDepth = 48;
-  localparam int unsigned OPtrW = $clog2(OutDepth);
-  localparam int unsigned OCountW = OPtrW + 1;
+  localparam int unsigned InfoPtrW = $clog2(InfoDepth);
+  localparam int unsigned InfoCountW = InfoPtrW + 1;
+  localparam int unsigned TakeW = BankW + 1;
+  localparam int unsigned LengthW = 7;
   localparam int unsigned TailWords = SpillWords - 1;
-  localparam int unsigned TailW = $clog2(SpillWords);
-  localparam int unsigned BeatShift = $clog2(SpillWords);
-  localparam int unsigned StreamW = $clog2(TailWords + 1 + SpillFields * MaxBlockWords + 1);
   localparam int unsigned Partitions = 2 ** PartDigitW;
 
   typedef logic [QPtrW-1:0] qptr_t;
   typedef logic [QCountW-1:0] qcount_t;
-  typedef logic [OPtrW-1:0] optr_t;
-  typedef logic [OCountW-1:0] ocount_t;
-  typedef logic [TailW-1:0] tail_len_t;
-  typedef logic [StreamW-1:0] stream_pos_t;
+  typedef logic [BankW-1:0] slot_t;
+  typedef logic [TakeW-1:0] take_t;
+  typedef logic [LengthW-1:0] length_t;
+  typedef logic [Banks-1:0][63:0] beat_words_t;
   typedef logic [TailWords-1:0][63:0] tail_words_t;
 
+  // A group as the planner sees it: start is the fill of its first beat
   typedef struct packed {
-    logic [63:0]           word;
-    logic [PartDigitW-1:0] part;
-    logic                  group_end;
-    logic                  item_end;
-  } out_word_t;
+    logic [63:0]                             hdr;
+    logic [PartDigitW-1:0]                   part;
+    slot_t                                   start;
+    length_t                                 length;
+    logic [SpillFields-1:0][BlockWordsW-1:0] words;
+  } group_t;
+
+  typedef enum logic [2:0] {
+    EmitNone,
+    EmitFirst,
+    EmitSecond,
+    EmitHeld,
+    EmitTail
+  } emit_e;
+
+  typedef enum logic [1:0] {
+    KeepNone,
+    KeepFirst,
+    KeepSecond
+  } keep_e;
 
   if (StallLevel < MaxBlockWords) begin : g_bad_depth
     $error("field queues must hold a whole block above the stall level");
   end
 
-  if (Gather < TailWords + 1) begin : g_bad_gather
-    $error("a held tail must fit one gather");
+  // Word i of a rotation is word (i + amount) mod Banks of the input
+  function automatic beat_words_t rotate(beat_words_t words, slot_t amount);
+    beat_words_t result;
+    result = words;
+    for (int level = 0; level < BankW; level++) begin
+      if (amount[level]) begin
+        beat_words_t step;
+        for (int i = 0; i < Banks; i++) step[i] = result[(i+(1<<level))%Banks];
+        result = step;
+      end
+    end
+    return result;
+  endfunction
+
+  // Queue positions wrap at QueueDepth, a multiple of Banks, so the bank of a
+  // position is always its low bits
+  function automatic qptr_t advance(qptr_t ptr, take_t step);
+    logic [QPtrW:0] sum;
+    sum = (QPtrW + 1)'(ptr) + (QPtrW + 1)'(step);
+    if (sum >= (QPtrW + 1)'(QueueDepth)) sum = sum - (QPtrW + 1)'(QueueDepth);
+    return qptr_t'(sum);
+  endfunction
+
+  function automatic logic [RowW-1:0] bank_row(qptr_t ptr, slot_t bank);
+    logic [RowW-1:0] row;
+    row = RowW'(ptr >> BankW);
+    if (bank < slot_t'(ptr)) begin
+      row = (row == RowW'(BankRows - 1)) ? '0 : row + RowW'(1);
+    end
+    return row;
+  endfunction
+
+  function automatic logic [Banks-1:0] span(slot_t pos, take_t take);
+    logic [Banks-1:0] mask;
+    for (int i = 0; i < Banks; i++) begin
+      mask[i] = TakeW'(i) >= TakeW'(pos) && TakeW'(i) < TakeW'(pos) + take;
+    end
+    return mask;
+  endfunction
+
+  function automatic take_t min3(logic [BlockWordsW-1:0] rem, qcount_t avail, take_t slots);
+    logic [QCountW-1:0] amount;
+    amount = QCountW'(rem);
+    if (avail < amount) amount = avail;
+    if (QCountW'(slots) < amount) amount = QCountW'(slots);
+    return take_t'(amount);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tail lengths, updated as groups arrive
+  // ---------------------------------------------------------------------------
+
+  slot_t [Partitions-1:0] tail_len_q;
+  group_t info_in;
+  logic drain_clear;
+  logic [PartDigitW-1:0] drain_clear_part;
+
+  always_comb begin
+    length_t length;
+    length = length_t'(1);
+    for (int f = 0; f < SpillFields; f++) length = length + length_t'(info_i.words[f]);
+    info_in.hdr    = info_i.hdr;
+    info_in.part   = info_i.part;
+    info_in.start  = tail_len_q[info_i.part];
+    info_in.length = length;
+    info_in.words  = info_i.words;
   end
-
-  // ---------------------------------------------------------------------------
-  // Group info FIFO
-  // ---------------------------------------------------------------------------
-
-  logic info_ready;
-  logic info_head_valid;
-  grp_info_t info_head;
-  logic info_pop;
-  logic [$clog2(InfoDepth+1)-1:0] info_count;
-
-  qae_fifo #(
-      .T    (grp_info_t),
-      .Depth(InfoDepth)
-  ) u_info_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (info_valid_i),
-      .in_ready_o (info_ready),
-      .in_data_i  (info_i),
-      .out_valid_o(info_head_valid),
-      .out_ready_i(info_pop),
-      .out_data_o (info_head),
-      .count_o    (info_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Field word queues
-  // ---------------------------------------------------------------------------
-
-  logic [SpillFields-1:0][QueueDepth-1:0][63:0] queue_q;
-  qptr_t [SpillFields-1:0] queue_wr_q;
-  qcount_t [SpillFields-1:0] queue_count_q;
-
-  // Serializer claims, freed one cycle later when the words are read
-  logic g2_valid_q;
-  logic [Sources-1:0][GatherW-1:0] g2_take_q;
-  logic [Sources-1:0][GatherW-1:0] g2_start_q;
-  qptr_t [SpillFields-1:0] g2_rd_q;
-  logic [63:0] g2_hdr_q;
-  logic [PartDigitW-1:0] g2_part_q;
-  logic g2_done_q;
-  logic [GatherW-1:0] g2_total_q;
-  stream_pos_t g2_pos_q;
-  stream_pos_t g2_limit_q;
-  tail_len_t g2_hold_q;
-  tail_len_t g2_tail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_wr_q    <= '0;
-      queue_count_q <= '0;
+      tail_len_q <= '0;
     end else if (flush_i) begin
-      queue_wr_q    <= '0;
-      queue_count_q <= '0;
+      tail_len_q <= '0;
     end else begin
-      for (int f = 0; f < SpillFields; f++) begin
-        queue_wr_q[f] <= queue_wr_q[f] + qptr_t'(push_count_i[f]);
-        queue_count_q[f] <= queue_count_q[f] + qcount_t'(push_count_i[f]) -
-                            (g2_valid_q ? qcount_t'(g2_take_q[SrcField+f]) : '0);
-      end
+      if (info_valid_i) tail_len_q[info_i.part] <= info_in.start + slot_t'(info_in.length);
+      if (drain_clear) tail_len_q[drain_clear_part] <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group queue, with its first two entries visible
+  // ---------------------------------------------------------------------------
+
+  group_t [InfoDepth-1:0] group_q;
+  logic [InfoPtrW-1:0] group_head_q;
+  logic [InfoPtrW-1:0] group_tail_q;
+  logic [InfoCountW-1:0] group_count_q;
+  logic [1:0] group_pop;
+  group_t head;
+  group_t second;
+  logic head_valid;
+  logic second_valid;
+
+  assign head = group_q[group_head_q];
+  assign second = group_q[group_head_q+InfoPtrW'(1)];
+  assign head_valid = group_count_q != '0;
+  assign second_valid = group_count_q > InfoCountW'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_head_q  <= '0;
+      group_tail_q  <= '0;
+      group_count_q <= '0;
+    end else if (flush_i) begin
+      group_head_q  <= '0;
+      group_tail_q  <= '0;
+      group_count_q <= '0;
+    end else begin
+      group_head_q  <= group_head_q + InfoPtrW'(group_pop);
+      group_tail_q  <= group_tail_q + InfoPtrW'(info_valid_i);
+      group_count_q <= group_count_q + InfoCountW'(info_valid_i) - InfoCountW'(group_pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int f = 0; f < SpillFields; f++) begin
-      for (int i = 0; i < FieldPushWords; i++) begin
-        if (i < int'(push_count_i[f])) queue_q[f][queue_wr_q[f]+qptr_t'(i)] <= push_word_i[f][i];
+    if (info_valid_i) group_q[group_tail_q] <= info_in;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Field queues, eight banks of four words each
+  // ---------------------------------------------------------------------------
+
+  logic [SpillFields-1:0][Banks-1:0][BankRows-1:0][63:0] bank_q;
+  qptr_t [SpillFields-1:0] write_q;
+  qcount_t [SpillFields-1:0] held_q;
+  qcount_t [SpillFields-1:0] free_q;
+  qptr_t [SpillFields-1:0] read_q;
+  logic plan_fire;
+  logic second_adv;
+  take_t [SpillFields-1:0] plan_take;
+  take_t [SpillFields-1:0] g_take_q;
+
+  // held_q counts words not yet placed, free_q words not yet planned
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      held_q  <= '0;
+      free_q  <= '0;
+      read_q  <= '0;
+    end else if (flush_i) begin
+      write_q <= '0;
+      held_q  <= '0;
+      free_q  <= '0;
+      read_q  <= '0;
+    end else begin
+      for (int f = 0; f < SpillFields; f++) begin
+        write_q[f] <= advance(write_q[f], take_t'(push_count_i[f]));
+        held_q[f] <= held_q[f] + qcount_t'(push_count_i[f]) -
+                     (second_adv ? qcount_t'(g_take_q[f]) : '0);
+        free_q[f] <= free_q[f] + qcount_t'(push_count_i[f]) -
+                     (plan_fire ? qcount_t'(plan_take[f]) : '0);
+        if (plan_fire) read_q[f] <= advance(read_q[f], plan_take[f]);
       end
     end
   end
 
-  assign stall_o = !info_ready || info_count >= ($clog2(
-      InfoDepth + 1
-  ))'(InfoDepth - 2) || queue_count_q[0] > qcount_t'(StallLevel) ||
-      queue_count_q[1] > qcount_t'(StallLevel) || queue_count_q[2] > qcount_t'(StallLevel) ||
-      queue_count_q[3] > qcount_t'(StallLevel);
+  // Bank b takes push word (b - write) mod 8, on the write row or the next
+  always_ff @(posedge clk_i) begin
+    for (int f = 0; f < SpillFields; f++) begin
+      beat_words_t pushed;
+      beat_words_t placed;
+      slot_t offset;
+      logic [RowW-1:0] row;
+      pushed = '0;
+      for (int i = 0; i < FieldPushWords; i++) pushed[i] = push_word_i[f][i];
+      offset = slot_t'(write_q[f]);
+      placed = rotate(pushed, slot_t'(Banks) - offset);
+      for (int b = 0; b < Banks; b++) begin
+        slot_t index;
+        index = slot_t'(b) - offset;
+        row   = bank_row(write_q[f], slot_t'(b));
+        if (TakeW'(index) < TakeW'(push_count_i[f])) bank_q[f][b][row] <= placed[b];
+      end
+    end
+  end
+
+  assign stall_o = group_count_q >= InfoCountW'(InfoDepth - 2) ||
+                   held_q[0] > qcount_t'(StallLevel) || held_q[1] > qcount_t'(StallLevel) ||
+                   held_q[2] > qcount_t'(StallLevel) || held_q[3] > qcount_t'(StallLevel);
 
   // ---------------------------------------------------------------------------
-  // Held tails
+  // Planner state
   // ---------------------------------------------------------------------------
 
-  tail_len_t [Partitions-1:0] tail_len_q;
-  tail_len_t [Partitions-1:0] tail_len_d;
+  // open_q: the head group has begun and its words fill the beat register.
+  // Otherwise a nonzero fill is the end of an earlier group of held_part_q.
+  logic open_q;
+  logic [SpillFields-1:0][BlockWordsW-1:0] rem_q;
+  length_t rem_total_q;
+  slot_t fill_q;
+  logic [PartDigitW-1:0] held_part_q;
+
+  // ---------------------------------------------------------------------------
+  // Planner, first beat: the head group in the beat register
+  // ---------------------------------------------------------------------------
+
+  logic first_has;
+  logic first_fresh;
+  logic first_tail;
+  slot_t first_base;
+  logic [SpillFields-1:0][BlockWordsW-1:0] first_rem;
+  length_t first_total;
+  logic first_ends;
+  take_t [SpillFields-1:0] first_take;
+  slot_t [SpillFields-1:0] first_pos;
+  take_t first_fill;
+  take_t first_end_fill;
+
+  assign first_has   = head_valid && (open_q || fill_q == '0 || head.part == held_part_q);
+  assign first_fresh = first_has && !open_q && fill_q == '0;
+  assign first_tail  = first_fresh && head.start != '0;
+  assign first_base  = first_fresh ? head.start : fill_q;
+  assign first_total = open_q ? rem_total_q : head.length;
+
+  for (genvar f = 0; f < SpillFields; f++) begin : g_first_rem
+    assign first_rem[f] = open_q ? rem_q[f] : head.words[f];
+  end
+
+  // The group ends in this beat when all its words fit and are there
+  always_comb begin
+    first_end_fill = TakeW'(first_base) + TakeW'(first_total);
+    first_ends = first_has && first_total <= length_t'(Banks) - length_t'(first_base);
+    for (int f = 0; f < SpillFields; f++) begin
+      if (qcount_t'(first_rem[f]) > free_q[f]) first_ends = 1'b0;
+    end
+  end
+
+  always_comb begin
+    take_t slots;
+    logic  blocked;
+    slots = TakeW'(Banks) - TakeW'(first_base);
+    first_fill = TakeW'(first_base);
+    if (first_has && !open_q) begin
+      slots = slots - TakeW'(1);
+      first_fill = first_fill + TakeW'(1);
+    end
+    blocked = !first_has;
+    for (int f = 0; f < SpillFields; f++) begin
+      first_pos[f]  = slot_t'(first_fill);
+      first_take[f] = blocked ? '0 : min3(first_rem[f], free_q[f], slots);
+      if (BlockWordsW'(first_take[f]) != first_rem[f]) blocked = 1'b1;
+      slots = slots - first_take[f];
+      first_fill = first_fill + first_take[f];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Planner, second part: the next group after an end inside the beat
+  // ---------------------------------------------------------------------------
+
+  // The next group continues the beat register when it has the same
+  // partition, or starts a second beat with its own tail. It never reads a
+  // field the ending group still takes from, and it never reads a second
+  // tail in a cycle.
+  group_t next;
+  logic next_valid;
+  logic [PartDigitW-1:0] first_part;
+  logic next_try;
+  logic next_same;
+  logic next_go;
+  logic next_tail;
+  slot_t next_base;
+  logic next_ends;
+  take_t [SpillFields-1:0] next_take;
+  slot_t [SpillFields-1:0] next_pos;
+  take_t next_fill;
+
+  assign next = first_has ? second : head;
+  assign next_valid = first_has ? second_valid : head_valid;
+  assign first_part = first_has ? head.part : held_part_q;
+  assign next_try = first_has ? (first_ends && first_end_fill != TakeW'(Banks)) : fill_q != '0;
+  assign next_same = first_has && next.part == first_part;
+  assign next_go = next_try && next_valid && (next_same || !first_tail);
+  assign next_tail = next_go && !next_same && next.start != '0;
+  assign next_base = next_same ? slot_t'(first_end_fill) : next.start;
+
+  always_comb begin
+    take_t slots;
+    logic  blocked;
+    slots = TakeW'(Banks) - TakeW'(next_base) - TakeW'(1);
+    next_fill = TakeW'(next_base) + TakeW'(1);
+    blocked = 1'b0;
+    for (int f = 0; f < SpillFields; f++) begin
+      next_pos[f] = slot_t'(next_fill);
+      if (first_has && first_rem[f] != '0) blocked = blocked || next.words[f] != '0;
+      next_take[f] = blocked ? '0 : min3(next.words[f], free_q[f], slots);
+      if (BlockWordsW'(next_take[f]) != next.words[f]) blocked = 1'b1;
+      slots = slots - next_take[f];
+      next_fill = next_fill + next_take[f];
+    end
+    next_ends = !blocked;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Planner outcome
+  // ---------------------------------------------------------------------------
+
+  logic second_busy;
+  logic drain_ok;
+  logic drain_held;
+  logic drain_tail;
+  logic drained_q;
+  logic pick_valid_q;
+  logic [PartDigitW-1:0] pick_part_q;
+  logic first_act;
+  emit_e emit;
+  logic emit_last;
+  keep_e keep;
+  logic tail_store;
   logic tail_re;
   logic [PartDigitW-1:0] tail_raddr;
-  tail_words_t tail_rdata;
   logic tail_we;
   tail_words_t tail_wdata;
+
+  assign drain_ok = upstream_idle_i && !info_valid_i && !head_valid && !open_q && !second_busy &&
+                    !drained_q;
+  assign drain_held = drain_ok && fill_q != '0;
+  assign drain_tail = drain_ok && fill_q == '0 && pick_valid_q;
+  assign drain_clear = plan_fire && (drain_held || drain_tail);
+  assign drain_clear_part = drain_held ? held_part_q : pick_part_q;
+
+  assign first_act = first_has && (!open_q || first_fill != TakeW'(first_base));
+  assign plan_fire = (!second_busy || second_adv) && (first_act || next_go || drain_held ||
+                                                     drain_tail);
+  assign tail_store = next_go && !next_same;
+
+  always_comb begin
+    plan_take = '0;
+    for (int f = 0; f < SpillFields; f++) begin
+      plan_take[f] = first_take[f] | (next_go ? next_take[f] : '0);
+    end
+  end
+
+  always_comb begin
+    emit = EmitNone;
+    emit_last = 1'b1;
+    keep = KeepNone;
+    if (drain_held) begin
+      emit = EmitHeld;
+    end else if (drain_tail) begin
+      emit = EmitTail;
+    end else if (first_has && first_fill == TakeW'(Banks)) begin
+      emit = EmitFirst;
+      emit_last = first_ends;
+    end else if (next_go && next_fill == TakeW'(Banks)) begin
+      emit = next_same ? EmitFirst : EmitSecond;
+      emit_last = next_ends;
+    end else if (next_go) begin
+      keep = next_same ? KeepFirst : KeepSecond;
+    end else if (first_has) begin
+      keep = KeepFirst;
+    end
+  end
+
+  // Group pops, the open group and the fill of the beat register
+  always_comb begin
+    group_pop = '0;
+    if (plan_fire && first_has && first_ends) group_pop = group_pop + 2'd1;
+    if (plan_fire && next_go && next_ends) group_pop = group_pop + 2'd1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= 1'b0;
+      rem_q       <= '0;
+      rem_total_q <= '0;
+      fill_q      <= '0;
+      held_part_q <= '0;
+    end else if (flush_i) begin
+      open_q      <= 1'b0;
+      rem_q       <= '0;
+      rem_total_q <= '0;
+      fill_q      <= '0;
+      held_part_q <= '0;
+    end else if (plan_fire) begin
+      if (next_go) begin
+        open_q      <= !next_ends;
+        rem_total_q <= next.length - length_t'(next_fill) + length_t'(next_base);
+        for (int f = 0; f < SpillFields; f++)
+        rem_q[f] <= next.words[f] - BlockWordsW'(next_take[f]);
+      end else if (first_has) begin
+        open_q      <= !first_ends;
+        rem_total_q <= first_total - length_t'(first_fill) + length_t'(first_base);
+        for (int f = 0; f < SpillFields; f++) begin
+          rem_q[f] <= first_rem[f] - BlockWordsW'(first_take[f]);
+        end
+      end
+      unique case (keep)
+        KeepFirst: fill_q <= slot_t'(next_go ? next_fill : first_fill);
+        KeepSecond: fill_q <= slot_t'(next_fill);
+        default: fill_q <= '0;
+      endcase
+      if (next_go) held_part_q <= next.part;
+      else if (first_has) held_part_q <= head.part;
+    end
+  end
+
+  // The next tail to drain, picked from the lengths of the cycle before, so
+  // drains leave every second cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q    <= 1'b0;
+      pick_valid_q <= 1'b0;
+      pick_part_q  <= '0;
+    end else if (flush_i) begin
+      drained_q    <= 1'b0;
+      pick_valid_q <= 1'b0;
+      pick_part_q  <= '0;
+    end else begin
+      drained_q    <= drain_clear;
+      pick_valid_q <= 1'b0;
+      pick_part_q  <= '0;
+      for (int p = Partitions - 1; p >= 0; p--) begin
+        if (tail_len_q[p] != '0) begin
+          pick_valid_q <= 1'b1;
+          pick_part_q  <= PartDigitW'(p);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Second stage: words read, placed and ORed into the beats
+  // ---------------------------------------------------------------------------
+
+  logic second_valid_q;
+  qptr_t [SpillFields-1:0] g_read_q;
+  slot_t [SpillFields-1:0] g_pos_q;
+  logic [SpillFields-1:0] g_to_second_q;
+  logic g_hdr_first_q;
+  slot_t g_hdr_first_pos_q;
+  logic [63:0] g_hdr_first_word_q;
+  logic g_hdr_next_q;
+  logic g_hdr_next_second_q;
+  slot_t g_hdr_next_pos_q;
+  logic [63:0] g_hdr_next_word_q;
+  logic g_use_held_q;
+  logic g_tail_q;
+  logic g_tail_second_q;
+  slot_t g_tail_len_q;
+  emit_e g_emit_q;
+  logic g_last_q;
+  keep_e g_keep_q;
+  logic g_store_q;
+  logic [PartDigitW-1:0] g_first_part_q;
+  logic [PartDigitW-1:0] g_next_part_q;
+  logic g_tail_re_q;
+  logic [PartDigitW-1:0] g_tail_raddr_q;
+
+  logic out_valid_q;
+  logic out_free;
+  logic second_emits;
+
+  assign second_busy = second_valid_q;
+  assign out_free = !out_valid_q || out_ready_i;
+  assign second_emits = g_emit_q != EmitNone;
+  assign second_adv = second_valid_q && (!second_emits || out_free);
+
+  assign tail_re = plan_fire ? (first_tail || next_tail || drain_tail) :
+                   (second_valid_q && !second_adv && g_tail_re_q);
+  assign tail_raddr = !plan_fire ? g_tail_raddr_q :
+                      (drain_tail ? pick_part_q : (first_tail ? head.part : next.part));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      second_valid_q <= 1'b0;
+    end else if (!second_busy || second_adv) begin
+      second_valid_q <= plan_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (plan_fire) begin
+      g_take_q <= plan_take;
+      g_read_q <= read_q;
+      for (int f = 0; f < SpillFields; f++) begin
+        g_to_second_q[f] <= first_take[f] == '0 && next_go && !next_same;
+        g_pos_q[f]       <= first_take[f] != '0 ? first_pos[f] : next_pos[f];
+      end
+      g_hdr_first_q <= first_has && !open_q;
+      g_hdr_first_pos_q <= first_base;
+      g_hdr_first_word_q <= head.hdr;
+      g_hdr_next_q <= next_go;
+      g_hdr_next_second_q <= !next_same;
+      g_hdr_next_pos_q <= next_base;
+      g_hdr_next_word_q <= next.hdr;
+      g_use_held_q <= !first_fresh && !drain_tail;
+      g_tail_q <= first_tail || next_tail || drain_tail;
+      g_tail_second_q <= next_tail;
+      g_tail_len_q        <= drain_held ? fill_q : drain_tail ? tail_len_q[pick_part_q] :
+                             (first_tail ? head.start : next.start);
+      g_emit_q <= emit;
+      g_last_q <= emit_last;
+      g_keep_q <= keep;
+      g_store_q <= tail_store;
+      g_first_part_q <= drain_tail ? pick_part_q : first_part;
+      g_next_part_q <= next.part;
+      g_tail_re_q <= tail_re;
+      g_tail_raddr_q <= tail_raddr;
+    end
+  end
+
+  // Held tails, with the forward of a tail written in the cycle it is read
+  tail_words_t tail_rdata;
   logic forward_q;
   tail_words_t forward_words_q;
-  tail_words_t g2_tail_words;
+  tail_words_t tail_words;
 
   qae_ram_1r1w #(
       .Width($bits(tail_words_t)),
@@ -174,385 +600,164 @@ module qae_spill_pack
       .raddr_i(tail_raddr),
       .rdata_o(tail_rdata),
       .we_i   (tail_we),
-      .waddr_i(g2_part_q),
+      .waddr_i(g_first_part_q),
       .wdata_i(tail_wdata)
   );
 
-  // A tail written in the cycle it is read comes from the forward register
-  assign g2_tail_words = forward_q ? forward_words_q : tail_rdata;
-
-  // ---------------------------------------------------------------------------
-  // Serializer, first stage: the next item and how many words to take
-  // ---------------------------------------------------------------------------
-
-  // An item is a group with its partition's held tail in front, or a held
-  // tail alone, which is drained only while no group is on its way.
-  logic started_q;
-  logic [Sources-1:0][BlockWordsW-1:0] rem_q;
-  qptr_t [SpillFields-1:0] queue_rd_q;
-  stream_pos_t pos_q;
-  stream_pos_t limit_q;
-  tail_len_t hold_q;
-  tail_len_t tail_q;
-
-  logic drain;
-  logic drain_valid_q;
-  logic [PartDigitW-1:0] drain_part_q;
-  tail_len_t drain_len_q;
-  logic drain_valid_d;
-  logic [PartDigitW-1:0] drain_part_d;
-  logic item_valid;
-  logic [PartDigitW-1:0] item_part;
-  tail_len_t tail_now;
-  stream_pos_t stream_words;
-  stream_pos_t limit_now;
-  tail_len_t hold_now;
-  stream_pos_t pos_now;
-
-  logic out_room;
-  logic gather;
-  logic [Sources-1:0][BlockWordsW-1:0] rem_now;
-  logic [Sources-1:0][GatherW-1:0] take;
-  logic [Sources-1:0][GatherW-1:0] start;
-  logic [GatherW-1:0] total;
-  logic group_done;
-
-  ocount_t out_count_q;
-
-  assign drain = !info_head_valid && !started_q && upstream_idle_i && drain_valid_q;
-  assign item_valid = info_head_valid || drain;
-  assign item_part = info_head_valid ? info_head.part : drain_part_q;
-  assign tail_now = info_head_valid ? tail_len_q[info_head.part] : drain_len_q;
-
-  // The next tail to drain is picked a cycle ahead from the lengths as they
-  // will be, which keeps the priority encoder out of the gather logic
-  always_comb begin
-    tail_len_d = tail_len_q;
-    if (gather && !started_q) tail_len_d[item_part] = hold_now;
-    drain_valid_d = 1'b0;
-    drain_part_d  = '0;
-    for (int p = Partitions - 1; p >= 0; p--) begin
-      if (tail_len_d[p] != '0) begin
-        drain_valid_d = 1'b1;
-        drain_part_d  = PartDigitW'(p);
-      end
-    end
-  end
-
-  // A group leaves whole beats and holds the rest, a drained tail leaves whole
-  always_comb begin
-    stream_words = StreamW'(tail_now);
-    if (info_head_valid) begin
-      stream_words = stream_words + StreamW'(1);
-      for (int f = 0; f < SpillFields; f++) begin
-        stream_words = stream_words + StreamW'(info_head.words[f]);
-      end
-    end
-    hold_now  = info_head_valid ? tail_len_t'(stream_words) : '0;
-    limit_now = stream_words - StreamW'(hold_now);
-  end
-
-  assign pos_now = started_q ? pos_q : '0;
-
-  assign out_room = (out_count_q + (g2_valid_q ? ocount_t'(g2_total_q) : '0)) <=
-                    ocount_t'(OutDepth - Gather);
-  assign gather = item_valid && out_room;
-
-  always_comb begin
-    logic [GatherW-1:0] slots;
-    logic blocked;
-    logic [BlockWordsW:0] avail;
-    logic [BlockWordsW:0] amount;
-
-    rem_now[SrcTail]   = started_q ? rem_q[SrcTail] : BlockWordsW'(tail_now);
-    rem_now[SrcHeader] = started_q ? rem_q[SrcHeader] : BlockWordsW'(info_head_valid);
-    for (int f = 0; f < SpillFields; f++) begin
-      rem_now[SrcField+f] = started_q ? rem_q[SrcField+f] :
-          (info_head_valid ? info_head.words[f] : '0);
-    end
-
-    // A held tail is always taken whole by the first gather of its item
-    take[SrcTail] = GatherW'(rem_now[SrcTail]);
-    start[SrcTail] = '0;
-    slots = GatherW'(Gather) - take[SrcTail];
-    total = take[SrcTail];
-    blocked = 1'b0;
-    group_done = 1'b1;
-    for (int s = SrcHeader; s < Sources; s++) begin
-      if (s == SrcHeader) begin
-        avail = (BlockWordsW + 1)'(1);
-      end else begin
-        avail = (BlockWordsW + 1)'(queue_count_q[s-SrcField] -
-                                   (g2_valid_q ? qcount_t'(g2_take_q[s]) : '0));
-      end
-      start[s] = total;
-      amount   = '0;
-      if (!blocked) begin
-        amount = (BlockWordsW + 1)'(rem_now[s]);
-        if (avail < amount) amount = avail;
-        if ((BlockWordsW + 1)'(slots) < amount) amount = (BlockWordsW + 1)'(slots);
-      end
-      take[s] = GatherW'(amount);
-      if (BlockWordsW'(amount) != rem_now[s]) begin
-        blocked = 1'b1;
-        group_done = 1'b0;
-      end
-      slots = slots - take[s];
-      total = total + take[s];
-    end
-  end
-
-  assign info_pop = gather && group_done && info_head_valid;
-
-  // The tail is read with the first gather of its item and used a cycle later
-  assign tail_re = gather && !started_q && tail_now != '0;
-  assign tail_raddr = item_part;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q     <= 1'b0;
-      rem_q         <= '0;
-      queue_rd_q    <= '0;
-      g2_valid_q    <= 1'b0;
-      tail_len_q    <= '0;
-      pos_q         <= '0;
-      limit_q       <= '0;
-      hold_q        <= '0;
-      tail_q        <= '0;
-      forward_q     <= 1'b0;
-      drain_valid_q <= 1'b0;
-      drain_part_q  <= '0;
-      drain_len_q   <= '0;
+      forward_q <= 1'b0;
     end else if (flush_i) begin
-      started_q     <= 1'b0;
-      rem_q         <= '0;
-      queue_rd_q    <= '0;
-      g2_valid_q    <= 1'b0;
-      tail_len_q    <= '0;
-      pos_q         <= '0;
-      limit_q       <= '0;
-      hold_q        <= '0;
-      tail_q        <= '0;
-      forward_q     <= 1'b0;
-      drain_valid_q <= 1'b0;
-      drain_part_q  <= '0;
-      drain_len_q   <= '0;
+      forward_q <= 1'b0;
     end else begin
-      g2_valid_q <= gather;
-      tail_len_q <= tail_len_d;
-      drain_valid_q <= drain_valid_d;
-      drain_part_q <= drain_part_d;
-      drain_len_q <= tail_len_d[drain_part_d];
-      forward_q <= tail_re && tail_we && tail_raddr == g2_part_q;
-      if (gather) begin
-        started_q <= !group_done;
-        for (int s = 0; s < Sources; s++) rem_q[s] <= rem_now[s] - BlockWordsW'(take[s]);
-        for (int f = 0; f < SpillFields; f++) begin
-          queue_rd_q[f] <= queue_rd_q[f] + qptr_t'(take[SrcField+f]);
-        end
-        pos_q <= pos_now + StreamW'(total);
-        if (!started_q) begin
-          limit_q <= limit_now;
-          hold_q  <= hold_now;
-          tail_q  <= tail_now;
-        end
-      end
+      forward_q <= tail_re && tail_we && tail_raddr == g_first_part_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (gather) begin
-      g2_take_q  <= take;
-      g2_start_q <= start;
-      g2_rd_q    <= queue_rd_q;
-      g2_hdr_q   <= info_head.hdr;
-      g2_part_q  <= item_part;
-      g2_done_q  <= group_done;
-      g2_total_q <= total;
-      g2_pos_q   <= pos_now;
-      g2_limit_q <= started_q ? limit_q : limit_now;
-      g2_hold_q  <= started_q ? hold_q : hold_now;
-      g2_tail_q  <= started_q ? tail_q : tail_now;
-    end
-    if (tail_re && tail_we && tail_raddr == g2_part_q) forward_words_q <= tail_wdata;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Serializer, second stage: words into the output queue and the tail RAM
-  // ---------------------------------------------------------------------------
-
-  out_word_t [OutDepth-1:0] out_queue_q;
-  optr_t out_wr_q, out_rd_q;
-  out_word_t [Gather-1:0] gathered;
-  logic [GatherW-1:0] out_words;
-  tail_words_t held_q;
-
-  // The output queue has 48 words, which keeps it within the flop array limit
-  // and still covers the two-cycle loop of the room check at eight words per
-  // cycle, so its positions wrap by a compare and subtract
-  function automatic optr_t out_index(optr_t ptr, logic [GatherW-1:0] step);
-    logic [OPtrW:0] sum;
-    sum = (OPtrW + 1)'(ptr) + (OPtrW + 1)'(step);
-    if (sum >= (OPtrW + 1)'(OutDepth)) sum = sum - (OPtrW + 1)'(OutDepth);
-    return optr_t'(sum);
-  endfunction
-
-  always_comb begin
-    logic [GatherW-1:0] offset;
-    stream_pos_t pos;
-    offset = '0;
-    for (int j = 0; j < Gather; j++) begin
-      pos = g2_pos_q + StreamW'(j);
-      gathered[j] = '0;
-      gathered[j].part = g2_part_q;
-      gathered[j].group_end = (g2_tail_q != '0 && pos == StreamW'(g2_tail_q) - StreamW'(1)) ||
-                              (g2_hold_q == '0 && pos == g2_limit_q - StreamW'(1));
-      gathered[j].item_end = pos == g2_limit_q - StreamW'(1);
-      if (j < TailWords && GatherW'(j) < g2_take_q[SrcTail]) begin
-        gathered[j].word = g2_tail_words[j];
-      end
-      if (g2_take_q[SrcHeader] != '0 && GatherW'(j) == g2_start_q[SrcHeader]) begin
-        gathered[j].word = g2_hdr_q;
-      end
-      for (int f = 0; f < SpillFields; f++) begin
-        if (GatherW'(j) >= g2_start_q[SrcField+f] &&
-            GatherW'(j) < g2_start_q[SrcField+f] + g2_take_q[SrcField+f]) begin
-          offset = GatherW'(j) - g2_start_q[SrcField+f];
-          gathered[j].word = queue_q[f][g2_rd_q[f]+qptr_t'(offset)];
-        end
-      end
-    end
-  end
-
-  // Words before the item's limit go out, the rest are held
-  always_comb begin
-    out_words = g2_total_q;
-    if (g2_limit_q <= g2_pos_q) begin
-      out_words = '0;
-    end else if (g2_limit_q - g2_pos_q < StreamW'(g2_total_q)) begin
-      out_words = GatherW'(g2_limit_q - g2_pos_q);
-    end
+    if (tail_re && tail_we && tail_raddr == g_first_part_q) forward_words_q <= tail_wdata;
   end
 
   always_comb begin
-    stream_pos_t pos;
-    tail_wdata = held_q;
+    tail_words = forward_q ? forward_words_q : tail_rdata;
     for (int i = 0; i < TailWords; i++) begin
-      pos = g2_limit_q + StreamW'(i);
-      for (int j = 0; j < Gather; j++) begin
-        if (pos == g2_pos_q + StreamW'(j) && GatherW'(j) < g2_total_q) begin
-          tail_wdata[i] = gathered[j].word;
+      if (slot_t'(i) >= g_tail_len_q) tail_words[i] = '0;
+    end
+  end
+
+  // Beat assembly
+  beat_words_t held_words_q;
+  beat_words_t first_words;
+  beat_words_t next_words;
+
+  always_comb begin
+    first_words = g_use_held_q ? held_words_q : '0;
+    next_words  = '0;
+    if (g_tail_q) begin
+      for (int i = 0; i < TailWords; i++) begin
+        if (g_tail_second_q) next_words[i] = tail_words[i];
+        else first_words[i] = first_words[i] | tail_words[i];
+      end
+    end
+    if (g_hdr_first_q)
+      first_words[g_hdr_first_pos_q] = first_words[g_hdr_first_pos_q] | g_hdr_first_word_q;
+    if (g_hdr_next_q) begin
+      if (g_hdr_next_second_q) next_words[g_hdr_next_pos_q] = g_hdr_next_word_q;
+      else first_words[g_hdr_next_pos_q] = first_words[g_hdr_next_pos_q] | g_hdr_next_word_q;
+    end
+    for (int f = 0; f < SpillFields; f++) begin
+      beat_words_t window;
+      beat_words_t placed;
+      logic [Banks-1:0] mask;
+      slot_t offset;
+      offset = slot_t'(g_read_q[f]);
+      for (int b = 0; b < Banks; b++) begin
+        logic [RowW-1:0] row;
+        row = bank_row(g_read_q[f], slot_t'(b));
+        window[b] = bank_q[f][b][row];
+      end
+      placed = rotate(window, offset - g_pos_q[f]);
+      mask   = span(g_pos_q[f], g_take_q[f]);
+      for (int i = 0; i < Banks; i++) begin
+        if (mask[i]) begin
+          if (g_to_second_q[f]) next_words[i] = next_words[i] | placed[i];
+          else first_words[i] = first_words[i] | placed[i];
         end
       end
     end
   end
 
-  assign tail_we = g2_valid_q && g2_done_q && g2_hold_q != '0;
+  assign tail_we = second_adv && g_store_q;
+  assign tail_wdata = tail_words_t'(first_words);
 
   always_ff @(posedge clk_i) begin
-    if (g2_valid_q) begin
-      for (int j = 0; j < Gather; j++) begin
-        if (GatherW'(j) < out_words) out_queue_q[out_index(out_wr_q, GatherW'(j))] <= gathered[j];
-      end
-      held_q <= tail_wdata;
+    if (second_adv) begin
+      unique case (g_keep_q)
+        KeepFirst: held_words_q <= first_words;
+        KeepSecond: held_words_q <= next_words;
+        default: held_words_q <= '0;
+      endcase
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Output beats
+  // Output register
   // ---------------------------------------------------------------------------
 
-  // A beat goes out with eight words, or short where an item ends, so the
-  // beats of a partition stay whole
-  logic out_valid_q;
   spill_out_beat_t out_q;
-  logic out_load;
-  logic out_whole;
-  logic [SpillCountW-1:0] out_take;
   spill_out_beat_t out_d;
 
   always_comb begin
-    out_word_t head;
-    logic stop;
     out_d = '0;
-    out_take = '0;
-    out_whole = 1'b0;
-    stop = 1'b0;
-    out_d.part = out_queue_q[out_rd_q].part;
-    for (int j = 0; j < SpillWords; j++) begin
-      head = out_queue_q[out_index(out_rd_q, GatherW'(j))];
-      if (!stop && ocount_t'(j) < out_count_q && head.part == out_d.part) begin
-        out_d.word[j] = head.word;
-        out_d.last = head.group_end;
-        out_take = SpillCountW'(j + 1);
-        out_whole = head.item_end || j == SpillWords - 1;
-        stop = head.item_end;
-      end else begin
-        stop = 1'b1;
+    out_d.last = g_last_q;
+    out_d.count = SpillCountW'(SpillWords);
+    unique case (g_emit_q)
+      EmitFirst: begin
+        out_d.word = first_words;
+        out_d.part = g_first_part_q;
       end
-    end
-    out_d.count = out_take;
+      EmitSecond: begin
+        out_d.word = next_words;
+        out_d.part = g_next_part_q;
+      end
+      EmitHeld: begin
+        out_d.word  = held_words_q;
+        out_d.part  = g_first_part_q;
+        out_d.count = SpillCountW'(g_tail_len_q);
+      end
+      default: begin
+        out_d.word  = beat_words_t'(tail_words);
+        out_d.part  = g_first_part_q;
+        out_d.count = SpillCountW'(g_tail_len_q);
+      end
+    endcase
   end
-
-  assign out_load = (!out_valid_q || out_ready_i) && out_count_q != '0 && out_whole;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      out_wr_q    <= '0;
-      out_rd_q    <= '0;
-      out_count_q <= '0;
     end else if (flush_i) begin
       out_valid_q <= 1'b0;
-      out_wr_q    <= '0;
-      out_rd_q    <= '0;
-      out_count_q <= '0;
-    end else begin
-      if (out_load) begin
-        out_valid_q <= 1'b1;
-      end else if (out_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-      if (g2_valid_q) out_wr_q <= out_index(out_wr_q, out_words);
-      if (out_load) out_rd_q <= out_index(out_rd_q, GatherW'(out_take));
-      out_count_q <= out_count_q + (g2_valid_q ? ocount_t'(out_words) : '0) -
-                     (out_load ? ocount_t'(out_take) : '0);
+    end else if (second_adv && second_emits) begin
+      out_valid_q <= 1'b1;
+    end else if (out_ready_i) begin
+      out_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_load) out_q <= out_d;
+    if (second_adv && second_emits) out_q <= out_d;
   end
 
   assign out_valid_o = out_valid_q;
   assign out_o = out_q;
-  assign idle_o = !info_head_valid && !started_q && !g2_valid_q && out_count_q == '0 &&
-                  !out_valid_q && queue_count_q == '0 && !drain_valid_q;
+  assign idle_o = !head_valid && !open_q && fill_q == '0 && !second_valid_q && !out_valid_q &&
+                  held_q == '0 && tail_len_q == '0;
 
   // Assertions
   `QAE_ASSERT_KNOWN(OutReadyKnown, out_ready_i)
   `QAE_ASSERT_HANDSHAKE(OutBeat, out_valid_o, out_ready_i, out_o, clk_i, (rst_ni && !flush_i))
   `QAE_ASSERT(OutCount,
               out_valid_o |-> (out_o.count != '0 && out_o.count <= SpillCountW'(SpillWords)))
-  `QAE_ASSERT(InfoRoom, info_valid_i |-> info_ready)
-  `QAE_ASSERT(OutQueueBound, out_count_q <= ocount_t'(OutDepth))
-  `QAE_ASSERT(OutPointersInRange, out_wr_q < optr_t'(OutDepth) && out_rd_q < optr_t'(OutDepth))
-  `QAE_ASSERT(PartitionsApart, out_load |-> out_d.part == out_queue_q[out_rd_q].part)
-  `QAE_ASSERT(TailInOneGather, (gather && started_q) |-> rem_q[SrcTail] == '0)
-  `QAE_ASSERT(DrainWhole, (gather && drain) |-> group_done)
-  `QAE_ASSERT(DrainPickExact, drain_valid_q |-> tail_len_q[drain_part_q] == drain_len_q)
-  `QAE_ASSERT(DrainPickHeld, drain_valid_q == (tail_len_q != '0))
-  `QAE_ASSERT(WholeBeats,
-              (gather && !started_q && info_head_valid) |-> limit_now[BeatShift-1:0] == '0)
+  `QAE_ASSERT(GroupRoom, info_valid_i |-> group_count_q < InfoCountW'(InfoDepth))
+  `QAE_ASSERT(OneTailRead, plan_fire |-> $onehot0({first_tail, next_tail, drain_tail}))
+  `QAE_ASSERT(HeldFillMatches, (first_has && !open_q && fill_q != '0) |-> head.start == fill_q)
+  `QAE_ASSERT(NextStartMatches, (next_go && next_same) |-> next.start == next_base)
+  `QAE_ASSERT(DrainLengthKnown, (plan_fire && drain_held) |-> tail_len_q[held_part_q] == fill_q)
+  `QAE_ASSERT(DrainWhenQuiet, (plan_fire && (drain_held || drain_tail)) |-> !info_valid_i)
+  `QAE_ASSERT(OneUserPerField, plan_fire |-> (first_take & (next_go ? next_take : '0)) == '0)
+  `QAE_ASSERT(BeatFillBound, first_fill <= TakeW'(Banks) && next_fill <= TakeW'(Banks))
   for (genvar f = 0; f < SpillFields; f++) begin : g_queue_checks
-    `QAE_ASSERT(QueueBound, queue_count_q[f] <= qcount_t'(QueueDepth))
-    `QAE_ASSERT(QueueNoOverrun,
-                queue_count_q[f] + qcount_t'(push_count_i[f]) <= qcount_t'(QueueDepth))
+    `QAE_ASSERT(QueueBound, held_q[f] <= qcount_t'(QueueDepth))
+    `QAE_ASSERT(QueueNoOverrun, held_q[f] + qcount_t'(push_count_i[f]) <= qcount_t'(QueueDepth))
+    `QAE_ASSERT(PlannedHeld, free_q[f] <= held_q[f])
   end
-  `QAE_COVER(SharedBeat,
-             out_valid_o && out_ready_i && !out_o.last && out_o.count == SpillCountW'(SpillWords))
-  `QAE_COVER(TailLeads, tail_re && info_head_valid)
-  `QAE_COVER(TailDrained, gather && drain)
+  `QAE_COVER(SameBeatNextGroup, plan_fire && next_go && next_same)
+  `QAE_COVER(SwitchSendsSecond, plan_fire && emit == EmitSecond)
+  `QAE_COVER(SwitchKeepsSecond, plan_fire && next_go && keep == KeepSecond)
+  `QAE_COVER(TailDrained, plan_fire && drain_tail)
+  `QAE_COVER(HeldDrained, plan_fire && drain_held)
   `QAE_COVER(TailForwarded, forward_q)
+  `QAE_COVER(NextBlockedByField, plan_fire && next_try && next_valid && !next_ends)
 
 endmodule
