@@ -735,6 +735,62 @@ module qae_spill_pack
                   held_q == '0 && tail_len_q == '0;
 
   // Assertions
+`ifndef SYNTHESIS
+  slot_t g_held_fill_q;
+  logic [Banks-1:0] claim_first;
+  logic [Banks-1:0] claim_next;
+  logic overlap;
+
+  always_ff @(posedge clk_i) begin
+    if (plan_fire) g_held_fill_q <= fill_q;
+  end
+
+  // No two sources place a word at one position of a beat
+  always_comb begin
+    logic [Banks-1:0] mask;
+    overlap = 1'b0;
+    claim_first = g_use_held_q ? span('0, take_t'(g_held_fill_q)) : '0;
+    claim_next = '0;
+    if (g_tail_q) begin
+      mask = span('0, take_t'(g_tail_len_q));
+      if (g_tail_second_q) claim_next = mask;
+      else begin
+        overlap = (claim_first & mask) != '0;
+        claim_first = claim_first | mask;
+      end
+    end
+    if (g_hdr_first_q) begin
+      mask = span(g_hdr_first_pos_q, take_t'(1));
+      overlap = overlap || (claim_first & mask) != '0;
+      claim_first = claim_first | mask;
+    end
+    if (g_hdr_next_q) begin
+      mask = span(g_hdr_next_pos_q, take_t'(1));
+      if (g_hdr_next_second_q) begin
+        overlap = overlap || (claim_next & mask) != '0;
+        claim_next = claim_next | mask;
+      end else begin
+        overlap = overlap || (claim_first & mask) != '0;
+        claim_first = claim_first | mask;
+      end
+    end
+    for (int f = 0; f < SpillFields; f++) begin
+      mask = span(g_pos_q[f], g_take_q[f]);
+      if (TakeW'(g_pos_q[f]) + g_take_q[f] > TakeW'(Banks)) overlap = 1'b1;
+      if (g_to_second_q[f]) begin
+        overlap = overlap || (claim_next & mask) != '0;
+        claim_next = claim_next | mask;
+      end else begin
+        overlap = overlap || (claim_first & mask) != '0;
+        claim_first = claim_first | mask;
+      end
+    end
+  end
+
+  `QAE_ASSERT(PlacementsApart,
+              (second_valid_q && g_emit_q != EmitHeld && g_emit_q != EmitTail) |-> !overlap)
+`endif
+
   `QAE_ASSERT_KNOWN(OutReadyKnown, out_ready_i)
   `QAE_ASSERT_HANDSHAKE(OutBeat, out_valid_o, out_ready_i, out_o, clk_i, (rst_ni && !flush_i))
   `QAE_ASSERT(OutCount,
@@ -753,6 +809,11 @@ module qae_spill_pack
     `QAE_ASSERT(PlannedHeld, free_q[f] <= held_q[f])
   end
   `QAE_COVER(SameBeatNextGroup, plan_fire && next_go && next_same)
+  `QAE_COVER(
+      ExactEndBeforeSwitch,
+      plan_fire && emit == EmitFirst && first_ends && second_valid && second.part != head.part)
+  `QAE_COVER(FlushBetweenPlanAndPlace, flush_i && second_valid_q)
+  `QAE_COVER(PlaceWaitsForOutput, second_valid_q && !second_adv)
   `QAE_COVER(SwitchSendsSecond, plan_fire && emit == EmitSecond)
   `QAE_COVER(SwitchKeepsSecond, plan_fire && next_go && keep == KeepSecond)
   `QAE_COVER(TailDrained, plan_fire && drain_tail)
