@@ -249,8 +249,19 @@ module tb_spill;
   // Packer output against the model
   // ---------------------------------------------------------------------------
 
+  int code_hold_pct;
+  int code_hold_left;
+
   always @(posedge clk) begin
-    code_ready <= $urandom_range(0, 99) < code_ready_pct;
+    if (code_hold_left != 0) begin
+      code_hold_left--;
+      code_ready <= 1'b0;
+    end else if ($urandom_range(0, 999) < code_hold_pct) begin
+      code_hold_left = $urandom_range(20, 200);
+      code_ready <= 1'b0;
+    end else begin
+      code_ready <= $urandom_range(0, 99) < code_ready_pct;
+    end
     if (rst_n && !flush && code_valid && code_ready) begin
       int p;
       bit ends;
@@ -508,11 +519,14 @@ module tb_spill;
             @(negedge clk);
           end
         end
-        src   <= '{addr: AxiAddrW'(RegionBase + p * RegionStride), lines: 32'(lines),
-                   records: 32'(part_recs[p].size())};
-        more  <= p != last;
+        src <= '{
+            addr: AxiAddrW'(RegionBase + p * RegionStride),
+            lines: 32'(lines),
+            records: 32'(part_recs[p].size())
+        };
+        more <= p != last;
         start <= p == first;
-        add   <= p != first;
+        add <= p != first;
         @(negedge clk);
       end
       start <= 1'b0;
@@ -584,6 +598,27 @@ module tb_spill;
     return vals;
   endfunction
 
+  // Rice k = W - 2 wins only with mapped differences on both sides of
+  // 2^(W-2): below it the code word is one bit shorter than the value, above
+  // it k = W - 3 needs two more quotient bits. The values keep bit W - 1, so
+  // bit-packing costs the full width.
+  function automatic value_q_t split_field(int n, int width);
+    value_q_t vals;
+    bit [63:0] low;
+    bit [63:0] high;
+    bit [63:0] v;
+    low = 64'd1 << (width - 3);
+    high = (64'd1 << (width - 1)) - 1;
+    v = rand64() | (64'd1 << (width - 1));
+    for (int i = 0; i < n; i++) begin
+      bit [63:0] m;
+      vals.push_back(v & width_mask(width));
+      m = (i % 2 == 0) ? low : high;
+      v = v + (m[0] ? ~(m >> 1) : (m >> 1));
+    end
+    return vals;
+  endfunction
+
   // Groups that make the exact choice land on every reachable option. The
   // model decides, and a group is drawn again until it lands on the target.
   function automatic bit lands(rec_q_t recs, int field, int option, int depth);
@@ -606,6 +641,8 @@ module tb_spill;
         vals[f] = gen_field(16, width, 5);
         vals[f][0] = vals[f][0] | (64'd1 << (width - 1));
         for (int i = 1; i < 16; i++) vals[f][i] = vals[f][0];
+      end else if (option - 2 == width - 2) begin
+        vals[f] = split_field(16, width);
       end else begin
         int k;
         k = option - 2;
@@ -625,7 +662,7 @@ module tb_spill;
     for (int f = 0; f < NumFields; f++) begin
       for (int depth = 0; depth <= Widths[f]; depth++)
       queue_and_note($urandom_range(0, 63), target_group(f, 0, depth));
-      for (int k = 0; k <= Widths[f] - 3; k++)
+      for (int k = 0; k <= Widths[f] - 2; k++)
       queue_and_note($urandom_range(0, 63), target_group(f, 2 + k, 0));
       queue_and_note($urandom_range(0, 63), target_group(f, 1, 0));
     end
@@ -642,7 +679,7 @@ module tb_spill;
         if (!seen_packed[f][d])
           fail($sformatf("field %0d: bit-packed depth %0d never chosen", f, d));
       end
-      for (int k = 0; k <= Widths[f] - 3; k++) begin
+      for (int k = 0; k <= Widths[f] - 2; k++) begin
         if (!seen_rice[f][k]) fail($sformatf("field %0d: Rice k = %0d never chosen", f, k));
       end
       if (!seen_const[f]) fail($sformatf("field %0d: constant never chosen", f));
@@ -740,6 +777,20 @@ module tb_spill;
       queue_group(part, random_group(random_size()));
     end
     run_encoder();
+  endtask
+
+  // Rounds of groups over eight partitions, each round run until the held
+  // tails have left, so later groups of a partition start after a drain
+  task automatic test_enc_drain(int rounds);
+    beat_ptr = 0;
+    for (int r = 0; r < rounds; r++) begin
+      int groups;
+      groups = $urandom_range(1, 40);
+      for (int g = 0; g < groups; g++)
+      queue_group($urandom_range(0, 7), random_group(random_size()));
+      while (beat_ptr < beats.size() || !enc_idle || !streams_complete()) @(posedge clk);
+      repeat ($urandom_range(0, 5)) @(posedge clk);
+    end
   endtask
 
   task automatic test_roundtrip(int groups);
@@ -948,6 +999,8 @@ module tb_spill;
     cycle = 0;
     in_gap_pct = 20;
     code_ready_pct = 70;
+    code_hold_pct = 0;
+    code_hold_left = 0;
     key_ready_pct = 70;
     req_ready_pct = 90;
     data_gap_pct = 10;
@@ -970,6 +1023,14 @@ module tb_spill;
         check_option_coverage();
       end
       "spill_roundtrip": test_roundtrip(1500);
+      "spill_enc_stalls": begin
+        code_hold_pct = 10;
+        test_roundtrip(1500);
+      end
+      "spill_enc_drain": begin
+        test_enc_drain(60);
+        reload_partitions();
+      end
       "spill_cover_options": begin
         cover_watch = 1'b1;
         queue_option_sweep();
