@@ -350,3 +350,79 @@ before reset.
      - ``sys_merge_abort``, ``sys_phase_reset``, ``sys_spill_reset``
 
 Row 7 was found by ``sys_merge_abort`` after the review, not by the reader.
+
+Review of the spill packer
+--------------------------
+
+The packer of qae_spill was rebuilt around a word-level output shifter (see
+the qae_spill design note, Packer). A reader who had no part in it got the
+requirements, the architecture document and the note, and worked through
+group ends on and off beat boundaries, partition switches, stalls of the
+output, drains of the held tails and a flush or reset in mid-group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The packer is about 56,000 cells, but the code stage (138,481) and
+       the four cost pipelines (154,876) bring the encoder near 350,000, and
+       four decode lanes of the page decoder add about 400,000 more, so the
+       unit lands near 800,000 against its budget of 600,000.
+     - high
+     - The note now gives the reload rate the decoder must feed (3.6
+       records per cycle, 14.4 values) and the lane count it needs (four).
+       The unit total and the miss are in the note and the known issues.
+     - ``perf_spill_reload``, and the synthesis of the encoder in the
+       timing note
+   * - 2
+     - The ending group's beat fills exactly, and the next group of another
+       partition fills its first beat in the same cycle, but only one beat
+       leaves per cycle.
+     - high
+     - No fault. The second beat is tried only when the first is left
+       partly filled, so a beat that fills exactly leaves alone and the
+       next group starts in the next cycle. The note says so.
+     - every word and ``last`` checked in ``spill_enc_random`` and
+       ``perf_spill_pack_scatter``, and the cover point
+       ``ExactEndBeforeSwitch`` (its count not yet read from a coverage run)
+   * - 3
+     - Words of a source placed near the end of the beat wrap below the
+       fill in a rotation of eight and are ORed over the first words.
+     - medium
+     - No fault. A source placed at fill p takes at most 8 - p words, so
+       nothing wraps. The note says so, and an assertion checks that no two
+       sources place a word at one position.
+     - assertions ``PlacementsApart`` and ``BeatFillBound`` in every
+       qae_spill test
+   * - 4
+     - The output ready stays low for many cycles while the code stage keeps
+       writing six words per field per cycle.
+     - medium
+     - The stall level (28 words of 40) and the argument that the planner
+       can always finish the head group are in the note.
+     - ``spill_enc_stalls`` (ready low for 20 to 200 cycles), assertion
+       ``QueueNoOverrun``
+   * - 5
+     - After a drain, the next group of a drained partition must start a
+       fresh beat with no tail.
+     - medium
+     - A drain clears the partition's tail length, and a group takes its
+       starting fill from the tail length as it enters the packer. The note
+       says so.
+     - ``spill_enc_drain``
+   * - 6
+     - A reset or flush between the plan cycle and the place cycle leaves
+       claimed words, the group queue, tail lengths or the forward register
+       behind.
+     - low
+     - No fault. Every control register of the packer, the claims and the
+       tail lengths clear on a flush and on reset.
+     - ``spill_flush``, ``spill_reset``, and the cover point
+       ``FlushBetweenPlanAndPlace`` (its count not yet read from a coverage
+       run)

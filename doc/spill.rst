@@ -56,8 +56,8 @@ Structure
      - Differences, code words, compaction of four code words into one chunk
        and the held bits of each field.
    * - ``qae_spill_pack``
-     - Word queues of the four fields, the group serializer and the output
-       queue.
+     - Field queues, group queue, beat planner, beat assembly, tail RAM and
+       output register.
    * - ``qae_spill_dec``
      - Decoder top: reader, parser, the four lanes, value stores, beat
        assembly and hashing.
@@ -215,13 +215,25 @@ code stage has already packed the valid bits of each field into whole words.
 Every cycle the planner fills one beat. Its sources, in stream order, are
 the beat register (the words of the beat so far), the held tail of the
 partition, the group header and the four field queues. Each field queue is
-32 words in flops, stored as eight banks of four words by word index mod 8,
+40 words in flops, stored as eight banks of five words by word index mod 8,
 so the eight words after the read pointer always sit in eight different
-banks. A source gives at most eight words, so its words reach their place
-in the beat through one rotation by three levels, and the beat is the OR of
-the placed sources. The planner decides in one cycle and the words are read
-and placed in the next, and a field frees words only when they are placed,
-so the code stage never overwrites a claimed word.
+banks. A source gives at most eight words, and a source placed at fill p
+takes at most 8 - p, so its words reach their place in the beat through one
+rotation by three levels and never wrap below the fill. The beat is the OR
+of the placed sources. The planner decides in one cycle and the words are
+read and placed in the next, and a field frees words only when they are
+placed, so the code stage never overwrites a claimed word.
+
+The code stage stalls as a whole when a field queue holds more than 28
+words, which leaves room for the two pushes of up to six words that are
+already on their way. A block never exceeds 20 words, so a queue above the
+stall level holds the whole block of the head group, and the code stage has
+finished that group in every field, because it writes the fields of a group
+together. The planner can therefore always finish the head group, and a
+stall of the output for any number of cycles cannot deadlock. With 32-word
+queues the stall cut ``perf_spill_pack`` to 2.838 records per cycle,
+because a field's words of the next group wait while the earlier blocks of
+the current one leave.
 
 A beat holds one partition, and a group seldom ends on a beat boundary.
 When a group ends inside the beat, the planner goes on with the next group
@@ -244,7 +256,12 @@ first block), so no output cycle is lost at the switch. Because the planner
 would otherwise need two reads of one field in a cycle, the next group
 stops at a field that the ending group still takes words from, and it
 stops at the first group end, so three groups never meet in one cycle. Both
-cases need groups shorter than a beat and cost at most a cycle.
+cases need groups shorter than a beat and cost at most a cycle. The second
+beat is tried only when the first one is left partly filled, so at most one
+beat fills in a cycle. A group that ends exactly on a beat boundary sends
+that beat, and the next group starts in the next cycle with its own tail.
+The next group also waits a cycle when the ending group read its own tail
+in the same cycle, because the tail RAM has one read port.
 
 The tail length of every partition sits in flops and is updated when a
 group enters the packer, so each group carries the fill at which it starts.
@@ -256,14 +273,18 @@ returns undefined data then.
 Held tails, and a beat register that holds the end of a group, leave only
 when the encoder holds nothing else. The packer then sends them one at a
 time, each as a short beat with ``last`` set, the beat register first and
-then the tails from the lowest partition up. ``idle_o`` stays low until all
-have left, so the Flush of qae_part, which waits for the encoder to be
-idle, sees every word. A flush drops them with the rest.
+then the tails from the lowest partition up, one every second cycle,
+because the next partition is picked from the tail lengths of the cycle
+before. A drained partition has a tail length of zero again, so its next
+group starts a fresh beat. ``idle_o`` stays low until all have left, so
+the Flush of qae_part, which waits for the encoder to be idle, sees every
+word. A flush drops them with the rest.
 
 The cell estimate of the packer comes from its widths and stages. The
 earlier packer gathered 12 words a cycle from six sources into a 48-word
 output queue, read every field queue at 12 positions and wrote the output
-queue at 12, which made it 592,138 cells.
+queue at 12, which made it 592,138 cells. The note was written with
+32-word field queues, and the table gives the 40 words that were built.
 
 .. list-table::
    :header-rows: 1
@@ -273,14 +294,14 @@ queue at 12, which made it 592,138 cells.
      - Widths and stages
      - Cells
    * - field queues, storage
-     - 4 x 32 x 64 flops with write enable
-     - 16,400
+     - 4 x 40 x 64 flops with write enable
+     - 20,500
    * - field queues, write rotation
      - 4 x 8 x 64 x 3 levels
      - 6,100
    * - field queues, read
-     - 4 x 8 x 64 x (3 row select + 3 rotation) levels, and the mask
-     - 14,300
+     - 4 x 8 x 64 x (4 row select + 3 rotation) levels, and the mask
+     - 16,600
    * - beat assembly
      - 2 beats x 512 bits x 7 sources, header and tail placement
      - 8,200
@@ -288,18 +309,24 @@ queue at 12, which made it 592,138 cells.
      - 512 + 532 + 448 flops with their multiplexers
      - 4,500
    * - group queue
-     - 8 x 80 flops, two read ports
-     - 2,200
+     - 8 x 100 flops, two read ports
+     - 2,700
    * - planner
      - two chains of five sources of 5-bit adds and compares, tail lengths
        (64 x 3 flops) and the drain pick
      - 4,000
    * - total
      -
-     - about 56,000
+     - about 62,000
 
-The tail RAM (64 x 448) is a macro, as before. The whole of qae_spill has a
-budget of 600,000 cells, and the packer takes about a tenth of it.
+The tail RAM (64 x 448) is a macro, as before. The packer as built maps to
+125,504 cells, of which 7 are the tail RAM macros, with 13,102 flops
+(``make synth SYNTH_TOP=qae_spill_pack``, see Timing, qae_spill by module).
+That is twice the estimate, which counted a flop with its enable as two
+cells. The mapped netlist has no flop with an enable, so each of the 10,240
+queue bits takes its hold multiplexer as separate gates beside its bank
+select, and there are 11,341 buffers. The cells were not broken down by
+block. The packer is a fifth of the unit's budget of 600,000 cells.
 
 Decoder
 -------
@@ -357,19 +384,19 @@ one cycle, which a RAM port cannot do. Sizes are in bits.
      - ``qae_spill_enc``
      - 16 x 64
      - flops, small FIFO
-   * - group info FIFO
+   * - group queue
      - ``qae_spill_pack``
-     - 8 x 90
-     - flops, small FIFO
-   * - field word queues
+     - 8 x 100
+     - flops, small FIFO read at its first two entries
+   * - field queues
      - ``qae_spill_pack``
-     - 4 of 32 x 64
-     - flops, each written at up to six and read at up to twelve words per
+     - 4 of 40 x 64
+     - flops, eight banks each, every bank written and read at one word per
        cycle
-   * - output queue
+   * - beat register
      - ``qae_spill_pack``
-     - 48 x 72
-     - flops, written at up to twelve and read at up to eight words per cycle
+     - 512
+     - flops, one beat
    * - tail RAM
      - ``qae_spill_pack``
      - 64 x 448
@@ -377,7 +404,8 @@ one cycle, which a RAM port cannot do. Sizes are in bits.
    * - tail lengths
      - ``qae_spill_pack``
      - 64 x 3
-     - flops, read at the partition of every group and written with it
+     - flops, read and written at the partition of every group as it
+       enters
    * - value stores
      - ``qae_spill_dec``
      - 4 of 16 x 256
@@ -401,11 +429,9 @@ one cycle, which a RAM port cannot do. Sizes are in bits.
      - flops, at the limit and read at two contexts' positions (see the page
        decoder note)
 
-The output queue was 64 words. It holds 48 now, which brings it under the
-limit, and its pointers wrap at 48 with a compare and subtract. The
-serializer still checks room for a whole gather of 12 words, and 48 words
-cover the two cycles between that check and the write at eight words per
-cycle out. With 32 words ``perf_spill_pack`` fell to 3.546 records per cycle.
+The field queues wrap at 40 with a compare and subtract. Because 40 is a
+multiple of eight, the bank of a queue position is always its low three
+bits.
 
 Measured rates
 --------------
@@ -419,13 +445,13 @@ Measured rates
      - Target
      - Setup
    * - ``perf_spill_pack``
-     - 3.648 records per cycle (7.98 words per cycle)
+     - 3.648 records per cycle (7.979 words per cycle)
      - at least 3.6
      - 2,000 groups of 16 records, random 8-byte keys (key bits [63:0]
        zero), random payloads, consecutive row IDs, 64 groups per partition
        in a row, output always ready
    * - ``perf_spill_pack_scatter``
-     - 3.636 records per cycle (7.95 words per cycle)
+     - 3.614 records per cycle (7.906 words per cycle)
      - at least 3.6
      - as above, with a random partition for every group
    * - ``perf_spill_reload``
@@ -440,7 +466,9 @@ per cycle it cannot go faster than 3.66 records per cycle. Before the tails
 were held, a group of another partition ended in a beat of three words and
 took five beats, which gave 3.204 records per cycle in the scatter test. The
 scatter figure includes the held tails written out at the end of the run,
-about one short beat for each of the 64 partitions.
+one short beat every second cycle for each of the 64 partitions (about 128
+of its 8,900 cycles). The packer before this one gave 3.636 there, with
+one drained tail per cycle.
 
 The held tails once seemed to lower the engine's partition write figure
 from 0.929 to 0.858 (``perf_part_write``). That came from the test's window,
@@ -449,6 +477,62 @@ as the build side's scatter. With held tails the probe side began 1,967 cycles
 after the build side ended, so the window took in that gap and the probe
 side's beats. The test's probe side is now 16,384 rows, whose histogram pass
 alone outlasts the gap limit, so the window ends with the build side.
+
+Area and reload lanes
+---------------------
+
+The unit has a budget of 600,000 cells at full size, encoder and decoder
+together. The encoder figures come from one run of the whole encoder,
+which reports the cells of every module, and the decoder figure is the
+older one of Timing, qae_spill by module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Part
+     - Cells
+     - Note
+   * - ``qae_spill_pack``
+     - 125,489
+     - 7 of them the tail RAM macros
+   * - ``qae_spill_code``
+     - 138,483
+     -
+   * - ``qae_spill_cost``, four instances
+     - 135,733
+     - 38,707 to 38,713 for each 64-bit field, 19,594 for the row ID
+   * - beat queue, header FIFO and the rest of ``qae_spill_enc``
+     - 18,834
+     - 20 of them the beat queue macros
+   * - encoder (``qae_spill_enc``)
+     - 418,539
+     - ``make synth SYNTH_TOP=qae_spill_enc``, 27 macros
+   * - decoder (``qae_spill_dec``)
+     - 1,835,311
+     - with four lanes as they were before the page decoder's lane rework
+
+What the reload must feed decides the decoder. A reload goes to qae_hash,
+which inserts two records per cycle in the build phase of a batch and probes
+four per cycle in its probe phase. We hold the probe phase of a grace join
+to the probe rate of the requirements, 3.6 probes per cycle, so the decoder
+must deliver 3.6 records per cycle. The memory does not stop it earlier:
+one 64-byte line per cycle holds 3.66 records of 8-byte keys with 8-byte
+payloads (35 words per group of 16), and more of narrower records. Each
+record is four fields, so 3.6 records per cycle are 14.4 values per cycle. A
+lane decodes four values of one field per cycle, so four lanes (16 values)
+are needed, and three lanes would give at most 12 values, or 3.0 records per
+cycle. The decoder therefore keeps four lanes, and ``perf_spill_reload``
+(3.893 records per cycle, at least 3.6) checks the rate. The build phase
+alone would need only two lanes.
+
+The encoder takes 418,539 cells of the budget, which leaves 181,461 for the
+reader, the parser, the value stores, the hashes and four lanes, or less
+than 45,000 for each lane. The lane alone is far larger today (353,346 cells
+of its own logic before the rework), so qae_spill misses its budget. The
+miss is in the known issues. Within the encoder, the code stage and the
+cost pipelines are now larger than the packer, and neither has been
+reworked.
 
 Verification
 ------------
@@ -471,9 +555,18 @@ latency, and every ready the testbench drives is randomly deasserted.
        and small values, group sizes 1 to 16, random partitions
    * - ``spill_enc_options``
      - groups drawn until the model picks every bit-packed depth 0 to W, the
-       constant block and every Rice k from 0 to W - 3 in every field (k of
-       W - 2 and above never wins, because a Rice code then costs at least W
-       bits per value)
+       constant block and every Rice k from 0 to W - 2 in every field. Rice
+       with k = W - 1 never wins, because each of its code words takes at
+       least W bits, so it never beats bit-packing at depth W, and the tie
+       goes to bit-packing. k = W - 2 wins only with mapped differences on
+       both sides of 2^(W-2), which the sweep draws on purpose.
+   * - ``spill_enc_stalls``
+     - 1,500 random groups with the output ready held low for 20 to 200
+       cycles at random points, then a round trip
+   * - ``spill_enc_drain``
+     - 60 rounds of 1 to 40 groups over eight partitions, each round run
+       until the encoder is idle, so the held tails leave between rounds and
+       later groups of a partition start after a drain, then a round trip
    * - ``spill_roundtrip``, ``spill_roundtrip_seed9``
      - 1,500 random groups through encoder, memory and decoder
    * - ``spill_roundtrip_short``
@@ -492,6 +585,9 @@ latency, and every ready the testbench drives is randomly deasserted.
    * - ``spill_dec_bad``
      - a header with mode 3 gives ``err_o`` and an early eos, and the next
        reload is correct
+   * - ``spill_reset``
+     - a reset of the unit in mid-traffic of either side, then a round trip
+       that starts in the first cycle after the reset
 
 ``spill_reload_regions`` runs on nine seeds (14 to 17 and 19 to 23). It
 used to fail at some read timings, with the first group of a later region
@@ -513,5 +609,4 @@ Whether a seed reaches a full queue depends on the read timing, so a change
 anywhere in the unit could hide or expose it. The batches are now driven on
 falling edges, where ``add_ready_o`` has settled, and seed 14 passes.
 
-Reset in mid-traffic, SLVERR on reload reads and formal proofs were not run
-on this unit.
+SLVERR on reload reads and formal proofs were not run on this unit.

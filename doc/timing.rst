@@ -338,8 +338,9 @@ their runs did not finish:
 * qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``,
   before the packer held tails) ended on signal 9 after 69 minutes and
   3.6 GB, while ABC mapped the third of its four decode lanes, so the
-  unit has never been timed whole. Its encoder modules were timed alone
-  (see below). The decoder alone (``make synth SYNTH_TOP=qae_spill_dec
+  unit has never been timed whole. It was not run again with the new
+  packer, because the decoder alone took hours and its lanes are being
+  reworked. The encoder was timed whole and its modules alone (see below). The decoder alone (``make synth SYNTH_TOP=qae_spill_dec
   SYNTH_FLIST=rtl/spill/spill_unit.f SYNTH_ABC_FAST=qae_spill_dec``, with
   a limit of 8 GB) mapped in 1 hour 24 minutes at a peak of 3.6 GB, beside
   other jobs: 1,835,311 cells in 190,592.9 µm², of which 63,440 flops and
@@ -413,18 +414,48 @@ qae_merge end at black boxes and are not.
 qae_spill by module
 -------------------
 
-Because the whole unit did not finish, we synthesized the encoder modules
-of qae_spill alone, each from the unit's file list and mapped without ABC's
-choices, for example:
+Because the whole unit did not finish, we synthesized the encoder of
+qae_spill and its modules alone, each from the unit's file list and mapped
+without ABC's choices, for example:
 
 .. code-block:: text
 
-   make synth SYNTH_TOP=qae_spill_pack SYNTH_FLIST=rtl/spill/spill_unit.f \
-        SYNTH_ABC_FAST=qae_spill_pack FLOW_HOME=<flow>
+   make synth SYNTH_TOP=qae_spill_enc SYNTH_FLIST=rtl/spill/spill_unit.f \
+        SYNTH_ABC_FAST=qae_spill_enc FLOW_HOME=<flow>
 
-qae_spill_cost was built at its default width of 64 bits, the widest of its
-four instances. The cell count includes the macros, and the area is the
+The unit's budget is 600,000 cells, encoder and decoder together, and the
+unit was about 2.7 million before the packer was rebuilt (the decoder alone
+1,835,311). The encoder with the new packer takes 418,539 of the budget.
+In both tables the cell count includes the macros, and the area is the
 standard-cell area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 11 11 9 12 12 29
+
+   * - Run
+     - Cells
+     - Area (µm²)
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Worst path
+   * - ``qae_spill_enc``
+     - 418,539
+     - 49,434.3
+     - 35,347
+     - 20 ``fakeregfile_32x46`` (1,648.3 µm²) and 7 ``fakeregfile_64x64``
+       (1,605.3 µm²)
+     - 72.0
+     - ``u_pack/group_head_q`` to the load enable of
+       ``u_pack/forward_words_q``, 70 cells, the path of the packer row
+       below
+
+Each module below was run the same way, with ``SYNTH_TOP`` and
+``SYNTH_ABC_FAST`` naming the module. qae_spill_cost was built at its default
+width of 64 bits, the widest of its four instances. The code stage and the
+cost pipeline were not run again with the new packer, and their figures in
+the encoder run are 138,483 cells and 19,594 to 38,713 cells.
 
 .. list-table::
    :header-rows: 1
@@ -453,7 +484,16 @@ standard-cell area.
      - 1,394.2
      - ``value_i`` to ``a_mapped_q``, 14 cells. Between flops, ``c_or_q``
        to ``d_cand_q`` with 1,465.8 ps, 43 cells.
-   * - ``qae_spill_pack`` with held tails
+   * - ``qae_spill_pack``, output shifter
+     - 125,504
+     - 15,069.9
+     - 13,102
+     - 7 ``fakeregfile_64x64`` (1,605.3 µm²)
+     - 56.2
+     - ``group_head_q`` through the plan of both beats and the tail read
+       address to the load enable of ``forward_words_q``, 68 cells. The
+       worst endpoint off the tail forward has 268.9 ps (``free_q``).
+   * - earlier ``qae_spill_pack`` with held tails
      - 592,138
      - 56,069.8
      - 14,296
@@ -462,7 +502,7 @@ standard-cell area.
      - ``u_info_fifo/out_data_o`` (partition of the next group) through
        its tail length, the gather plan and the pop of the group to
        ``u_info_fifo/buffer_q``, 77 cells
-   * - ``qae_spill_pack`` before held tails
+   * - earlier ``qae_spill_pack`` before held tails
      - 567,825
      - 54,882.7
      - 13,097
@@ -471,11 +511,16 @@ standard-cell area.
      - ``g2_valid_q`` through the gather plan to ``u_info_fifo/buffer_q``,
        66 cells
 
-No module has a failing path. The packer is the closest, because its
-gather plan of six sources is one chain of compares and adds from the
-claimed words and the next group's tail length to the pop of the group
-info FIFO. Its 85.3 ps are measured before placement, so it is the first
-place to look if the unit fails after layout. The decoder modules
+No module has a failing path. The packer is the closest. Its planner
+fills two beats from a chain of compares and adds over the head group, the
+next group and the free words of every field, and the worst paths end at
+the forward register of the tail RAM, whose load enable waits for the tail
+read address and drives 448 flops. The 56.2 ps are measured before
+placement, so the packer is the first place to look if the unit fails
+after layout. Loading that register on every tail write, which keeps the
+same behaviour because it is read only when a forward is flagged, would take
+the planner off those paths. The earlier packer (592,138 cells) gathered 12
+words a cycle into a 48-word output queue. The decoder modules
 (``qae_spill_dec``, ``qae_spill_fetch``, ``qae_spill_parse``) were not run
 alone. Their lanes are those of the page decoder, which met the clock
 alone with 991.3 ps (see above).
