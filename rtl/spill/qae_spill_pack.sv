@@ -615,7 +615,9 @@ module qae_spill_pack
   end
 
   always_ff @(posedge clk_i) begin
-    if (tail_re && tail_we && tail_raddr == g_first_part_q) forward_words_q <= tail_wdata;
+    // Every written tail is kept, and only a flagged forward reads it, which
+    // keeps the planner off the load enable of these 448 flops
+    if (tail_we) forward_words_q <= tail_wdata;
   end
 
   always_comb begin
