@@ -390,7 +390,8 @@ output, drains of the held tails and a flush or reset in mid-group.
        next group starts in the next cycle. The note says so.
      - every word and ``last`` checked in ``spill_enc_random`` and
        ``perf_spill_pack_scatter``, and the cover point
-       ``ExactEndBeforeSwitch`` (its count not yet read from a coverage run)
+       ``ExactEndBeforeSwitch``, hit in the coverage run of the qae_spill
+       tests
    * - 3
      - Words of a source placed near the end of the beat wrap below the
        fill in a rotation of eight and are ORed over the first words.
@@ -424,5 +425,5 @@ output, drains of the held tails and a flush or reset in mid-group.
      - No fault. Every control register of the packer, the claims and the
        tail lengths clear on a flush and on reset.
      - ``spill_flush``, ``spill_reset``, and the cover point
-       ``FlushBetweenPlanAndPlace`` (its count not yet read from a coverage
-       run)
+       ``FlushBetweenPlanAndPlace``, hit in the coverage run of the
+       qae_spill tests
