@@ -321,7 +321,8 @@ queue at 12, which made it 592,138 cells. The note was written with
 
 The tail RAM (64 x 448) is a macro, as before. The packer as built maps to
 125,504 cells, of which 7 are the tail RAM macros, with 13,102 flops
-(``make synth SYNTH_TOP=qae_spill_pack``, see Timing, qae_spill by module).
+(``make synth-one SYNTH_TOP=qae_spill_pack``, see Timing, qae_spill by
+module).
 That is twice the estimate, which counted a flop with its enable as two
 cells. The mapped netlist has no flop with an enable, so each of the 10,240
 queue bits takes its hold multiplexer as separate gates beside its bank
@@ -507,7 +508,7 @@ older one of Timing, qae_spill by module.
      - 20 of them the beat queue macros
    * - encoder (``qae_spill_enc``)
      - 418,539
-     - ``make synth SYNTH_TOP=qae_spill_enc``, 27 macros
+     - ``make synth-one SYNTH_TOP=qae_spill_enc``, 27 macros
    * - decoder (``qae_spill_dec``)
      - 1,835,311
      - with four lanes as they were before the page decoder's lane rework

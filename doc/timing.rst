@@ -340,14 +340,16 @@ their runs did not finish:
   3.6 GB, while ABC mapped the third of its four decode lanes, so the
   unit has never been timed whole. It was not run again with the new
   packer, because the decoder alone took hours and its lanes are being
-  reworked. The encoder was timed whole and its modules alone (see below). The decoder alone (``make synth SYNTH_TOP=qae_spill_dec
+  reworked. The encoder was timed whole and its modules alone (see
+  below). The decoder alone (``make synth SYNTH_TOP=qae_spill_dec
   SYNTH_FLIST=rtl/spill/spill_unit.f SYNTH_ABC_FAST=qae_spill_dec``, with
   a limit of 8 GB) mapped in 1 hour 24 minutes at a peak of 3.6 GB, beside
   other jobs: 1,835,311 cells in 190,592.9 µm², of which 63,440 flops and
   16 ``fakeregfile_128x64`` macros. The own logic of each of its four
   lanes, without the Rice steps and the reconstruction, is 353,346 to
-  353,357 cells. Its timing step had not ended when this was written, so no slack
-  is claimed for it, and a second run of the whole unit had just started.
+  353,357 cells. Its timing step had not ended when this was written, so
+  no slack is claimed for it. No result of the second run of the whole
+  unit, which had then just started, is recorded.
 * qae_merge. With only keys in the node windows it mapped to 1,462,505
   cells and 128,711 flops, of which about a million cells were window shift
   multiplexers, and its timing step ran out of memory at 6.6 GB beside other
@@ -420,8 +422,13 @@ without ABC's choices, for example:
 
 .. code-block:: text
 
-   make synth SYNTH_TOP=qae_spill_enc SYNTH_FLIST=rtl/spill/spill_unit.f \
+   make synth-one SYNTH_TOP=qae_spill_enc SYNTH_FLIST=rtl/spill/spill_unit.f \
         SYNTH_ABC_FAST=qae_spill_enc FLOW_HOME=<flow>
+
+A module that is not a build of its own in ``rtl/builds.txt`` must go
+through ``synth-one``. For such a module ``make synth`` depends only on the
+packages, the library and the configuration, so after its first run it
+keeps the old netlist whatever changed in the module.
 
 The unit's budget is 600,000 cells, encoder and decoder together, and the
 unit was about 2.7 million before the packer was rebuilt (the decoder alone
@@ -517,10 +524,12 @@ next group and the free words of every field, and the worst paths end at
 the forward register of the tail RAM, whose load enable waits for the tail
 read address and drives 448 flops. The 56.2 ps are measured before
 placement, so the packer is the first place to look if the unit fails
-after layout. Loading that register on every tail write, which keeps the
-same behaviour because it is read only when a forward is flagged, would take
-the planner off those paths. The earlier packer (592,138 cells) gathered 12
-words a cycle into a 48-word output queue. The decoder modules
+after layout. These runs were made before the forward register was
+changed to load on every tail write, which keeps the same behaviour because
+it is read only when a forward is flagged, and takes the planner off its
+load enable. The packer has not been synthesized since that change. The
+earlier packer (592,138 cells) gathered 12 words a cycle into a 48-word
+output queue. The decoder modules
 (``qae_spill_dec``, ``qae_spill_fetch``, ``qae_spill_parse``) were not run
 alone. Their lanes are those of the page decoder, which met the clock
 alone with 991.3 ps (see above).
