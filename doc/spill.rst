@@ -320,14 +320,13 @@ queue at 12, which made it 592,138 cells. The note was written with
      - about 62,000
 
 The tail RAM (64 x 448) is a macro, as before. The packer as built maps to
-125,504 cells, of which 7 are the tail RAM macros, with 13,102 flops
+121,479 cells, of which 7 are the tail RAM macros, with 13,102 flops
 (``make synth-one SYNTH_TOP=qae_spill_pack``, see Timing, qae_spill by
-module).
-That is twice the estimate, which counted a flop with its enable as two
-cells. The mapped netlist has no flop with an enable, so each of the 10,240
-queue bits takes its hold multiplexer as separate gates beside its bank
-select, and there are 11,341 buffers. The cells were not broken down by
-block. The packer is a fifth of the unit's budget of 600,000 cells.
+module). That is twice the estimate, which counted a flop with its enable
+as two cells. The mapped netlist has no flop with an enable, so each of the
+10,240 queue bits takes its hold multiplexer as separate gates beside its
+bank select, and 11,376 of the cells are buffers. The cells were not broken
+down by block. The packer is a fifth of the unit's budget of 600,000 cells.
 
 Decoder
 -------
@@ -495,7 +494,7 @@ older one of Timing, qae_spill by module.
      - Cells
      - Note
    * - ``qae_spill_pack``
-     - 125,489
+     - 121,464
      - 7 of them the tail RAM macros
    * - ``qae_spill_code``
      - 138,483
@@ -507,7 +506,7 @@ older one of Timing, qae_spill by module.
      - 18,834
      - 20 of them the beat queue macros
    * - encoder (``qae_spill_enc``)
-     - 418,539
+     - 414,514
      - ``make synth-one SYNTH_TOP=qae_spill_enc``, 27 macros
    * - decoder (``qae_spill_dec``)
      - 1,835,311
@@ -527,9 +526,9 @@ cycle. The decoder therefore keeps four lanes, and ``perf_spill_reload``
 (3.893 records per cycle, at least 3.6) checks the rate. The build phase
 alone would need only two lanes.
 
-The encoder takes 418,539 cells of the budget, which leaves 181,461 for the
+The encoder takes 414,514 cells of the budget, which leaves 185,486 for the
 reader, the parser, the value stores, the hashes and four lanes, or less
-than 45,000 for each lane. The lane alone is far larger today (353,346 cells
+than 46,400 for each lane. The lane alone is far larger today (353,346 cells
 of its own logic before the rework), so qae_spill misses its budget. The
 miss is in the known issues. Within the encoder, the code stage and the
 cost pipelines are now larger than the packer, and neither has been

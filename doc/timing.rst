@@ -432,7 +432,7 @@ keeps the old netlist whatever changed in the module.
 
 The unit's budget is 600,000 cells, encoder and decoder together, and the
 unit was about 2.7 million before the packer was rebuilt (the decoder alone
-1,835,311). The encoder with the new packer takes 418,539 of the budget.
+1,835,311). The encoder with the new packer takes 414,514 of the budget.
 In both tables the cell count includes the macros, and the area is the
 standard-cell area.
 
@@ -448,15 +448,14 @@ standard-cell area.
      - Worst slack (ps)
      - Worst path
    * - ``qae_spill_enc``
-     - 418,539
-     - 49,434.3
+     - 414,514
+     - 49,242.5
      - 35,347
      - 20 ``fakeregfile_32x46`` (1,648.3 µm²) and 7 ``fakeregfile_64x64``
        (1,605.3 µm²)
-     - 72.0
-     - ``u_pack/group_head_q`` to the load enable of
-       ``u_pack/forward_words_q``, 70 cells, the path of the packer row
-       below
+     - 142.6
+     - ``u_pack/group_head_q`` to ``u_pack/forward_q``, 69 cells, the path
+       of the packer row below
 
 Each module below was run the same way, with ``SYNTH_TOP`` and
 ``SYNTH_ABC_FAST`` naming the module. qae_spill_cost was built at its default
@@ -492,14 +491,15 @@ the encoder run are 138,483 cells and 19,594 to 38,713 cells.
      - ``value_i`` to ``a_mapped_q``, 14 cells. Between flops, ``c_or_q``
        to ``d_cand_q`` with 1,465.8 ps, 43 cells.
    * - ``qae_spill_pack``, output shifter
-     - 125,504
-     - 15,069.9
+     - 121,479
+     - 14,871.5
      - 13,102
      - 7 ``fakeregfile_64x64`` (1,605.3 µm²)
-     - 56.2
+     - 78.7
      - ``group_head_q`` through the plan of both beats and the tail read
-       address to the load enable of ``forward_words_q``, 68 cells. The
-       worst endpoint off the tail forward has 268.9 ps (``free_q``).
+       address to ``forward_q``, 68 cells. The next endpoints are the held
+       read enable of the tail RAM (174.0 ps) and its read enable pins
+       (220.7 ps).
    * - earlier ``qae_spill_pack`` with held tails
      - 592,138
      - 56,069.8
@@ -521,15 +521,14 @@ the encoder run are 138,483 cells and 19,594 to 38,713 cells.
 No module has a failing path. The packer is the closest. Its planner
 fills two beats from a chain of compares and adds over the head group, the
 next group and the free words of every field, and the worst paths end at
-the forward register of the tail RAM, whose load enable waits for the tail
-read address and drives 448 flops. The 56.2 ps are measured before
-placement, so the packer is the first place to look if the unit fails
-after layout. These runs were made before the forward register was
-changed to load on every tail write, which keeps the same behaviour because
-it is read only when a forward is flagged, and takes the planner off its
-load enable. The packer has not been synthesized since that change. The
-earlier packer (592,138 cells) gathered 12 words a cycle into a 48-word
-output queue. The decoder modules
+the tail RAM read, which waits for the plan to know whose tail it needs.
+The 78.7 ps are measured before placement, so the packer is the first place
+to look if the unit fails after layout. A first run, with the forward
+register of the tail RAM loaded only on a forward, gave 125,504 cells and
+56.2 ps, because the 448 flops of that register waited for the plan. It now
+loads on every tail write, which keeps the same behaviour because it is read
+only when a forward is flagged. The earlier packer (592,138 cells) gathered
+12 words a cycle into a 48-word output queue. The decoder modules
 (``qae_spill_dec``, ``qae_spill_fetch``, ``qae_spill_parse``) were not run
 alone. Their lanes are those of the page decoder, which met the clock
 alone with 991.3 ps (see above).
