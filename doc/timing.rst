@@ -434,15 +434,18 @@ their runs did not finish:
 * qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``,
   before the packer held tails) ended on signal 9 after 69 minutes and
   3.6 GB, while ABC mapped the third of its four decode lanes, so the
-  unit has never been timed whole. Its encoder modules were timed alone
-  (see below). The decoder alone (``make synth SYNTH_TOP=qae_spill_dec
+  unit has never been timed whole. It was not run again with the new
+  packer, because the decoder alone took hours and its lanes are being
+  reworked. The encoder was timed whole and its modules alone (see
+  below). The decoder alone (``make synth SYNTH_TOP=qae_spill_dec
   SYNTH_FLIST=rtl/spill/spill_unit.f SYNTH_ABC_FAST=qae_spill_dec``, with
   a limit of 8 GB) mapped in 1 hour 24 minutes at a peak of 3.6 GB, beside
   other jobs: 1,835,311 cells in 190,592.9 µm², of which 63,440 flops and
   16 ``fakeregfile_128x64`` macros. The own logic of each of its four
   lanes, without the Rice steps and the reconstruction, is 353,346 to
-  353,357 cells. Its timing step had not ended when this was written, so no slack
-  is claimed for it, and a second run of the whole unit had just started.
+  353,357 cells. Its timing step had not ended when this was written, so
+  no slack is claimed for it. No result of the second run of the whole
+  unit, which had then just started, is recorded.
 * qae_merge. With only keys in the node windows it mapped to 1,462,505
   cells and 128,711 flops, of which about a million cells were window shift
   multiplexers, and its timing step ran out of memory at 6.6 GB beside other
@@ -509,18 +512,52 @@ qae_merge end at black boxes and are not.
 qae_spill by module
 -------------------
 
-Because the whole unit did not finish, we synthesized the encoder modules
-of qae_spill alone, each from the unit's file list and mapped without ABC's
-choices, for example:
+Because the whole unit did not finish, we synthesized the encoder of
+qae_spill and its modules alone, each from the unit's file list and mapped
+without ABC's choices, for example:
 
 .. code-block:: text
 
-   make synth SYNTH_TOP=qae_spill_pack SYNTH_FLIST=rtl/spill/spill_unit.f \
-        SYNTH_ABC_FAST=qae_spill_pack FLOW_HOME=<flow>
+   make synth-one SYNTH_TOP=qae_spill_enc SYNTH_FLIST=rtl/spill/spill_unit.f \
+        SYNTH_ABC_FAST=qae_spill_enc FLOW_HOME=<flow>
 
-qae_spill_cost was built at its default width of 64 bits, the widest of its
-four instances. The cell count includes the macros, and the area is the
+A module that is not a build of its own in ``rtl/builds.txt`` must go
+through ``synth-one``. For such a module ``make synth`` depends only on the
+packages, the library and the configuration, so after its first run it
+keeps the old netlist whatever changed in the module.
+
+The unit's budget is 600,000 cells, encoder and decoder together, and the
+unit was about 2.7 million before the packer was rebuilt (the decoder alone
+1,835,311). The encoder with the new packer takes 414,514 of the budget.
+In both tables the cell count includes the macros, and the area is the
 standard-cell area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 11 11 9 12 12 29
+
+   * - Run
+     - Cells
+     - Area (µm²)
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Worst path
+   * - ``qae_spill_enc``
+     - 414,514
+     - 49,242.5
+     - 35,347
+     - 20 ``fakeregfile_32x46`` (1,648.3 µm²) and 7 ``fakeregfile_64x64``
+       (1,605.3 µm²)
+     - 142.6
+     - ``u_pack/group_head_q`` to ``u_pack/forward_q``, 69 cells, the path
+       of the packer row below
+
+Each module below was run the same way, with ``SYNTH_TOP`` and
+``SYNTH_ABC_FAST`` naming the module. qae_spill_cost was built at its default
+width of 64 bits, the widest of its four instances. The code stage and the
+cost pipeline were not run again with the new packer, and their figures in
+the encoder run are 138,483 cells and 19,594 to 38,713 cells.
 
 .. list-table::
    :header-rows: 1
@@ -549,7 +586,17 @@ standard-cell area.
      - 1,394.2
      - ``value_i`` to ``a_mapped_q``, 14 cells. Between flops, ``c_or_q``
        to ``d_cand_q`` with 1,465.8 ps, 43 cells.
-   * - ``qae_spill_pack`` with held tails
+   * - ``qae_spill_pack``, output shifter
+     - 121,479
+     - 14,871.5
+     - 13,102
+     - 7 ``fakeregfile_64x64`` (1,605.3 µm²)
+     - 78.7
+     - ``group_head_q`` through the plan of both beats and the tail read
+       address to ``forward_q``, 68 cells. The next endpoints are the held
+       read enable of the tail RAM (174.0 ps) and its read enable pins
+       (220.7 ps).
+   * - earlier ``qae_spill_pack`` with held tails
      - 592,138
      - 56,069.8
      - 14,296
@@ -558,7 +605,7 @@ standard-cell area.
      - ``u_info_fifo/out_data_o`` (partition of the next group) through
        its tail length, the gather plan and the pop of the group to
        ``u_info_fifo/buffer_q``, 77 cells
-   * - ``qae_spill_pack`` before held tails
+   * - earlier ``qae_spill_pack`` before held tails
      - 567,825
      - 54,882.7
      - 13,097
@@ -567,11 +614,17 @@ standard-cell area.
      - ``g2_valid_q`` through the gather plan to ``u_info_fifo/buffer_q``,
        66 cells
 
-No module has a failing path. The packer is the closest, because its
-gather plan of six sources is one chain of compares and adds from the
-claimed words and the next group's tail length to the pop of the group
-info FIFO. Its 85.3 ps are measured before placement, so it is the first
-place to look if the unit fails after layout. The decoder modules
+No module has a failing path. The packer is the closest. Its planner
+fills two beats from a chain of compares and adds over the head group, the
+next group and the free words of every field, and the worst paths end at
+the tail RAM read, which waits for the plan to know whose tail it needs.
+The 78.7 ps are measured before placement, so the packer is the first place
+to look if the unit fails after layout. A first run, with the forward
+register of the tail RAM loaded only on a forward, gave 125,504 cells and
+56.2 ps, because the 448 flops of that register waited for the plan. It now
+loads on every tail write, which keeps the same behaviour because it is read
+only when a forward is flagged. The earlier packer (592,138 cells) gathered
+12 words a cycle into a 48-word output queue. The decoder modules
 (``qae_spill_dec``, ``qae_spill_fetch``, ``qae_spill_parse``) were not run
 alone. Their lanes are those of the page decoder, which met the clock
 alone with 991.3 ps (see above).
