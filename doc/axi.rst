@@ -38,7 +38,7 @@ Structure
    * - Module
      - Contents
    * - ``qae_axi``
-     - Top. Port enable after reset, the fixed AXI attributes and the two
+     - Top. Port enable after reset, the fixed AXI attributes and the three
        byte counters.
    * - ``qae_axi_rd``
      - Read arbitration, the two-entry request queue, the 4 KB split and the
@@ -245,7 +245,8 @@ Byte counters
 
 ``bytes_rd_o`` counts 64 bytes for every beat handed to a job client,
 ``bytes_wr_o`` the strobed bytes of every W beat of a job client, a few cycles
-after its handshake. Both clear on ``cnt_clear_i``. To keep the 64-bit add out
+after its handshake, and ``bytes_out_o`` those of the W beats of ``WrOut``
+alone, from which qae_cmd takes the records written. Both clear on ``cnt_clear_i``. To keep the 64-bit add out
 of one cycle, the upper 32 bits take a carry one cycle after the lower half
 wraps. The counter keeps the upper half plus one beside it and outputs that
 while the carry is pending, so both counters are exact in every cycle.

@@ -268,8 +268,7 @@ WrOut and WrPart.
 An output overflow is latched but does not stop the job. qae_out keeps
 consuming results and writes every whole record that fits, including the
 last partial line at the end of each phase, so we let the phases finish and
-report ``ERR_OUT_OVERFLOW`` with ROWS_OUT as counted by qae_out. Every other
-error stops the job at once:
+report ``ERR_OUT_OVERFLOW``. Every other error stops the job at once:
 
 #. ``flush_o`` rises and ``axi_abort_o`` pulses in the same cycle. The data
    path drops its work and issues nothing, and qae_axi drops the job's reads,
@@ -279,8 +278,13 @@ error stops the job at once:
    clients WrOut and WrPart, and the table reader are idle.
 #. ``flush_o`` falls and the completion goes out with the first error.
 
-ROWS_OUT of a stopped job is taken when the error is latched, because the
-flush clears the counter in qae_out.
+ROWS_OUT is the byte count of the WrOut beats on the W channel
+(``bytes_out_i`` from qae_axi) shifted right by the log of the record size.
+Records never straddle a line, so this is the number of records written,
+also for a stopped job, whose bursts that had not reached AW were dropped by
+qae_axi. The record count of qae_out counts the lines it handed over and
+must equal it at the completion of a job that was not stopped
+(``seq_rows_out_sent``).
 
 A job that ends normally waits in ``SeqDrain`` for the same idle signals. We
 accept an idle signal only once it has stayed high for four cycles

@@ -1274,8 +1274,106 @@ reads, once per pass (a run of n records has ceil(n / 2) lines). With
 ``topk`` set the final merge can stop in the middle of a run, so
 ``bytes_read`` is then only bounded below by the input table lines.
 
-After an error or an abort, the counters hold what was done up to that point
-and their values are free.
+Counters after an error
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A job that ends with an error reports the work it had done when it ended, so
+firmware can tell how many records at ``out_base`` it may use and how much
+memory traffic the job caused. An error found before the first page read
+leaves every counter at zero. An output overflow lets the data path run to its
+end, so its counters are those of the finished job apart from the records that
+did not fit. Every other error, and an abort, stops the job by the error
+sequence of Errors below, and its counters then hold what was done before the
+stop.
+
+In the table, *finished* is the value that the rules above give for the same
+job run to its end with an output region large enough for every result and,
+after ``ERR_TABLE_FULL``, a table large enough for the build side. The
+*stop* is the point at which the engine stops issuing requests for the job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 12 15 13 14 13 14
+
+   * - Ending
+     - ``rows_in``
+     - ``rows_out``
+     - ``parts_spilled``
+     - ``bytes_read``
+     - ``bytes_written``
+     - ``status`` and ``err_detail``
+   * - ``OK``
+     - finished
+     - finished
+     - finished
+     - finished
+     - finished
+     - 0 and 0
+   * - rejected before the start (checks 1 to 5, ``ERR_DESC_FETCH``)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - the code and detail of the check
+   * - failed check 6 (predicate block, table descriptors, scratch region of
+       a sort)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - the code and detail of the check
+   * - ``ERR_OUT_OVERFLOW`` with no later error
+     - finished
+     - the records that fit, ``out_lines`` * 64 / record size
+     - finished
+     - finished
+     - finished, with ``rows_out`` as given here
+     - ``ERR_OUT_OVERFLOW`` and 0
+   * - a stop (``ERR_PAGE_FORMAT``, ``ERR_READ_RESP``, ``ERR_WRITE_RESP``,
+       ``ERR_TABLE_FULL``, ``ERR_SCRATCH_OVERFLOW`` of a grace join,
+       ``ERR_ABORTED``)
+     - rows decoded before the stop
+     - records written
+     - non-empty build partitions found before the stop
+     - lines delivered to the data path before the stop
+     - bytes written
+     - the first error
+   * - an output overflow and then a stop
+     - as for a stop
+     - records written
+     - as for a stop
+     - as for a stop
+     - bytes written
+     - ``ERR_OUT_OVERFLOW`` and 0
+
+*Records written* counts the whole records that the job's write bursts
+carried into the output region, and *bytes written* counts every strobed byte
+of every write burst of the job's data path, to the output region and to
+scratch memory. Both count a burst whatever its write response, so they are
+known exactly from the write traffic. Records never straddle a line, so the
+records written after an overflow and a stop are at most the records that
+fit. The engine writes the last line of the output region as soon as it is
+complete, without waiting for the end of the phase, so a stop that comes
+well after the overflow finds every record that fits written.
+
+The other three counters of a stop depend on how far the job had got, which
+memory timing decides. Each follows the rules above up to the stop and is
+bounded by its finished value: ``rows_in`` counts each decoded row of the
+first read of a table once, ``parts_spilled`` the build partitions that the
+engine had found to hold a record, and ``bytes_read`` 64 bytes for each line of
+read data that the data path took before the stop. Lines that arrive after
+the stop are discarded and not counted. ``bytes_read`` is a multiple of 64
+and never exceeds 64 bytes for every data-path line that the job requested.
+
+The first error is the one that the engine saw first (Errors below), and
+an abort after an error keeps it. The queue status registers take the same
+values as the completion record. For example,
+a join with ``out_lines`` = 1 and 8-byte records that overflows on its ninth
+result and then meets an SLVERR on its last probe page reports
+``ERR_OUT_OVERFLOW`` with ``rows_out`` 8 and ``bytes_written`` 64, while
+its ``rows_in`` and ``bytes_read`` are at most those of the finished join.
 
 Errors
 ~~~~~~

@@ -124,6 +124,12 @@ lowers it by the records kept. The first result that does not fit sets
 limit_bytes)``, and every burst ends at or before the line that holds the
 last byte of the region.
 
+The burst that holds the last line of the region is closed as soon as that
+line is pushed, even when it is short. No later record can join it, and
+waiting for the eos would keep the records that fit off the bus until the
+phase ends. A job that overflows and is then stopped by another error would
+lose them in the flush.
+
 Buffering and rate
 ------------------
 

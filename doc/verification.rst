@@ -308,7 +308,8 @@ specification.
        aborts swept from the start of the probe to past the end of a small
        job each yield exactly one completion, either ``ERR_ABORTED`` or OK
        with correct results, and the test prints how many found the job
-       finished.
+       finished. Every aborted job's counters follow the rules for a
+       stopped job (see below).
    * - ``sys_cpl_full``
      - A ring of four completion slots and five jobs. After three records the
        engine writes nothing more, ``HEAD`` stays at 3, no job runs and the
@@ -325,9 +326,9 @@ specification.
    * - ``sys_page_err``
      - One job on each of the eight queues, with SLVERR on every read of queue
        4's probe key stream. Queue 4 ends with ``ERR_READ_RESP`` whose detail
-       names a burst that failed, and halts. The other seven complete with
-       correct results and stay unhalted. The same job runs correctly on
-       queue 4 after the clear.
+       names a burst that failed, and halts, with the counters of a stopped
+       job. The other seven complete with correct results and stay
+       unhalted. The same job runs correctly on queue 4 after the clear.
    * - ``sys_desc_checks``
      - 44 descriptors, one per case of checks 1 to 6, including the order of
        the checks and two legal edge cases (an empty scratch region with a
@@ -356,6 +357,13 @@ specification.
 
 ``sys_abort_s21`` runs ``sys_abort`` with a second seed, on which an abort
 lands while qae_pagedec has a read request waiting.
+
+The counters of a stopped job are checked by ``check_stop_counters``. The
+reference model's ``stop`` gives the finished job's ``rows_in``,
+``parts_spilled`` and ``bytes_read`` as upper bounds, and ``check_stop``
+holds ``rows_out`` and ``bytes_written`` to the records and strobed bytes
+that write watches on the output and scratch regions saw, set before the
+job could write.
 
 Seven system tests check rules that the specification settled later. Each
 takes its expectation from the reference model (``qae_wrr_model`` for the
@@ -391,8 +399,9 @@ wait for grace partitioning and sort and are known issues until then.
        scratch region (a partition write), and in a second round on the
        first burst read from it (a reload). Queue 3 ends with
        ``ERR_WRITE_RESP`` or ``ERR_READ_RESP`` whose detail names the failed
-       burst and halts. The seven plain joins are correct and their queues
-       stay unhalted. After the clear the same join is correct on queue 3.
+       burst and halts, with the counters of a stopped job. The seven plain
+       joins are correct and their queues stay unhalted. After the clear the
+       same join is correct on queue 3.
    * - ``sys_run_err``
      - As ``sys_spill_err`` with a sort of 3,000 rows in runs of 256 on queue
        3: SLVERR on a run write, then on a merge read.
@@ -643,10 +652,13 @@ every record reloaded) and hit 131 of the 132 spill points, all but
 cycles) and hit ``regs_cpl_head_meets_tail``. ``sys_out_backpressure``
 passed but reached neither ``Full`` of ``qae_out_lineq`` nor
 ``cp_stall_route_emit``, which stay missed. ``sys_overflow_then_error``
-fails and is on the known list. Its completion keeps ``ERR_OUT_OVERFLOW``
-after the SLVERR, but reports ``ROWS_OUT`` 0 where 8 records fit in the
-line, and a failing test writes no coverage data, so
-``seq_overflow_then_hard`` is not known to be reached.
+was a known failure that reported ``ROWS_OUT`` 0 after the SLVERR. The
+output line that held the 8 records that fit was never written, because
+its burst waited for the end of the probe phase and the flush dropped it.
+qae_out now closes the burst of the region's last line at once, the test
+takes ``ROWS_OUT`` from the reference model and checks the other counters
+by the rules for a stopped job, and it passes. Whether it reaches
+``seq_overflow_then_hard`` was not checked with a coverage build.
 
 The exclusions are listed in ``dv/coverage/exclusions.txt``, one a line:
 the point's name (or its source file and line, where a name such as

@@ -911,6 +911,67 @@ package qae_ref_pkg;
       return res;
     endfunction
 
+    // Counters of a job that a stop ended. rows_in, parts_spilled and
+    // bytes_read are bounded by the finished job, with room for every result
+    // and, after a full table, every build row. rows_out is bounded by the
+    // records that fit when the overflow came first, and the test takes its
+    // exact value and bytes_written from the write traffic.
+    function qae_result stop(qae_job job, bit [7:0] code, bit [63:0] detail, bit overflow_first);
+      qae_result   res = new();
+      qae_result   done;
+      qae_result   whole;
+      int unsigned out_lines = job.out_lines;
+      int unsigned capacity = job.capacity;
+      int unsigned entries = table_entries;
+      bit          overflow;
+
+      done = run(job);
+      overflow = overflow_first && done.status == ErrOutOverflow;
+      job.out_lines = 0;
+      if (done.status == ErrTableFull) begin
+        job.capacity  = 0;
+        table_entries = 1 << 30;
+      end
+      whole = run(job);
+      job.out_lines = out_lines;
+      job.capacity  = capacity;
+      table_entries = entries;
+
+      res.status        = overflow ? done.status : code;
+      res.err_detail    = overflow ? done.err_detail : detail;
+      res.rows_in       = whole.rows_in;
+      res.rows_out      = overflow ? done.rows_out : whole.rows_out;
+      res.parts_spilled = whole.parts_spilled;
+      res.bytes_read    = whole.bytes_read;
+      res.read_at_least = whole.read_at_least;
+      res.grace         = whole.grace;
+      return res;
+    endfunction
+
+    // Counters of a stopped job against the limits of stop(). records and
+    // strobed are the whole records that the write bursts carried into the
+    // output region and every byte they strobed, whatever the response.
+    function bit check_stop(qae_result limit, qae_result got, longint unsigned records,
+                            longint unsigned strobed, output string why);
+      why = "";
+      if (got.rows_out != records)
+        why = $sformatf("rows_out %0d, %0d records written", got.rows_out, records);
+      else if (got.rows_out > limit.rows_out)
+        why = $sformatf("rows_out %0d above %0d", got.rows_out, limit.rows_out);
+      else if (got.bytes_written != strobed)
+        why = $sformatf("bytes_written %0d, %0d bytes strobed", got.bytes_written, strobed);
+      else if (got.rows_in > limit.rows_in)
+        why = $sformatf("rows_in %0d above the finished %0d", got.rows_in, limit.rows_in);
+      else if (got.parts_spilled > limit.parts_spilled)
+        why = $sformatf("parts_spilled %0d above the finished %0d", got.parts_spilled,
+                        limit.parts_spilled);
+      else if (got.bytes_read % 64 != 0)
+        why = $sformatf("bytes_read %0d not whole lines", got.bytes_read);
+      else if (!limit.read_at_least && got.bytes_read > limit.bytes_read)
+        why = $sformatf("bytes_read %0d above the finished %0d", got.bytes_read, limit.bytes_read);
+      return why == "";
+    endfunction
+
     // Result records of any source in canonical form
     function qae_result canon(qae_job job, qae_result res);
       qae_result out = new();

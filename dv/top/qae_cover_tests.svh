@@ -106,13 +106,18 @@ task automatic sys_overflow_then_error();
   qae_sub          sub;
   qae_sub          other;
   qae_result       want;
+  qae_result       limit;
+  qae_result       got;
   qae_result       want_other;
   qae_job          job;
   int              ring_index;
+  int              out_watch;
   longint unsigned lo;
   longint unsigned hi;
-  longint unsigned fit;
+  longint unsigned hard_cycle;
+  longint unsigned strobed;
   bit              hard_seen;
+  string           why;
 
   fw.init();
   engine_enable(1'b0);
@@ -130,6 +135,7 @@ task automatic sys_overflow_then_error();
   hi = sub.job.probe.cols[0].stream_addr + sub.job.probe.cols[0].stream_bytes;
   lo = (hi > 256) ? hi - 256 : 0;
   mem.add_error(lo, hi, 1'b0, AxiRespSlvErr);
+  out_watch = mem.add_watch(sub.out_base, sub.out_base + 64 * longint'(sub.out_lines), 1'b1);
   engine_enable(1'b1);
   fw.wait_sub(sub);
   fw.wait_sub(other);
@@ -137,18 +143,32 @@ task automatic sys_overflow_then_error();
   hard_seen = 1'b0;
   foreach (mem.err_hits[i])
     if (!mem.err_hits[i].is_write && mem.err_hits[i].addr < hi && mem.err_hits[i].addr + 256 > lo)
+    begin
+      if (!hard_seen) hard_cycle = mem.err_hits[i].cycle;
       hard_seen = 1'b1;
+    end
   if (!hard_seen) qae_fail("the SLVERR range was never read, so no hard error followed");
-  if (sub.cpl.status != ErrOutOverflow)
+  check_error(sub, want.status, want.err_detail, "overflow then SLVERR");
+
+  // The region was full before the SLVERR, so every record that fits was
+  // written and rows_out is the model's. The rest are bounds of a stop.
+  strobed = mem.watches[out_watch].w_bytes;
+  if (mem.watches[out_watch].w_cycle.size() == 0 ||
+      mem.watches[out_watch].w_cycle[$] >= hard_cycle || strobed != 64 * longint'(sub.out_lines))
+    qae_fail($sformatf("output region not filled before the SLVERR (%0d bytes strobed)", strobed));
+  if (sub.cpl.rows_out != want.rows_out)
     qae_fail($sformatf(
-             "overflow then SLVERR: status %0d detail 0x%0x, expected ERR_OUT_OVERFLOW",
-             sub.cpl.status,
-             sub.cpl.err_detail
+             "overflow then SLVERR: rows_out %0d, the model gives %0d",
+             sub.cpl.rows_out,
+             want.rows_out
              ));
-  fit = 64 / qae_ref_pkg::record_bytes(job);
-  if (sub.cpl.rows_out != fit)
-    qae_fail($sformatf("overflow then SLVERR: rows_out %0d, expected %0d", sub.cpl.rows_out, fit));
+  limit = join_test_model.stop(job, ErrReadResp, 64'd0, 1'b1);
+  got   = new();
+  fw.fill_result(sub, got);
+  if (!join_test_model.check_stop(limit, got, strobed / sub.rec_bytes, strobed, why))
+    qae_fail({"overflow then SLVERR: ", why});
   fw.check_writes(sub, sub.cpl.rows_out);
+  check_queue_regs(sub);
   expect_halted(2, 1'b1, "queue with the overflow");
   check_ok(other, want_other, 1'b0);
   expect_halted(5, 1'b0, "queue beside the overflow");

@@ -229,10 +229,9 @@ function automatic void join_test_compare(string what, qae_job job, qae_result g
       join_test_error($sformatf("%s: against the reference model, %s", what, why));
     end
   end else if (want.status == ErrOutOverflow) begin
-    // Other counters are free after an error
-    if (got.rows_out != want.rows_out)
-      join_test_error($sformatf("%s: overflow wrote %0d records, %0d fit", what, got.rows_out,
-                                want.rows_out));
+    // The data path runs to its end, so every counter is the finished job's
+    // with only the records that fit
+    join_test_counters(what, got, want, "the model");
     if (is_sort) begin
       sort_invariants(what, job, got);
       sort_compare(what, got, want, "the model", 1'b1);

@@ -903,13 +903,42 @@ endtask
 // Abort in every phase
 // ---------------------------------------------------------------------------
 
-task automatic abort_when(qae_sub sub, int watch, string phase, bit must_abort);
+// Counters of a job that a stop ended, from the reference model and from the
+// bytes that the write watches saw in the output region and, for a job with
+// scratch memory, in its scratch region
+task automatic check_stop_counters(qae_sub sub, int out_watch, int unsigned code, string what,
+                                   int scratch_watch = -1);
+  qae_ref_pkg::qae_ref_model model = new();
+  qae_result                 limit;
+  qae_result                 got;
+  longint unsigned           strobed;
+  string                     why;
+  model.grace_built = 1'b1;
+  model.sort_built  = 1'b1;
+  model.topk_built  = 1'b1;
+  limit = model.stop(sub.job, 8'(code), 64'd0, 1'b0);
+  got = new();
+  fw.fill_result(sub, got);
+  strobed = mem.watches[out_watch].w_bytes;
+  if (scratch_watch >= 0) strobed += mem.watches[scratch_watch].w_bytes;
+  if (!model.check_stop(limit, got, mem.watches[out_watch].w_bytes / sub.rec_bytes, strobed, why))
+    qae_fail($sformatf("%s: counters after the stop, %s", what, why));
+  check_queue_regs(sub);
+endtask
+
+// The write watch of the output region must be set before the job can write,
+// so a caller that lets the job run first passes its own.
+task automatic abort_when(qae_sub sub, int watch, string phase, bit must_abort,
+                          int out_watch = -1);
   string what;
   what = $sformatf("abort %s", phase);
+  if (out_watch < 0)
+    out_watch = mem.add_watch(sub.out_base, sub.out_base + 64 * longint'(sub.out_lines), 1'b1);
   wait_watch(watch, 400_000, what);
   fw.abort(sub.q);
   fw.wait_sub(sub);
   if (sub.cpl.status == ErrAborted) begin
+    check_stop_counters(sub, out_watch, ErrAborted, what);
     expect_halted(sub.q, 1'b1, what);
     fw.clear_halt(sub.q);
   end else if (must_abort || sub.cpl.status != ErrNone) begin
@@ -1009,10 +1038,12 @@ task automatic sys_abort();
         job.probe.cols[0].stream_addr + job.probe.cols[0].stream_bytes,
         1'b0
     );
+    out_watch = mem.add_watch(sub.out_base, sub.out_base + 64 * longint'(sub.out_lines), 1'b1);
     fw.place(5, sub, ring_index);
     wait_watch(probe_watch, 400_000, "late abort");
     fw.wait_cycles(delay);
-    abort_when(sub, probe_watch, $sformatf("%0d cycles after the probe started", delay), 1'b0);
+    abort_when(sub, probe_watch, $sformatf("%0d cycles after the probe started", delay), 1'b0,
+               out_watch);
     if (sub.cpl.status == ErrNone) late_ok++;
   end
   $display("sys_abort: %0d of 12 late aborts found the job finished", late_ok);
@@ -1187,6 +1218,7 @@ task automatic sys_page_err();
   qae_result       want       [NumQueues];
   qae_sub          retry;
   int              ring_index;
+  int              out_watch;
   longint unsigned lo;
   longint unsigned hi;
 
@@ -1200,6 +1232,9 @@ task automatic sys_page_err();
   lo = subs[4].job.probe.cols[0].stream_addr;
   hi = lo + subs[4].job.probe.cols[0].stream_bytes;
   mem.add_error(lo, hi, 1'b0, AxiRespSlvErr);
+  out_watch = mem.add_watch(
+      subs[4].out_base, subs[4].out_base + 64 * longint'(subs[4].out_lines), 1'b1
+  );
   engine_enable(1'b1);
   for (int q = 0; q < NumQueues; q++) fw.wait_sub(subs[q]);
   for (int q = 0; q < NumQueues; q++) begin
@@ -1208,6 +1243,7 @@ task automatic sys_page_err();
     expect_halted(q, 1'b0, "queue beside the failing one");
   end
   check_read_error(subs[4], lo, hi, "SLVERR on a probe page");
+  check_stop_counters(subs[4], out_watch, ErrReadResp, "SLVERR on a probe page");
   expect_halted(4, 1'b1, "queue with the page error");
 
   // The same job again after the clear
@@ -2145,6 +2181,8 @@ task automatic scratch_error(bit sort);
     qae_result       want[NumQueues];
     qae_sub          retry;
     int              ring_index;
+    int              out_watch;
+    int              scratch_watch;
     longint unsigned lo;
     longint unsigned hi;
     what = $sformatf("SLVERR on a %s %s", sort ? "run" : "partition",
@@ -2161,6 +2199,10 @@ task automatic scratch_error(bit sort);
     lo = subs[3].scratch_base;
     hi = lo + 64 * longint'(subs[3].scratch_lines);
     mem.add_error(lo, hi, round == 0, AxiRespSlvErr, 1);
+    out_watch = mem.add_watch(
+        subs[3].out_base, subs[3].out_base + 64 * longint'(subs[3].out_lines), 1'b1
+    );
+    scratch_watch = mem.add_watch(lo, hi, 1'b1);
     engine_enable(1'b1);
     for (int q = 0; q < NumQueues; q++) fw.wait_sub(subs[q], 4_000_000);
     for (int q = 0; q < NumQueues; q++) begin
@@ -2169,6 +2211,7 @@ task automatic scratch_error(bit sort);
       expect_halted(q, 1'b0, {what, ": a queue beside the failing one"});
     end
     check_resp_error(subs[3], round == 0, lo, hi, what);
+    check_stop_counters(subs[3], out_watch, subs[3].cpl.status, what, scratch_watch);
     expect_halted(3, 1'b1, what);
 
     mem.clear_errors();

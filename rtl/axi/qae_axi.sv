@@ -13,6 +13,7 @@ module qae_axi
     input  logic                        cnt_clear_i,
     output logic     [            63:0] bytes_rd_o,
     output logic     [            63:0] bytes_wr_o,
+    output logic     [            63:0] bytes_out_o,
     // Read clients
     input  logic     [NumRdClients-1:0] rd_req_valid_i,
     output logic     [NumRdClients-1:0] rd_req_ready_o,
@@ -124,6 +125,7 @@ module qae_axi
 
   // Write engine
   logic wr_job_bytes_valid;
+  logic wr_job_bytes_out;
   logic [BeatBytesW-1:0] wr_job_bytes;
 
   qae_axi_wr u_wr (
@@ -139,6 +141,7 @@ module qae_axi
       .wr_data_i        (wr_data_i),
       .wr_idle_o        (wr_idle_o),
       .job_bytes_valid_o(wr_job_bytes_valid),
+      .job_bytes_out_o  (wr_job_bytes_out),
       .job_bytes_o      (wr_job_bytes),
       .wr_err_valid_o   (wr_err_valid_o),
       .wr_err_client_o  (wr_err_client_o),
@@ -185,6 +188,18 @@ module qae_axi
       .inc_valid_i(wr_job_bytes_valid),
       .inc_i      (wr_job_bytes),
       .count_o    (bytes_wr_o)
+  );
+
+  // Bytes of the result writer alone, which give the records written
+  qae_axi_bytecnt #(
+      .IncW(BeatBytesW)
+  ) u_out_bytes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (cnt_clear_i),
+      .inc_valid_i(wr_job_bytes_valid && wr_job_bytes_out),
+      .inc_i      (wr_job_bytes),
+      .count_o    (bytes_out_o)
   );
 
   // Reset behaviour at the ports

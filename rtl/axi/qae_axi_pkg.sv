@@ -59,9 +59,10 @@ package qae_axi_pkg;
     logic [AxiDataW-1:0] data;
   } wr_word_t;
 
-  // W channel beat with the flag for the byte counter
+  // W channel beat with the flags for the byte counters
   typedef struct packed {
     logic                job;
+    logic                out;
     logic                last;
     logic [AxiStrbW-1:0] strb;
     logic [AxiDataW-1:0] data;

@@ -22,6 +22,7 @@ module qae_axi_wr
     input  wr_data_t [NumWrClients-1:0] wr_data_i,
     output logic     [NumWrClients-1:0] wr_idle_o,
     output logic                        job_bytes_valid_o,
+    output logic                        job_bytes_out_o,
     output logic     [  BeatBytesW-1:0] job_bytes_o,
     // Error report
     output logic                        wr_err_valid_o,
@@ -351,6 +352,7 @@ module qae_axi_wr
   logic wr_word_valid_q;
   logic wr_word_last_q;
   logic wr_word_job_q;
+  logic wr_word_out_q;
   wr_beat_t w_push_data;
   wr_beat_t w_head;
 
@@ -371,6 +373,7 @@ module qae_axi_wr
       wr_word_valid_q <= 1'b0;
       wr_word_last_q  <= 1'b0;
       wr_word_job_q   <= 1'b0;
+      wr_word_out_q   <= 1'b0;
     end else begin
       if (read_done) begin
         free_ptr_q  <= free_ptr_q + 1'b1;
@@ -385,6 +388,7 @@ module qae_axi_wr
             slot_addr_q[read_slot][PageLsb-1:LineLsb]
         )));
         wr_word_job_q <= (slot_client_q[read_slot] != WrClientW'(WrCmd));
+        wr_word_out_q <= (slot_client_q[read_slot] == WrClientW'(WrOut));
       end
     end
   end
@@ -403,6 +407,7 @@ module qae_axi_wr
   );
 
   assign w_push_data.job  = wr_word_job_q;
+  assign w_push_data.out  = wr_word_out_q;
   assign w_push_data.last = wr_word_last_q;
   assign w_push_data.strb = buf_rdata.strb;
   assign w_push_data.data = buf_rdata.data;
@@ -429,18 +434,23 @@ module qae_axi_wr
 
   // Strobed bytes of job writes, counted one cycle after the handshake
   logic w_job_q;
+  logic w_out_q;
   logic [AxiStrbW-1:0] w_strb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_job_q           <= 1'b0;
+      w_out_q           <= 1'b0;
       w_strb_q          <= '0;
       job_bytes_valid_o <= 1'b0;
+      job_bytes_out_o   <= 1'b0;
       job_bytes_o       <= '0;
     end else begin
       w_job_q <= m_axi_wvalid_o && m_axi_wready_i && w_head.job;
+      w_out_q <= m_axi_wvalid_o && m_axi_wready_i && w_head.out;
       if (m_axi_wvalid_o && m_axi_wready_i) w_strb_q <= w_head.strb;
       job_bytes_valid_o <= w_job_q;
+      job_bytes_out_o   <= w_out_q;
       if (w_job_q) job_bytes_o <= BeatBytesW'($countones(w_strb_q));
     end
   end

@@ -62,4 +62,17 @@ package qae_cmd_pkg;
     return {14'd0, resp, addr};
   endfunction
 
+  // Log2 of the result record size in bytes
+  function automatic logic [2:0] record_bytes_shift(logic [3:0] opcode, logic [1:0] fmt);
+    if (opcode == OpSort) begin
+      unique case (fmt)
+        SortFmtRowId:  return 3'd2;
+        SortFmtRowPay: return 3'd4;
+        default:       return 3'd5;
+      endcase
+    end
+    if (opcode inside {OpJoinSemi, OpJoinAnti, OpJoinNotIn}) return 3'd2;
+    return (fmt == FmtPairPay) ? 3'd4 : 3'd3;
+  endfunction
+
 endpackage

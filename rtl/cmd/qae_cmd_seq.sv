@@ -53,6 +53,7 @@ module qae_cmd_seq
     output logic                            cnt_clear_o,
     input  logic         [            63:0] bytes_rd_i,
     input  logic         [            63:0] bytes_wr_i,
+    input  logic         [            63:0] bytes_out_i,
     output logic                            flush_o,
     output logic                            pd_start_o,
     output scan_cfg_t                       pd_cfg_o,
@@ -138,8 +139,8 @@ module qae_cmd_seq
   logic       [         31:0] rows_in_low_q;
   logic       [         31:0] rows_in_high_q;
   logic                       rows_in_carry_q;
-  logic       [         63:0] rows_out_q;
-  logic                       rows_out_held_q;
+  logic       [          2:0] rec_shift_q;
+  logic       [         63:0] rows_written;
   logic       [PhaseCntW-1:0] phases_q;
   logic       [PhaseCntW-1:0] out_dones_q;
   logic                       pd_done_q;
@@ -312,8 +313,7 @@ module qae_cmd_seq
       rows_in_low_q   <= '0;
       rows_in_high_q  <= '0;
       rows_in_carry_q <= 1'b0;
-      rows_out_q      <= '0;
-      rows_out_held_q <= 1'b0;
+      rec_shift_q     <= 3'd3;
       phases_q        <= '0;
       out_dones_q     <= '0;
       pd_done_q       <= 1'b0;
@@ -373,14 +373,12 @@ module qae_cmd_seq
         err_info_q <= err_now;
       end
       if (hard_now && !hard_q) begin
-        hard_q          <= 1'b1;
-        rows_out_q      <= out_rows_i;
-        rows_out_held_q <= 1'b1;
-        flush_o         <= 1'b1;
-        axi_abort_o     <= 1'b1;
-        flush_step_q    <= '0;
-        settle_q        <= '0;
-        state_q         <= SeqFlush;
+        hard_q       <= 1'b1;
+        flush_o      <= 1'b1;
+        axi_abort_o  <= 1'b1;
+        flush_step_q <= '0;
+        settle_q     <= '0;
+        state_q      <= SeqFlush;
       end
 
       unique case (state_q)
@@ -395,7 +393,7 @@ module qae_cmd_seq
             rows_in_low_q <= '0;
             rows_in_high_q <= '0;
             rows_in_carry_q <= 1'b0;
-            rows_out_held_q <= 1'b0;
+            rec_shift_q <= record_bytes_shift(desc_i.opcode, desc_i.fmt);
             phases_q <= '0;
             out_dones_q <= '0;
             probe_side_q <= 1'b0;
@@ -588,6 +586,11 @@ module qae_cmd_seq
     end
   end
 
+  // Records never straddle a line, so the result writer's W bytes give the
+  // records written, including those of a stopped job whose unsent bursts
+  // qae_axi dropped
+  assign rows_written = bytes_out_i >> rec_shift_q;
+
   // Completion record
   always_comb begin
     cpl_req = '0;
@@ -597,7 +600,7 @@ module qae_cmd_seq
     cpl_req.rec.status = err_info_q.code;
     cpl_req.rec.err_detail = err_info_q.detail;
     cpl_req.rec.rows_in = {rows_in_high_q, rows_in_low_q};
-    cpl_req.rec.rows_out = rows_out_held_q ? rows_out_q : out_rows_i;
+    cpl_req.rec.rows_out = rows_written;
     cpl_req.rec.bytes_read = bytes_rd_i;
     cpl_req.rec.bytes_written = bytes_wr_i;
     cpl_req.rec.parts_spilled = grace_parts_i;
@@ -630,6 +633,7 @@ module qae_cmd_seq
   `QAE_ASSERT_KNOWN(seq_starts_known, {pd_start_o, hash_start_o, out_start_o, hash_clear_o, flush_o
                     })
   `QAE_ASSERT(seq_rows_in_settled, (state_q == SeqCplReq) |-> !rows_in_carry_q)
+  `QAE_ASSERT(seq_rows_out_sent, (state_q == SeqCplReq && !hard_q) |-> (rows_written == out_rows_i))
   `QAE_ASSERT(seq_bloom_one_mode, !(bloom_cfg_o.set && bloom_cfg_o.test))
   `QAE_ASSERT(seq_clear_before_build, (state_q == SeqBuildCfg) |-> (hash_ready_i && bloom_ready_i))
   `QAE_COVER(seq_abort, abort_now && !err_q)

@@ -288,7 +288,7 @@ module qae_out
 
   assign burst_lines = burst_lines_q + 3'(push);
   assign burst_start = (burst_lines_q == '0) ? line_q : burst_line_q;
-  assign close = (line_full && group_q == '1) || (eos_step_q && burst_lines != '0);
+  assign close = (line_full && group_q == '1) || (eos_step_q && burst_lines != '0) || (push && room_q == '0);
   assign close_req.addr = {burst_start, LineLsb'(0)};
   assign close_req.len = 2'(burst_lines - 3'd1);
 

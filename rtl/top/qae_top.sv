@@ -91,6 +91,7 @@ module qae_top
   logic                        cnt_clear;
   logic     [63:0]             bytes_rd;
   logic     [63:0]             bytes_wr;
+  logic     [63:0]             bytes_out;
 
   // Data path control
   logic         flush;
@@ -269,6 +270,7 @@ module qae_top
     .cnt_clear_o      (cnt_clear),
     .bytes_rd_i       (bytes_rd),
     .bytes_wr_i       (bytes_wr),
+    .bytes_out_i      (bytes_out),
     .flush_o          (flush),
     .pd_start_o       (pd_start),
     .pd_cfg_o         (pd_cfg),
@@ -346,6 +348,7 @@ module qae_top
     .cnt_clear_i    (cnt_clear),
     .bytes_rd_o     (bytes_rd),
     .bytes_wr_o     (bytes_wr),
+    .bytes_out_o    (bytes_out),
     .rd_req_valid_i (rd_req_valid),
     .rd_req_ready_o (rd_req_ready),
     .rd_req_i       (rd_req),

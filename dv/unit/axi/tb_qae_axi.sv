@@ -27,6 +27,7 @@ module tb_qae_axi;
   logic cnt_clear;
   logic [63:0] bytes_rd;
   logic [63:0] bytes_wr;
+  logic [63:0] bytes_out;
 
   logic [NumRdClients-1:0] rd_req_valid;
   logic [NumRdClients-1:0] rd_req_ready;
@@ -92,6 +93,7 @@ module tb_qae_axi;
       .cnt_clear_i    (cnt_clear),
       .bytes_rd_o     (bytes_rd),
       .bytes_wr_o     (bytes_wr),
+      .bytes_out_o    (bytes_out),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),
@@ -683,6 +685,7 @@ module tb_qae_axi;
     int ar_seen[longint unsigned];
     int aw_seen[longint unsigned];
     longint unsigned exp_bytes_wr = 0;
+    longint unsigned exp_bytes_out = 0;
 
     // Every read burst on AR is a piece of an accepted request, issued once
     foreach (store.ar_log[i]) begin
@@ -761,6 +764,7 @@ module tb_qae_axi;
         end
         if (!wr_recs[i].discarded && wr_recs[i].client != WrCmd && i >= wr_recs_counted) begin
           exp_bytes_wr += $countones(cmd.strb[b]);
+          if (wr_recs[i].client == WrOut) exp_bytes_out += $countones(cmd.strb[b]);
         end
       end
     end
@@ -816,6 +820,8 @@ module tb_qae_axi;
           "bytes_rd %0d, expected %0d", bytes_rd, 64 * rd_job_beats));
     check(bytes_wr == exp_bytes_wr, $sformatf("bytes_wr %0d, expected %0d", bytes_wr, exp_bytes_wr
           ));
+    check(bytes_out == exp_bytes_out, $sformatf(
+          "bytes_out %0d, expected %0d", bytes_out, exp_bytes_out));
     check(rd_idle == '1 && wr_idle == '1, "not idle at the end");
   endfunction
 
@@ -1192,7 +1198,7 @@ module tb_qae_axi;
         wr_data[WrOut].strb = cmd.strb[0];
         wr_data[WrOut].last = 1'b0;
       end
-      check(bytes_rd == 0 && bytes_wr == 0, "byte counters not cleared by reset");
+      check(bytes_rd == 0 && bytes_wr == 0 && bytes_out == 0, "byte counters not cleared by reset");
       wait_cycles(2);
       for (int c = 0; c < NumRdClients; c++) plan_random_reads(c, 20);
       drain();

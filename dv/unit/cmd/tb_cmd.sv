@@ -98,6 +98,15 @@ module tb_cmd;
   logic out_done = 1'b0;
   logic out_err = 1'b0;
   logic [63:0] out_rows = '0;
+  logic [63:0] bytes_out;
+
+  // The result writer's bytes at qae_axi, for the records of the job's format
+  function automatic int unsigned out_record_shift(out_cfg_t cfg);
+    if (cfg.sort_job) return (cfg.sort_fmt == SortFmtRowId) ? 2 : (cfg.sort_fmt == SortFmtRowPay) ? 4 : 5;
+    return (cfg.fmt == FmtRowId) ? 2 : (cfg.fmt == FmtPairPay) ? 4 : 3;
+  endfunction
+
+  assign bytes_out = out_rows << out_record_shift(out_cfg);
 
   qae_cmd u_dut (
       .clk_i            (clk),
@@ -144,6 +153,7 @@ module tb_cmd;
       .cnt_clear_o      (cnt_clear),
       .bytes_rd_i       (bytes_rd),
       .bytes_wr_i       (bytes_wr),
+      .bytes_out_i      (bytes_out),
       .flush_o          (flush),
       .pd_start_o       (pd_start),
       .pd_cfg_o         (pd_cfg),

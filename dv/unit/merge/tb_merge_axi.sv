@@ -159,6 +159,7 @@ module tb_merge_axi;
       .cnt_clear_i    (1'b0),
       .bytes_rd_o     (),
       .bytes_wr_o     (),
+      .bytes_out_o    (),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),

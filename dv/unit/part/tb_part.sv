@@ -193,6 +193,7 @@ module tb_part;
       .cnt_clear_i    (start),
       .bytes_rd_o     (bytes_rd),
       .bytes_wr_o     (bytes_wr),
+      .bytes_out_o    (),
       .rd_req_valid_i ('0),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       ('0),
