@@ -89,8 +89,10 @@ Clock gating
 ------------
 
 Two large units sit idle for whole jobs, so qae_top puts each of them behind
-its own qae_clk_gate. qae_sort is idle during joins, and qae_spill works only
-while a grace join scatters or reloads partitions. The gate is a latch and an
+its own qae_clk_gate. Both gates and their enables sit in qae_top_gates, a
+small module of qae_top, so that they can be synthesized and timed alone.
+qae_sort is idle during joins, and qae_spill works only while a grace join
+scatters or reloads partitions. The gate is a latch and an
 AND gate in simulation and the ASAP7 ICG cell in synthesis. Every other unit
 runs on the free clock.
 
@@ -143,8 +145,10 @@ The enable is not registered. Its terms are already register outputs or
 short decodes of unit state, and a copy one cycle late would close the gate
 on the edge that takes a start or a flush. The SDC needs no new line, because
 the ICG cell propagates the clock and the timer checks the enable against the
-cell's own setup and hold arcs. There is no scan chain, so the test enable of
-both gates is tied low.
+cell's own setup and hold arcs. Timed alone before placement, each enable
+meets that setup with about 1,800 ps to spare from inputs at the port budget
+(Timing, Unit results). There is no scan chain, so the test enable of both
+gates is tied low.
 
 Assertions in qae_top check the busy reports on which the enable does not
 rely. Outside its phase and busy report, qae_sort gets no read data and
@@ -184,10 +188,45 @@ one here.
      - 1,511
      - 1.3
 
-Note that the two runs of a test do not take the same number of cycles
+The two runs of a test did not take the same number of cycles
 (``sort_random`` 67,877 gated and 74,985 forced open, ``join_inner`` 14,870
-and 14,814). Both runs pass, and the cause of the difference has not been
-found.
+and 14,814). The gates are not the cause. The behavioural RAM models
+scramble their output with ``$urandom`` on every clock edge without a read,
+and a RAM behind a shut gate sees no edges, so it draws fewer numbers. The
+testbench draws its memory timing and its test data from the same stream,
+so every draw after the first shut edge changes. Two testbench options
+show it. ``+gates_open`` forces both enables of qae_top_gates high, and
+``+port_trace=FILE`` writes every port of the engine at every rising edge.
+With ``+ram_noise_own`` each RAM model takes its noise from a generator of
+its own and draws nothing from ``$urandom``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Test (reduced build)
+     - Default noise, gated and open
+     - First difference
+     - Own noise, gated and open
+   * - ``sort_random``
+     - 55,949 and 58,943 cycles
+     - ARREADY in cycle 13
+     - 65,941 cycles, traces identical
+   * - ``join_inner``
+     - 16,825 and 16,985 cycles
+     - AWREADY in cycle 42
+     - 16,939 cycles, traces identical
+   * - ``join_grace_2x``
+     - 82,016 and 81,921 cycles
+     - AWREADY in cycle 36
+     - 82,353 cycles, traces identical
+
+With the default noise the first difference is always a ready of the memory
+model, in a cycle in which every output of the engine was still the same in
+both runs. With the RAM models off the shared stream, the gated and the
+forced-open run give the same value on every port in every cycle, including
+the whole grace join with its spill phases. The option is off by default,
+so that the random streams of the existing tests stay as they were.
 
 The gates do not slow the engine down. ``perf_part_write``, which runs the
 spill encoder through a whole grace scatter, gave 0.936 of the cycles with

@@ -90,6 +90,15 @@ paths that end at an output port.
        register it failed by 870.0 ps, because one write bit drove the data
        pins of 64 RAM macros.
      - ``make synth SYNTH_TOP=qae_grace_chunk``
+   * - ``qae_top_gates``
+     - 543.1
+     - 543.1
+     - 1,803.3
+     - ``flush_i`` to the enable of the sort gate's ICG, 4 cells. The worst
+       slack is that of the gated clocks at the output ports, which the SDC
+       times as data against the output budget, while inside qae_top they
+       are clock nets. 22 cells, 2.9 um2.
+     - ``make synth SYNTH_TOP=qae_top_gates``
    * - ``qae_axi``
      - 787.3
      - 787.3
@@ -161,6 +170,24 @@ paths that end at an output port.
        and 13,691 flops.
      - ``make synth-one SYNTH_TOP=qae_hash_rob SYNTH_FLIST=rtl/hash/rob_unit.f
        SYNTH_ABC_FAST=qae_hash_rob``
+
+The clock gates of qae_sort and qae_spill and their enables were timed
+alone in qae_top_gates. Each enable is the OR of ten terms and maps to four
+cells (81 ps). From inputs that arrive 834 ps into the cycle it meets the
+setup of the ICG enable (61.8 ps before the rising edge) with 1,803.3 ps for
+the sort gate and 1,806.4 ps for the spill gate, and its hold at the fast
+corner with 166.6 ps. A term can therefore arrive as late as 2,637 ps into
+the cycle, which is later than the 1,946 ps by which every unit run holds
+its outputs, so the enables meet the clock wherever the units that drive
+them meet their own output budgets. qae_top_gates has no flops, so it takes
+its port delays from the clock port, which gives the same figures before
+clock tree synthesis. In ``make synth`` of the engine the module is
+flattened into the glue of qae_top and its terms are timed from the real
+arrivals of the driving units, but that linked run was not made again
+after the gates moved into it. Because the clocks are ideal before
+placement, the delay of the ICG in front of qae_sort and qae_spill (12.9 ps
+as mapped) and the skew between the gated and the free clock trees are not
+timed here.
 
 Before the match bit writes were registered and the result RAM data were
 picked by rotating order (see the hash table design note, Timing), the

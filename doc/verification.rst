@@ -203,7 +203,11 @@ ready. The power-up reset is checked from its second clock edge only. Flops
 start from random values, and one whose reset net happens to start low sees no
 falling edge in simulation, so it takes its reset value at the first clock
 edge. Every later reset is checked in full. A watchdog fails the test after ``+max_cycles=`` cycles (3,000,000 by
-default). ``+seed=`` seeds ``$urandom``.
+default). ``+seed=`` seeds ``$urandom``. Three options serve the comparison of
+the clock gates (Clock gating in the architecture): ``+gates_open`` holds both
+gate enables high, ``+port_trace=FILE`` writes every port of the engine at
+every rising edge, and ``+ram_noise_own`` keeps the RAM models off the
+``$urandom`` stream.
 
 The AXI4-Lite master drives on the falling clock edge, presents AW and W in a
 random order with a random gap of up to three cycles, and takes B and R with

@@ -13,9 +13,13 @@ set outputs [all_outputs]
 # adds its insertion delay to both ends of a port path, and before it the clock
 # is ideal and nothing changes. Delays from the clock port alone would ask the
 # flow to buffer every input for hold by the whole insertion delay.
-set reference_pin [lindex [all_registers -clock_pins] 0]
+# A block without flops (the clock gates of qae_top_gates) has no such pin
+# and takes its delays from the clock port, which is the same before clock
+# tree synthesis.
+set reference [lindex [all_registers -clock_pins] 0]
+set reference_args [expr {$reference eq "" ? {} : [list -reference_pin $reference]}]
 
-set_input_delay -clock core_clock -reference_pin $reference_pin -max [expr {0.30 * $clock_period}] $inputs
-set_input_delay -clock core_clock -reference_pin $reference_pin -min [expr {0.05 * $clock_period}] $inputs
-set_output_delay -clock core_clock -reference_pin $reference_pin -max [expr {0.30 * $clock_period}] $outputs
-set_output_delay -clock core_clock -reference_pin $reference_pin -min [expr {0.05 * $clock_period}] $outputs
+set_input_delay -clock core_clock {*}$reference_args -max [expr {0.30 * $clock_period}] $inputs
+set_input_delay -clock core_clock {*}$reference_args -min [expr {0.05 * $clock_period}] $inputs
+set_output_delay -clock core_clock {*}$reference_args -max [expr {0.30 * $clock_period}] $outputs
+set_output_delay -clock core_clock {*}$reference_args -min [expr {0.05 * $clock_period}] $outputs

@@ -168,6 +168,85 @@ module tb_qae_top;
       qae_fail($sformatf("watchdog: %0d cycles in %s", max_cycles, test_name));
   end
 
+  // Clock gates held open
+  // +gates_open forces both gate enables of qae_top_gates high, so that a run can be
+  // compared port by port (+port_trace=FILE) with one in which the gates work.
+  initial begin
+    if ($test$plusargs("gates_open")) begin
+      force u_dut.u_gates.sort_clk_en = 1'b1;
+      force u_dut.u_gates.spill_clk_en = 1'b1;
+    end
+  end
+
+  // Port trace
+  // One line per cycle with every port of the engine, the engine's outputs
+  // before its inputs, sampled at the rising edge.
+  int              port_trace_fd;
+  string           port_trace_name;
+
+  function automatic bit [63:0] fold512(logic [511:0] value);
+    bit [63:0] folded = '0;
+    for (int i = 0; i < 8; i++) folded ^= value[64*i+:64];
+    return folded;
+  endfunction
+
+  initial begin
+    port_trace_fd = 0;
+    if ($value$plusargs("port_trace=%s", port_trace_name))
+      port_trace_fd = $fopen(port_trace_name, "w");
+  end
+
+  always @(posedge clk) begin
+    if (port_trace_fd != 0)
+      $fdisplay(
+          port_trace_fd,
+          "%0d out ar %b %h %h %h aw %b %h %h %h w %b %b %h %h r %b b %b axil %b %b %b %b %b %h %h irq %b | in rst %b ar %b aw %b w %b r %b %h %b %h %h b %b %h %h axil %b %b %b %b %b %h %h %h",
+          cycle,
+          arvalid,
+          arid,
+          araddr,
+          arlen,
+          awvalid,
+          awid,
+          awaddr,
+          awlen,
+          wvalid,
+          wlast,
+          wstrb,
+          fold512(wdata),
+          rready,
+          bready,
+          u_axil.awready,
+          u_axil.wready,
+          u_axil.bvalid,
+          u_axil.arready,
+          u_axil.rvalid,
+          u_axil.bresp,
+          u_axil.rdata,
+          irq,
+          rst_n,
+          arready,
+          awready,
+          wready,
+          rvalid,
+          rid,
+          rlast,
+          rresp,
+          fold512(rdata),
+          bvalid,
+          bid,
+          bresp,
+          u_axil.awvalid,
+          u_axil.wvalid,
+          u_axil.bready,
+          u_axil.arvalid,
+          u_axil.rready,
+          u_axil.awaddr,
+          u_axil.wdata,
+          u_axil.araddr
+      );
+  end
+
   // No port takes a transfer while the block is in reset or in the
   // synchronizer cycles after it. The first violation of each reset is shown
   // with the signal values, and a summary follows when rst_ni rises. The test

@@ -94,12 +94,42 @@ module qae_ram_1p #(
     logic [Width-1:0] mem[Depth];
     logic [Width-1:0] rdata_q;
 
+    // Noise of the instance's own
+    // With +ram_noise_own the noise comes from a generator of each instance,
+    // so a RAM on a gated clock draws nothing from $urandom and the
+    // testbench's random stream is the same whether the gate works or not.
+`ifndef SYNTHESIS
+`ifndef YOSYS
+    bit          noise_own;
+    logic [63:0] noise_state;
+
+    initial begin
+      noise_own   = $test$plusargs("ram_noise_own");
+      noise_state = 64'h9E37_79B9_7F4A_7C15;
+    end
+
+    function automatic logic [63:0] xorshift(logic [63:0] value);
+      logic [63:0] next;
+      next = value ^ (value << 13);
+      next = next ^ (next >> 7);
+      return next ^ (next << 17);
+    endfunction
+
+    always @(posedge clk_i) begin
+      if (noise_own) noise_state <= xorshift(noise_state);
+    end
+`endif
+`endif
+
     // Scrambled output outside read cycles in simulation, so that a user who
     // relies on held read data fails
     function automatic logic [Width-1:0] noise();
 `ifdef SYNTHESIS
       return '0;
+`elsif YOSYS
+      return '0;
 `else
+      if (noise_own) return Width'({(Width + 63) / 64{noise_state}});
       return Width'({(Width + 31) / 32{$urandom()}});
 `endif
     endfunction

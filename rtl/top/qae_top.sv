@@ -599,30 +599,9 @@ module qae_top
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Spill clock gate
-  // The gate opens for the unit's own busy report and, whatever that says, for
-  // every command, input beat and output beat, so a gap in the busy report can
-  // never lose an edge. The enable is not registered again, because a copy one
-  // cycle late would shut the gate on the edge that takes a start or a flush.
-  // Both gates also stay open while the engine is held in reset. Verilator
-  // tests disable iff only on clock edges, so an assertion that was waiting
-  // for its next edge when reset came would otherwise be judged on the first
-  // edge after reset, against state that reset has cleared.
+  // Spill clock, gated in u_gates
   logic spill_need;
-  logic spill_clk_en;
   logic spill_clk;
-
-  assign spill_need = !enc_idle || reload_busy;
-  assign spill_clk_en = !rst_n || spill_need || flush || enc_valid || reload_start || reload_add
-      || rd_data_valid[RdSpill] || rd_req_valid[RdSpill] || code_valid || reload_valid;
-
-  qae_clk_gate u_spill_gate (
-    .clk_i    (clk_i),
-    .en_i     (spill_clk_en),
-    // There is no scan chain, so the test enable stays low
-    .test_en_i(1'b0),
-    .clk_o    (spill_clk)
-  );
 
   qae_spill u_spill (
     .clk_i          (spill_clk),
@@ -687,25 +666,38 @@ module qae_top
   logic     sort_wr_data_ready;
   wr_data_t sort_wr_data;
 
-  // Sort clock gate
-  // Sort jobs keep the gate open from their start to the next job, and reset,
-  // the busy report, commands and beats hold it open as for the spill gate.
+  // Clock gates of qae_sort and qae_spill
+  // Sort jobs keep the sort gate open from their start to the next job
   logic sort_busy;
   logic sort_need;
-  logic sort_clk_en;
   logic sort_clk;
 
-  assign sort_need = sort_job || sort_busy;
-  assign sort_clk_en = !rst_n || sort_need || flush || sort_start || rd_data_valid[RdMerge]
-      || rd_req_valid[RdMerge] || sort_wr_req_valid || sort_wr_data_valid || sorted_valid
-      || sort_done;
-
-  qae_clk_gate u_sort_gate (
-    .clk_i    (clk_i),
-    .en_i     (sort_clk_en),
-    // There is no scan chain, so the test enable stays low
-    .test_en_i(1'b0),
-    .clk_o    (sort_clk)
+  qae_top_gates u_gates (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .flush_i              (flush),
+    .sort_job_i           (sort_job),
+    .sort_busy_i          (sort_busy),
+    .sort_start_i         (sort_start),
+    .sort_rd_req_valid_i  (rd_req_valid[RdMerge]),
+    .sort_rd_data_valid_i (rd_data_valid[RdMerge]),
+    .sort_wr_req_valid_i  (sort_wr_req_valid),
+    .sort_wr_data_valid_i (sort_wr_data_valid),
+    .sorted_valid_i       (sorted_valid),
+    .sort_done_i          (sort_done),
+    .sort_need_o          (sort_need),
+    .sort_clk_o           (sort_clk),
+    .enc_idle_i           (enc_idle),
+    .reload_busy_i        (reload_busy),
+    .enc_valid_i          (enc_valid),
+    .reload_start_i       (reload_start),
+    .reload_add_i         (reload_add),
+    .spill_rd_req_valid_i (rd_req_valid[RdSpill]),
+    .spill_rd_data_valid_i(rd_data_valid[RdSpill]),
+    .code_valid_i         (code_valid),
+    .reload_valid_i       (reload_valid),
+    .spill_need_o         (spill_need),
+    .spill_clk_o          (spill_clk)
   );
 
   qae_sort u_sort (
@@ -755,7 +747,6 @@ module qae_top
   `QAE_ASSERT(sort_start_in_job_a, sort_start |-> sort_job, clk_i, rst_n)
   `QAE_ASSERT(spill_idle_quiet_a, !spill_need |-> !(code_valid || reload_valid || reload_add
       || rd_req_valid[RdSpill] || rd_data_valid[RdSpill]), clk_i, rst_n)
-  `QAE_ASSERT_KNOWN(gate_en_known_a, {sort_clk_en, spill_clk_en}, clk_i, rst_n)
 
   `QAE_ASSERT_KNOWN(irq_known_a, irq_o, clk_i, rst_n)
   `QAE_ASSERT(burst_len_a, !m_axi_awvalid_o || m_axi_awlen_o < 8'(AxiMaxBeats), clk_i, rst_n)
