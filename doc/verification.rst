@@ -661,8 +661,8 @@ output line that held the 8 records that fit was never written, because
 its burst waited for the end of the probe phase and the flush dropped it.
 qae_out now closes the burst of the region's last line at once, the test
 takes ``ROWS_OUT`` from the reference model and checks the other counters
-by the rules for a stopped job, and it passes. Whether it reaches
-``seq_overflow_then_hard`` was not checked with a coverage build.
+by the rules for a stopped job, and it passes. A coverage run of that test
+alone hit ``seq_overflow_then_hard``.
 
 The exclusions are listed in ``dv/coverage/exclusions.txt``, one a line:
 the point's name (or its source file and line, where a name such as
