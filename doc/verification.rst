@@ -622,8 +622,9 @@ each group ourselves, and the rest at the top level.
    * - ``sys_page_format``
      - eight queues with a join each, where the first block of the first
        probe page of queue 4 has mode 3. That job must end with
-       ``ERR_PAGE_FORMAT`` and detail 0x100 (probe, column 0, page 0) and
-       halt its queue, and the seven others must be correct and unhalted.
+       ``ERR_PAGE_FORMAT`` and detail 0x100 (probe, column 0, page 0), with
+       the counters of a stopped job, and halt its queue, and the seven
+       others must be correct and unhalted.
        After the clear the repaired job must run correctly.
      - ``cp_err_page_format``
    * - ``sys_cpl_head_race``

@@ -9,6 +9,7 @@ task automatic sys_page_format();
   qae_result              want       [NumQueues];
   qae_sub                 retry;
   int                     ring_index;
+  int                     out_watch;
   longint unsigned        block_at;
   bit              [63:0] head;
   bit              [63:0] block;
@@ -28,6 +29,9 @@ task automatic sys_page_format();
   if (head[24]) block_at += 8 * ((longint'(head[47:32]) + 63) / 64);
   block = mem.read64(block_at);
   mem.write64(block_at, {block[63:2], 2'd3});
+  out_watch = mem.add_watch(
+      subs[4].out_base, subs[4].out_base + 64 * longint'(subs[4].out_lines), 1'b1
+  );
 
   engine_enable(1'b1);
   for (int q = 0; q < NumQueues; q++) fw.wait_sub(subs[q]);
@@ -37,6 +41,7 @@ task automatic sys_page_format();
     expect_halted(q, 1'b0, "queue beside the malformed page");
   end
   check_error(subs[4], ErrPageFormat, 64'h100, "block of mode 3 in probe page 0");
+  check_stop_counters(subs[4], out_watch, ErrPageFormat, "block of mode 3 in probe page 0");
   expect_halted(4, 1'b1, "queue with the malformed page");
 
   mem.write64(block_at, block);
