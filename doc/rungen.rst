@@ -15,7 +15,7 @@ a job, so the order is total and equal keys keep their input order.
 
 .. code-block:: text
 
-   key beats --> stage --> ring (2 blocks, RAM) --> bitonic engines (4) --> words
+   key beats --> stage --> ring (2 blocks, RAM) --> bitonic pipeline (10 stages) --> words
                                                                              |
       level 0 (16 + 16) --> level 1 (32 + 32) --> ... --> level 8 (4,096 + 4,096)
                                                                              |
@@ -37,13 +37,17 @@ Structure
        two blocks in RAM, the record count, and the block and run
        boundaries.
    * - ``qae_rungen_bitonic``
-     - Four engines, each a block register that runs the ten exchange stages
-       of the 16-record network one per cycle, and the hand-over of sorted
-       blocks to level 0.
+     - The reader of the ring, the ten compare-exchange stages and the output
+       queue, which drops the pads.
+   * - ``qae_rungen_commute``
+     - The commutator that pairs records j apart in one word, and puts them
+       back.
    * - ``qae_rungen_level``
-     - One merge level, with a buffer of pages shared by sides A and B, the
-       page and sequence lists, one reader, two merge nodes that take pairs
-       in turn, and the output packer.
+     - One merge level, with the page and sequence lists, one reader, two
+       merge nodes that take pairs in turn, and the output packer.
+   * - ``qae_rungen_buffer``
+     - The pages of a level in banks of one-port RAM with rows of two words,
+       the gather register, the write queue and the pair registers.
    * - ``qae_rungen_write``
      - Top-K, line addresses, burst forming and the request and data queues.
    * - ``qae_rungen_pkg``
@@ -167,24 +171,96 @@ then announced as the last one. The block that ends a
 run (every ``run_records`` / 16 blocks) or the job is marked. A short last
 block simply has fewer records.
 
-Bitonic engines
+Bitonic network
 ---------------
 
-The 16-record network has ten exchange stages. Level 0 takes one word per
-cycle, so a new block is needed only every eighth cycle, and the network is
-folded onto four engines that each hold one block. An engine loads its block
-from the ring in eight cycles, sorts it in eleven steps and hands it to level
-0 in eight more. Step 0 compares the pairs of stage 0, and each of steps 1 to
-10 exchanges the pairs of one stage and then compares the pairs of the next
-stage on the exchanged block. A compare is done in three 64-bit slices side
-by side (pad and key bytes 0 to 7, key bytes 8 to 15, row ID), and their
-results are combined at the start of the next step, so no cycle holds a
-compare wider than 65 bits.
+The 16-record network has ten compare-exchange stages, and we run it as one
+streaming pipeline that takes a word of two records per cycle and gives one
+back. Every stage has a single compare-exchange unit on the two lanes of the
+word, so the network has ten comparators where a network that holds whole
+blocks needs 80. A block is eight words long in every stage, pads included,
+so a new block can enter every eighth cycle, which is the rate of level 0.
 
-Records beyond the block's count are pads, which sort above every real record
-and are dropped on the way out. Blocks take the engines in turn and leave in
-the same turn, so their order is kept. The next block starts loading in the
-cycle of the previous block's last read, so the ring is read every cycle.
+A stage whose partners are j records apart (j of 2, 4 or 8) needs each pair
+in one word. A commutator puts them there. It delays lane 1 by j/2 words,
+swaps the lanes of the words whose index within the block has bit
+log2(j/2) set, and then delays lane 0 by j/2 words. For j of 2 the words
+(0,1) (2,3) (4,5) (6,7) come out as (0,2) (1,3) (4,6) (5,7). The same
+commutator after the compare-exchange puts the records back in their
+natural order, because the permutation is its own inverse. Stages with j of
+1 compare the two lanes as they are. A record carries one direction bit
+through the first commutator of its stage, taken from its position before
+the stage (bit log2(k) of the position in a stage of group size k), so the
+compare-exchange knows whether the pair sorts upwards or downwards without
+working out the permutation.
+
+Each compare-exchange takes two cycles. The first compares the three 64-bit
+slices of the two lanes (pad and key bytes 0 to 7, key bytes 8 to 15, row ID)
+and registers the records with the six slice results, and the second
+combines the results and exchanges the lanes. No cycle holds a compare wider
+than 65 bits.
+
+The whole pipeline moves together on one advance signal, which is low only
+while the two-word output queue is full, so a block never has a gap inside
+it. Between blocks a bubble may enter, and the commutators stay correct
+because their switches follow the word index carried beside the data and do
+not swap bubbles. The reader starts a block in the cycle of the previous
+block's last slot, so full-rate input leaves no bubbles at all. It reads the
+block's words from the intake ring and makes up the words past the block's
+count as pads, which sort above every real record. A word that comes back
+from the ring in a cycle without an advance waits in a hold register.
+The block's descriptor waits in a queue of eight, the most blocks the
+pipeline can hold, and at the output the pad words are dropped. The
+latency is 34 cycles.
+
+Records are ordered on key and row ID, as everywhere in the unit. The network
+is not stable by itself, and the row ID is what makes the order of equal
+keys that of the input, as long as row IDs rise with the input. Nothing
+else of a record is needed by the order, but the payload stays with the key
+and row ID in the pipeline. Gathering it at the output by an index would
+need a store of every block in flight with two reads at any position per
+cycle, and it saves only 64 of the 225 bits a record carries.
+
+.. list-table:: Cell estimate of the network at full size
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Block
+     - Flops
+     - Cells
+     - Today
+   * - Compare registers, 10 stages of 2 x 225 bits and 6 slice bits
+     - 4,560
+     - 9,100
+     -
+   * - Commutator delays, 2 x (2 + 4 + 2 + 8 + 4 + 2) records of 225 bits
+     - 9,900
+     - 19,800
+     -
+   * - Commutator switches, 12 of 2 x 225 bits
+     -
+     - 5,400
+     -
+   * - Exchange multiplexers, 10 of 2 x 225 bits
+     -
+     - 4,500
+     -
+   * - Comparators, 10 of 161 bits in three slices
+     -
+     - 5,000
+     -
+   * - Hold register, output queue of two words, tags, reader, descriptors
+     - 2,100
+     - 5,000
+     -
+   * - Total
+     - 16,560
+     - about 49,000
+     - 411,158 cells, 16,713 flops
+
+A flop counts as two cells because every one of them has an enable. The
+estimate leaves the two levels of buffers that the 450-bit advance and select
+nets need to the mapper.
 
 Merge levels
 ------------
@@ -286,8 +362,12 @@ buffer, windows of 12 records and a ten-stage pipelined network measured
 RAMs
 ----
 
-Each level has one ``qae_ram_1r1w`` of 512-bit words (two records per word),
-and the intake ring is one more of 16 words.
+The intake ring is one ``qae_ram_1r1w`` of 16 words. Each level keeps its
+pages in a buffer of one-port RAMs with rows of two words (1,024 bits), so a
+row is four ``fakeram7_256x256`` or ``fakeram7_64x256`` macros side by side.
+The rows are split into banks of at most 256, and every bank is its own
+``qae_ram_1p`` with its own address multiplexer, so no address net drives
+more than four macros and no write data net more than one macro per bank.
 
 .. list-table::
    :header-rows: 1
@@ -308,6 +388,117 @@ pages. The spare pages cover the partly read pages at the heads of A and B
 and the partly written page of the sequence coming in, and they let a level
 run a little behind its input without stopping it.
 
+Level buffer
+------------
+
+A level writes one word and reads one word per cycle, and a one-port RAM of
+words could do only one of the two. With rows of two words, the writes need
+a RAM cycle every other cycle and so do the reads, so a bank has just enough
+cycles for both.
+
+Writes. An even word waits in a gather register until the odd word of its
+row arrives, and the pair is then queued for the RAM. The last word of a
+sequence is queued alone when it is even, and the other half of its row is
+written with junk, which is never read because every sequence starts a page
+of its own. The queue holds two rows. A queued row is written in the first
+cycle in which no read uses its bank, and the word count of its side
+follows that write, so the reader never sees a word that is not yet in the
+RAM. The level takes no word while the queue is full.
+
+Reads. The reader reads the words of a side in order, so an even word is
+always read before the odd word of its row. An even read takes the RAM and
+keeps the odd half in the side's pair register, and the following odd read of
+that side comes from the register. Reads have priority over queued writes
+in their bank, because the nodes wait for them.
+
+A read and a write meet in one bank only when a queued row belongs to the
+bank the reader uses in that cycle. Then the write waits. Reads of the RAM
+take at most half the cycles plus two in any window, because each side
+alternates even and odd reads, and writes at most half plus one, so a queue
+of two rows is enough at full rate, and more banks only make the meetings
+rarer. A bank reads in one cycle and gives its data in the next, as the old
+buffer did, so the reader and the node see the same timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 22 18 18
+
+   * - Level
+     - Rows
+     - Banks of 256 rows
+     - Macros
+     - Before
+   * - 0 to 3
+     - 20, 40, 48, 64
+     - 1 (64 rows)
+     - 4 each
+     - 8, 8, 8, 8
+   * - 4, 5
+     - 96, 160
+     - 1
+     - 4 each
+     - 16, 24
+   * - 6
+     - 288
+     - 2 (256 and 32 rows)
+     - 8
+     - 40
+   * - 7
+     - 544
+     - 3 (256, 256 and 32 rows)
+     - 12
+     - 72
+   * - 8
+     - 1,056
+     - 5 (four of 256, one of 32 rows)
+     - 20
+     - 136
+   * - Total
+     -
+     -
+     - 64
+     - 312
+
+.. list-table:: Cell estimate of the buffer logic of level 8
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Block
+     - Flops
+     - Cells
+     - Today
+   * - Gather register, one word and its address
+     - 520
+     - 1,040
+     -
+   * - Write queue, two rows of 1,024 bits with row, side and count
+     - 2,080
+     - 4,200
+     -
+   * - Pair registers, one word per side
+     - 1,024
+     - 2,050
+     -
+   * - Read data multiplexer, five banks of 1,024 bits, and the output
+       select between the RAM and a pair register
+     -
+     - 5,100
+     -
+   * - Bank address multiplexers and selects, 5 of 10 bits
+     -
+     - 150
+     -
+   * - Total
+     - 3,624
+     - about 12,500
+     - a 17-way read multiplexer of 512 bits (about 8,000 cells) and 136
+       macros on one address net
+
+The logic costs about 4,500 cells more per level than the old buffer and
+saves 248 macros. The other levels need less in the multiplexer and the same
+registers, about 10,000 cells each, so the nine buffers take about 95,000
+cells.
+
 The page lists are ``qae_fifo`` queues of page numbers, as deep as the level
 has pages (132 pages of 8 bits at level 8), and the map of free pages has one
 bit per page.
@@ -319,9 +510,10 @@ bit per page.
    * - Flops (full size)
      - Bits
      - Before
-   * - Bitonic engines, four blocks with pad flags and slice results
-     - about 16.7 Kbit
-     - 46 Kbit in ten stage registers and the output
+   * - Bitonic pipeline, compare registers, commutator delays, hold
+       register and output queue
+     - about 16.6 Kbit
+     - 16.7 Kbit in four block engines
    * - Intake stage, six records
      - 1.5 Kbit
      - 8 Kbit ring of 32 records
@@ -335,9 +527,30 @@ bit per page.
    * - Page lists and free maps, levels 0 to 8
      - about 4 Kbit
      - none
-   * - Registered buffer writes, levels 0 to 8 (word, address, side)
-     - about 4.7 Kbit
-     - none
+   * - Registered buffer writes, gather registers, write queues and pair
+       registers, levels 0 to 8
+     - about 33 Kbit
+     - 4.7 Kbit of registered writes
+
+Area
+----
+
+The plan's budget for the unit is 600,000 cells at full size as ``make
+synth`` maps them, macros excluded. The network and the level buffers above
+bring the estimate from 1,944,345 cells (the last whole-unit mapping, macros
+included) to about 1.6 million, because the 18 merge nodes of the levels,
+about 60,000 cells each, stay as they are. The nodes are the remaining
+excess, and they are not changed here.
+
+Flush, abort and reset in mid-sort
+----------------------------------
+
+A clear drops the valid tags of every word in the bitonic pipeline, the hold
+register, the descriptor queue and the output queue, and in each level the
+gather register, the write queue and both pair registers. Data registers keep
+their contents and are never used without a valid tag. A row already queued
+for the RAM at a clear is not written, and a read of a bank in the clear
+cycle returns data that nothing takes.
 
 End of a job, flush and abort
 -----------------------------
@@ -361,7 +574,13 @@ Assertions
    * - Assertion
      - Property
    * - ``OutSorted`` (bitonic)
-     - Every block an engine offers is sorted, pads last.
+     - Every block leaving the pipeline is sorted, pads last.
+   * - ``NoGapInBlock``, ``DescRoom`` (bitonic)
+     - The words of a block enter the pipeline in consecutive advances, and a
+       block starts only when its descriptor has room.
+   * - ``ReadAfterEven``, ``QueueRoom`` (buffer)
+     - An odd read follows the even read of its row on the same side, and a
+       row is queued only into room.
    * - ``OutOrdered``, ``PairOrdered`` (node)
      - The output of every merge node is ordered.
    * - ``OutHeld``, ``ReqHeld``, ``DataHeld``
