@@ -1,10 +1,10 @@
 `include "qae_assert.svh"
 
-// Bitonic sorter for blocks of 16 records, folded onto four engines. An
-// engine loads a block from the intake ring one word per cycle, runs the ten
-// exchange stages of the network on its own register, one stage per cycle,
-// and hands the sorted block to level 0 one word per cycle. Blocks take the
-// engines in turn, so they leave in the order they came.
+// Bitonic sorter for blocks of 16 records, built as one streaming pipeline of
+// the ten compare-exchange stages with a word of two records per cycle in and
+// out. A stage whose partners lie in different words pairs them with a
+// commutator and puts them back with another. The pipeline moves as a whole,
+// so a block never has a gap inside it, and pads fill a short block.
 module qae_rungen_bitonic
   import qae_pkg::*;
   import qae_rungen_pkg::*;
@@ -22,295 +22,353 @@ module qae_rungen_bitonic
     output run_word_t         out_o
 );
 
-  localparam int unsigned Engines = 4;
-  localparam int unsigned EngineW = $clog2(Engines);
-  localparam int unsigned Pairs = BlockRecords / 2;
-  localparam int unsigned Spans = $clog2(BlockRecords);
-  localparam int unsigned Slices = 3;
-  localparam int unsigned OrderW = qae_merge_pkg::OrderW + 1;
-  localparam int unsigned StepW = $clog2(BitonicStages + 1);
-  localparam int unsigned WordW = $clog2(Pairs);
+  localparam int unsigned BlockWords = BlockRecords / 2;
+  localparam int unsigned IndexW = $clog2(BlockWords);
+  localparam int unsigned DescDepth = 8;
 
-  typedef logic [OrderW-1:0] net_order_t;
-  typedef logic [Pairs-1:0][Slices-1:0] slice_bits_t;
-  typedef net_rec_t [BlockRecords-1:0] net_block_t;
+  // Record inside the network, key as a number so the order is a slice of it
+  typedef struct packed {
+    logic                pad;
+    logic [KeyW-1:0]     key;
+    row_id_t             row_id;
+    logic [PayloadW-1:0] payload;
+  } elem_t;
 
-  typedef enum logic [1:0] {
-    EngineIdle = 2'd0,
-    EngineLoad = 2'd1,
-    EngineSort = 2'd2,
-    EngineDone = 2'd3
-  } engine_state_e;
+  localparam int unsigned ElemW = $bits(elem_t);
+  localparam int unsigned OrderW = 1 + KeyW + $bits(row_id_t);
 
-  function automatic net_order_t order_of(net_rec_t r);
-    return {r.pad, qae_merge_pkg::order_of(r.rec)};
+  typedef logic [OrderW-1:0] order_t;
+
+  function automatic order_t order_of(elem_t e);
+    return {e.pad, e.key, e.row_id};
   endfunction
 
-  // Lower record of pair p when partners are 2^k apart
-  function automatic int unsigned low_of(int unsigned p, int unsigned k);
-    return ((p >> k) << (k + 1)) | (p & ((1 << k) - 1));
-  endfunction
+  // ---------------------------------------------------------------------------
+  // Reader: eight slots per block, from the ring or made up as pads
+  // ---------------------------------------------------------------------------
 
-  function automatic int unsigned log2_of(int unsigned v);
-    return $clog2(v);
-  endfunction
+  logic advance;
+  logic desc_ready;
+  logic reading_q;
+  logic [IndexW-1:0] slot_q;
+  logic [BlockW-1:0] count_q;
+  logic read_slot;
+  logic last_slot;
+  logic start;
+  logic [1:0] real_lane;
 
-  // Slice compares of the pairs 2^k apart: pad and key bytes 0 to 7, key
-  // bytes 8 to 15, row ID
-  function automatic void compare(input net_block_t b, input logic [1:0] k, output slice_bits_t lt,
-                                  output slice_bits_t gt);
-    net_order_t x;
-    net_order_t y;
-    lt = '0;
-    gt = '0;
-    for (int unsigned p = 0; p < Pairs; p++) begin
-      x = '0;
-      y = '0;
-      for (int unsigned o = 0; o < Spans; o++) begin
-        if (k == 2'(o)) begin
-          x = order_of(b[low_of(p, o)]);
-          y = order_of(b[low_of(p, o)+(1<<o)]);
-        end
-      end
-      lt[p][0] = x[OrderW-1:96] < y[OrderW-1:96];
-      gt[p][0] = x[OrderW-1:96] > y[OrderW-1:96];
-      lt[p][1] = x[95:32] < y[95:32];
-      gt[p][1] = x[95:32] > y[95:32];
-      lt[p][2] = x[31:0] < y[31:0];
-      gt[p][2] = x[31:0] > y[31:0];
+  assign read_slot = reading_q && advance;
+  assign last_slot = slot_q == IndexW'(BlockWords - 1);
+  assign start = block_valid_i && desc_ready && advance && (!reading_q || last_slot);
+  assign block_pop_o = start;
+
+  always_comb begin
+    for (int unsigned l = 0; l < 2; l++) begin
+      real_lane[l] = BlockW'({slot_q, 1'(l)}) < count_q;
     end
-  endfunction
+  end
 
-  // Stage tables: partner distance as a power of two, and the size of the
-  // sorted groups whose upper halves sort downwards
-  function automatic logic [1:0] span_log(int unsigned s);
-    return 2'(log2_of(stage_span(s)));
-  endfunction
-
-  function automatic logic [Spans:0] group_of(int unsigned s);
-    return (Spans + 1)'(stage_group(s));
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Loading: one engine at a time, in turn
-  // ---------------------------------------------------------------------------
-
-  logic [EngineW-1:0] load_turn_q;
-  logic [EngineW-1:0] load_engine_q;
-  logic [WordW:0] load_word_q;
-  logic [WordW:0] load_words_q;
-  logic loading_q;
-  logic arrive_q;
-  logic [EngineW-1:0] arrive_engine_q;
-  logic [WordW-1:0] arrive_word_q;
-  logic arrive_last_q;
-
-  engine_state_e [Engines-1:0] state_q;
-  logic [EngineW-1:0] out_turn_q;
-  logic [WordW-1:0] out_word_q;
-  logic out_take;
-
-  logic load_start;
-  logic last_read;
-  logic [WordW:0] block_words;
-
-  // The next block starts loading in the cycle of the last read of the one
-  // before, so the ring is read every cycle
-  assign block_words = (WordW + 1)'((block_i.count + BlockW'(1)) >> 1);
-  assign last_read = loading_q && load_word_q + 1'b1 == load_words_q;
-  assign load_start = block_valid_i && state_q[load_turn_q] == EngineIdle && (!loading_q || last_read);
-  assign block_pop_o = load_start;
-  assign word_read_o = loading_q;
+  assign word_read_o = read_slot && real_lane[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_turn_q <= '0;
-      loading_q   <= 1'b0;
-      load_word_q <= '0;
-      arrive_q    <= 1'b0;
+      reading_q <= 1'b0;
+      slot_q    <= '0;
     end else if (clear_i) begin
-      load_turn_q <= '0;
-      loading_q   <= 1'b0;
-      load_word_q <= '0;
-      arrive_q    <= 1'b0;
+      reading_q <= 1'b0;
+      slot_q    <= '0;
+    end else if (start) begin
+      reading_q <= 1'b1;
+      slot_q    <= '0;
+    end else if (read_slot) begin
+      reading_q <= !last_slot;
+      slot_q    <= slot_q + IndexW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      count_q <= block_i.count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arrival and hold: a word that comes back in a cycle without an advance
+  // waits in the hold register
+  // ---------------------------------------------------------------------------
+
+  logic arrive_q;
+  logic [1:0] arrive_pad_q;
+  logic [IndexW-1:0] arrive_index_q;
+  logic hold_q;
+  logic [IndexW-1:0] hold_index_q;
+  elem_t [1:0] hold_word_q;
+  elem_t [1:0] arrive_word;
+
+  logic in_valid_q;
+  logic [IndexW-1:0] in_index_q;
+  elem_t [1:0] in_word_q;
+  logic load_valid;
+  logic [IndexW-1:0] load_index;
+  elem_t [1:0] load_word;
+
+  always_comb begin
+    for (int unsigned l = 0; l < 2; l++) begin
+      arrive_word[l].pad = arrive_pad_q[l];
+      arrive_word[l].key = arrive_pad_q[l] ? '0 : qae_merge_pkg::key_value(word_i[l].key_bytes);
+      arrive_word[l].row_id = arrive_pad_q[l] ? '0 : word_i[l].row_id;
+      arrive_word[l].payload = arrive_pad_q[l] ? '0 : word_i[l].payload;
+    end
+  end
+
+  assign load_valid = arrive_q || hold_q;
+  assign load_index = hold_q ? hold_index_q : arrive_index_q;
+  assign load_word  = hold_q ? hold_word_q : arrive_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_q   <= 1'b0;
+      hold_q     <= 1'b0;
+      in_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      arrive_q   <= 1'b0;
+      hold_q     <= 1'b0;
+      in_valid_q <= 1'b0;
     end else begin
-      arrive_q <= word_read_o;
-      if (load_start) begin
-        loading_q   <= 1'b1;
-        load_word_q <= '0;
-        load_turn_q <= load_turn_q + 1'b1;
-      end else if (last_read) begin
-        loading_q <= 1'b0;
-      end else if (loading_q) begin
-        load_word_q <= load_word_q + 1'b1;
+      arrive_q <= read_slot;
+      if (advance) begin
+        hold_q     <= 1'b0;
+        in_valid_q <= load_valid;
+      end else if (arrive_q) begin
+        hold_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_start) begin
-      load_words_q  <= block_words;
-      load_engine_q <= load_turn_q;
+    if (read_slot) begin
+      arrive_pad_q   <= ~real_lane;
+      arrive_index_q <= slot_q;
     end
-    if (word_read_o) begin
-      arrive_engine_q <= load_engine_q;
-      arrive_word_q   <= WordW'(load_word_q);
-      arrive_last_q   <= last_read;
+    if (arrive_q && !advance) begin
+      hold_word_q  <= arrive_word;
+      hold_index_q <= arrive_index_q;
+    end
+    if (advance) begin
+      in_word_q  <= load_word;
+      in_index_q <= load_index;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Engines: a step compares the pairs of the next stage on the block as it
-  // leaves this stage's exchange, so no cycle holds a compare wider than 65
-  // bits. Step 0 only compares, steps 1 to 10 exchange.
+  // Compare-exchange stages
   // ---------------------------------------------------------------------------
 
-  net_block_t  [Engines-1:0] block_q;
-  block_desc_t [Engines-1:0] desc_q;
+  logic [BitonicStages:0] stage_valid;
+  logic [IndexW-1:0] stage_index[BitonicStages+1];
+  elem_t [1:0] stage_word[BitonicStages+1];
 
-  for (genvar e = 0; e < Engines; e++) begin : g_engine
-    slice_bits_t lt_q;
-    slice_bits_t gt_q;
-    logic [StepW-1:0] step_q;
-    net_block_t swapped;
-    slice_bits_t next_lt;
-    slice_bits_t next_gt;
-    logic [1:0] this_span;
-    logic [Spans:0] this_group;
-    logic [1:0] next_span;
+  assign stage_valid[0] = in_valid_q;
+  assign stage_index[0] = in_index_q;
+  assign stage_word[0]  = in_word_q;
 
-    // Stage of this step's exchange and of its compare
-    always_comb begin
-      this_span  = '0;
-      this_group = '0;
-      next_span  = '0;
-      for (int unsigned s = 0; s < BitonicStages; s++) begin
-        if (step_q == StepW'(s + 1)) begin
-          this_span  = span_log(s);
-          this_group = group_of(s);
-        end
-        if (step_q == StepW'(s)) begin
-          next_span = span_log(s);
-        end
-      end
+  for (genvar s = 0; s < BitonicStages; s++) begin : g_stage
+    localparam int unsigned Span = stage_span(s);
+    localparam int unsigned GroupBit = $clog2(stage_group(s));
+
+    logic down_in;
+    logic pair_valid;
+    logic pair_down;
+    logic [IndexW-1:0] pair_index;
+    elem_t [1:0] pair_word;
+
+    // A pair sorts downwards in the upper half of its group, found from the
+    // position of its records before the stage
+    if (GroupBit > IndexW) begin : g_up
+      assign down_in = 1'b0;
+    end else begin : g_dir
+      assign down_in = stage_index[s][GroupBit-1];
     end
 
-    always_comb begin
-      logic below;
-      logic above;
-      int unsigned lo;
-      below   = 1'b0;
-      above   = 1'b0;
-      lo      = 0;
-      swapped = block_q[e];
-      next_lt = '0;
-      next_gt = '0;
-      if (step_q != '0) begin
-        for (int unsigned p = 0; p < Pairs; p++) begin
-          below = lt_q[p][0] || (!gt_q[p][0] && (lt_q[p][1] || (!gt_q[p][1] && lt_q[p][2])));
-          above = gt_q[p][0] || (!lt_q[p][0] && (gt_q[p][1] || (!lt_q[p][1] && gt_q[p][2])));
-          for (int unsigned o = 0; o < Spans; o++) begin
-            lo = low_of(p, o);
-            if (this_span == 2'(o) && ((((Spans + 1)'(lo) & this_group) == '0) ? above : below)) begin
-              swapped[lo]        = block_q[e][lo+(1<<o)];
-              swapped[lo+(1<<o)] = block_q[e][lo];
-            end
-          end
-        end
-      end
-      compare(swapped, next_span, next_lt, next_gt);
+    if (Span > 1) begin : g_pair
+      logic [1:0][ElemW:0] in_word;
+      logic [1:0][ElemW:0] out_word;
+
+      assign in_word[0] = {down_in, stage_word[s][0]};
+      assign in_word[1] = {down_in, stage_word[s][1]};
+
+      qae_rungen_commute #(
+          .Width (ElemW + 1),
+          .Delay (Span / 2),
+          .IndexW(IndexW)
+      ) u_pair (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .clear_i  (clear_i),
+          .advance_i(advance),
+          .valid_i  (stage_valid[s]),
+          .index_i  (stage_index[s]),
+          .word_i   (in_word),
+          .valid_o  (pair_valid),
+          .index_o  (pair_index),
+          .word_o   (out_word)
+      );
+
+      assign pair_down = out_word[0][ElemW];
+      assign pair_word[0] = out_word[0][ElemW-1:0];
+      assign pair_word[1] = out_word[1][ElemW-1:0];
+    end else begin : g_adjacent
+      assign pair_valid = stage_valid[s];
+      assign pair_index = stage_index[s];
+      assign pair_down  = down_in;
+      assign pair_word  = stage_word[s];
     end
+
+    // Slice compares: pad and the upper key half, the lower key half, row ID
+    logic cmp_valid_q;
+    logic cmp_down_q;
+    logic [IndexW-1:0] cmp_index_q;
+    elem_t [1:0] cmp_word_q;
+    logic [2:0] lt_q;
+    logic [2:0] gt_q;
+    order_t x;
+    order_t y;
+
+    assign x = order_of(pair_word[0]);
+    assign y = order_of(pair_word[1]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        state_q[e] <= EngineIdle;
-        step_q     <= '0;
+        cmp_valid_q <= 1'b0;
       end else if (clear_i) begin
-        state_q[e] <= EngineIdle;
-        step_q     <= '0;
-      end else begin
-        unique case (state_q[e])
-          EngineIdle: begin
-            if (load_start && load_turn_q == EngineW'(e)) begin
-              state_q[e] <= EngineLoad;
-            end
-          end
-          EngineLoad: begin
-            if (arrive_q && arrive_engine_q == EngineW'(e) && arrive_last_q) begin
-              state_q[e] <= EngineSort;
-              step_q     <= '0;
-            end
-          end
-          EngineSort: begin
-            step_q <= step_q + 1'b1;
-            if (step_q == StepW'(BitonicStages)) begin
-              state_q[e] <= EngineDone;
-            end
-          end
-          default: begin
-            if (out_take && out_turn_q == EngineW'(e) && out_o.last) begin
-              state_q[e] <= EngineIdle;
-            end
-          end
-        endcase
+        cmp_valid_q <= 1'b0;
+      end else if (advance) begin
+        cmp_valid_q <= pair_valid;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (state_q[e] == EngineSort) begin
-        block_q[e] <= swapped;
-        lt_q       <= next_lt;
-        gt_q       <= next_gt;
-      end else if (arrive_q && arrive_engine_q == EngineW'(e)) begin
-        block_q[e][{arrive_word_q, 1'b0}].rec <= word_i[0];
-        block_q[e][{arrive_word_q, 1'b1}].rec <= word_i[1];
+      if (advance) begin
+        cmp_down_q  <= pair_down;
+        cmp_index_q <= pair_index;
+        cmp_word_q  <= pair_word;
+        lt_q[0]     <= x[OrderW-1:96] < y[OrderW-1:96];
+        gt_q[0]     <= x[OrderW-1:96] > y[OrderW-1:96];
+        lt_q[1]     <= x[95:32] < y[95:32];
+        gt_q[1]     <= x[95:32] > y[95:32];
+        lt_q[2]     <= x[31:0] < y[31:0];
+        gt_q[2]     <= x[31:0] > y[31:0];
       end
-      if (load_start && load_turn_q == EngineW'(e)) begin
-        desc_q[e] <= block_i;
-        for (int unsigned i = 0; i < BlockRecords; i++) begin
-          block_q[e][i].pad <= BlockW'(i) >= block_i.count;
-        end
-      end
+    end
+
+    // Exchange
+    logic below;
+    logic above;
+    logic exchange;
+    elem_t [1:0] done_word;
+
+    assign below = lt_q[0] || (!gt_q[0] && (lt_q[1] || (!gt_q[1] && lt_q[2])));
+    assign above = gt_q[0] || (!lt_q[0] && (gt_q[1] || (!lt_q[1] && gt_q[2])));
+    assign exchange = cmp_down_q ? below : above;
+    assign done_word[0] = exchange ? cmp_word_q[1] : cmp_word_q[0];
+    assign done_word[1] = exchange ? cmp_word_q[0] : cmp_word_q[1];
+
+    if (Span > 1) begin : g_back
+      qae_rungen_commute #(
+          .Width (ElemW),
+          .Delay (Span / 2),
+          .IndexW(IndexW)
+      ) u_back (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .clear_i  (clear_i),
+          .advance_i(advance),
+          .valid_i  (cmp_valid_q),
+          .index_i  (cmp_index_q),
+          .word_i   (done_word),
+          .valid_o  (stage_valid[s+1]),
+          .index_o  (stage_index[s+1]),
+          .word_o   (stage_word[s+1])
+      );
+    end else begin : g_direct
+      assign stage_valid[s+1] = cmp_valid_q;
+      assign stage_index[s+1] = cmp_index_q;
+      assign stage_word[s+1]  = done_word;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Output: the engines' sorted blocks in turn, a word per cycle, pads dropped
+  // Output: pads dropped, words queued two deep, block descriptors in order
   // ---------------------------------------------------------------------------
 
+  logic last_valid;
+  logic [IndexW-1:0] last_index;
+  elem_t [1:0] last_word;
+  logic desc_valid;
+  block_desc_t desc;
+  logic desc_pop;
+  logic [BlockW-1:0] first_record;
   logic [BlockW-1:0] next_pair;
-  block_desc_t out_desc;
-  net_block_t out_block;
+  logic push;
+  run_word_t out_word;
 
-  assign out_desc = desc_q[out_turn_q];
-  assign out_block = block_q[out_turn_q];
-  assign next_pair = BlockW'({out_word_q, 1'b0}) + BlockW'(2);
-  assign out_valid_o = state_q[out_turn_q] == EngineDone;
-  assign out_take = out_valid_o && out_ready_i;
+  assign last_valid = stage_valid[BitonicStages];
+  assign last_index = stage_index[BitonicStages];
+  assign last_word = stage_word[BitonicStages];
+
+  assign first_record = BlockW'({last_index, 1'b0});
+  assign next_pair = first_record + BlockW'(2);
+  assign push = advance && last_valid && first_record < desc.count;
+  assign desc_pop = advance && last_valid && last_index == IndexW'(BlockWords - 1);
 
   always_comb begin
-    out_o.rec[0]  = out_block[{out_word_q, 1'b0}].rec;
-    out_o.rec[1]  = out_block[{out_word_q, 1'b1}].rec;
-    out_o.second  = next_pair <= out_desc.count;
-    out_o.last    = next_pair >= out_desc.count;
-    out_o.run_end = out_o.last && out_desc.run_end;
-    out_o.job_end = out_o.last && out_desc.job_end;
+    for (int unsigned l = 0; l < 2; l++) begin
+      out_word.rec[l].key_bytes = qae_merge_pkg::key_value(last_word[l].key);
+      out_word.rec[l].row_id    = last_word[l].row_id;
+      out_word.rec[l].rsvd      = '0;
+      out_word.rec[l].payload   = last_word[l].payload;
+    end
+    out_word.second  = next_pair <= desc.count;
+    out_word.last    = next_pair >= desc.count;
+    out_word.run_end = out_word.last && desc.run_end;
+    out_word.job_end = out_word.last && desc.job_end;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_turn_q <= '0;
-      out_word_q <= '0;
-    end else if (clear_i) begin
-      out_turn_q <= '0;
-      out_word_q <= '0;
-    end else if (out_take) begin
-      out_word_q <= out_o.last ? '0 : out_word_q + 1'b1;
-      if (out_o.last) begin
-        out_turn_q <= out_turn_q + 1'b1;
-      end
-    end
-  end
+  qae_fifo #(
+      .T    (block_desc_t),
+      .Depth(DescDepth)
+  ) u_desc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (start),
+      .in_ready_o (desc_ready),
+      .in_data_i  (block_i),
+      .out_valid_o(desc_valid),
+      .out_ready_i(desc_pop),
+      .out_data_o (desc),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  qae_fifo #(
+      .T    (run_word_t),
+      .Depth(2)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (push),
+      .in_ready_o (advance),
+      .in_data_i  (out_word),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -320,15 +378,28 @@ module qae_rungen_bitonic
                        ))
   `QAE_ASSERT(BlockCountLegal,
               block_pop_o |-> (block_i.count != '0 && block_i.count <= BlockW'(BlockRecords)))
-  `QAE_ASSERT(LoadIntoLoading, arrive_q |-> state_q[arrive_engine_q] == EngineLoad)
+  `QAE_ASSERT(DescRoom, block_pop_o |-> desc_ready)
+  `QAE_ASSERT(NoHoldAtArrival, !(arrive_q && hold_q))
+  `QAE_ASSERT(
+      NoGapInBlock,
+      (advance && in_valid_q && in_index_q != IndexW'(BlockWords - 1) && !clear_i) |-> (load_valid && load_index == in_index_q + IndexW'(1)))
+  `QAE_ASSERT(DescAtOutput, last_valid |-> desc_valid)
 
-  for (genvar i = 0; i + 1 < BlockRecords; i++) begin : g_sorted
-    `QAE_ASSERT(OutSorted,
-                out_valid_o |-> (order_of(
-                    out_block[i]
-                ) < order_of(
-                    out_block[i+1]
-                )) || (out_block[i].pad && out_block[i+1].pad))
+`ifndef SYNTHESIS
+`ifndef YOSYS
+  // Sorted blocks, pads last: within each word and from word to word
+  order_t prev_order_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance && last_valid) begin
+      prev_order_q <= order_of(last_word[1]);
+    end
   end
+
+  `QAE_ASSERT(OutSorted, last_valid |-> ((order_of(last_word[0]) < order_of(last_word[1]
+                         ) || last_word[1].pad) && (last_index == '0 || prev_order_q < order_of(
+                         last_word[0]) || last_word[0].pad)))
+`endif
+`endif
 
 endmodule
