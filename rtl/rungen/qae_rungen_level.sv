@@ -71,8 +71,9 @@ module qae_rungen_level
   logic new_page;
   logic [PageW-1:0] write_page;
   logic take;
-  logic [1:0] write;
   logic [1:0] read;
+  logic buffer_room;
+  logic [1:0][1:0] written;
 
   logic [1:0] desc_push;
   logic [1:0] desc_ready;
@@ -86,12 +87,12 @@ module qae_rungen_level
   assign write_page = new_page ? free_page : write_page_q;
 
   // A level above the run size passes words straight through
-  assign in_ready_o = bypass_i ? out_ready_i : (!new_page || free_q != '0) && desc_ready[target_q];
+  // A word that completes a row needs room in the buffer's write queue
+  assign in_ready_o = bypass_i ? out_ready_i : (!new_page || free_q != '0) &&
+      desc_ready[target_q] && (buffer_room || !(write_off_q[0] || in_i.last));
   assign take = !bypass_i && in_valid_i && in_ready_o;
 
   always_comb begin
-    write = '0;
-    write[target_q] = take;
     desc_push = '0;
     desc_push[target_q] = take && in_i.last;
     page_push = '0;
@@ -136,42 +137,52 @@ module qae_rungen_level
   logic read_side;
   logic [2*$bits(sort_rec_t)-1:0] rdata;
   logic [1:0][OffW-1:0] read_off_q;
-  logic [1:0] written_q;
+  logic written_q;
+  logic write_side_q;
+  logic write_last_q;
   logic [PageW+OffW-1:0] write_addr_q;
   logic [2*$bits(sort_rec_t)-1:0] write_data_q;
 
-  // The buffer is written from registers a cycle after the take, because the
-  // write address drives every macro of the level (136 in the last level at
-  // full size). The side counts follow the registered write, so a word is
-  // never read before it is in the buffer.
+  // The buffer takes its writes from registers a cycle after the take,
+  // because the lowest free page comes from a search of the map in the take
+  // cycle. The side counts follow the rows as they reach the RAM, so a word
+  // is never read before it is in the buffer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q <= '0;
+      written_q <= 1'b0;
     end else if (clear_i) begin
-      written_q <= '0;
+      written_q <= 1'b0;
     end else begin
-      written_q <= write;
+      written_q <= take;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
+      write_side_q <= target_q;
+      write_last_q <= in_i.last;
       write_addr_q <= {write_page, write_off_q};
       write_data_q <= in_i.rec;
     end
   end
 
-  qae_ram_1r1w #(
-      .Width(2 * $bits(sort_rec_t)),
-      .Depth(Pages * PageWords)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .re_i   (read != '0),
-      .raddr_i({page_head[read_side], read_off_q[read_side]}),
-      .rdata_o(rdata),
-      .we_i   (written_q != '0),
-      .waddr_i(write_addr_q),
-      .wdata_i(write_data_q)
+  qae_rungen_buffer #(
+      .Words(Pages * PageWords)
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .write_i     (written_q),
+      .write_side_i(write_side_q),
+      .write_last_i(write_last_q),
+      .write_addr_i(write_addr_q),
+      .write_data_i(write_data_q),
+      .room_o      (buffer_room),
+      .written_o   (written),
+      .read_i      (read != '0),
+      .read_side_i (read_side),
+      .read_addr_i ({page_head[read_side], read_off_q[read_side]}),
+      .rdata_o     (rdata)
   );
 
   for (genvar s = 0; s < 2; s++) begin : g_side
@@ -217,7 +228,7 @@ module qae_rungen_level
       end else if (clear_i) begin
         count_q[s] <= '0;
       end else begin
-        count_q[s] <= count_q[s] + CountW'(written_q[s]) - CountW'(read[s]);
+        count_q[s] <= count_q[s] + CountW'(written[s]) - CountW'(read[s]);
       end
     end
   end
