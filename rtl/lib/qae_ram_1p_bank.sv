@@ -24,16 +24,17 @@ module qae_ram_1p_bank #(
 
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned MacroDepth = Shapes1p[Shape].depth;
-  localparam int unsigned MacroWidth = Shapes1p[Shape].width;
-  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-  localparam int unsigned WidthTiles = ceil_div(Width, MacroWidth);
-  localparam int unsigned RowW = WidthTiles * MacroWidth;
 
   if (Depth < 2 || Depth > MacroDepth) begin : g_bad_depth
     $error("qae_ram_1p_bank needs 2 <= Depth <= the depth of its macro");
   end
 
 `ifdef QAE_SYNTH_MACROS
+  localparam int unsigned MacroWidth = Shapes1p[Shape].width;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned WidthTiles = ceil_div(Width, MacroWidth);
+  localparam int unsigned RowW = WidthTiles * MacroWidth;
+
   logic [RowW-1:0] wdata_row;
   logic [RowW-1:0] rdata_row;
 

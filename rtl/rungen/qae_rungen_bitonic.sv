@@ -39,9 +39,12 @@ module qae_rungen_bitonic
 
   typedef logic [OrderW-1:0] order_t;
 
+  // The payload is carried, not compared
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic order_t order_of(elem_t e);
     return {e.pad, e.key, e.row_id};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Reader: eight slots per block, from the ring or made up as pads

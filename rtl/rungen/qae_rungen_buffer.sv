@@ -52,7 +52,9 @@ module qae_rungen_buffer
   // Even and odd rows sit in different banks, so the rows that a read and a
   // write sweep through meet in one bank at most every other row
   function automatic logic [BankW-1:0] bank_of(logic [RowAddrW-1:0] row);
-    return BankW'({(row >> 1) >> BankAddrW, row[0]});
+    logic [31:0] wide;
+    wide = 32'(row);
+    return BankW'({wide >> (BankAddrW + 1), row[0]});
   endfunction
 
   function automatic logic [BankAddrW-1:0] bank_row(logic [RowAddrW-1:0] row);

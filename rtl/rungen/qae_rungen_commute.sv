@@ -68,6 +68,10 @@ module qae_rungen_commute #(
     end
   end
 
+  // A block never has a gap inside, so a swapping word always meets a word of
+  // its own block in the delayed lane
+  `QAE_ASSERT(SwapMeetsWord, swap |-> valid_q[Delay-1])
+
   if (Delay < 1 || 2 ** SwapBit != Delay) begin : g_bad_delay
     $error("qae_rungen_commute needs a power-of-two Delay");
   end
