@@ -350,3 +350,73 @@ before reset.
      - ``sys_merge_abort``, ``sys_phase_reset``, ``sys_spill_reset``
 
 Row 7 was found by ``sys_merge_abort`` after the review, not by the reader.
+
+Review of the run generator network and level buffers
+-----------------------------------------------------
+
+The bitonic network of qae_rungen became one streaming pipeline of ten
+compare-exchange stages with commutators, and the level buffers became banks
+of one-port RAM with rows of two words. A reader who had no part in the
+notes got the requirements, the architecture document and the notes, and
+worked through equal keys across runs, a read and a write meeting in one
+bank, a level that catches up with its input, short and odd sequences,
+bubbles between blocks, and the budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The unit stays at about 1.7 million cells against its budget of
+       600,000, because the 18 merge nodes of the levels are unchanged.
+     - high
+     - Open. The run generator note gives the estimate with the measured
+       network and names what must shrink (the level node, for example
+       without the payload in its windows, or one node per level).
+     - ``make synth SYNTH_TOP=qae_rungen``
+   * - 2
+     - Level L merges A with B while B streams in. B's newest word is even
+       and waits in the gather register, and the level before might be held
+       by level L, so B never arrives.
+     - medium
+     - The odd word needs no new page and the write queue drains within two
+       cycles, so it is always taken. The argument is in the note, and the
+       wait of a queued row is an assertion.
+     - ``HeadWaitBounded``, in every rungen and sort test, with
+       ``rungen_gaps`` for levels that catch up with their input
+   * - 3
+     - A sequence ends with an even word, and the other half of its row is
+       junk. A sequence that follows at once, or a one-word sequence, might
+       read it.
+     - medium
+     - No change. The reader reads only counted words and every sequence
+       starts a page. Runs are powers of two from 16, so an odd-length
+       sequence only ends a job.
+     - ``rungen_small`` (1, 2, 17 and 33 records), ``rungen_short_last``,
+       ``ReadAfterEven``
+   * - 4
+     - A commutator swaps on the word index and never swaps a bubble. That
+       is correct only if the delayed lane always holds a word of the same
+       block.
+     - low
+     - The argument (eight-word blocks, delays of at most four) is in the
+       note, and it is an assertion.
+     - ``SwapMeetsWord``, in every rungen and sort test
+   * - 5
+     - The network is not stable, and stability rests on rising row IDs.
+     - low
+     - The note says that row IDs are input positions and that later
+       passes and top-K keep them.
+     - ``rungen_dup_keys`` (equal keys, rising and shuffled row IDs),
+       ``RowOrderInBeat`` and ``RowOrderAcrossBeats`` in the sort tests
+   * - 6
+     - The advance signal and the exchange selects fan out to about 16,500
+       enabled flops, and their timing was not given.
+     - low
+     - The network was synthesized alone, and the note gives its slack.
+     - ``make synth-one SYNTH_TOP=qae_rungen_bitonic``

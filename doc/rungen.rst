@@ -204,7 +204,9 @@ The whole pipeline moves together on one advance signal, which is low only
 while the two-word output queue is full, so a block never has a gap inside
 it. Between blocks a bubble may enter, and the commutators stay correct
 because their switches follow the word index carried beside the data and do
-not swap bubbles. The reader starts a block in the cycle of the previous
+not swap bubbles. A word swaps only when its index has bit log2(j/2) set, so
+it lies at least j/2 words into its block, and the delayed lane then holds a
+word of the same block (a block is eight words and j/2 at most four). The reader starts a block in the cycle of the previous
 block's last slot, so full-rate input leaves no bubbles at all. It reads the
 block's words from the intake ring and makes up the words past the block's
 count as pads, which sort above every real record. A word that comes back
@@ -215,7 +217,8 @@ latency is 34 cycles.
 
 Records are ordered on key and row ID, as everywhere in the unit. The network
 is not stable by itself, and the row ID is what makes the order of equal
-keys that of the input, as long as row IDs rise with the input. Nothing
+keys that of the input. Row IDs are positions in the input table, and
+later merge passes and top-K keep them, so the order holds in every pass. Nothing
 else of a record is needed by the order, but the payload stays with the key
 and row ID in the pipeline. Gathering it at the output by an index would
 need a store of every block in flight with two reads at any position per
@@ -348,8 +351,9 @@ The test fails below two records per cycle. The intake takes a beat of four
 every other cycle, so it has no slack, and a single cycle of stall anywhere
 would show. In the run no level stalled its input.
 The same job then runs again with write ready low 10% of the time and prints
-its start-to-done rate for comparison, 1.460 records per cycle (1.464 before
-the level buffers were written from registers). That figure is not a target.
+its start-to-done rate for comparison, 1.456 records per cycle (1.460 with
+the register-file buffers of the four-engine design). That figure is not a
+target.
 The last run drains for about 4,240 cycles after its last
 record arrives, because every level still holds about half of its last pair
 when its input ends and sends one word per cycle (2,048 cycles at level 8,
@@ -363,11 +367,12 @@ RAMs
 ----
 
 The intake ring is one ``qae_ram_1r1w`` of 16 words. Each level keeps its
-pages in a buffer of one-port RAMs with rows of two words (1,024 bits), so a
-row is four ``fakeram7_256x256`` or ``fakeram7_64x256`` macros side by side.
-The rows are split into banks of at most 256, and every bank is its own
-``qae_ram_1p`` with its own address multiplexer, so no address net drives
-more than four macros and no write data net more than one macro per bank.
+pages in banks of one-port RAM (``qae_ram_1p_bank``) with rows of two words
+(1,024 bits), so a row is four ``fakeram7_256x256`` or ``fakeram7_64x256``
+macros side by side. Even rows and odd rows sit in different banks, and each
+half is cut into banks of at most 256 rows. Every bank has its own address
+multiplexer, so no address net drives more than four macros, and a write
+data bit drives one macro pin per bank.
 
 .. list-table::
    :header-rows: 1
@@ -393,31 +398,44 @@ Level buffer
 
 A level writes one word and reads one word per cycle, and a one-port RAM of
 words could do only one of the two. With rows of two words, the writes need
-a RAM cycle every other cycle and so do the reads, so a bank has just enough
-cycles for both.
+a RAM cycle every other cycle and so do the reads. In a single bank that
+leaves no spare cycle at all, and in the first build of this buffer (one
+bank per level) level 0 stalled its input 1,001 times in ``perf_rungen``.
+With even and odd rows in different banks every bank is busy about half the
+time.
 
 Writes. An even word waits in a gather register until the odd word of its
 row arrives, and the pair is then queued for the RAM. The last word of a
 sequence is queued alone when it is even, and the other half of its row is
-written with junk, which is never read because every sequence starts a page
-of its own. The queue holds two rows. A queued row is written in the first
-cycle in which no read uses its bank, and the word count of its side
-follows that write, so the reader never sees a word that is not yet in the
-RAM. The level takes no word while the queue is full.
+written with whatever the gather register holds. That half is never read,
+because the reader reads only words that were counted as written and every
+sequence starts a page of its own. The queue holds three rows. A queued row
+is written in the first cycle in which no read uses its bank, and the word
+count of its side follows that write, so the reader never sees a word that
+is not yet in the RAM. A word that completes a row is taken only while the
+queue has room for it after the row pushed in this cycle, which keeps the
+pop (a function of the reader's choice) out of the level's ready. With two
+rows level 0 still stalled 209 times, and with three it never stalls.
 
 Reads. The reader reads the words of a side in order, so an even word is
 always read before the odd word of its row. An even read takes the RAM and
 keeps the odd half in the side's pair register, and the following odd read of
 that side comes from the register. Reads have priority over queued writes
-in their bank, because the nodes wait for them.
+in their bank, because the nodes wait for them. A bank reads in one cycle
+and gives its data in the next, as the old buffer did, so the reader and the
+node see the same timing.
 
-A read and a write meet in one bank only when a queued row belongs to the
-bank the reader uses in that cycle. Then the write waits. Reads of the RAM
-take at most half the cycles plus two in any window, because each side
-alternates even and odd reads, and writes at most half plus one, so a queue
-of two rows is enough at full rate, and more banks only make the meetings
-rarer. A bank reads in one cycle and gives its data in the next, as the old
-buffer did, so the reader and the node see the same timing.
+A read and a write meet in one bank when the queue's head row belongs to the
+bank that an even read uses in that cycle, and the write then waits. Each
+side alternates even and odd reads, so at most two even reads (one per
+side) come in a row before both sides read an odd word, and the head waits
+at most two cycles. The bound is an assertion (``HeadWaitBounded``).
+
+A level may read the sequence it is still being given (side B streams in
+while the pair is merged). If the newest word of B is even, it waits in the
+gather register until the level before sends the odd word. That word always
+gets in, because it needs no new page and the write queue drains within two
+cycles, so B is held up only as long as the level before is.
 
 .. list-table::
    :header-rows: 1
@@ -425,39 +443,40 @@ buffer did, so the reader and the node see the same timing.
 
    * - Level
      - Rows
-     - Banks of 256 rows
+     - Banks
      - Macros
      - Before
-   * - 0 to 3
-     - 20, 40, 48, 64
-     - 1 (64 rows)
-     - 4 each
-     - 8, 8, 8, 8
-   * - 4, 5
-     - 96, 160
-     - 1
-     - 4 each
-     - 16, 24
-   * - 6
-     - 288
-     - 2 (256 and 32 rows)
-     - 8
-     - 40
+   * - 0 to 4
+     - 20, 40, 48, 64, 96
+     - 2 of ``fakeram7_64x256``
+     - 8 each
+     - 8, 8, 8, 8, 16
+   * - 5, 6
+     - 160, 288
+     - 2 of ``fakeram7_256x256``
+     - 8 each
+     - 24, 40
    * - 7
      - 544
-     - 3 (256, 256 and 32 rows)
-     - 12
+     - 4 (2 x 256 and 2 x 16 rows)
+     - 16
      - 72
    * - 8
      - 1,056
-     - 5 (four of 256, one of 32 rows)
-     - 20
+     - 6 (4 x 256 and 2 x 16 rows)
+     - 24
      - 136
    * - Total
      -
      -
-     - 64
-     - 312
+     - 96 (48 reduced)
+     - 312 ``fakeregfile_128x64``
+
+The one-port macros hold fewer bits per area than the register files, and
+the small levels fill only 10 to 48 of the 64 rows of theirs, so the macros
+of the levels take about 199,000 µm² against about 88,000 µm² before (macro
+footprints, without halos). That is the price of the address nets, and it
+is listed under Known limits.
 
 .. list-table:: Cell estimate of the buffer logic of level 8
    :header-rows: 1
@@ -467,37 +486,36 @@ buffer did, so the reader and the node see the same timing.
      - Flops
      - Cells
      - Today
-   * - Gather register, one word and its address
-     - 520
-     - 1,040
+   * - Gather register, one word
+     - 512
+     - 1,000
      -
-   * - Write queue, two rows of 1,024 bits with row, side and count
-     - 2,080
-     - 4,200
+   * - Write queue, three rows of 1,024 bits with row, side and count
+     - 3,110
+     - 6,200
      -
    * - Pair registers, one word per side
      - 1,024
      - 2,050
      -
-   * - Read data multiplexer, five banks of 1,024 bits, and the output
+   * - Read data multiplexer, six banks of 1,024 bits, and the output
        select between the RAM and a pair register
      -
-     - 5,100
+     - 6,100
      -
-   * - Bank address multiplexers and selects, 5 of 10 bits
+   * - Bank address multiplexers and selects, 6 of 8 bits
      -
      - 150
      -
    * - Total
-     - 3,624
-     - about 12,500
+     - 4,650
+     - about 15,500
      - a 17-way read multiplexer of 512 bits (about 8,000 cells) and 136
        macros on one address net
 
-The logic costs about 4,500 cells more per level than the old buffer and
-saves 248 macros. The other levels need less in the multiplexer and the same
-registers, about 10,000 cells each, so the nine buffers take about 95,000
-cells.
+The smaller levels need the same registers and a two-way multiplexer, about
+12,000 cells each, so the nine buffers take about 115,000 cells, about
+80,000 more than the old ones.
 
 The page lists are ``qae_fifo`` queues of page numbers, as deep as the level
 has pages (132 pages of 8 bits at level 8), and the map of free pages has one
@@ -536,21 +554,25 @@ Area
 ----
 
 The plan's budget for the unit is 600,000 cells at full size as ``make
-synth`` maps them, macros excluded. The network and the level buffers above
-bring the estimate from 1,944,345 cells (the last whole-unit mapping, macros
-included) to about 1.6 million, because the 18 merge nodes of the levels,
-about 60,000 cells each, stay as they are. The nodes are the remaining
-excess, and they are not changed here.
+synth`` maps them, macros excluded. The network measured 97,862 cells
+alone (see doc/timing.rst), against 411,158 before, and the level buffers
+add about 80,000 cells, so the unit comes to about 1.7 million cells from the
+1,944,345 of the last whole-unit mapping. The 18 merge nodes of the levels,
+about 60,000 cells each, stay as they are and are the remaining excess. To
+reach the budget the levels need a smaller node, for example without the
+payload in its windows, or one node per level.
 
 Flush, abort and reset in mid-sort
 ----------------------------------
 
 A clear drops the valid tags of every word in the bitonic pipeline, the hold
-register, the descriptor queue and the output queue, and in each level the
-gather register, the write queue and both pair registers. Data registers keep
-their contents and are never used without a valid tag. A row already queued
-for the RAM at a clear is not written, and a read of a bank in the clear
-cycle returns data that nothing takes.
+register, the descriptor queue and the output queue, and it empties the
+write queue of every level. Data registers keep their contents and are never
+used without a valid tag. The gather and pair registers need no tag, because
+every sequence starts with an even word, which fills the gather register,
+and every odd read follows the even read of its row. A row at the head of a
+write queue may still be written in the clear cycle, which changes nothing
+that is read later.
 
 End of a job, flush and abort
 -----------------------------
@@ -578,9 +600,13 @@ Assertions
    * - ``NoGapInBlock``, ``DescRoom`` (bitonic)
      - The words of a block enter the pipeline in consecutive advances, and a
        block starts only when its descriptor has room.
-   * - ``ReadAfterEven``, ``QueueRoom`` (buffer)
-     - An odd read follows the even read of its row on the same side, and a
-       row is queued only into room.
+   * - ``SwapMeetsWord`` (commutator)
+     - A word whose lanes swap always meets a word in the delayed lane, so no
+       bubble sits inside a block.
+   * - ``ReadAfterEven``, ``QueueRoom``, ``HeadWaitBounded`` (buffer)
+     - An odd read follows the even read of its row on the same side, a row
+       is queued only into room, and the head of the queue waits at most two
+       cycles for its bank.
    * - ``OutOrdered``, ``PairOrdered`` (node)
      - The output of every merge node is ordered.
    * - ``OutHeld``, ``ReqHeld``, ``DataHeld``
@@ -655,10 +681,12 @@ come in random order.
        time, for comparison only.
 
 All nine tests pass on this RTL at full size through the test runner
-(``scripts/run_tests.py --filter rungen``), also after the node moved to
-side-by-side slices and windows of 14 entries, with ``perf_rungen`` at
-2.000. The reduced size passes lint and the flattened Yosys check, but it is
-not simulated.
+(``scripts/run_tests.py --filter rungen``), with ``perf_rungen`` at 2.000
+and no input stall at any level. The reduced size passes lint, and it is
+simulated only inside the engine, by the sort tests of the reduced build
+(``sort_random``, ``sort_formats``, ``sort_topk``, ``sort_topk_runs``,
+``sort_f64``, ``sort_nulls``, ``sort_pred`` and ``sort_runs``), which pass
+with the streaming network and the banked buffers.
 
 The flattened Yosys check of ``rungen`` takes about 67 s of CPU time and
 1.5 GB (``rungen_reduced`` 50 s and 1.1 GB), so both builds are checked by
@@ -674,12 +702,12 @@ Known limits
 
    * - Limit
      - Reason
-   * - The unit has not been synthesized, so no timing is claimed. The
-       suspects are the ready chain through bypassed levels, the page
-       allocator at level 8 (a priority encoder over 132 pages in the write
-       path), and the partner multiplexers in front of the engines'
-       comparators.
-     - Not run.
+   * - The unit is over its budget of 600,000 cells (see Area).
+     - The 18 merge nodes of the levels are unchanged.
+   * - The macros of the level buffers take about 199,000 µm², against about
+       88,000 µm² in register files before.
+     - Rows of two words in one-port macros with at most four macros on an
+       address net. The small levels fill only part of their 64-row macros.
    * - The node windows (113 Kbit) and the comparators of 18 merge nodes
        are flops, and the windows are deeper and wider than in the merge
        tree. A node maps to about 60,000 cells.

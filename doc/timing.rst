@@ -365,6 +365,12 @@ their runs did not finish:
   ``fakeregfile_64x64``, 88,719.0 µm²) and 158,164 flops, in 309,564.7 µm²
   as mapped. Its timing step had not ended when these figures were written,
   so the unit has never been timed whole. Its modules were timed alone.
+  Since then the bitonic network has become a streaming pipeline of ten
+  compare-exchange stages and the level buffers banks of one-port RAM with
+  rows of two words (see the run generator design note). The network alone
+  now maps to 97,862 cells against 411,158 (see below). The budget of the
+  unit is 600,000 cells, and the estimate with these changes is about 1.7
+  million, because the 18 merge nodes of the levels are unchanged.
 
 Both units are made of the merge node, which was synthesized alone in each
 of its three forms. The leaf node is ``make synth SYNTH_TOP=qae_merge_node``,
@@ -493,7 +499,10 @@ mapped without ABC's choices. A parameter of the top module is set through
         SYNTH_FLIST=rtl/rungen/unit.f SYNTH_ABC_FAST=qae_rungen_level FLOW_HOME=<flow>
 
 The level was built at ``Depth`` 2048, which is level 8, the largest, with
-136 ``fakeregfile_128x64`` macros. The root node of qae_merge is
+136 ``fakeregfile_128x64`` macros, before its buffer became banks of
+one-port RAM. The network row is the streaming pipeline (``make synth-one
+SYNTH_TOP=qae_rungen_bitonic SYNTH_FLIST=rtl/rungen/unit.f
+SYNTH_ABC_FAST=qae_rungen_bitonic``). The root node of qae_merge is
 ``qae_merge_node`` with ``Picks`` 2 and ``TagBits`` 5. The cell count
 includes the macros, and the area is the area after the repair, macros
 included.
@@ -517,12 +526,12 @@ included.
      - 1,406.4
      - ``key_i`` to ``records_o``, 12 cells
    * - ``qae_rungen_bitonic``
-     - 411,158
-     - 41,467.9
-     - 16,713
+     - 97,862
+     - 12,954.0
+     - 16,640
      - none
-     - 994.3 (1,527.8 at a flop)
-     - ``block_valid_i`` to ``block_pop_o``, 2 cells
+     - 990.1 (1,526.3 at a flop)
+     - ``block_valid_i`` to ``block_pop_o``, 4 cells
    * - ``qae_rungen_level``, level 8
      - 192,761
      - 60,736.7
@@ -617,8 +626,11 @@ about four fifths of it. The reasons are in the RTL:
        front stage and a ring, they were read at up to 254 indices, with 158
        multiplexers of 256 bits in each node of the upper levels.
    * - ``qae_rungen_bitonic``
-     - The bitonic network of 16 records, with 80 pairs of 32-, 64- and
-       65-bit comparators and eleven 4,119-bit stage multiplexers.
+     - Before the streaming pipeline, four engines that each held a block of
+       16 records, with 80 pairs of 32-, 64- and 65-bit comparators and
+       eleven 4,119-bit stage multiplexers (411,158 cells). Now the 16,640
+       flops of the pipeline, each with its enable, are most of its 97,862
+       cells.
    * - ``qae_hash_rob``
      - Before the rework, the indexed writes of the result RAM ports and of
        the slot state (32 multiplexers of 3,072 bits and 42 of 1,024 bits).
