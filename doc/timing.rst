@@ -498,9 +498,13 @@ mapped without ABC's choices. A parameter of the top module is set through
    VERILOG_TOP_PARAMS="Depth 2048" make synth-one SYNTH_TOP=qae_rungen_level \
         SYNTH_FLIST=rtl/rungen/unit.f SYNTH_ABC_FAST=qae_rungen_level FLOW_HOME=<flow>
 
-The level was built at ``Depth`` 2048, which is level 8, the largest, with
-136 ``fakeregfile_128x64`` macros, before its buffer became banks of
-one-port RAM. The network row is the streaming pipeline (``make synth-one
+The level was built at ``Depth`` 2048, which is level 8, the largest. With
+its buffer in 136 ``fakeregfile_128x64`` macros it mapped to 192,761 cells
+and 17,331 flops and failed by 327.3 ps, from ``cnt_q`` of a node to the
+read address of the buffer (20 cells), because that address drove 136
+macro pins. With the banks of one-port RAM no address net drives more than
+four macros, and the level meets the clock with the figures below. The
+macros take 56,100 µm² of its area, against 38,200 µm² before. The network row is the streaming pipeline (``make synth-one
 SYNTH_TOP=qae_rungen_bitonic SYNTH_FLIST=rtl/rungen/unit.f
 SYNTH_ABC_FAST=qae_rungen_bitonic``). The root node of qae_merge is
 ``qae_merge_node`` with ``Picks`` 2 and ``TagBits`` 5. The cell count
@@ -533,12 +537,12 @@ included.
      - 990.1 (1,526.3 at a flop)
      - ``block_valid_i`` to ``block_pop_o``, 4 cells
    * - ``qae_rungen_level``, level 8
-     - 192,761
-     - 60,736.7
-     - 17,331
-     - 136 ``fakeregfile_128x64``
-     - -327.3
-     - ``cnt_q`` of a node to the read address of the buffer, 20 cells
+     - 210,884
+     - 82,480.4
+     - 21,988
+     - 16 ``fakeram7_256x256``, 8 ``fakeram7_64x256``
+     - 633.1
+     - free page map to the page list of side A, 73 cells
    * - ``qae_rungen_write``
      - 28,780
      - 4,043.4
@@ -573,15 +577,13 @@ splits it. The buffer is now written from registers a cycle after the take
 Apart from the read address below, the worst endpoint now has 633.1 ps
 (from the map of free pages to a page list).
 
-What still fails in the level is the read address, at all 952 of its
-macro pins. The reader chooses a side from the room left in the nodes
-(``cnt_q``) and then picks that side's page and offset, which takes 840 ps
-and 19 cells, and the same unbuffered net of 136 pins then takes 2,217 ps.
-Registering the read address would put a third cycle between the choice and
-the word's arrival at the node, so it was not done here. A repair with a
-fanout limit of 16 (``set_max_fanout``, outside the project flow) left this
-net unbuffered and the slack unchanged, so the figure stands until
-placement buffers the net.
+With the register-file buffer the read address then failed, at all 952 of
+its macro pins. The reader chooses a side from the room left in the nodes
+(``cnt_q``) and then picks that side's page and offset, which took 840 ps
+and 19 cells, and the unbuffered net of 136 pins then took 2,217 ps. In the
+banked buffer the same choice goes through a bank multiplexer to four
+macros, and the read address no longer appears among the failing or the
+worst paths.
 
 In qae_merge_fetch, the 192 worst endpoints start at the read data port,
 which the budget puts 834 ps into the cycle, and end at the RAM write
