@@ -582,8 +582,8 @@ its macro pins. The reader chooses a side from the room left in the nodes
 (``cnt_q``) and then picks that side's page and offset, which took 840 ps
 and 19 cells, and the unbuffered net of 136 pins then took 2,217 ps. In the
 banked buffer the same choice goes through a bank multiplexer to four
-macros, and the read address no longer appears among the failing or the
-worst paths.
+macros, and no macro pin is among the 5,000 worst endpoints, which reach
+1,028.1 ps of slack.
 
 In qae_merge_fetch, the 192 worst endpoints start at the read data port,
 which the budget puts 834 ps into the cycle, and end at the RAM write
