@@ -233,6 +233,30 @@ module qae_rungen_buffer
     end
   end
 
+  // A queued row waits at most two cycles, because at most two even reads
+  // come in a row (one per side) before both sides read an odd word
+  logic [1:0] wait_q;
+  logic gather_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q        <= '0;
+      gather_full_q <= 1'b0;
+    end else if (clear_i) begin
+      wait_q        <= '0;
+      gather_full_q <= 1'b0;
+    end else begin
+      wait_q <= (queue_valid && !pop) ? wait_q + 2'd1 : '0;
+      if (write_i) begin
+        gather_full_q <= !push;
+      end
+    end
+  end
+
+  `QAE_ASSERT(HeadWaitBounded, wait_q <= 2'd2)
+  `QAE_COVER(HeadWaits, wait_q == 2'd2)
+  `QAE_COVER(GatherWaits, gather_full_q && !write_i)
+
   `QAE_ASSERT(
       ReadAfterEven,
       (read_i && read_addr_i[0]) |-> (even_seen_q[read_side_i] && even_row_q[read_side_i] == read_row))
