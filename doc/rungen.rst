@@ -15,11 +15,11 @@ a job, so the order is total and equal keys keep their input order.
 
 .. code-block:: text
 
-   key beats --> stage --> ring (2 blocks, RAM) --> bitonic pipeline (10 stages) --> words
-                                                                             |
+   key beats --> stage --> ring (2 blocks, RAM) --> bitonic pipeline --> words
+                                                                           |
       level 0 (16 + 16) --> level 1 (32 + 32) --> ... --> level 8 (4,096 + 4,096)
-                                                                             |
-                                         top-K --> line and burst queues --> WrRun
+                                                                           |
+                                       top-K --> line and burst queues --> WrRun
 
 Structure
 ---------
@@ -278,12 +278,11 @@ Both sides share one buffer of pages. A page is 16 words (8 at level 0, where
 a sequence is 8 words), and every sequence starts a page of its own. The
 writer takes the lowest free page from a map of free pages and appends its
 number to the page list of its side. The reader returns a page to the map once
-it has read the page's last word. A word is written into the buffer a cycle
-after it is taken, from registers, because the write address goes to every
-RAM macro of the level (136 at level 8) and the lowest free page comes from a
-search of the map in the same cycle. The word counts of the sides follow the
-registered write, so the reader never reads a word before it is in the
-buffer. A merge draws unevenly on its inputs, but
+it has read the page's last word. A word reaches the buffer a cycle after
+it is taken, from registers, because the lowest free page comes from a
+search of the map in the take cycle. The word counts of the sides follow the
+rows as the buffer writes them (see Level buffer), so the reader never reads
+a word before it is in the RAM. A merge draws unevenly on its inputs, but
 the level takes in one word per cycle and sends out one, so what it holds
 stays close to one sequence however the draw goes. Each buffer therefore
 holds one sequence of the level and four spare pages.
@@ -702,8 +701,12 @@ Known limits
 
    * - Limit
      - Reason
-   * - The unit is over its budget of 600,000 cells (see Area).
-     - The 18 merge nodes of the levels are unchanged.
+   * - The unit is over its budget of 600,000 cells (see Area), and it has
+       not been timed whole. Level 8, the largest level, meets the clock
+       alone with 633.1 ps of slack, and the network with 990.1 ps
+       (doc/timing.rst).
+     - The 18 merge nodes of the levels are unchanged. A run of the whole
+       unit is long (1 hour 30 minutes for the last mapping).
    * - The macros of the level buffers take about 199,000 µm², against about
        88,000 µm² in register files before.
      - Rows of two words in one-port macros with at most four macros on an
