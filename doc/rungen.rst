@@ -554,7 +554,7 @@ Area
 
 The plan's budget for the unit is 600,000 cells at full size as ``make
 synth`` maps them, macros excluded. The network measured 97,862 cells
-alone (see doc/timing.rst), against 411,158 before, and the level buffers
+alone (see Timing), against 411,158 before, and the level buffers
 add about 80,000 cells, so the unit comes to about 1.7 million cells from the
 1,944,345 of the last whole-unit mapping. The 18 merge nodes of the levels,
 about 60,000 cells each, stay as they are and are the remaining excess. To
@@ -704,7 +704,7 @@ Known limits
    * - The unit is over its budget of 600,000 cells (see Area), and it has
        not been timed whole. Level 8, the largest level, meets the clock
        alone with 633.1 ps of slack, and the network with 990.1 ps
-       (doc/timing.rst).
+       (see Timing).
      - The 18 merge nodes of the levels are unchanged. A run of the whole
        unit is long (1 hour 30 minutes for the last mapping).
    * - The macros of the level buffers take about 199,000 µm², against about
