@@ -553,13 +553,43 @@ Area
 ----
 
 The plan's budget for the unit is 600,000 cells at full size as ``make
-synth`` maps them, macros excluded. The network measured 97,862 cells
-alone (see Timing), against 411,158 before, and the level buffers
-add about 80,000 cells, so the unit comes to about 1.7 million cells from the
-1,944,345 of the last whole-unit mapping. The 18 merge nodes of the levels,
-about 60,000 cells each, stay as they are and are the remaining excess. To
-reach the budget the levels need a smaller node, for example without the
-payload in its windows, or one node per level.
+synth`` maps them, macros excluded. ``make synth SYNTH_TOP=qae_rungen``
+maps the unit to 1,862,030 cells, of which 108 are macros, so 1,861,922
+standard cells, against 1,944,013 before these changes. The table gives
+where they sit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Part
+     - Cells
+     - Estimate
+   * - 36 node windows and 18 merge nodes of the levels
+     - 1,290,455
+     - about 1,080,000, unchanged
+   * - Nine level buffers, of which 141,179 in the write queues
+     - 262,278
+     - about 115,000
+   * - Level logic (lists, readers, packers, output queues)
+     - 160,480
+     -
+   * - Bitonic network with its commutators and queues
+     - 97,862
+     - about 49,000
+   * - Intake, writer and the rest
+     - 50,847
+     -
+
+The network is a quarter of its old size, but the level buffers cost more
+than twice their estimate, because every flop of the write queue and the
+gather and pair registers maps to about five cells, and the 18 nodes were
+never part of this change. To reach the budget the levels need a smaller
+node, for example without the payload in its windows or one node per level,
+and a cheaper buffer. A buffer without the write queue, whose rows are
+written at once while the reader holds off an even read of that bank, saves
+the 141,179 cells of the queues but lets ``perf_rungen`` fall to 1.982
+records per cycle (152 input stalls at level 0), so it was not taken.
 
 Flush, abort and reset in mid-sort
 ----------------------------------
@@ -701,8 +731,8 @@ Known limits
 
    * - Limit
      - Reason
-   * - The unit is over its budget of 600,000 cells (see Area), and it has
-       not been timed whole. Level 8, the largest level, meets the clock
+   * - The unit is over its budget of 600,000 cells with 1,861,922 standard
+       cells (see Area), and it has not been timed whole. Level 8, the largest level, meets the clock
        alone with 633.1 ps of slack, and the network with 990.1 ps
        (see Timing).
      - The 18 merge nodes of the levels are unchanged. A run of the whole

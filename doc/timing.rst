@@ -368,9 +368,13 @@ their runs did not finish:
   Since then the bitonic network has become a streaming pipeline of ten
   compare-exchange stages and the level buffers banks of one-port RAM with
   rows of two words (see the run generator design note). The network alone
-  now maps to 97,862 cells against 411,158 (see below). The budget of the
-  unit is 600,000 cells, and the estimate with these changes is about 1.7
-  million, because the 18 merge nodes of the levels are unchanged.
+  now maps to 97,862 cells against 411,158 (see below). A new run of the
+  whole unit mapped in about 20 minutes beside other jobs: 1,862,030
+  cells, of which 108 macros (40 ``fakeram7_256x256``, 56
+  ``fakeram7_64x256`` and 12 ``fakeregfile_32x46``), so 1,861,922 standard
+  cells against the budget of 600,000, and 204,629 flops, in 420,980.5 µm²
+  as mapped. The 18 merge nodes of the levels are 1,290,455 of these cells
+  (see the run generator design note).
 
 Both units are made of the merge node, which was synthesized alone in each
 of its three forms. The leaf node is ``make synth SYNTH_TOP=qae_merge_node``,
