@@ -732,18 +732,18 @@ Known limits
    * - Limit
      - Reason
    * - The unit is over its budget of 600,000 cells with 1,861,922 standard
-       cells (see Area), and it has not been timed whole. Level 8, the largest level, meets the clock
-       alone with 633.1 ps of slack, and the network with 990.1 ps
+       cells (see Area). It meets the clock whole with 636.4 ps of slack
        (see Timing).
-     - The 18 merge nodes of the levels are unchanged. A run of the whole
-       unit is long (1 hour 30 minutes for the last mapping).
+     - The 18 merge nodes of the levels are unchanged, and the level
+       buffers cost more than estimated.
    * - The macros of the level buffers take about 199,000 µm², against about
        88,000 µm² in register files before.
      - Rows of two words in one-port macros with at most four macros on an
        address net. The small levels fill only part of their 64-row macros.
    * - The node windows (113 Kbit) and the comparators of 18 merge nodes
        are flops, and the windows are deeper and wider than in the merge
-       tree. A node maps to about 60,000 cells.
+       tree. A node with its two windows maps to about 72,000 cells in the
+       unit run.
      - Windows with four records of room lost about one cycle in 30 at every
        level. The row ID and payload stay in the windows for the reasons
        given under Structure.

@@ -369,12 +369,49 @@ their runs did not finish:
   compare-exchange stages and the level buffers banks of one-port RAM with
   rows of two words (see the run generator design note). The network alone
   now maps to 97,862 cells against 411,158 (see below). A new run of the
-  whole unit mapped in about 20 minutes beside other jobs: 1,862,030
-  cells, of which 108 macros (40 ``fakeram7_256x256``, 56
-  ``fakeram7_64x256`` and 12 ``fakeregfile_32x46``), so 1,861,922 standard
-  cells against the budget of 600,000, and 204,629 flops, in 420,980.5 µm²
-  as mapped. The 18 merge nodes of the levels are 1,290,455 of these cells
-  (see the run generator design note).
+  whole unit (``make synth SYNTH_TOP=qae_rungen``) mapped in about 20
+  minutes beside other jobs and was then timed whole for the first time,
+  in 9 minutes at a peak of 9.3 GB. The table gives its figures beside the
+  budget and the last mapping. The 18 merge nodes of the levels are
+  1,290,455 of its cells (see the run generator design note).
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 22 22 22
+
+     * - Figure
+       - Now
+       - Before
+       - Budget
+     * - Cells, macros included
+       - 1,862,030
+       - 1,944,345
+       -
+     * - Standard cells
+       - 1,861,922
+       - 1,944,013
+       - 600,000
+     * - Standard-cell area (µm²)
+       - 225,178.2 after the repair
+       - 220,845.7 as mapped
+       -
+     * - Flops
+       - 204,629
+       - 158,164
+       -
+     * - Macros
+       - 40 ``fakeram7_256x256``, 56 ``fakeram7_64x256``, 12
+         ``fakeregfile_32x46`` (199,850.6 µm²)
+       - 312 ``fakeregfile_128x64``, 12 ``fakeregfile_32x46``, 8
+         ``fakeregfile_64x64`` (88,719.0 µm²)
+       -
+     * - Worst slack (ps)
+       - 636.4, no negative slack
+       - not timed
+       - 0
+
+  The worst path runs in level 8 from the map of free pages through the
+  search for the lowest free page into the page list of side A (73 cells).
 
 Both units are made of the merge node, which was synthesized alone in each
 of its three forms. The leaf node is ``make synth SYNTH_TOP=qae_merge_node``,
