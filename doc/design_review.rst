@@ -372,12 +372,14 @@ bubbles between blocks, and the budget.
      - Fix
      - Covered by
    * - 1
-     - The unit stays at about 1.7 million cells against its budget of
-       600,000, because the 18 merge nodes of the levels are unchanged.
+     - The unit stays far above its budget of 600,000 cells, because the
+       18 merge nodes of the levels are unchanged. It maps to 1,861,922
+       standard cells.
      - high
-     - Open. The run generator note gives the estimate with the measured
-       network and names what must shrink (the level node, for example
-       without the payload in its windows, or one node per level).
+     - Open. The run generator note gives the cells of every part and
+       names what must shrink (the level node, for example without the
+       payload in its windows, or one node per level, and the write queues
+       of the level buffers).
      - ``make synth SYNTH_TOP=qae_rungen``
    * - 2
      - Level L merges A with B while B streams in. B's newest word is even
