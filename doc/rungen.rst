@@ -15,11 +15,11 @@ a job, so the order is total and equal keys keep their input order.
 
 .. code-block:: text
 
-   key beats --> stage --> ring (2 blocks, RAM) --> bitonic engines (4) --> words
-                                                                             |
+   key beats --> stage --> ring (2 blocks, RAM) --> bitonic pipeline --> words
+                                                                           |
       level 0 (16 + 16) --> level 1 (32 + 32) --> ... --> level 8 (4,096 + 4,096)
-                                                                             |
-                                         top-K --> line and burst queues --> WrRun
+                                                                           |
+                                       top-K --> line and burst queues --> WrRun
 
 Structure
 ---------
@@ -37,13 +37,17 @@ Structure
        two blocks in RAM, the record count, and the block and run
        boundaries.
    * - ``qae_rungen_bitonic``
-     - Four engines, each a block register that runs the ten exchange stages
-       of the 16-record network one per cycle, and the hand-over of sorted
-       blocks to level 0.
+     - The reader of the ring, the ten compare-exchange stages and the output
+       queue, which drops the pads.
+   * - ``qae_rungen_commute``
+     - The commutator that pairs records j apart in one word, and puts them
+       back.
    * - ``qae_rungen_level``
-     - One merge level, with a buffer of pages shared by sides A and B, the
-       page and sequence lists, one reader, two merge nodes that take pairs
-       in turn, and the output packer.
+     - One merge level, with the page and sequence lists, one reader, two
+       merge nodes that take pairs in turn, and the output packer.
+   * - ``qae_rungen_buffer``
+     - The pages of a level in banks of one-port RAM with rows of two words,
+       the gather register, the write queue and the pair registers.
    * - ``qae_rungen_write``
      - Top-K, line addresses, burst forming and the request and data queues.
    * - ``qae_rungen_pkg``
@@ -167,24 +171,99 @@ then announced as the last one. The block that ends a
 run (every ``run_records`` / 16 blocks) or the job is marked. A short last
 block simply has fewer records.
 
-Bitonic engines
+Bitonic network
 ---------------
 
-The 16-record network has ten exchange stages. Level 0 takes one word per
-cycle, so a new block is needed only every eighth cycle, and the network is
-folded onto four engines that each hold one block. An engine loads its block
-from the ring in eight cycles, sorts it in eleven steps and hands it to level
-0 in eight more. Step 0 compares the pairs of stage 0, and each of steps 1 to
-10 exchanges the pairs of one stage and then compares the pairs of the next
-stage on the exchanged block. A compare is done in three 64-bit slices side
-by side (pad and key bytes 0 to 7, key bytes 8 to 15, row ID), and their
-results are combined at the start of the next step, so no cycle holds a
-compare wider than 65 bits.
+The 16-record network has ten compare-exchange stages, and we run it as one
+streaming pipeline that takes a word of two records per cycle and gives one
+back. Every stage has a single compare-exchange unit on the two lanes of the
+word, so the network has ten comparators where a network that holds whole
+blocks needs 80. A block is eight words long in every stage, pads included,
+so a new block can enter every eighth cycle, which is the rate of level 0.
 
-Records beyond the block's count are pads, which sort above every real record
-and are dropped on the way out. Blocks take the engines in turn and leave in
-the same turn, so their order is kept. The next block starts loading in the
-cycle of the previous block's last read, so the ring is read every cycle.
+A stage whose partners are j records apart (j of 2, 4 or 8) needs each pair
+in one word. A commutator puts them there. It delays lane 1 by j/2 words,
+swaps the lanes of the words whose index within the block has bit
+log2(j/2) set, and then delays lane 0 by j/2 words. For j of 2 the words
+(0,1) (2,3) (4,5) (6,7) come out as (0,2) (1,3) (4,6) (5,7). The same
+commutator after the compare-exchange puts the records back in their
+natural order, because the permutation is its own inverse. Stages with j of
+1 compare the two lanes as they are. A record carries one direction bit
+through the first commutator of its stage, taken from its position before
+the stage (bit log2(k) of the position in a stage of group size k), so the
+compare-exchange knows whether the pair sorts upwards or downwards without
+working out the permutation.
+
+Each compare-exchange takes two cycles. The first compares the three 64-bit
+slices of the two lanes (pad and key bytes 0 to 7, key bytes 8 to 15, row ID)
+and registers the records with the six slice results, and the second
+combines the results and exchanges the lanes. No cycle holds a compare wider
+than 65 bits.
+
+The whole pipeline moves together on one advance signal, which is low only
+while the two-word output queue is full, so a block never has a gap inside
+it. Between blocks a bubble may enter, and the commutators stay correct
+because their switches follow the word index carried beside the data and do
+not swap bubbles. A word swaps only when its index has bit log2(j/2) set, so
+it lies at least j/2 words into its block, and the delayed lane then holds a
+word of the same block (a block is eight words and j/2 at most four). The reader starts a block in the cycle of the previous
+block's last slot, so full-rate input leaves no bubbles at all. It reads the
+block's words from the intake ring and makes up the words past the block's
+count as pads, which sort above every real record. A word that comes back
+from the ring in a cycle without an advance waits in a hold register.
+The block's descriptor waits in a queue of eight, the most blocks the
+pipeline can hold, and at the output the pad words are dropped. The
+latency is 34 cycles.
+
+Records are ordered on key and row ID, as everywhere in the unit. The network
+is not stable by itself, and the row ID is what makes the order of equal
+keys that of the input. Row IDs are positions in the input table, and
+later merge passes and top-K keep them, so the order holds in every pass. Nothing
+else of a record is needed by the order, but the payload stays with the key
+and row ID in the pipeline. Gathering it at the output by an index would
+need a store of every block in flight with two reads at any position per
+cycle, and it saves only 64 of the 225 bits a record carries.
+
+.. list-table:: Cell estimate of the network at full size
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Block
+     - Flops
+     - Cells
+     - Today
+   * - Compare registers, 10 stages of 2 x 225 bits and 6 slice bits
+     - 4,560
+     - 9,100
+     -
+   * - Commutator delays, 2 x (2 + 4 + 2 + 8 + 4 + 2) records of 225 bits
+     - 9,900
+     - 19,800
+     -
+   * - Commutator switches, 12 of 2 x 225 bits
+     -
+     - 5,400
+     -
+   * - Exchange multiplexers, 10 of 2 x 225 bits
+     -
+     - 4,500
+     -
+   * - Comparators, 10 of 161 bits in three slices
+     -
+     - 5,000
+     -
+   * - Hold register, output queue of two words, tags, reader, descriptors
+     - 2,100
+     - 5,000
+     -
+   * - Total
+     - 16,560
+     - about 49,000
+     - 411,158 cells, 16,713 flops
+
+A flop counts as two cells because every one of them has an enable. The
+estimate leaves the two levels of buffers that the 450-bit advance and select
+nets need to the mapper.
 
 Merge levels
 ------------
@@ -199,12 +278,11 @@ Both sides share one buffer of pages. A page is 16 words (8 at level 0, where
 a sequence is 8 words), and every sequence starts a page of its own. The
 writer takes the lowest free page from a map of free pages and appends its
 number to the page list of its side. The reader returns a page to the map once
-it has read the page's last word. A word is written into the buffer a cycle
-after it is taken, from registers, because the write address goes to every
-RAM macro of the level (136 at level 8) and the lowest free page comes from a
-search of the map in the same cycle. The word counts of the sides follow the
-registered write, so the reader never reads a word before it is in the
-buffer. A merge draws unevenly on its inputs, but
+it has read the page's last word. A word reaches the buffer a cycle after
+it is taken, from registers, because the lowest free page comes from a
+search of the map in the take cycle. The word counts of the sides follow the
+rows as the buffer writes them (see Level buffer), so the reader never reads
+a word before it is in the RAM. A merge draws unevenly on its inputs, but
 the level takes in one word per cycle and sends out one, so what it holds
 stays close to one sequence however the draw goes. Each buffer therefore
 holds one sequence of the level and four spare pages.
@@ -272,8 +350,9 @@ The test fails below two records per cycle. The intake takes a beat of four
 every other cycle, so it has no slack, and a single cycle of stall anywhere
 would show. In the run no level stalled its input.
 The same job then runs again with write ready low 10% of the time and prints
-its start-to-done rate for comparison, 1.460 records per cycle (1.464 before
-the level buffers were written from registers). That figure is not a target.
+its start-to-done rate for comparison, 1.456 records per cycle (1.460 with
+the register-file buffers of the four-engine design). That figure is not a
+target.
 The last run drains for about 4,240 cycles after its last
 record arrives, because every level still holds about half of its last pair
 when its input ends and sends one word per cycle (2,048 cycles at level 8,
@@ -286,8 +365,13 @@ buffer, windows of 12 records and a ten-stage pipelined network measured
 RAMs
 ----
 
-Each level has one ``qae_ram_1r1w`` of 512-bit words (two records per word),
-and the intake ring is one more of 16 words.
+The intake ring is one ``qae_ram_1r1w`` of 16 words. Each level keeps its
+pages in banks of one-port RAM (``qae_ram_1p_bank``) with rows of two words
+(1,024 bits), so a row is four ``fakeram7_256x256`` or ``fakeram7_64x256``
+macros side by side. Even rows and odd rows sit in different banks, and each
+half is cut into banks of at most 256 rows. Every bank has its own address
+multiplexer, so no address net drives more than four macros, and a write
+data bit drives one macro pin per bank.
 
 .. list-table::
    :header-rows: 1
@@ -308,6 +392,130 @@ pages. The spare pages cover the partly read pages at the heads of A and B
 and the partly written page of the sequence coming in, and they let a level
 run a little behind its input without stopping it.
 
+Level buffer
+------------
+
+A level writes one word and reads one word per cycle, and a one-port RAM of
+words could do only one of the two. With rows of two words, the writes need
+a RAM cycle every other cycle and so do the reads. In a single bank that
+leaves no spare cycle at all, and in the first build of this buffer (one
+bank per level) level 0 stalled its input 1,001 times in ``perf_rungen``.
+With even and odd rows in different banks every bank is busy about half the
+time.
+
+Writes. An even word waits in a gather register until the odd word of its
+row arrives, and the pair is then queued for the RAM. The last word of a
+sequence is queued alone when it is even, and the other half of its row is
+written with whatever the gather register holds. That half is never read,
+because the reader reads only words that were counted as written and every
+sequence starts a page of its own. The queue holds three rows. A queued row
+is written in the first cycle in which no read uses its bank, and the word
+count of its side follows that write, so the reader never sees a word that
+is not yet in the RAM. A word that completes a row is taken only while the
+queue has room for it after the row pushed in this cycle, which keeps the
+pop (a function of the reader's choice) out of the level's ready. With two
+rows level 0 still stalled 209 times, and with three it never stalls.
+
+Reads. The reader reads the words of a side in order, so an even word is
+always read before the odd word of its row. An even read takes the RAM and
+keeps the odd half in the side's pair register, and the following odd read of
+that side comes from the register. Reads have priority over queued writes
+in their bank, because the nodes wait for them. A bank reads in one cycle
+and gives its data in the next, as the old buffer did, so the reader and the
+node see the same timing.
+
+A read and a write meet in one bank when the queue's head row belongs to the
+bank that an even read uses in that cycle, and the write then waits. Each
+side alternates even and odd reads, so at most two even reads (one per
+side) come in a row before both sides read an odd word, and the head waits
+at most two cycles. The bound is an assertion (``HeadWaitBounded``).
+
+A level may read the sequence it is still being given (side B streams in
+while the pair is merged). If the newest word of B is even, it waits in the
+gather register until the level before sends the odd word. That word always
+gets in, because it needs no new page and the write queue drains within two
+cycles, so B is held up only as long as the level before is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 22 18 18
+
+   * - Level
+     - Rows
+     - Banks
+     - Macros
+     - Before
+   * - 0 to 4
+     - 20, 40, 48, 64, 96
+     - 2 of ``fakeram7_64x256``
+     - 8 each
+     - 8, 8, 8, 8, 16
+   * - 5, 6
+     - 160, 288
+     - 2 of ``fakeram7_256x256``
+     - 8 each
+     - 24, 40
+   * - 7
+     - 544
+     - 4 (2 x 256 and 2 x 16 rows)
+     - 16
+     - 72
+   * - 8
+     - 1,056
+     - 6 (4 x 256 and 2 x 16 rows)
+     - 24
+     - 136
+   * - Total
+     -
+     -
+     - 96 (48 reduced)
+     - 312 ``fakeregfile_128x64``
+
+The one-port macros hold fewer bits per area than the register files, and
+the small levels fill only 10 to 48 of the 64 rows of theirs, so the macros
+of the levels take about 199,000 µm² against about 88,000 µm² before (macro
+footprints, without halos). That is the price of the address nets, and it
+is listed under Known limits.
+
+.. list-table:: Cell estimate of the buffer logic of level 8
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Block
+     - Flops
+     - Cells
+     - Today
+   * - Gather register, one word
+     - 512
+     - 1,000
+     -
+   * - Write queue, three rows of 1,024 bits with row, side and count
+     - 3,110
+     - 6,200
+     -
+   * - Pair registers, one word per side
+     - 1,024
+     - 2,050
+     -
+   * - Read data multiplexer, six banks of 1,024 bits, and the output
+       select between the RAM and a pair register
+     -
+     - 6,100
+     -
+   * - Bank address multiplexers and selects, 6 of 8 bits
+     -
+     - 150
+     -
+   * - Total
+     - 4,650
+     - about 15,500
+     - a 17-way read multiplexer of 512 bits (about 8,000 cells) and 136
+       macros on one address net
+
+The smaller levels need the same registers and a two-way multiplexer, about
+12,000 cells each, so the nine buffers take about 115,000 cells, about
+80,000 more than the old ones.
+
 The page lists are ``qae_fifo`` queues of page numbers, as deep as the level
 has pages (132 pages of 8 bits at level 8), and the map of free pages has one
 bit per page.
@@ -319,9 +527,10 @@ bit per page.
    * - Flops (full size)
      - Bits
      - Before
-   * - Bitonic engines, four blocks with pad flags and slice results
-     - about 16.7 Kbit
-     - 46 Kbit in ten stage registers and the output
+   * - Bitonic pipeline, compare registers, commutator delays, hold
+       register and output queue
+     - about 16.6 Kbit
+     - 16.7 Kbit in four block engines
    * - Intake stage, six records
      - 1.5 Kbit
      - 8 Kbit ring of 32 records
@@ -335,9 +544,64 @@ bit per page.
    * - Page lists and free maps, levels 0 to 8
      - about 4 Kbit
      - none
-   * - Registered buffer writes, levels 0 to 8 (word, address, side)
-     - about 4.7 Kbit
-     - none
+   * - Registered buffer writes, gather registers, write queues and pair
+       registers, levels 0 to 8
+     - about 33 Kbit
+     - 4.7 Kbit of registered writes
+
+Area
+----
+
+The plan's budget for the unit is 600,000 cells at full size as ``make
+synth`` maps them, macros excluded. ``make synth SYNTH_TOP=qae_rungen``
+maps the unit to 1,862,030 cells, of which 108 are macros, so 1,861,922
+standard cells, against 1,944,013 before these changes. The table gives
+where they sit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Part
+     - Cells
+     - Estimate
+   * - 36 node windows and 18 merge nodes of the levels
+     - 1,290,455
+     - about 1,080,000, unchanged
+   * - Nine level buffers, of which 141,179 in the write queues
+     - 262,278
+     - about 115,000
+   * - Level logic (lists, readers, packers, output queues)
+     - 160,480
+     -
+   * - Bitonic network with its commutators and queues
+     - 97,862
+     - about 49,000
+   * - Intake, writer and the rest
+     - 50,847
+     -
+
+The network is a quarter of its old size, but the level buffers cost more
+than twice their estimate, because every flop of the write queue and the
+gather and pair registers maps to about five cells, and the 18 nodes were
+never part of this change. To reach the budget the levels need a smaller
+node, for example without the payload in its windows or one node per level,
+and a cheaper buffer. A buffer without the write queue, whose rows are
+written at once while the reader holds off an even read of that bank, saves
+the 141,179 cells of the queues but lets ``perf_rungen`` fall to 1.982
+records per cycle (152 input stalls at level 0), so it was not taken.
+
+Flush, abort and reset in mid-sort
+----------------------------------
+
+A clear drops the valid tags of every word in the bitonic pipeline, the hold
+register, the descriptor queue and the output queue, and it empties the
+write queue of every level. Data registers keep their contents and are never
+used without a valid tag. The gather and pair registers need no tag, because
+every sequence starts with an even word, which fills the gather register,
+and every odd read follows the even read of its row. A row at the head of a
+write queue may still be written in the clear cycle, which changes nothing
+that is read later.
 
 End of a job, flush and abort
 -----------------------------
@@ -361,7 +625,17 @@ Assertions
    * - Assertion
      - Property
    * - ``OutSorted`` (bitonic)
-     - Every block an engine offers is sorted, pads last.
+     - Every block leaving the pipeline is sorted, pads last.
+   * - ``NoGapInBlock``, ``DescRoom`` (bitonic)
+     - The words of a block enter the pipeline in consecutive advances, and a
+       block starts only when its descriptor has room.
+   * - ``SwapMeetsWord`` (commutator)
+     - A word whose lanes swap always meets a word in the delayed lane, so no
+       bubble sits inside a block.
+   * - ``ReadAfterEven``, ``QueueRoom``, ``HeadWaitBounded`` (buffer)
+     - An odd read follows the even read of its row on the same side, a row
+       is queued only into room, and the head of the queue waits at most two
+       cycles for its bank.
    * - ``OutOrdered``, ``PairOrdered`` (node)
      - The output of every merge node is ordered.
    * - ``OutHeld``, ``ReqHeld``, ``DataHeld``
@@ -436,10 +710,12 @@ come in random order.
        time, for comparison only.
 
 All nine tests pass on this RTL at full size through the test runner
-(``scripts/run_tests.py --filter rungen``), also after the node moved to
-side-by-side slices and windows of 14 entries, with ``perf_rungen`` at
-2.000. The reduced size passes lint and the flattened Yosys check, but it is
-not simulated.
+(``scripts/run_tests.py --filter rungen``), with ``perf_rungen`` at 2.000
+and no input stall at any level. The reduced size passes lint, and it is
+simulated only inside the engine, by the sort tests of the reduced build
+(``sort_random``, ``sort_formats``, ``sort_topk``, ``sort_topk_runs``,
+``sort_f64``, ``sort_nulls``, ``sort_pred`` and ``sort_runs``), which pass
+with the streaming network and the banked buffers.
 
 The flattened Yosys check of ``rungen`` takes about 67 s of CPU time and
 1.5 GB (``rungen_reduced`` 50 s and 1.1 GB), so both builds are checked by
@@ -455,15 +731,19 @@ Known limits
 
    * - Limit
      - Reason
-   * - The unit has not been synthesized, so no timing is claimed. The
-       suspects are the ready chain through bypassed levels, the page
-       allocator at level 8 (a priority encoder over 132 pages in the write
-       path), and the partner multiplexers in front of the engines'
-       comparators.
-     - Not run.
+   * - The unit is over its budget of 600,000 cells with 1,861,922 standard
+       cells (see Area). It meets the clock whole with 636.4 ps of slack
+       (see Timing).
+     - The 18 merge nodes of the levels are unchanged, and the level
+       buffers cost more than estimated.
+   * - The macros of the level buffers take about 199,000 µm², against about
+       88,000 µm² in register files before.
+     - Rows of two words in one-port macros with at most four macros on an
+       address net. The small levels fill only part of their 64-row macros.
    * - The node windows (113 Kbit) and the comparators of 18 merge nodes
        are flops, and the windows are deeper and wider than in the merge
-       tree. A node maps to about 60,000 cells.
+       tree. A node with its two windows maps to about 72,000 cells in the
+       unit run.
      - Windows with four records of room lost about one cycle in 30 at every
        level. The row ID and payload stay in the windows for the reasons
        given under Structure.

@@ -491,6 +491,53 @@ their runs did not finish:
   ``fakeregfile_64x64``, 88,719.0 µm²) and 158,164 flops, in 309,564.7 µm²
   as mapped. Its timing step had not ended when these figures were written,
   so the unit has never been timed whole. Its modules were timed alone.
+  Since then the bitonic network has become a streaming pipeline of ten
+  compare-exchange stages and the level buffers banks of one-port RAM with
+  rows of two words (see the run generator design note). The network alone
+  now maps to 97,862 cells against 411,158 (see below). A new run of the
+  whole unit (``make synth SYNTH_TOP=qae_rungen``) mapped in about 20
+  minutes beside other jobs and was then timed whole for the first time,
+  in 9 minutes at a peak of 9.3 GB. The table gives its figures beside the
+  budget and the last mapping. The 18 merge nodes of the levels are
+  1,290,455 of its cells (see the run generator design note).
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 22 22 22
+
+     * - Figure
+       - Now
+       - Before
+       - Budget
+     * - Cells, macros included
+       - 1,862,030
+       - 1,944,345
+       -
+     * - Standard cells
+       - 1,861,922
+       - 1,944,013
+       - 600,000
+     * - Standard-cell area (µm²)
+       - 225,178.2 after the repair
+       - 220,845.7 as mapped
+       -
+     * - Flops
+       - 204,629
+       - 158,164
+       -
+     * - Macros
+       - 40 ``fakeram7_256x256``, 56 ``fakeram7_64x256``, 12
+         ``fakeregfile_32x46`` (199,850.6 µm²)
+       - 312 ``fakeregfile_128x64``, 12 ``fakeregfile_32x46``, 8
+         ``fakeregfile_64x64`` (88,719.0 µm²)
+       -
+     * - Worst slack (ps)
+       - 636.4, no negative slack
+       - not timed
+       - 0
+
+  The worst path runs in level 8 from the map of free pages through the
+  search for the lowest free page into the page list of side A (73 cells).
 
 Both units are made of the merge node, which was synthesized alone in each
 of its three forms. The leaf node is ``make synth SYNTH_TOP=qae_merge_node``,
@@ -668,8 +715,15 @@ mapped without ABC's choices. A parameter of the top module is set through
    VERILOG_TOP_PARAMS="Depth 2048" make synth-one SYNTH_TOP=qae_rungen_level \
         SYNTH_FLIST=rtl/rungen/unit.f SYNTH_ABC_FAST=qae_rungen_level FLOW_HOME=<flow>
 
-The level was built at ``Depth`` 2048, which is level 8, the largest, with
-136 ``fakeregfile_128x64`` macros. The root node of qae_merge is
+The level was built at ``Depth`` 2048, which is level 8, the largest. With
+its buffer in 136 ``fakeregfile_128x64`` macros it mapped to 192,761 cells
+and 17,331 flops and failed by 327.3 ps, from ``cnt_q`` of a node to the
+read address of the buffer (20 cells), because that address drove 136
+macro pins. With the banks of one-port RAM no address net drives more than
+four macros, and the level meets the clock with the figures below. The
+macros take 56,100 µm² of its area, against 38,200 µm² before. The network row is the streaming pipeline (``make synth-one
+SYNTH_TOP=qae_rungen_bitonic SYNTH_FLIST=rtl/rungen/unit.f
+SYNTH_ABC_FAST=qae_rungen_bitonic``). The root node of qae_merge is
 ``qae_merge_node`` with ``Picks`` 2 and ``TagBits`` 5. The cell count
 includes the macros, and the area is the area after the repair, macros
 included.
@@ -693,19 +747,19 @@ included.
      - 1,406.4
      - ``key_i`` to ``records_o``, 12 cells
    * - ``qae_rungen_bitonic``
-     - 411,158
-     - 41,467.9
-     - 16,713
+     - 97,862
+     - 12,954.0
+     - 16,640
      - none
-     - 994.3 (1,527.8 at a flop)
-     - ``block_valid_i`` to ``block_pop_o``, 2 cells
+     - 990.1 (1,526.3 at a flop)
+     - ``block_valid_i`` to ``block_pop_o``, 4 cells
    * - ``qae_rungen_level``, level 8
-     - 192,761
-     - 60,736.7
-     - 17,331
-     - 136 ``fakeregfile_128x64``
-     - -327.3
-     - ``cnt_q`` of a node to the read address of the buffer, 20 cells
+     - 210,884
+     - 82,480.4
+     - 21,988
+     - 16 ``fakeram7_256x256``, 8 ``fakeram7_64x256``
+     - 633.1
+     - free page map to the page list of side A, 73 cells
    * - ``qae_rungen_write``
      - 28,780
      - 4,043.4
@@ -740,15 +794,13 @@ splits it. The buffer is now written from registers a cycle after the take
 Apart from the read address below, the worst endpoint now has 633.1 ps
 (from the map of free pages to a page list).
 
-What still fails in the level is the read address, at all 952 of its
-macro pins. The reader chooses a side from the room left in the nodes
-(``cnt_q``) and then picks that side's page and offset, which takes 840 ps
-and 19 cells, and the same unbuffered net of 136 pins then takes 2,217 ps.
-Registering the read address would put a third cycle between the choice and
-the word's arrival at the node, so it was not done here. A repair with a
-fanout limit of 16 (``set_max_fanout``, outside the project flow) left this
-net unbuffered and the slack unchanged, so the figure stands until
-placement buffers the net.
+With the register-file buffer the read address then failed, at all 952 of
+its macro pins. The reader chooses a side from the room left in the nodes
+(``cnt_q``) and then picks that side's page and offset, which took 840 ps
+and 19 cells, and the unbuffered net of 136 pins then took 2,217 ps. In the
+banked buffer the same choice goes through a bank multiplexer to four
+macros, and no macro pin is among the 5,000 worst endpoints, which reach
+1,028.1 ps of slack.
 
 In qae_merge_fetch, the 192 worst endpoints start at the read data port,
 which the budget puts 834 ps into the cycle, and end at the RAM write
@@ -793,8 +845,11 @@ about four fifths of it. The reasons are in the RTL:
        front stage and a ring, they were read at up to 254 indices, with 158
        multiplexers of 256 bits in each node of the upper levels.
    * - ``qae_rungen_bitonic``
-     - The bitonic network of 16 records, with 80 pairs of 32-, 64- and
-       65-bit comparators and eleven 4,119-bit stage multiplexers.
+     - Before the streaming pipeline, four engines that each held a block of
+       16 records, with 80 pairs of 32-, 64- and 65-bit comparators and
+       eleven 4,119-bit stage multiplexers (411,158 cells). Now the 16,640
+       flops of the pipeline, each with its enable, are most of its 97,862
+       cells.
    * - ``qae_hash_rob``
      - Before the rework, the indexed writes of the result RAM ports and of
        the slot state (32 multiplexers of 3,072 bits and 42 of 1,024 bits).
