@@ -191,6 +191,91 @@ can feed four records per cycle, twice the rate of the root, so a feeder is
 rarely the bottleneck. A run has at most two lines on their way to its
 five-entry window.
 
+Prefetch pool
+-------------
+
+The rings above give every run the same 1 KB, which is about 32 records per
+memory round trip. When one run supplies the output for a long stretch, it
+runs dry every round trip while the other rings sit full, and ``merge_skew``
+measured 0.14 records per cycle for 64 runs lying one above the other. The
+pool is the replacement we are building. It keeps the same 1,024 lines and the
+same RAMs, but hands them out to the runs that need them. It is not yet in
+the RTL, and everything under Prefetch above still describes the unit.
+
+The pool is cut into 256 blocks of four lines, one burst each. Block b keeps
+its keys in key bank b[0] and its tails at line 4b + l of both tail RAMs, so
+the RAMs keep their shapes. The read tag carries the block number (eight
+bits). Each run keeps its blocks as a linked list. Per block we keep the next
+block of its run, its last line and its fill count, and per run the head block
+(for the root), the read block and line (for the feeder), the tail block (for
+the next link), the next line address, the lines left to request, the number
+of blocks it holds and its forecast key.
+
+**Free blocks.** Free blocks come from a counter that hands out blocks 0 to
+255 in order after a start, and then from a free FIFO of 256 entries that the
+root's releases refill, up to two per cycle. A start therefore needs no
+initialization pass, and an abort leaves the counter and the FIFO to be reset
+at the next start.
+
+**Guaranteed share.** A run that holds no block and has lines left to request
+may always take a free block. Any other run may take one only while the free
+count is larger than the number of such empty runs. So there is always a
+block for a run that holds none, and the deadlock argument under Prefetch
+still holds. If the tree stops, the walk down from the root ends at the leaf
+of a run r whose fed records have all left through the root, so r holds no
+fed block, and it either has a burst in flight, a complete block to feed, or
+no block at all, in which case the share gives it one.
+
+**Forecast.** Among the runs allowed to request, the next burst goes to the
+run whose last fetched key is smallest, because the merge takes records in
+key order and that run will run dry first. The forecast key of a run is the
+upper 64-bit slice of the last key of its newest line that has arrived, and a
+run with nothing fetched yet has the smallest forecast. A pipelined minimum
+tree over the 64 forecasts (six levels, two registered stages) names the run,
+with ties going to the lower run, which matches the order of equal keys. A
+run whose bursts are in flight keeps its old forecast, so it keeps winning
+while it is the one being drained. That is what the ordered case needs,
+because the draining run must have about 100 lines in flight to cover the
+memory latency. A run stops winning once it has no lines left, and the next
+run is then already the smallest.
+
+**Feeding.** A block is fed only once all its lines have arrived. Each run has
+a ready flag that says its read block is complete. The flag is set when a
+block completes and is its run's read block, and it is reloaded from the
+block's complete bit when the feeder moves the run to its next block, with
+the completing block forwarded in the same cycle. This keeps the feeder's
+choice to 64 flags, without reading the block array at 64 places.
+
+**Release.** A block is freed when the root takes its last record. A run with
+an odd count ends in a line with one record, so the last block of a run is
+also freed when the root takes the run's last record, which the run's record
+count at the root tells us.
+
+Cases that the testbench must cover:
+
+* Every run waiting with the pool empty. With 64 runs of 100 records and
+  every block handed out, each empty run still gets its share.
+* A run that ends inside a burst, on the first half of its last line.
+* Top-K stopping mid-pass with blocks held and bursts in flight. No block is
+  released after the cut, busy falls when the reads have returned, and the
+  next start resets the pool.
+* Equal keys across runs, where the forecasts tie and the lower run wins.
+* Abort and reset with bursts in flight. Beats of an aborted job are still
+  written into their blocks until the reads have returned, and a flush drops
+  them in qae_axi at once.
+
+Estimate, at the same 1.6 per counted cell. Per run 42 + 32 + 64 + 8 x 3 + 3 +
+2 + 9 + 1 = 177 flops, 11,300 over 64 runs, with one shared address adder and
+counter instead of 64 (today every run has its own). Per block 8 + 2 + 3 + 1 =
+14 bits, 3,600 flops, written at one block per cycle and read at four (the
+beat, two feeders and the root). The free FIFO is 256 x 8 bits (2,048 flops). The minimum
+tree is 63 comparators of 64 bits and two stages of registers (8,200 + 2,000
+cells). The four block reads are 8 x 255 x 4 multiplexer cells. In all about
+11,300 + 3,600 + 2,000 + 8,200 + 10,200 + 3,000 = 38,300 counted cells, or
+61,000 mapped, plus the feeders and tail reads of today. We have not measured
+how much of today's 190,648 prefetch cells the per-run state takes, so this
+estimate is checked only when the pool is synthesized.
+
 Merge nodes
 -----------
 
@@ -205,127 +290,159 @@ in run order.
 A pick takes the smaller head, A on equal keys, and then the next pick
 compares the winner's successor with the loser. Comparing 128 bits in one
 cycle does not fit the clock, so the key is cut into two 64-bit slices (key
-bytes 0 to 7 and 8 to 15). Both slices are compared side by side in the
-cycle the comparison starts, their less-than and equal bits are registered,
-and in the next cycle they are combined into the node's result register. The
-result of a comparison is therefore known two cycles after it starts, too
-late for a pick that needs it in the next cycle.
+bytes 0 to 7 and 8 to 15). Both slices are compared side by side in the cycle
+the comparison starts, and their result bits are registered. For the upper
+slice we keep less-than and equal, and for the lowest slice only
+less-or-equal, because A wins a full tie. A pick in the next cycle combines
+the three bits of the comparison it needs (``lt_hi | eq_hi & le_lo``), which
+is two gates. No comparator sits in the loop from one pick to the next, only
+the selection of finished slice bits.
 
-We therefore compare ahead along the merge path. After k more picks the heads
-will be A[i] and B[k-i] for some i from 0 to k, depending on how those picks
-split. A diagonal of depth k holds the comparison of A[d] with B[k-d] for
-every d from 0 to k. Each cycle the node launches the next diagonal, relative
-to the current heads, once both windows hold the candidates it needs (or the
-input has ended), and the diagonal takes two cycles to finish. Diagonals
-wait in a small ring, oldest first. Each carries the number of picks from A
-since it was launched, and when it reaches the front this number is the lane
-that holds the comparison of the current heads. A pick is a selection of a
-finished bit, so the feedback loop is a few multiplexers deep.
+The result of a comparison is therefore usable one cycle after it starts, so
+we compare ahead along the merge path by one pick. After k more picks the
+heads will be A[i] and B[k-i] for some i from 0 to k. A diagonal of depth k
+holds the comparison of A[d] with B[k-d] for every d from 0 to k. Each cycle
+the node launches the next diagonal, relative to the current heads, once both
+windows hold the candidates it needs (or the input has ended). Diagonals wait
+in a small ring, oldest first. Each carries the number of picks from A since
+it was launched, and when it reaches the front this number is the lane that
+holds the comparison of the current heads.
 
-For example, a one-record node keeps diagonals of depth 0 to 2. The depth-2
-diagonal compares (A0, B2), (A1, B1) and (A2, B0). If the next two picks are
-A and B, the heads are then A1 and B1, and the pick uses lane 1.
+For example, a one-record node keeps diagonals of depth 0 and 1. The depth-1
+diagonal compares (A0, B1) and (A1, B0). If the pick in the launch cycle takes
+A, the heads are then A1 and B0, and the next pick uses lane 1.
 
-A node that picks one record per cycle has three lanes and looks three
-candidates ahead on each input. A node that picks two records per cycle
-consumes two diagonals per cycle. Its second pick reads the next diagonal at
-the lane shifted by the first pick. It keeps six diagonals of up to six
-lanes, launches two per cycle and looks six candidates ahead on each input,
-which is three times the two stages of its comparator. The ring has a
-power-of-two number of slots (four and eight), of which at most three and six
-are in use. Windows hold two more entries per record picked per cycle (five
-and ten entries) so that arrivals can come in while the node picks.
+A node that picks one record per cycle has two lanes and looks two candidates
+ahead on each input. A node that picks two records per cycle consumes two
+diagonals per cycle, and its second pick reads the next diagonal at the lane
+shifted by the first pick. It launches two diagonals per cycle, of depth up
+to three, so it has four lanes and looks four candidates ahead. The ring has
+two and four slots. Before this change the slice bits were combined in a
+second registered stage, which cost a third lane in one-pick nodes and two
+more in two-pick nodes, and a deeper window on each input.
+
+Windows hold the look-ahead plus room for arrivals, so that a child can send
+while the node picks. A child sends only when the parent window has room for
+its candidates at the start of the cycle. The room is a parameter per node
+kind:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 16 14 28
+
+   * - Node
+     - Lanes
+     - Arrivals per cycle
+     - Room
+     - Window (front, ring)
+   * - Leaf (32 nodes)
+     - 2
+     - 2, one line
+     - 2
+     - 4, none
+   * - Inner one-pick (28 nodes)
+     - 2
+     - 1
+     - 1
+     - 3, none
+   * - Two-pick (nodes 1 to 3)
+     - 4
+     - 1, or 2 at the root
+     - 2 per pick
+     - 4, 4
+   * - Run generator level
+     - 4
+     - 2
+     - 4 per pick
+     - 4, 8
+
+A one-pick child delivers at most one candidate per cycle, so the parent's
+window takes arrivals only at its first free entry (``InPicks`` of 1) and has
+no multiplexer for a second arrival. The leaves take a line of two keys from
+the feeder, and the root takes up to two from each two-pick child. An inner
+window of three still passes one record per cycle from a child that wins
+every pick. The node starts a cycle with two candidates on that side, picks
+one and receives one.
 
 The node is shared with the run generator, where it compares the key and the
-row ID in three slices and carries the payload, for reasons given in the run
-generator design note. Parameters choose which fields a node keeps. The
-kept fields are packed side by side into one window per input (key on top,
-then row ID, payload and run bits), so a tree node holds no flop for a field
-it does not use, and the fields share one set of window controls. Mapped
-without ABC's choices, a two-record tree node with four run bits went from
-39,978 cells with a window per field to 39,871 with one window, and the two
-nodes of the largest run generator level from 143,658 to 143,367.
+row ID in three slices (two with less-than and equal, the lowest with
+less-or-equal) and carries the payload. The kept fields are packed side by
+side into one window per input (key on top, then row ID, payload and run
+bits), so a tree node holds no flop for a field it does not use.
 
 A position beyond the last candidate of an ended input counts as larger than
-any key. When both heads are beyond the end, the node sends the end of
-its stream to its parent and stops. A child sends a record only when the
-parent window has room for it at the start of the cycle.
-
-The ``NoEarlyDry`` assertion checks that a pick never finds an input empty
-unless the input has ended, which is what the launch condition guarantees.
+any key. When both heads are beyond the end, the node sends the end of its
+stream to its parent and stops. The ``NoEarlyDry`` assertion checks that a
+pick never finds an input empty unless the input has ended, which is what the
+launch condition guarantees.
 
 Windows
 -------
 
-Only a few window positions are ever read. Lane d of a diagonal reads A at
-position d and B at the position given by the depth, so the comparators see
-the first three (or six) candidates, and a pick reads the first two. The
-window is therefore cut in two. The front stage holds the candidates that the
-comparators and the picks read, shifts by the records picked, and refills
-behind them. In a two-record node the room for arrivals is a ring of four
-entries behind the front (eight in the run generator) that never moves. It is
-written at its tail and read at its head and the entry after it, which is
-all the front can take in one cycle. Even and odd entries of the ring form two
-banks, and the two writes of a cycle and the two reads at the head always
-fall in different banks, so every entry is written from its bank's bus. An
-arrival goes straight into the front when the ring is empty and the front has
-room, so a candidate reaches the comparators in the same cycle as with a
-single shift queue.
+The front stage of a window holds the candidates that the comparators and
+the picks read. It shifts by the records picked and refills behind them. In
+a two-record node the rest of the room is a ring of four entries behind the
+front that never moves. Even and odd entries of the ring form two banks, and
+the two writes of a cycle and the two reads at the head always fall in
+different banks. An arrival goes straight into the front when the ring is
+empty and the front has room. One-record nodes have no ring. Reads of the
+front are written as multiplexers over the positions that can occur (two for
+a pick, at most four for a lane), so that synthesis never builds an index
+over the whole window.
 
-A one-record node has no ring. Its room is two entries, and as part of the
-front they cost fewer cells than a ring with its own read and write logic.
-With a ring of two, one key window of a leaf node mapped to 5,642 cells,
-against 3,919 as a single front of five.
+Cell estimate
+-------------
 
-Reads of the front are written as multiplexers over the positions that can
-occur (two for a pick, at most six for a lane), so that synthesis never
-builds an index over the whole window.
-
-Each node kind was synthesized alone, at the slow corner with the area
-script, with ``make synth SYNTH_TOP=qae_merge_node`` for the leaf node and
-the same target on a one-line wrapper module for the other two. A leaf node
-has no run bits, and the two-record node is one of nodes 2 and 3 (four run
-bits). Flops include the windows, the slice bits and the diagonal ring.
+We count from the widths and stages, with a flop or a 2:1 multiplexer bit as
+one cell, 130 cells for a 64-bit magnitude comparator and 85 for a 64-bit
+equality. A lane is then 345 cells (upper less-than and equal, lower
+less-or-equal). By the same count the leaf node of before comes to 7,200
+cells against the 11,597 it mapped to, so we scale every count by 1.6 for
+mapping, buffering and control.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
+   :widths: 34 22 22 22
 
-   * - Node
-     - Lanes
-     - Front, ring
-     - Flops
-     - Cells
-     - Area (µm²)
-     - Before (cells, µm²)
-   * - Leaf, one record per cycle
-     - 3
-     - 5, none
-     - 1,333
-     - 11,597
-     - 1,498.3
-     - 14,608, 1,882.2
-   * - Tree, two records per cycle
-     - 6
-     - 6, 4
-     - 2,794
-     - 33,255
-     - 3,876.6
-     - 51,904, 5,883.1
-   * - Run generator level
-     - 6
-     - 6, 8
-     - 6,450
-     - 60,007
-     - 7,454.1
-     - 104,851, 12,674.5
+   * - Block
+     - Leaf
+     - Inner one-pick
+     - Two-pick
+   * - Window flops
+     - 2 x 4 x 128 = 1,024
+     - 2 x 3 x 130 = 780
+     - 2 x 8 x 133 = 2,128
+   * - Window multiplexers
+     - 3 per bit, 3,072
+     - 2 per bit, 1,560
+     - 4 per front bit, 1 per ring bit, ring read, 6,100
+   * - Lanes
+     - 2 x 345 = 690
+     - 690
+     - 2 x 4 x 345 = 2,760
+   * - B operand and pick selection
+     - 256
+     - 260
+     - 2,340
+   * - Ring and control
+     - 250
+     - 250
+     - 400
+   * - Sum, times 1.6
+     - 5,290, 8,500
+     - 3,540, 5,700
+     - 13,700, 22,000
 
-Over the whole tree the windows still hold 85 Kbit, and the slice registers
-shrank from 28 Kbit to 864 bits, because a lane now keeps only the
-less-than and equal bit of each slice instead of the lower halves of both
-keys. Most of the cells that are left in a two-record node are its twelve
-pairs of 64-bit comparators and the multiplexers in front of the B side of
-its lanes.
+Over the tree that gives 32 x 8,500 + 28 x 5,700 + 3 x 22,000 = 498,000 cells,
+against about 806,000 for the nodes of before. The prefetch and the record
+fetch take the rest of the 600,000 budget, and the prefetch mapped to 190,648
+cells alone, so the unit lands within budget only if the prefetch loses about
+a third of its cells. Its per-run counters are the target: every run has its
+own 42-bit address adder and two 32-bit counters with their setup and update
+multiplexers, and only one run issues per cycle. The address and the lines
+left move into per-run arrays that are read and written at the issuing run,
+with one adder, and the record count is replaced by an odd-length flag, since
+the feeder only needs to know the last line.
 
 Record fetch at the root
 ------------------------
