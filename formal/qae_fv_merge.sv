@@ -130,13 +130,15 @@ module qae_fv_merge
 
   for (genvar n = 1; n < Ways; n++) begin : g_node
     localparam int unsigned Level = $clog2(n + 1) - 1;
-    localparam int unsigned NodePicks = (Rungen || n < 4) ? 2 : 1;
-    localparam int unsigned NodeRoom = Rungen ? 4 : 2;
+    localparam int unsigned NodePicks = Rungen ? 2 : tree_picks(n);
+    localparam int unsigned NodeRoom = Rungen ? 4 : tree_room(n, Ways);
+    localparam int unsigned NodeInPicks = Rungen ? MaxPicks : tree_in_picks(n, Ways);
     localparam int unsigned NodeTagBits = Rungen ? 0 : RunW - 1 - Level;
 
     qae_merge_node #(
         .Picks       (NodePicks),
         .Room        (NodeRoom),
+        .InPicks     (NodeInPicks),
         .CompareRow  (Rungen),
         .CarryPayload(Rungen),
         .TagBits     (NodeTagBits)

@@ -185,7 +185,9 @@ module qae_merge
     localparam int unsigned Level = $clog2(n + 1) - 1;
 
     qae_merge_node #(
-        .Picks  (n < 4 ? 2 : 1),
+        .Picks  (tree_picks(n)),
+        .Room   (tree_room(n, Ways)),
+        .InPicks(tree_in_picks(n, Ways)),
         .TagBits(RunW - 1 - Level)
     ) u_node (
         .clk_i      (clk_i),

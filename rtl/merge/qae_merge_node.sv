@@ -4,16 +4,19 @@
 // We compare candidates along anti-diagonals of the merge path: the diagonal
 // launched at depth k holds the comparisons (A[d], B[k-d]) for every way the
 // next k picks can split between the inputs. Its 64-bit slices are compared
-// side by side and combined a cycle later, so a pick only selects a finished
-// bit. Equal candidates go to A. Each input keeps the candidates that are
-// read in a small front stage that shifts, and in two-pick nodes the rest in
-// a ring that never moves.
+// side by side and their result bits registered, so a pick in a later cycle
+// only selects finished bits and combines them in two gates. Equal candidates
+// go to A. Each input keeps the candidates that are read in a small front
+// stage that shifts, and in two-pick nodes the rest in a ring that never
+// moves.
 module qae_merge_node
   import qae_pkg::*;
   import qae_merge_pkg::*;
 #(
     parameter int unsigned Picks        = 1,
     parameter int unsigned Room         = 2,
+    // Candidates an input can bring per cycle: one from a one-pick child
+    parameter int unsigned InPicks      = MaxPicks,
     // Compare the row ID after the key, and carry the payload along
     parameter bit          CompareRow   = 1'b0,
     parameter bit          CarryPayload = 1'b0,
@@ -33,17 +36,17 @@ module qae_merge_node
   // would otherwise compile into a single very large function
   /* verilator no_inline_module */
 
-  // Slices are compared side by side in the launch cycle and combined into the
-  // ring in the next, so every comparison takes two cycles
+  // Slices are compared side by side in the launch cycle and their bits are
+  // usable from the next, so a node looks one pick ahead per pick per cycle.
+  // The lowest slice keeps only less-or-equal, because A wins a full tie.
   localparam int unsigned CmpW = KeyW + (CompareRow ? 32 : 0);
   localparam int unsigned CmpSlices = (CmpW + SliceW - 1) / SliceW;
-  localparam int unsigned CmpStages = 2;
-  localparam int unsigned CmpLanes = Picks * (CmpStages + 1);
-  localparam int unsigned Slots = 1 << $clog2(CmpLanes);
+  localparam int unsigned CmpLanes = Picks * 2;
+  localparam int unsigned Slots = CmpLanes;
   // The room for arrivals sits behind the front stage in a ring of its own,
-  // except in one-pick nodes. Their room of two entries costs fewer cells as
-  // part of the shifting front than as a ring with its own read and write
-  // logic.
+  // except in one-pick nodes. Their room of one or two entries costs fewer
+  // cells as part of the shifting front than as a ring with its own read and
+  // write logic.
   localparam int unsigned Window = CmpLanes + Room * Picks;
   localparam int unsigned Back = (Room * Picks >= 4) ? Room * Picks : 0;
   localparam int unsigned Front = Window - Back;
@@ -73,6 +76,9 @@ module qae_merge_node
   end
   if (TagBits + 1 > RunTagW) begin : g_bad_tag
     $error("qae_merge_node run tag does not fit");
+  end
+  if (InPicks < 1 || InPicks > MaxPicks) begin : g_bad_in_picks
+    $error("qae_merge_node takes one or two arrivals per cycle");
   end
 
   typedef logic [CmpW-1:0] cmp_t;
@@ -107,17 +113,24 @@ module qae_merge_node
 
     // After the picks the front refills from the ring first, then from the
     // arrivals, and the arrivals left over go to the tail of the ring
-    assign fill = (cnt_q[s] > CntW'(Front)) ? CntW'(Front) : cnt_q[s];
-    assign queued = cnt_q[s] - fill;
-
     if (Back > 0) begin : g_ring
       logic [ CntW-1:0] from_ring;
       logic [ CntW-1:0] room;
       logic [BackW-1:0] head_q;
 
+      assign fill = (cnt_q[s] > CntW'(Front)) ? CntW'(Front) : cnt_q[s];
+      assign queued = cnt_q[s] - fill;
+
       assign from_ring = (queued < CntW'(taken[s])) ? queued : CntW'(taken[s]);
       assign room = CntW'(Front) - fill + CntW'(taken[s]) - from_ring;
       assign to_front = (CntW'(in_i[s].count) < room) ? CntW'(in_i[s].count) : room;
+
+      always_comb begin
+        for (int unsigned r = 0; r < MaxPicks; r++) begin
+          refill_back[r] = CntW'(r) < queued;
+        end
+      end
+
       assign ring_head = head_q;
       assign ring_tail = head_q + BackW'(queued);
 
@@ -138,19 +151,16 @@ module qae_merge_node
         end
       end
     end else begin : g_no_ring
-      assign to_front   = '0;
-      assign ring_head  = '0;
-      assign ring_tail  = '0;
-      assign ring_write = '0;
+      assign fill        = cnt_q[s];
+      assign queued      = '0;
+      assign to_front    = '0;
+      assign ring_head   = '0;
+      assign ring_tail   = '0;
+      assign ring_write  = '0;
+      assign refill_back = '0;
     end
 
     assign front_rest = FrontCntW'(fill - CntW'(taken[s]));
-
-    always_comb begin
-      for (int unsigned r = 0; r < MaxPicks; r++) begin
-        refill_back[r] = CntW'(r) < queued;
-      end
-    end
 
     always_comb begin
       for (int unsigned p = 0; p < MaxPicks; p++) begin
@@ -165,6 +175,10 @@ module qae_merge_node
         if (TagBits > 0) begin
           in_field[p][TagKeepW-1:0] = in_i[s].cand[p].run[TagKeepW-1:0];
         end
+      end
+      // A single arrival always comes on lane 0, so the second one's paths fold away
+      if (InPicks == 1) begin
+        in_field[1] = in_field[0];
       end
     end
 
@@ -213,12 +227,24 @@ module qae_merge_node
   // Diagonal ring: one slot per outstanding diagonal, oldest at the head
   // ---------------------------------------------------------------------------
 
+  // Every diagonal in the ring was launched in an earlier cycle, so all of
+  // them are complete
   logic [SlotW-1:0] head_q;
   logic [OutW-1:0] count_q;
-  logic [Slots-1:0][CmpLanes-1:0] vec_q;
-  logic [Slots-1:0] ready_q;
+  logic [Slots-1:0][CmpLanes-1:0][CmpSlices-1:0] lt_q;
+  logic [Slots-1:0][CmpLanes-1:0][CmpSlices-2:0] eq_q;
   logic [Slots-1:0][LaneW-1:0] shift_q;
   logic done_q;
+
+  // A before or equal to B, from the slice bits of one lane
+  function automatic logic a_first(logic [CmpSlices-1:0] lt, logic [CmpSlices-2:0] eq);
+    logic first;
+    first = lt[CmpSlices-1];
+    for (int i = int'(CmpSlices) - 2; i >= 0; i--) begin
+      first = lt[i] || (eq[i] && first);
+    end
+    return first;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Picks
@@ -256,7 +282,7 @@ module qae_merge_node
     blocked  = done_q;
     for (int unsigned j = 0; j < Picks; j++) begin
       slot = head_q + SlotW'(j);
-      if (blocked || OutW'(j) >= count_q || !ready_q[slot] || SpaceW'(j) >= out_space_i) begin
+      if (blocked || OutW'(j) >= count_q || SpaceW'(j) >= out_space_i) begin
         blocked = 1'b1;
       end else begin
         a_none = CntW'(taken[0]) >= cnt_q[0];
@@ -268,7 +294,7 @@ module qae_merge_node
           // An input without a candidate here must have ended
           dry = dry || (a_none && !end_q[0]) || (b_none && !end_q[1]);
           lane = shift_q[slot] + LaneW'(taken[0]);
-          pick_a = b_none || (!a_none && vec_q[slot][lane]);
+          pick_a = b_none || (!a_none && a_first(lt_q[slot][lane], eq_q[slot][lane]));
           side = !pick_a;
           // Only the first two front entries can be picked
           second = taken[side] != '0;
@@ -301,11 +327,8 @@ module qae_merge_node
 
   logic [Picks-1:0] launch;
   logic [Picks-1:0][SlotW-1:0] launch_slot;
-
-  logic [Picks-1:0] st1_valid_q;
-  logic [Picks-1:0][SlotW-1:0] st1_slot_q;
-  logic [Picks-1:0][CmpLanes-1:0][CmpSlices-1:0] st1_lt_q;
-  logic [Picks-1:0][CmpLanes-1:0][CmpSlices-1:0] st1_eq_q;
+  logic [Picks-1:0][CmpLanes-1:0][CmpSlices-1:0] launch_lt;
+  logic [Picks-1:0][CmpLanes-1:0][CmpSlices-2:0] launch_eq;
 
   always_comb begin
     logic [OutW:0] depth;
@@ -369,51 +392,15 @@ module qae_merge_node
         localparam int unsigned Top = CmpW - 1 - i * SliceW;
         localparam int unsigned Width = (Top + 1 < SliceW) ? Top + 1 : SliceW;
 
-        always_ff @(posedge clk_i) begin
-          st1_lt_q[g][d][i] <= a[Top-:Width] < b[Top-:Width];
-          st1_eq_q[g][d][i] <= a[Top-:Width] == b[Top-:Width];
+        if (i == CmpSlices - 1) begin : g_lowest
+          assign launch_lt[g][d][i] = a[Top-:Width] <= b[Top-:Width];
+        end else begin : g_upper
+          assign launch_lt[g][d][i] = a[Top-:Width] < b[Top-:Width];
+          assign launch_eq[g][d][i] = a[Top-:Width] == b[Top-:Width];
         end
       end
     end
-
-    always_ff @(posedge clk_i) begin
-      st1_slot_q[g] <= launch_slot[g];
-    end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      st1_valid_q <= '0;
-    end else if (clear_i) begin
-      st1_valid_q <= '0;
-    end else begin
-      st1_valid_q <= launch;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Slice results combined into the ring, A on equal
-  // ---------------------------------------------------------------------------
-
-  logic [Picks-1:0] fin_valid;
-  logic [Picks-1:0][SlotW-1:0] fin_slot;
-  logic [Picks-1:0][CmpLanes-1:0] result;
-
-  always_comb begin
-    logic a_first;
-    for (int unsigned g = 0; g < Picks; g++) begin
-      for (int unsigned d = 0; d < CmpLanes; d++) begin
-        a_first = 1'b1;
-        for (int i = int'(CmpSlices) - 1; i >= 0; i--) begin
-          a_first = st1_lt_q[g][d][i] || (st1_eq_q[g][d][i] && a_first);
-        end
-        result[g][d] = a_first;
-      end
-    end
-  end
-
-  assign fin_valid = st1_valid_q;
-  assign fin_slot  = st1_slot_q;
 
   // ---------------------------------------------------------------------------
   // Ring update
@@ -432,13 +419,11 @@ module qae_merge_node
     if (!rst_ni) begin
       head_q  <= '0;
       count_q <= '0;
-      ready_q <= '0;
       shift_q <= '0;
       done_q  <= 1'b0;
     end else if (clear_i) begin
       head_q  <= '0;
       count_q <= '0;
-      ready_q <= '0;
       shift_q <= '0;
       done_q  <= 1'b0;
     end else begin
@@ -451,10 +436,6 @@ module qae_merge_node
       for (int unsigned g = 0; g < Picks; g++) begin
         if (launch[g]) begin
           shift_q[launch_slot[g]] <= LaneW'(taken[0]);
-          ready_q[launch_slot[g]] <= 1'b0;
-        end
-        if (fin_valid[g]) begin
-          ready_q[fin_slot[g]] <= 1'b1;
         end
       end
     end
@@ -462,8 +443,9 @@ module qae_merge_node
 
   always_ff @(posedge clk_i) begin
     for (int unsigned g = 0; g < Picks; g++) begin
-      if (fin_valid[g]) begin
-        vec_q[fin_slot[g]] <= result[g];
+      if (launch[g]) begin
+        lt_q[launch_slot[g]] <= launch_lt[g];
+        eq_q[launch_slot[g]] <= launch_eq[g];
       end
     end
   end
@@ -481,7 +463,7 @@ module qae_merge_node
   `QAE_ASSERT(NoEarlyDry, !dry)
   for (genvar s = 0; s < 2; s++) begin : g_input_checks
     `QAE_ASSERT(InFits, !clear_i |-> SpaceW'(in_i[s].count) <= space_o[s])
-    `QAE_ASSERT(InCountLegal, in_i[s].count <= 2'(MaxPicks))
+    `QAE_ASSERT(InCountLegal, in_i[s].count <= 2'(InPicks))
     `QAE_ASSERT(NothingAfterLast, (!clear_i && end_q[s]) |-> (in_i[s].count == '0 && !in_i[s].last))
   end
 

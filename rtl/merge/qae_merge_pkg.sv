@@ -11,10 +11,28 @@ package qae_merge_pkg;
   localparam int unsigned BurstLines = AxiMaxBeats;
 
   // Input windows of the nodes. A node that picks p records per cycle looks
-  // p * (compare stages + 1) candidates ahead and holds a few more for arrivals.
+  // 2p candidates ahead and holds a few more for arrivals.
   localparam int unsigned MaxPicks = 2;
   localparam int unsigned SpaceW = 5;
   localparam int unsigned SliceW = 64;
+
+  // Node n of the tree: the root and its two children pick two
+  // records per cycle and every other node one
+  function automatic int unsigned tree_picks(int unsigned n);
+    return (n < 4) ? 2 : 1;
+  endfunction
+
+  // Leaves take a line of two keys per cycle and the root two from each child,
+  // but a one-pick child sends one
+  function automatic int unsigned tree_in_picks(int unsigned n, int unsigned ways);
+    return (n < 2 || n >= ways / 2) ? 2 : 1;
+  endfunction
+
+  // Room for arrivals per pick. An inner one-pick window of three still passes
+  // one record per cycle from a child that wins every pick.
+  function automatic int unsigned tree_room(int unsigned n, int unsigned ways);
+    return (n < 4 || n >= ways / 2) ? 2 : 1;
+  endfunction
 
   // Run index built up from the side bits of the tree nodes
   localparam int unsigned RunTagW = $clog2(MergeWays);
