@@ -93,7 +93,8 @@ module qae_merge_fetch
   // feeder, and counts its lines as they arrive.
   logic [LineAddrW-1:0] line_q[Ways];
   logic [31:0] lines_q[Ways];
-  logic [31:0] recs_q[Ways];
+  logic [Ways-1:0] odd_q;
+  logic [Ways-1:0] last_line;
   logic [Blocks-1:0] blk_busy_q[Ways];
   logic [Blocks-1:0] blk_loaded_q[Ways];
   ring_pos_t head_q[Ways];
@@ -115,7 +116,18 @@ module qae_merge_fetch
   logic [Ways-1:0] issue_gnt;
   logic [RunW-1:0] issue_idx;
   logic [BurstW-1:0] issue_burst;
-  logic [BurstW-1:0] burst[Ways];
+  logic [LineAddrW-1:0] issue_line;
+  logic [31:0] issue_lines;
+
+  // Address and line count of the run issued in the previous cycle, updated
+  // a cycle late by the one shared adder. The run may not issue meanwhile.
+  logic upd_valid_q;
+  logic [RunW-1:0] upd_run_q;
+  logic [LineAddrW-1:0] upd_line_q;
+  logic [31:0] upd_lines_q;
+  logic [BurstW-1:0] upd_burst_q;
+  logic [LineAddrW-1:0] upd_line_next;
+  logic [31:0] upd_lines_next;
 
   // Data intake
   logic beat;
@@ -148,23 +160,13 @@ module qae_merge_fetch
     logic write_hit;
     logic read_end;
     logic release_blk;
-    logic [1:0] fed;
     logic [LineW-1:0] head_last;
     ring_pos_t after_one;
     ring_pos_t after_two;
-    logic [PageLineW:0] to_page_end;
+    logic upd_hit;
 
-    // Four lines, or the rest of the run or of its 4 KB page. RdMerge is
-    // unordered in qae_axi, which never splits its reads.
-    assign to_page_end = (PageLineW + 1)'(PageLines) - (PageLineW + 1)'(line_q[r][PageLineW-1:0]);
-
-    always_comb begin
-      burst[r] = BurstW'(BurstLines);
-      if (lines_q[r] < 32'(BurstLines)) burst[r] = BurstW'(lines_q[r]);
-      if (to_page_end < (PageLineW + 1)'(burst[r])) burst[r] = BurstW'(to_page_end);
-    end
-
-    assign eligible[r] = lines_q[r] != '0 && !blk_busy_q[r][wblk_q[r]];
+    assign upd_hit = upd_valid_q && upd_run_q == RunW'(r);
+    assign eligible[r] = lines_q[r] != '0 && !upd_hit && !blk_busy_q[r][wblk_q[r]];
     assign hungry[r] = eligible[r] && !blk_busy_q[r][wblk_q[r]+BlockW'(1)];
     // A fed block keeps its old count, so only a loaded block can be read
     assign waiting[r] = blk_loaded_q[r][rblk_q[r]] &&
@@ -186,13 +188,16 @@ module qae_merge_fetch
     assign issue_hit = load && issue_gnt[r];
     assign write_hit = beat && beat_run == RunW'(r);
     assign read_end = rline_q[r] == blk_last_q[r][rblk_q[r]];
-    assign fed = feed_take[r%2];
+    // The last line of a run is the last line of its newest block once every
+    // line has been requested
+    assign last_line[r] = lines_q[r] == '0 && !upd_hit && rblk_q[r] + BlockW'(1) == wblk_q[r] &&
+        read_end;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         line_q[r]       <= '0;
         lines_q[r]      <= '0;
-        recs_q[r]       <= '0;
+        odd_q[r]        <= 1'b0;
         blk_busy_q[r]   <= '0;
         blk_loaded_q[r] <= '0;
         wblk_q[r]       <= '0;
@@ -205,14 +210,13 @@ module qae_merge_fetch
         end
       end else if (clear_i) begin
         lines_q[r]      <= '0;
-        recs_q[r]       <= '0;
         blk_busy_q[r]   <= '0;
         blk_loaded_q[r] <= '0;
         for (int unsigned k = 0; k < Blocks; k++) blk_fill_q[r][k] <= '0;
       end else if (setup_hit) begin
         line_q[r]       <= setup_line_i;
         lines_q[r]      <= (setup_records_i >> 1) + 32'(setup_records_i[0]);
-        recs_q[r]       <= setup_records_i;
+        odd_q[r]        <= setup_records_i[0];
         blk_busy_q[r]   <= '0;
         blk_loaded_q[r] <= '0;
         wblk_q[r]       <= '0;
@@ -221,9 +225,11 @@ module qae_merge_fetch
         head_q[r]       <= '0;
         for (int unsigned k = 0; k < Blocks; k++) blk_fill_q[r][k] <= '0;
       end else begin
+        if (upd_hit) begin
+          line_q[r]  <= upd_line_next;
+          lines_q[r] <= upd_lines_next;
+        end
         if (issue_hit) begin
-          line_q[r] <= line_q[r] + LineAddrW'(issue_burst);
-          lines_q[r] <= lines_q[r] - 32'(issue_burst);
           wblk_q[r] <= wblk_q[r] + BlockW'(1);
           blk_last_q[r][wblk_q[r]] <= LineW'(issue_burst - BurstW'(1));
         end
@@ -248,7 +254,6 @@ module qae_merge_fetch
         end
 
         if (feed_hit[r]) begin
-          recs_q[r] <= recs_q[r] - 32'(fed);
           if (read_end) begin
             rblk_q[r]  <= rblk_q[r] + BlockW'(1);
             rline_q[r] <= '0;
@@ -282,7 +287,41 @@ module qae_merge_fetch
       .gnt_idx_o(issue_idx)
   );
 
-  assign issue_burst = burst[issue_idx];
+  // Four lines, or the rest of the run or of its 4 KB page. RdMerge is
+  // unordered in qae_axi, which never splits its reads.
+  logic [PageLineW:0] to_page_end;
+
+  assign issue_line  = line_q[issue_idx];
+  assign issue_lines = lines_q[issue_idx];
+  assign to_page_end = (PageLineW + 1)'(PageLines) - (PageLineW + 1)'(issue_line[PageLineW-1:0]);
+
+  always_comb begin
+    issue_burst = BurstW'(BurstLines);
+    if (issue_lines < 32'(BurstLines)) issue_burst = BurstW'(issue_lines);
+    if (to_page_end < (PageLineW + 1)'(issue_burst)) issue_burst = BurstW'(to_page_end);
+  end
+
+  assign upd_line_next  = upd_line_q + LineAddrW'(upd_burst_q);
+  assign upd_lines_next = upd_lines_q - 32'(upd_burst_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      upd_valid_q <= 1'b0;
+    end else begin
+      upd_valid_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      upd_run_q   <= issue_idx;
+      upd_line_q  <= issue_line;
+      upd_lines_q <= issue_lines;
+      upd_burst_q <= issue_burst;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,7 +337,7 @@ module qae_merge_fetch
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      req_q.addr <= {line_q[issue_idx], LineLsb'(0)};
+      req_q.addr <= {issue_line, LineLsb'(0)};
       req_q.len  <= 2'(issue_burst - BurstW'(1));
       req_q.tag  <= RdTagW'({wblk_q[issue_idx], issue_idx});
     end
@@ -447,7 +486,7 @@ module qae_merge_fetch
 
     assign feed[b] = alive_q && !clear_i && want != '0;
     assign feed_run[b] = {gnt_idx, 1'(b)};
-    assign feed_take[b] = (recs_q[feed_run[b]] >= 32'd2) ? 2'd2 : 2'd1;
+    assign feed_take[b] = (last_line[feed_run[b]] && odd_q[feed_run[b]]) ? 2'd1 : 2'd2;
 
     qae_ram_1r1w #(
         .Width(KeyLineW),
@@ -479,7 +518,7 @@ module qae_merge_fetch
       if (feed[b]) begin
         s1_run_q[b]   <= feed_run[b];
         s1_count_q[b] <= feed_take[b];
-        s1_last_q[b]  <= (recs_q[feed_run[b]] <= 32'd2);
+        s1_last_q[b]  <= last_line[feed_run[b]];
       end
       if (s1_valid_q[b]) begin
         s2_run_q[b]   <= s1_run_q[b];
@@ -538,8 +577,31 @@ module qae_merge_fetch
       end
     end
 
+    // Records not yet fed, kept for the checks alone
+    logic [31:0] recs_left_q;
+    logic [31:0] pending;
+    logic [ 1:0] fed_now;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        recs_left_q <= '0;
+      end else if (clear_i) begin
+        recs_left_q <= '0;
+      end else if (setup_valid_i && setup_run_i == RunW'(r)) begin
+        recs_left_q <= setup_records_i;
+      end else if (feed_hit[r]) begin
+        recs_left_q <= recs_left_q - 32'(fed_now);
+      end
+    end
+
+    assign pending = (upd_valid_q && upd_run_q == RunW'(r)) ? 32'(upd_burst_q) : '0;
+    assign fed_now = feed_take[r%2];
+
     `QAE_ASSERT(LinesMatchRecords,
-                !clear_i |-> ((recs_q[r] + 32'd1) >> 1) == 32'(held) + lines_q[r])
+                !clear_i |-> ((recs_left_q + 32'd1) >> 1) == 32'(held) + lines_q[r] - pending)
+    `QAE_ASSERT(FeedTakesRest,
+                feed_hit[r] |-> (fed_now == ((recs_left_q >= 32'd2) ? 2'd2 : 2'd1) &&
+                last_line[r] == (recs_left_q <= 32'd2)))
     `QAE_ASSERT(BlocksInOrder, blk_loaded_q[r][rblk_q[r]] || (blk_loaded_q[r] == '0))
     `QAE_ASSERT(FedOnlyWhenHere, feed_hit[r] |-> waiting[r])
     `QAE_ASSERT(LoadedIsBusy, (blk_loaded_q[r] & ~blk_busy_q[r]) == '0)
