@@ -350,3 +350,85 @@ before reset.
      - ``sys_merge_abort``, ``sys_phase_reset``, ``sys_spill_reset``
 
 Row 7 was found by ``sys_merge_abort`` after the review, not by the reader.
+
+Review of the merge node and the prefetch pool
+----------------------------------------------
+
+The merge node now compares its slices in one registered stage and combines
+the slice bits in the pick, and inner one-pick nodes have windows of three.
+The prefetch pool is planned to replace the fixed 1 KB rings. A reader who
+had no part in either got the requirements, the architecture document and
+the two notes in the sort note, and worked through a pool with every run
+waiting, a run that ends inside a burst, top-K stopping mid-pass, equal keys
+across runs, and abort and reset mid-merge. The pool is not built yet, so its
+rows give the change to its note and the test that must cover it when it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - The node is shared with the run generator, whose levels change with
+       it. Its tests must pass on the new node, and the two notes must agree
+       on the level node.
+     - high
+     - The level node keeps its ports and parameters and gets four lanes and
+       a front of four (window of 12). The run generator note still gives
+       the level's cells of before, until the level is synthesized again.
+     - the nine ``tb_rungen`` tests, ``perf_rungen`` at 2.000
+   * - 2
+     - The nodes come to about 498,000 cells and the prefetch to 190,648, so
+       the unit closes only if everything else fits in about 100,000. The
+       whole unit's estimate was not given in one place.
+     - high
+     - The sort note now gives the whole unit, part by part. It is projected
+       at about 716,000 cells, over the 600,000 budget, and the part that is
+       over is the 60 one-pick nodes, so the budget stays a known issue.
+     - ``make synth SYNTH_TOP=qae_merge`` (timing note)
+   * - 3
+     - Blocks of the pool stay held while their records sit in node windows,
+       up to about half the pool, which may leave too little for a run that
+       supplies the output for a long stretch.
+     - high
+     - The pool note counts it. The windows pin at most 123 blocks, which
+       leaves about 130, against the 25 to 50 that one drained run needs in
+       flight.
+     - not built (``perf_merge_ordered``)
+   * - 4
+     - With equal upper key slices across runs, every forecast ties, run 0
+       wins every tie and the run that drains starves down to its share.
+     - medium
+     - Ties go first to the run with fewer lines held or in flight, then to
+       the lower run.
+     - not built (a sort with a constant first key column)
+   * - 5
+     - The look-ahead rule of the plan is met only because the slice bits
+       are combined in the pick. The argument and the timing of the
+       one-cycle paths were not written.
+     - medium
+     - The argument is in the sort note. The launch path is the one of
+       before, and the pick path adds two gates. The architecture document
+       is left to its owner.
+     - ``merge_node_order``, and the worst slack of ``make synth``
+   * - 6
+     - A late beat of an aborted job could overwrite a block that the next
+       job was just given.
+     - medium
+     - ``busy_o`` stays high until every read has returned, and the job
+       sequencer starts the next job only after that, as it does with the
+       rings today.
+     - ``merge_abort`` today, and an abort followed at once by a sort when
+       the pool is built
+   * - 7
+     - The pool note took the end of a run from two sources, the root's
+       record count and the feeder's odd-length flag.
+     - low
+     - One source: the run's odd-length flag and the block's last line. The
+       prefetch of today already ends a run this way, with a check-only
+       record count behind the ``FeedTakesRest`` assertion.
+     - ``FeedTakesRest`` in every merge test, ``merge_one_run``

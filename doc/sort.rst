@@ -138,8 +138,8 @@ and odd runs in the other (512 x 256 bits each at full size), and the rest of
 its two records (row ID, reserved word and payload, 256 bits) goes to both
 copies of the tail RAM (1,024 x 256 bits each). The ring is cut into four
 blocks of four lines, and every block holds one burst. Per run we keep the
-next line address, the lines still to request, the records still to hand to
-the tree, the next block to request, the next line to read and the head, the
+next line address, the lines still to request, whether the run's count is
+odd, the next block to request, the next line to read and the head, the
 place of the next record the root will take. Per block we keep a busy flag, a
 loaded flag, the burst length and the number of lines that have arrived.
 
@@ -149,6 +149,16 @@ it. A round-robin arbiter over the runs loads one request per cycle into the
 request register, and runs with two free blocks go ahead of runs with one,
 so that a run the tree drains quickly gets its data back first. The tag of
 the request holds the run in its low bits and the block above them.
+
+Only one run issues per cycle, so one adder serves them all. The issuing
+run's address and line count are registered with the burst, and in the next
+cycle the sum and the difference are written back to that run, which may not
+issue in that cycle. Before this change every run had its own 42-bit address
+adder and two 32-bit counters. The feeder no longer counts records either.
+The last line of a run is the last line of its newest block once every line
+has been requested, and it holds one record when the run's count is odd. A
+record count kept for the checks alone backs this in the ``FeedTakesRest``
+assertion.
 
 qae_axi returns the bursts of RdMerge whole, in the order they complete,
 which is not the request order. Every beat is written at its block, at the
@@ -226,13 +236,26 @@ of a run r whose fed records have all left through the root, so r holds no
 fed block, and it either has a burst in flight, a complete block to feed, or
 no block at all, in which case the share gives it one.
 
+**Blocks held by the tree.** A block stays held while any of its records sits
+in a node window. The windows hold at most 32 x 2 x 4 + 28 x 2 x 3 + 3 x 2 x 8
+= 472 records, which span at most 472 / 8 + 64 = 123 blocks, counting a
+partly taken block at each end of every run. About 130 of the 256 blocks, 520
+lines, are therefore left for prefetch in the worst case. One run drained at
+one record per cycle needs 0.5 lines per cycle over 200 cycles, 100 lines (25
+blocks) in flight, and at two records per cycle 50 blocks, so the ordered case
+fits with room to spare.
+
 **Forecast.** Among the runs allowed to request, the next burst goes to the
 run whose last fetched key is smallest, because the merge takes records in
 key order and that run will run dry first. The forecast key of a run is the
 upper 64-bit slice of the last key of its newest line that has arrived, and a
 run with nothing fetched yet has the smallest forecast. A pipelined minimum
-tree over the 64 forecasts (six levels, two registered stages) names the run,
-with ties going to the lower run, which matches the order of equal keys. A
+tree over the 64 forecasts (six levels, two registered stages) names the run.
+Equal forecasts go to the run with fewer lines held or in flight, and then to
+the lower run. The first tie-break matters when the upper slices of the keys
+agree across runs (a constant first key column, or a nullable one that is
+mostly null), because otherwise run 0 would win every tie while another run
+drains down to its guaranteed share. A
 run whose bursts are in flight keeps its old forecast, so it keeps winning
 while it is the one being drained. That is what the ordered case needs,
 because the draining run must have about 100 lines in flight to cover the
@@ -247,9 +270,13 @@ the completing block forwarded in the same cycle. This keeps the feeder's
 choice to 64 flags, without reading the block array at 64 places.
 
 **Release.** A block is freed when the root takes its last record. A run with
-an odd count ends in a line with one record, so the last block of a run is
-also freed when the root takes the run's last record, which the run's record
-count at the root tells us.
+an odd count ends in a line with one record, so its last block is freed when
+the root takes the first half of that block's last line. The block knows it
+is the run's last one (no next block, and the run has no lines left to
+request), and the run's odd-length flag says the second half is empty. The
+feeder uses the same flag for the last line, so there is a single source for
+the end of a run. The cases are a run of one record and runs of odd counts
+ending in the first half of a line.
 
 Cases that the testbench must cover:
 
@@ -261,8 +288,11 @@ Cases that the testbench must cover:
   next start resets the pool.
 * Equal keys across runs, where the forecasts tie and the lower run wins.
 * Abort and reset with bursts in flight. Beats of an aborted job are still
-  written into their blocks until the reads have returned, and a flush drops
-  them in qae_axi at once.
+  written into their blocks until the reads have returned, and ``busy_o``
+  stays high until then, as it does today. The job sequencer starts the next
+  job only after the unit is idle, so no late beat can land in a block of the
+  next job. A flush drops the reads in qae_axi at once. The test is an abort
+  followed at once by a new sort while reads are in flight.
 
 Estimate, at the same 1.6 per counted cell. Per run 42 + 32 + 64 + 8 x 3 + 3 +
 2 + 9 + 1 = 177 flops, 11,300 over 64 runs, with one shared address adder and
@@ -298,8 +328,15 @@ the three bits of the comparison it needs (``lt_hi | eq_hi & le_lo``), which
 is two gates. No comparator sits in the loop from one pick to the next, only
 the selection of finished slice bits.
 
-The result of a comparison is therefore usable one cycle after it starts, so
-we compare ahead along the merge path by one pick. After k more picks the
+The comparator therefore has one registered stage, and the architecture's
+rule that a node keeps as many candidates ahead as its comparator has stages
+is met with room: a one-pick node keeps two and a two-pick node four. The
+launch path (front multiplexer of up to four positions, the 64-bit compare
+and the register) is the one the node had before, and the pick path grows by
+the two gates of the combine.
+
+The result of a comparison is usable one cycle after it starts, so we
+compare ahead along the merge path by one pick. After k more picks the
 heads will be A[i] and B[k-i] for some i from 0 to k. A diagonal of depth k
 holds the comparison of A[d] with B[k-d] for every d from 0 to k. Each cycle
 the node launches the next diagonal, relative to the current heads, once both
@@ -434,15 +471,68 @@ mapping, buffering and control.
      - 13,700, 22,000
 
 Over the tree that gives 32 x 8,500 + 28 x 5,700 + 3 x 22,000 = 498,000 cells,
-against about 806,000 for the nodes of before. The prefetch and the record
-fetch take the rest of the 600,000 budget, and the prefetch mapped to 190,648
-cells alone, so the unit lands within budget only if the prefetch loses about
-a third of its cells. Its per-run counters are the target: every run has its
-own 42-bit address adder and two 32-bit counters with their setup and update
-multiplexers, and only one run issues per cycle. The address and the lines
-left move into per-run arrays that are read and written at the issuing run,
-with one adder, and the record count is replaced by an odd-length flag, since
-the feeder only needs to know the last line.
+against about 806,000 for the nodes of before.
+
+For the whole unit we also counted generic gates with Yosys alone (``synth``
+on the module, no ASAP7 mapping, no repair), which takes a minute per node.
+The scale from generic gates to mapped cells is taken from the figures of
+before that were mapped with ``make synth``. The prefetch lost its per-run
+adders and record counters (see Prefetch).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 16 12 26
+
+   * - Part
+     - Generic before
+     - Generic now
+     - Scale
+     - Mapped, projected
+   * - 32 leaves
+     - 5,820 each
+     - 4,226 each
+     - 1.99
+     - 269,000
+   * - 28 inner one-pick nodes
+     - 5,911 each
+     - 3,730 each
+     - 1.99
+     - 208,000
+   * - Nodes 2 and 3
+     - 23,669 each
+     - 17,284 each
+     - 1.41
+     - 49,000
+   * - Root
+     -
+     -
+     - 1.41
+     - 29,000 (scaled from 40,058)
+   * - Prefetch (``qae_merge_fetch``)
+     - 82,197
+     - 58,556
+     - 2.32
+     - 136,000
+   * - Record fetch, top-K, output FIFO
+     - about 11,000
+     - about 11,000
+     - 2.26
+     - 25,000
+   * - Unit
+     - 517,648
+     -
+     -
+     - 716,000, against 1,170,641
+
+So the unit does not close on its 600,000 cells with this node. The part
+that is over is the 60 one-pick nodes, whose windows alone hold 54,500 flops
+(1,024 per leaf and 780 per inner node). Each window flop maps to a flop and
+its hold multiplexer, so the windows are about half of every one-pick node,
+and two lanes are the least that one pick per cycle needs once the compare is
+registered. Reaching the budget needs a different leaf level (for example
+fewer, time-shared leaf comparators), which we have not designed. The figure
+that counts is the one from ``make synth SYNTH_TOP=qae_merge`` in the timing
+note.
 
 Record fetch at the root
 ------------------------
@@ -585,6 +675,9 @@ Assertions
      - The lines requested and not yet fed, plus the lines not yet requested,
        match the records left. Blocks are used in ring order, and a line is
        fed only once it has arrived.
+   * - ``FeedTakesRest`` (prefetch)
+     - A fed line carries two records, or the one left, and it is marked as
+       the run's last exactly when at most two records were left.
    * - ``LoadedIsBusy``, ``TakeOnlyFed``, ``TakeLanesPacked``,
        ``TailPresent`` (prefetch)
      - A loaded block is busy, the root never takes more records of a run
@@ -760,21 +853,18 @@ All five passed at the reduced size. One earlier full-size build ran
 ``sort_pass_final`` through all its checks, and the full size is otherwise
 covered by the top-level sort tests.
 
-After the node moved to side-by-side slices and front and ring windows,
+With the node of one compare stage and the prefetch with its shared adder,
 the unit tests were run at full size with the test runner
-(``scripts/run_tests.py --jobs 2``). The ten other tests of ``tb_merge``
-passed, ``perf_merge_64`` at 1.895 as before, ``perf_merge_axi`` at 1.800 as
-before, and so did the five tests of ``tb_sort_pass`` and the nine tests of
-``tb_rungen``. ``merge_skew`` ran into its 300 s limit in the runner on a
-machine loaded to about three jobs per core, after 59 s of CPU time, and the
-runner counted that as a failure. Run alone from the same build it passed in
-183 s of wall time (75 s of CPU), and its first case took 183,077 cycles, as
-before.
+(``scripts/run_tests.py --jobs 2``). The eleven tests of ``tb_merge``
+passed, ``perf_merge_64`` at 1.896 (1.895 before), and so did the six tests
+of ``tb_sort_pass`` and the nine tests of ``tb_rungen``, ``perf_rungen`` at
+2.000. ``merge_skew`` took 178,359, 31,009 and 33,811 cycles for its three
+cases (183,077 for the first before). ``perf_merge_axi`` measured 1.799
+against 1.8 and stays a known issue.
 
-The top-level sort tests and ``perf_merge_rate`` have not been run on this
-RTL yet. Their last results (all twelve sort tests passed, and
-``perf_merge_rate`` at 1.997 records per cycle) come from the node before
-the rework.
+On the engine, the reduced build passed ``sort_random``, ``sort_formats``,
+``sort_topk``, ``sort_f64``, ``sort_nulls``, ``sort_pred``, ``sort_runs`` and
+``sort_topk_runs``, and the full build passed ``sys_merge_abort``.
 
 Before the node rework, ``make synth SYNTH_TOP=qae_merge`` mapped the unit
 at full size to 1,462,505 cells with 128,711 flops and 193,797 square
@@ -786,34 +876,33 @@ Flops
 -----
 
 A window entry holds the key and the run bits, 128 to 133 bits, where it held
-a whole 256-bit record before. Each lane keeps a less-than and an equal bit
-per slice, where it kept the second key half of both candidates before the
-slices were compared side by side. The figures are computed from the
-parameters.
+a whole 256-bit record before the keys-only change. Each lane keeps the slice
+bits of its comparison (three bits for a key, five with the row ID). The
+figures are computed from the parameters.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 22 22 22
 
    * - Flops of the 63 nodes (7 reduced)
-     - Now
-     - Keys, slices in series
+     - One compare stage
+     - Two compare stages
      - Whole records
    * - Windows, full size
-     - 85.2 Kbit
+     - 59.5 Kbit
      - 85.2 Kbit
      - 202.8 Kbit
    * - Slice registers, full size
      - 0.9 Kbit
-     - 28.1 Kbit
+     - 0.9 Kbit
      - 74.9 Kbit
    * - Windows, reduced size
-     - 12.9 Kbit
+     - 10.1 Kbit
      - 12.9 Kbit
      - 30.7 Kbit
    * - Slice registers, reduced size
      - 0.2 Kbit
-     - 6.2 Kbit
+     - 0.2 Kbit
      - 16.6 Kbit
 
 The prefetch RAM grows from 512 Kbit to 768 Kbit at full size, because the
