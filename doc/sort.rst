@@ -635,6 +635,15 @@ same merge measured 1.707 at the engine. All 64 AXI IDs were then often held
 by bursts that had their data but waited for an older one, and R was idle on
 about 5% of the cycles it was offered.
 
+``perf_merge_ordered`` (``make perf``) runs two sorts through the engine at
+the timing of ``perf_merge_rate``, each of 64 runs of 512 records with u64
+keys and row-ID output. In the first every run lies above the runs before
+it, and in the second the runs take turns in streaks of 50 keys. Both are
+checked against the reference model, and the rate is records over the cycles
+from the first W beat of the output to the last. The target is 0.9 for each.
+It measured 0.142 (32,768 records over 230,386 cycles) and 0.193 (169,437
+cycles), so it is a known issue until the prefetch pool is built.
+
 Top-K and the end of a job
 --------------------------
 
@@ -918,10 +927,11 @@ Known limits
    * - Limit
      - Reason
    * - Input in which one run supplies a long stretch of the output merges
-       far below the target. In ``merge_skew`` at 200 cycles of latency, 64
-       runs lying one above the other merged at 0.14 records per cycle
-       (25,600 records in 183,077 cycles), and runs taking turns in streaks
-       of 50 keys at 0.18 to 0.19.
+       far below the target of 0.9. In ``merge_skew`` at 200 cycles of
+       latency, 64 runs lying one above the other merged at 0.14 records per
+       cycle (25,600 records in 178,359 cycles), and runs taking turns in
+       streaks of 50 keys at 0.19 to 0.18. Through the engine,
+       ``perf_merge_ordered`` measured 0.142 and 0.193 (see Rate).
      - A run can have at most its 1 KB ring, 32 records, between its
        request and the root, which is about 32 records per memory round
        trip. Every node below the top two levels also picks only one record

@@ -1719,6 +1719,49 @@ task automatic join_perf_merge(output real rate, output bit measured);
   $display("merge: %0d records in %0d W beats over %0d cycles", got.rows_out, beats, cycles);
 endtask
 
+// Ordered input: 64 runs of 512 records that lie one above the other, or
+// that take turns in streaks of 50 keys. Records per cycle over the output's
+// W beats, as in join_perf_merge.
+task automatic join_perf_merge_ordered(input bit streaks, output real rate, output bit measured);
+  localparam int unsigned RunSize = 512;
+  localparam int unsigned Streak = 50;
+  qae_job          job = new();
+  qae_column       col = new(TypeU64, 8, 1'b0);
+  qae_sub          sub;
+  qae_result       got;
+  longint unsigned beats;
+  longint unsigned cycles;
+  longint unsigned offered;
+
+  join_test_model.sort_built = 1'b1;
+  job.op = OpSort;
+  job.fmt = 2;
+  job.key_cols = 1;
+  job.key_type[0] = TypeU64;
+  job.key_width[0] = 8;
+  job.capacity = RunSize;
+  for (int unsigned g = 0; g < MergeWays * RunSize; g++) begin
+    int unsigned run = g / RunSize;
+    int unsigned pos = g % RunSize;
+    if (streaks) col.push(128'((pos / Streak) * MergeWays * Streak + run * Streak + pos % Streak));
+    else col.push(128'(g));
+  end
+  job.build = new("input");
+  job.build.cols.push_back(col);
+  job.probe = null;
+  job.page_rows = 4096;
+  join_test_run_got(streaks ? "merge of runs in streaks" : "merge of stacked runs", job, got);
+  sub = fw.find_job(job);
+  measured = 1'b0;
+  rate = 0.0;
+  if (got.status != ErrNone) return;
+  if (!join_perf_w_span(sub.out_watch, 100000, beats, cycles, offered)) return;
+  rate = real'(got.rows_out) / real'(cycles);
+  measured = 1'b1;
+  $display("merge %s: %0d records in %0d W beats over %0d cycles", streaks ? "in streaks" : "stacked",
+           got.rows_out, beats, cycles);
+endtask
+
 task automatic join_perf_setup();
   mem.set_timing(200, 90);
   fw.watch_writes = 1'b1;
@@ -1784,6 +1827,19 @@ task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, outp
         if (measured) join_perf_print("perf_merge_rate", probe_rate, ">=", 1.8);
         else join_test_error("perf_merge_rate: no figure, the sort did not finish correctly");
         perf_missed = measured && probe_rate < 1.8;
+      end
+      "perf_merge_ordered": begin
+        real streak_rate;
+        bit  streak_measured;
+        // Read timing of perf_merge_rate
+        mem.set_timing(200, 90, 100);
+        join_perf_merge_ordered(1'b0, probe_rate, measured);
+        join_perf_merge_ordered(1'b1, streak_rate, streak_measured);
+        if (measured) join_perf_print("perf_merge_stacked", probe_rate, ">=", 0.9);
+        else join_test_error("perf_merge_ordered: no figure for the stacked runs");
+        if (streak_measured) join_perf_print("perf_merge_streaks", streak_rate, ">=", 0.9);
+        else join_test_error("perf_merge_ordered: no figure for the runs in streaks");
+        perf_missed = (measured && probe_rate < 0.9) || (streak_measured && streak_rate < 0.9);
       end
       "perf_build_single": begin
         bit     [63:0] build_keys                     [$];
