@@ -143,11 +143,11 @@ about 40 s of wall time at two jobs, by the ratio of the other runs.
      - A pair from one side of the root right after a pick from the other
        side, and the end of a job with a record on every leaf
      - smtbmc yices, cover, depth 12
-     - reached at steps 8 and 10
+     - reached at steps 6 and 8
    * - ``merge_rungen_cover``
      - The same for the run generator's node, with two records on each side
      - smtbmc yices, cover, depth 12
-     - reached at steps 6 and 8 (``make formal-long``)
+     - reached at steps 4 and 6 (``make formal-long``)
 
 Planted faults
 --------------
@@ -218,8 +218,8 @@ prove mode. These are deliberate test bugs and never enter the product.
      - 13
      - caught (``MergeEndAll``)
    * - ``merge_rungen_order``
-     - the row ID slice is ignored, so equal keys go to side A whatever
-       their row IDs
+     - a tie in an upper slice goes to side A whatever the lower slices,
+       the row ID included, say
      - 12
      - caught (``MergePickBeats``)
 
@@ -297,14 +297,25 @@ Merge tree
 The merge harness (``qae_fv_merge``) is built in one of two ways. For the sort
 merge it is the tree of qae_merge for four runs, made of ``qae_merge_node``
 with the parameters that qae_merge gives each level (two picks a cycle, room
-for two, and the run tag bits of the level). For the run generator it is one
+for two, the arrivals per cycle and the run tag bits of the level). For the run generator it is one
 node set up the way ``qae_rungen_level`` sets it up (two picks, room for four,
 the row ID compared after the key and the payload carried). The harness plays
 the leaves, which send sorted runs into the room that their node offers, and
 the consumer of the root, whose space is free on every cycle. The prefetch
 (``qae_merge_fetch``) and the record fetch behind the root are not part of
-the proof. The harness repeats the rule by which qae_merge sets each node's
-parameters, so a change of that rule must be made in both.
+the proof. The harness takes each node's parameters from the same functions of
+``qae_merge_pkg`` that qae_merge uses (``tree_picks``, ``tree_room`` and
+``tree_in_picks``), so the two cannot drift apart.
+
+The proofs were run again after the node moved to one compare stage, with
+the slice bits combined in the pick. ``merge_node_order`` passed to depth 12
+in 33 s, ``merge_tree_order`` to depth 13 in 79 s and ``merge_rungen_order``
+to depth 12 in 34 s, where the two long ones took 7 to 8 minutes on the node
+of before, and the covers were reached two steps earlier than before.
+Because the leaves drive their key bit in the last key byte, the proofs
+exercise the lower slice's less-or-equal bit, and the upper slice's
+less-than bit is checked only in simulation (``fv_sim_merge`` and the unit
+tests).
 
 Every node gets a port checker (``qae_fv_merge_check``). It counts the
 records that enter each side and the picks that leave from each side, where
