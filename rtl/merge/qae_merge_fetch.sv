@@ -94,7 +94,7 @@ module qae_merge_fetch
   logic [LineAddrW-1:0] line_q[Ways];
   logic [31:0] lines_q[Ways];
   logic [Ways-1:0] odd_q;
-  logic [Ways-1:0] last_line;
+  logic [Ways-1:0] end_line;
   logic [Blocks-1:0] blk_busy_q[Ways];
   logic [Blocks-1:0] blk_loaded_q[Ways];
   ring_pos_t head_q[Ways];
@@ -190,7 +190,7 @@ module qae_merge_fetch
     assign read_end = rline_q[r] == blk_last_q[r][rblk_q[r]];
     // The last line of a run is the last line of its newest block once every
     // line has been requested
-    assign last_line[r] = lines_q[r] == '0 && !upd_hit && rblk_q[r] + BlockW'(1) == wblk_q[r] &&
+    assign end_line[r] = lines_q[r] == '0 && !upd_hit && rblk_q[r] + BlockW'(1) == wblk_q[r] &&
         read_end;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -486,7 +486,7 @@ module qae_merge_fetch
 
     assign feed[b] = alive_q && !clear_i && want != '0;
     assign feed_run[b] = {gnt_idx, 1'(b)};
-    assign feed_take[b] = (last_line[feed_run[b]] && odd_q[feed_run[b]]) ? 2'd1 : 2'd2;
+    assign feed_take[b] = (end_line[feed_run[b]] && odd_q[feed_run[b]]) ? 2'd1 : 2'd2;
 
     qae_ram_1r1w #(
         .Width(KeyLineW),
@@ -518,7 +518,7 @@ module qae_merge_fetch
       if (feed[b]) begin
         s1_run_q[b]   <= feed_run[b];
         s1_count_q[b] <= feed_take[b];
-        s1_last_q[b]  <= last_line[feed_run[b]];
+        s1_last_q[b]  <= end_line[feed_run[b]];
       end
       if (s1_valid_q[b]) begin
         s2_run_q[b]   <= s1_run_q[b];
@@ -601,7 +601,7 @@ module qae_merge_fetch
                 !clear_i |-> ((recs_left_q + 32'd1) >> 1) == 32'(held) + lines_q[r] - pending)
     `QAE_ASSERT(FeedTakesRest,
                 feed_hit[r] |-> (fed_now == ((recs_left_q >= 32'd2) ? 2'd2 : 2'd1) &&
-                last_line[r] == (recs_left_q <= 32'd2)))
+                end_line[r] == (recs_left_q <= 32'd2)))
     `QAE_ASSERT(BlocksInOrder, blk_loaded_q[r][rblk_q[r]] || (blk_loaded_q[r] == '0))
     `QAE_ASSERT(FedOnlyWhenHere, feed_hit[r] |-> waiting[r])
     `QAE_ASSERT(LoadedIsBusy, (blk_loaded_q[r] & ~blk_busy_q[r]) == '0)
