@@ -386,8 +386,8 @@ rows give the change to its note and the test that must cover it when it is.
        the unit closes only if everything else fits in about 100,000. The
        whole unit's estimate was not given in one place.
      - high
-     - The sort note now gives the whole unit, part by part. It is projected
-       at about 716,000 cells, over the 600,000 budget, and the part that is
+     - The sort note now gives the whole unit, part by part. It maps to
+       815,236 standard cells, over the 600,000 budget, and the part that is
        over is the 60 one-pick nodes, so the budget stays a known issue.
      - ``make synth SYNTH_TOP=qae_merge`` (timing note)
    * - 3

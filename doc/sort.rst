@@ -524,15 +524,15 @@ adders and record counters (see Prefetch).
      -
      - 716,000, against 1,170,641
 
-So the unit does not close on its 600,000 cells with this node. The part
-that is over is the 60 one-pick nodes, whose windows alone hold 54,500 flops
-(1,024 per leaf and 780 per inner node). Each window flop maps to a flop and
-its hold multiplexer, so the windows are about half of every one-pick node,
-and two lanes are the least that one pick per cycle needs once the compare is
-registered. Reaching the budget needs a different leaf level (for example
-fewer, time-shared leaf comparators), which we have not designed. The figure
-that counts is the one from ``make synth SYNTH_TOP=qae_merge`` in the timing
-note.
+``make synth SYNTH_TOP=qae_merge`` then mapped the unit to 815,236 standard
+cells (timing note), more than projected, because a window flop maps to
+about eight cells with its shift and hold multiplexers. So the unit does not
+close on its 600,000 cells with this node. The part that is over is the 60
+one-pick nodes (574,340 cells), whose windows alone hold 54,500 flops (1,024
+per leaf and 780 per inner node) and take 424,168 cells. Two lanes are the
+least that one pick per cycle needs once the compare is registered, so
+reaching the budget needs a different leaf level or windows that do not
+shift, which we have not designed.
 
 Record fetch at the root
 ------------------------

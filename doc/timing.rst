@@ -298,6 +298,80 @@ The failing endpoints are:
      - buffer chain of ``old_q``, tap select, three Rice steps, the
        one-hot select of the next taps
 
+qae_merge
+---------
+
+With the node of one compare stage (see the sort merge design note),
+``make synth SYNTH_TOP=qae_merge`` mapped and timed the whole unit at full
+size in 30 minutes, with its timing step at a peak of 4.2 GB. The budget is
+600,000 standard cells, so the unit is over it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Now
+     - Before
+   * - Cells, macros included
+     - 815,332
+     - 1,170,641
+   * - Standard cells, against 600,000
+     - 815,236
+     - 1,170,545
+   * - Standard-cell area
+     - 94,956.4 µm² as mapped, 95,506.2 µm² after the repair
+     - 134,564.3 µm² as mapped
+   * - Flops
+     - 74,497
+     - 102,647
+   * - Macros
+     - 96 ``fakeregfile_128x64`` (26,418.0 µm²)
+     - the same
+   * - Worst slack at 2,780 ps
+     - -155.6 ps at 192 endpoints
+     - not timed (the run did not end)
+
+The 192 failing endpoints are all write addresses of the key and tail RAMs,
+reached from ``rd_data_i`` through the 96-pin address net (1,555.6 ps in one
+stage). It is the path that failed by 98.4 ps in qae_merge_fetch alone, and
+the input port budget puts that data 834 ps into the cycle. Every other
+endpoint meets the clock, and the next worst has +357.7 ps, from the request
+register to ``blk_last_q``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Part
+     - Cells
+     - Of which windows
+   * - 32 leaves
+     - 344,928
+     - 264,960
+   * - 28 inner one-pick nodes
+     - 229,412
+     - 159,208
+   * - Nodes 2 and 3
+     - 57,421
+     - 36,820
+   * - Root
+     - 28,855
+     - 18,550
+   * - Prefetch with its RAM wrappers and macros
+     - 122,967
+     -
+   * - Output FIFO
+     - 16,828
+     -
+   * - Rest of the unit
+     - 14,921
+     -
+
+A window flop maps to about eight cells with its shift and hold
+multiplexers, so the windows of the one-pick nodes are what keeps the unit
+over its budget.
+
 Not timed
 ---------
 
@@ -347,16 +421,6 @@ their runs did not finish:
   lanes, without the Rice steps and the reconstruction, is 353,346 to
   353,357 cells. Its timing step had not ended when this was written, so no slack
   is claimed for it, and a second run of the whole unit had just started.
-* qae_merge. With only keys in the node windows it mapped to 1,462,505
-  cells and 128,711 flops, of which about a million cells were window shift
-  multiplexers, and its timing step ran out of memory at 6.6 GB beside other
-  jobs. The node has since been reworked (see the sort merge design note),
-  and a new run of ``make synth SYNTH_TOP=qae_merge`` maps it to 1,170,641
-  cells in 160,964.3 µm², of which 96 are ``fakeregfile_128x64`` macros
-  (26,400 µm²) and 102,647 are flops. Its timing step had not ended when
-  these figures were written, so no slack is claimed. No later run of the
-  whole unit was made, and its modules were timed alone instead (see
-  qae_merge and qae_rungen by module).
 * qae_rungen. A run of the whole unit (``make synth SYNTH_TOP=qae_rungen``)
   was made on the run generator as it was before the level change below and
   before the merge node kept one window per input. Its mapping took 1 hour
@@ -406,6 +470,12 @@ as it was before the rework.
      - 262.9
      - 787.6
      - 104,851
+
+These node figures are of the node before it moved to one compare stage.
+The leaf node of one compare stage, run the same way, maps to 9,476 cells
+in 1,179.1 µm² with 1,050 flops, and its worst slack is 830.5 ps (1,462.9 ps
+at a flop), on the same path from ``out_space_i`` to ``out_o``. The other
+two forms were not run again.
 
 The glue of qae_sort is timed, but its paths to and from qae_rungen and
 qae_merge end at black boxes and are not.
