@@ -339,6 +339,14 @@ the input port budget puts that data 834 ps into the cycle. Every other
 endpoint meets the clock, and the next worst has +357.7 ps, from the request
 register to ``blk_last_q``.
 
+Registering the read data in front of the RAMs was tried and does not
+help. ``qae_merge_fetch`` alone then failed by 321.9 ps at the same 192
+endpoints, from the new register through the 256-way lookup of the block's
+fill count and the same net. The write address itself has to come from a
+register, with the fill count that the feeder sees held back by a cycle, so
+that the feeder never reads a line in the cycle it is written. That change
+is not made.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 25 25
