@@ -138,8 +138,8 @@ and odd runs in the other (512 x 256 bits each at full size), and the rest of
 its two records (row ID, reserved word and payload, 256 bits) goes to both
 copies of the tail RAM (1,024 x 256 bits each). The ring is cut into four
 blocks of four lines, and every block holds one burst. Per run we keep the
-next line address, the lines still to request, the records still to hand to
-the tree, the next block to request, the next line to read and the head, the
+next line address, the lines still to request, whether the run's count is
+odd, the next block to request, the next line to read and the head, the
 place of the next record the root will take. Per block we keep a busy flag, a
 loaded flag, the burst length and the number of lines that have arrived.
 
@@ -149,6 +149,16 @@ it. A round-robin arbiter over the runs loads one request per cycle into the
 request register, and runs with two free blocks go ahead of runs with one,
 so that a run the tree drains quickly gets its data back first. The tag of
 the request holds the run in its low bits and the block above them.
+
+Only one run issues per cycle, so one adder serves them all. The issuing
+run's address and line count are registered with the burst, and in the next
+cycle the sum and the difference are written back to that run, which may not
+issue in that cycle. Before this change every run had its own 42-bit address
+adder and two 32-bit counters. The feeder no longer counts records either.
+The last line of a run is the last line of its newest block once every line
+has been requested, and it holds one record when the run's count is odd. A
+record count kept for the checks alone backs this in the ``FeedTakesRest``
+assertion.
 
 qae_axi returns the bursts of RdMerge whole, in the order they complete,
 which is not the request order. Every beat is written at its block, at the
@@ -191,6 +201,111 @@ can feed four records per cycle, twice the rate of the root, so a feeder is
 rarely the bottleneck. A run has at most two lines on their way to its
 five-entry window.
 
+Prefetch pool
+-------------
+
+The rings above give every run the same 1 KB, which is about 32 records per
+memory round trip. When one run supplies the output for a long stretch, it
+runs dry every round trip while the other rings sit full, and ``merge_skew``
+measured 0.14 records per cycle for 64 runs lying one above the other. The
+pool is the replacement we are building. It keeps the same 1,024 lines and the
+same RAMs, but hands them out to the runs that need them. It is not yet in
+the RTL, and everything under Prefetch above still describes the unit.
+
+The pool is cut into 256 blocks of four lines, one burst each. Block b keeps
+its keys in key bank b[0] and its tails at line 4b + l of both tail RAMs, so
+the RAMs keep their shapes. The read tag carries the block number (eight
+bits). Each run keeps its blocks as a linked list. Per block we keep the next
+block of its run, its last line and its fill count, and per run the head block
+(for the root), the read block and line (for the feeder), the tail block (for
+the next link), the next line address, the lines left to request, the number
+of blocks it holds and its forecast key.
+
+**Free blocks.** Free blocks come from a counter that hands out blocks 0 to
+255 in order after a start, and then from a free FIFO of 256 entries that the
+root's releases refill, up to two per cycle. A start therefore needs no
+initialization pass, and an abort leaves the counter and the FIFO to be reset
+at the next start.
+
+**Guaranteed share.** A run that holds no block and has lines left to request
+may always take a free block. Any other run may take one only while the free
+count is larger than the number of such empty runs. So there is always a
+block for a run that holds none, and the deadlock argument under Prefetch
+still holds. If the tree stops, the walk down from the root ends at the leaf
+of a run r whose fed records have all left through the root, so r holds no
+fed block, and it either has a burst in flight, a complete block to feed, or
+no block at all, in which case the share gives it one.
+
+**Blocks held by the tree.** A block stays held while any of its records sits
+in a node window. The windows hold at most 32 x 2 x 4 + 28 x 2 x 3 + 3 x 2 x 8
+= 472 records, which span at most 472 / 8 + 64 = 123 blocks, counting a
+partly taken block at each end of every run. About 130 of the 256 blocks, 520
+lines, are therefore left for prefetch in the worst case. One run drained at
+one record per cycle needs 0.5 lines per cycle over 200 cycles, 100 lines (25
+blocks) in flight, and at two records per cycle 50 blocks, so the ordered case
+fits with room to spare.
+
+**Forecast.** Among the runs allowed to request, the next burst goes to the
+run whose last fetched key is smallest, because the merge takes records in
+key order and that run will run dry first. The forecast key of a run is the
+upper 64-bit slice of the last key of its newest line that has arrived, and a
+run with nothing fetched yet has the smallest forecast. A pipelined minimum
+tree over the 64 forecasts (six levels, two registered stages) names the run.
+Equal forecasts go to the run with fewer lines held or in flight, and then to
+the lower run. The first tie-break matters when the upper slices of the keys
+agree across runs (a constant first key column, or a nullable one that is
+mostly null), because otherwise run 0 would win every tie while another run
+drains down to its guaranteed share. A
+run whose bursts are in flight keeps its old forecast, so it keeps winning
+while it is the one being drained. That is what the ordered case needs,
+because the draining run must have about 100 lines in flight to cover the
+memory latency. A run stops winning once it has no lines left, and the next
+run is then already the smallest.
+
+**Feeding.** A block is fed only once all its lines have arrived. Each run has
+a ready flag that says its read block is complete. The flag is set when a
+block completes and is its run's read block, and it is reloaded from the
+block's complete bit when the feeder moves the run to its next block, with
+the completing block forwarded in the same cycle. This keeps the feeder's
+choice to 64 flags, without reading the block array at 64 places.
+
+**Release.** A block is freed when the root takes its last record. A run with
+an odd count ends in a line with one record, so its last block is freed when
+the root takes the first half of that block's last line. The block knows it
+is the run's last one (no next block, and the run has no lines left to
+request), and the run's odd-length flag says the second half is empty. The
+feeder uses the same flag for the last line, so there is a single source for
+the end of a run. The cases are a run of one record and runs of odd counts
+ending in the first half of a line.
+
+Cases that the testbench must cover:
+
+* Every run waiting with the pool empty. With 64 runs of 100 records and
+  every block handed out, each empty run still gets its share.
+* A run that ends inside a burst, on the first half of its last line.
+* Top-K stopping mid-pass with blocks held and bursts in flight. No block is
+  released after the cut, busy falls when the reads have returned, and the
+  next start resets the pool.
+* Equal keys across runs, where the forecasts tie and the lower run wins.
+* Abort and reset with bursts in flight. Beats of an aborted job are still
+  written into their blocks until the reads have returned, and ``busy_o``
+  stays high until then, as it does today. The job sequencer starts the next
+  job only after the unit is idle, so no late beat can land in a block of the
+  next job. A flush drops the reads in qae_axi at once. The test is an abort
+  followed at once by a new sort while reads are in flight.
+
+Estimate, at the same 1.6 per counted cell. Per run 42 + 32 + 64 + 8 x 3 + 3 +
+2 + 9 + 1 = 177 flops, 11,300 over 64 runs, with one shared address adder and
+counter instead of 64 (today every run has its own). Per block 8 + 2 + 3 + 1 =
+14 bits, 3,600 flops, written at one block per cycle and read at four (the
+beat, two feeders and the root). The free FIFO is 256 x 8 bits (2,048 flops). The minimum
+tree is 63 comparators of 64 bits and two stages of registers (8,200 + 2,000
+cells). The four block reads are 8 x 255 x 4 multiplexer cells. In all about
+11,300 + 3,600 + 2,000 + 8,200 + 10,200 + 3,000 = 38,300 counted cells, or
+61,000 mapped, plus the feeders and tail reads of today. We have not measured
+how much of today's 190,648 prefetch cells the per-run state takes, so this
+estimate is checked only when the pool is synthesized.
+
 Merge nodes
 -----------
 
@@ -205,127 +320,219 @@ in run order.
 A pick takes the smaller head, A on equal keys, and then the next pick
 compares the winner's successor with the loser. Comparing 128 bits in one
 cycle does not fit the clock, so the key is cut into two 64-bit slices (key
-bytes 0 to 7 and 8 to 15). Both slices are compared side by side in the
-cycle the comparison starts, their less-than and equal bits are registered,
-and in the next cycle they are combined into the node's result register. The
-result of a comparison is therefore known two cycles after it starts, too
-late for a pick that needs it in the next cycle.
+bytes 0 to 7 and 8 to 15). Both slices are compared side by side in the cycle
+the comparison starts, and their result bits are registered. For the upper
+slice we keep less-than and equal, and for the lowest slice only
+less-or-equal, because A wins a full tie. A pick in the next cycle combines
+the three bits of the comparison it needs (``lt_hi | eq_hi & le_lo``), which
+is two gates. No comparator sits in the loop from one pick to the next, only
+the selection of finished slice bits.
 
-We therefore compare ahead along the merge path. After k more picks the heads
-will be A[i] and B[k-i] for some i from 0 to k, depending on how those picks
-split. A diagonal of depth k holds the comparison of A[d] with B[k-d] for
-every d from 0 to k. Each cycle the node launches the next diagonal, relative
-to the current heads, once both windows hold the candidates it needs (or the
-input has ended), and the diagonal takes two cycles to finish. Diagonals
-wait in a small ring, oldest first. Each carries the number of picks from A
-since it was launched, and when it reaches the front this number is the lane
-that holds the comparison of the current heads. A pick is a selection of a
-finished bit, so the feedback loop is a few multiplexers deep.
+The comparator therefore has one registered stage, and the architecture's
+rule that a node keeps as many candidates ahead as its comparator has stages
+is met with room: a one-pick node keeps two and a two-pick node four. The
+launch path (front multiplexer of up to four positions, the 64-bit compare
+and the register) is the one the node had before, and the pick path grows by
+the two gates of the combine.
 
-For example, a one-record node keeps diagonals of depth 0 to 2. The depth-2
-diagonal compares (A0, B2), (A1, B1) and (A2, B0). If the next two picks are
-A and B, the heads are then A1 and B1, and the pick uses lane 1.
+The result of a comparison is usable one cycle after it starts, so we
+compare ahead along the merge path by one pick. After k more picks the
+heads will be A[i] and B[k-i] for some i from 0 to k. A diagonal of depth k
+holds the comparison of A[d] with B[k-d] for every d from 0 to k. Each cycle
+the node launches the next diagonal, relative to the current heads, once both
+windows hold the candidates it needs (or the input has ended). Diagonals wait
+in a small ring, oldest first. Each carries the number of picks from A since
+it was launched, and when it reaches the front this number is the lane that
+holds the comparison of the current heads.
 
-A node that picks one record per cycle has three lanes and looks three
-candidates ahead on each input. A node that picks two records per cycle
-consumes two diagonals per cycle. Its second pick reads the next diagonal at
-the lane shifted by the first pick. It keeps six diagonals of up to six
-lanes, launches two per cycle and looks six candidates ahead on each input,
-which is three times the two stages of its comparator. The ring has a
-power-of-two number of slots (four and eight), of which at most three and six
-are in use. Windows hold two more entries per record picked per cycle (five
-and ten entries) so that arrivals can come in while the node picks.
+For example, a one-record node keeps diagonals of depth 0 and 1. The depth-1
+diagonal compares (A0, B1) and (A1, B0). If the pick in the launch cycle takes
+A, the heads are then A1 and B0, and the next pick uses lane 1.
+
+A node that picks one record per cycle has two lanes and looks two candidates
+ahead on each input. A node that picks two records per cycle consumes two
+diagonals per cycle, and its second pick reads the next diagonal at the lane
+shifted by the first pick. It launches two diagonals per cycle, of depth up
+to three, so it has four lanes and looks four candidates ahead. The ring has
+two and four slots. Before this change the slice bits were combined in a
+second registered stage, which cost a third lane in one-pick nodes and two
+more in two-pick nodes, and a deeper window on each input.
+
+Windows hold the look-ahead plus room for arrivals, so that a child can send
+while the node picks. A child sends only when the parent window has room for
+its candidates at the start of the cycle. The room is a parameter per node
+kind:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 16 14 28
+
+   * - Node
+     - Lanes
+     - Arrivals per cycle
+     - Room
+     - Window (front, ring)
+   * - Leaf (32 nodes)
+     - 2
+     - 2, one line
+     - 2
+     - 4, none
+   * - Inner one-pick (28 nodes)
+     - 2
+     - 1
+     - 1
+     - 3, none
+   * - Two-pick (nodes 1 to 3)
+     - 4
+     - 1, or 2 at the root
+     - 2 per pick
+     - 4, 4
+   * - Run generator level
+     - 4
+     - 2
+     - 4 per pick
+     - 4, 8
+
+A one-pick child delivers at most one candidate per cycle, so the parent's
+window takes arrivals only at its first free entry (``InPicks`` of 1) and has
+no multiplexer for a second arrival. The leaves take a line of two keys from
+the feeder, and the root takes up to two from each two-pick child. An inner
+window of three still passes one record per cycle from a child that wins
+every pick. The node starts a cycle with two candidates on that side, picks
+one and receives one.
 
 The node is shared with the run generator, where it compares the key and the
-row ID in three slices and carries the payload, for reasons given in the run
-generator design note. Parameters choose which fields a node keeps. The
-kept fields are packed side by side into one window per input (key on top,
-then row ID, payload and run bits), so a tree node holds no flop for a field
-it does not use, and the fields share one set of window controls. Mapped
-without ABC's choices, a two-record tree node with four run bits went from
-39,978 cells with a window per field to 39,871 with one window, and the two
-nodes of the largest run generator level from 143,658 to 143,367.
+row ID in three slices (two with less-than and equal, the lowest with
+less-or-equal) and carries the payload. The kept fields are packed side by
+side into one window per input (key on top, then row ID, payload and run
+bits), so a tree node holds no flop for a field it does not use.
 
 A position beyond the last candidate of an ended input counts as larger than
-any key. When both heads are beyond the end, the node sends the end of
-its stream to its parent and stops. A child sends a record only when the
-parent window has room for it at the start of the cycle.
-
-The ``NoEarlyDry`` assertion checks that a pick never finds an input empty
-unless the input has ended, which is what the launch condition guarantees.
+any key. When both heads are beyond the end, the node sends the end of its
+stream to its parent and stops. The ``NoEarlyDry`` assertion checks that a
+pick never finds an input empty unless the input has ended, which is what the
+launch condition guarantees.
 
 Windows
 -------
 
-Only a few window positions are ever read. Lane d of a diagonal reads A at
-position d and B at the position given by the depth, so the comparators see
-the first three (or six) candidates, and a pick reads the first two. The
-window is therefore cut in two. The front stage holds the candidates that the
-comparators and the picks read, shifts by the records picked, and refills
-behind them. In a two-record node the room for arrivals is a ring of four
-entries behind the front (eight in the run generator) that never moves. It is
-written at its tail and read at its head and the entry after it, which is
-all the front can take in one cycle. Even and odd entries of the ring form two
-banks, and the two writes of a cycle and the two reads at the head always
-fall in different banks, so every entry is written from its bank's bus. An
-arrival goes straight into the front when the ring is empty and the front has
-room, so a candidate reaches the comparators in the same cycle as with a
-single shift queue.
+The front stage of a window holds the candidates that the comparators and
+the picks read. It shifts by the records picked and refills behind them. In
+a two-record node the rest of the room is a ring of four entries behind the
+front that never moves. Even and odd entries of the ring form two banks, and
+the two writes of a cycle and the two reads at the head always fall in
+different banks. An arrival goes straight into the front when the ring is
+empty and the front has room. One-record nodes have no ring. Reads of the
+front are written as multiplexers over the positions that can occur (two for
+a pick, at most four for a lane), so that synthesis never builds an index
+over the whole window.
 
-A one-record node has no ring. Its room is two entries, and as part of the
-front they cost fewer cells than a ring with its own read and write logic.
-With a ring of two, one key window of a leaf node mapped to 5,642 cells,
-against 3,919 as a single front of five.
+Cell estimate
+-------------
 
-Reads of the front are written as multiplexers over the positions that can
-occur (two for a pick, at most six for a lane), so that synthesis never
-builds an index over the whole window.
-
-Each node kind was synthesized alone, at the slow corner with the area
-script, with ``make synth SYNTH_TOP=qae_merge_node`` for the leaf node and
-the same target on a one-line wrapper module for the other two. A leaf node
-has no run bits, and the two-record node is one of nodes 2 and 3 (four run
-bits). Flops include the windows, the slice bits and the diagonal ring.
+We count from the widths and stages, with a flop or a 2:1 multiplexer bit as
+one cell, 130 cells for a 64-bit magnitude comparator and 85 for a 64-bit
+equality. A lane is then 345 cells (upper less-than and equal, lower
+less-or-equal). By the same count the leaf node of before comes to 7,200
+cells against the 11,597 it mapped to, so we scale every count by 1.6 for
+mapping, buffering and control.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
+   :widths: 34 22 22 22
 
-   * - Node
-     - Lanes
-     - Front, ring
-     - Flops
-     - Cells
-     - Area (µm²)
-     - Before (cells, µm²)
-   * - Leaf, one record per cycle
-     - 3
-     - 5, none
-     - 1,333
-     - 11,597
-     - 1,498.3
-     - 14,608, 1,882.2
-   * - Tree, two records per cycle
-     - 6
-     - 6, 4
-     - 2,794
-     - 33,255
-     - 3,876.6
-     - 51,904, 5,883.1
-   * - Run generator level
-     - 6
-     - 6, 8
-     - 6,450
-     - 60,007
-     - 7,454.1
-     - 104,851, 12,674.5
+   * - Block
+     - Leaf
+     - Inner one-pick
+     - Two-pick
+   * - Window flops
+     - 2 x 4 x 128 = 1,024
+     - 2 x 3 x 130 = 780
+     - 2 x 8 x 133 = 2,128
+   * - Window multiplexers
+     - 3 per bit, 3,072
+     - 2 per bit, 1,560
+     - 4 per front bit, 1 per ring bit, ring read, 6,100
+   * - Lanes
+     - 2 x 345 = 690
+     - 690
+     - 2 x 4 x 345 = 2,760
+   * - B operand and pick selection
+     - 256
+     - 260
+     - 2,340
+   * - Ring and control
+     - 250
+     - 250
+     - 400
+   * - Sum, times 1.6
+     - 5,290, 8,500
+     - 3,540, 5,700
+     - 13,700, 22,000
 
-Over the whole tree the windows still hold 85 Kbit, and the slice registers
-shrank from 28 Kbit to 864 bits, because a lane now keeps only the
-less-than and equal bit of each slice instead of the lower halves of both
-keys. Most of the cells that are left in a two-record node are its twelve
-pairs of 64-bit comparators and the multiplexers in front of the B side of
-its lanes.
+Over the tree that gives 32 x 8,500 + 28 x 5,700 + 3 x 22,000 = 498,000 cells,
+against about 806,000 for the nodes of before.
+
+For the whole unit we also counted generic gates with Yosys alone (``synth``
+on the module, no ASAP7 mapping, no repair), which takes a minute per node.
+The scale from generic gates to mapped cells is taken from the figures of
+before that were mapped with ``make synth``. The prefetch lost its per-run
+adders and record counters (see Prefetch).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 16 12 26
+
+   * - Part
+     - Generic before
+     - Generic now
+     - Scale
+     - Mapped, projected
+   * - 32 leaves
+     - 5,820 each
+     - 4,226 each
+     - 1.99
+     - 269,000
+   * - 28 inner one-pick nodes
+     - 5,911 each
+     - 3,730 each
+     - 1.99
+     - 208,000
+   * - Nodes 2 and 3
+     - 23,669 each
+     - 17,284 each
+     - 1.41
+     - 49,000
+   * - Root
+     -
+     -
+     - 1.41
+     - 29,000 (scaled from 40,058)
+   * - Prefetch (``qae_merge_fetch``)
+     - 82,197
+     - 58,556
+     - 2.32
+     - 136,000
+   * - Record fetch, top-K, output FIFO
+     - about 11,000
+     - about 11,000
+     - 2.26
+     - 25,000
+   * - Unit
+     - 517,648
+     -
+     -
+     - 716,000, against 1,170,641
+
+``make synth SYNTH_TOP=qae_merge`` then mapped the unit to 815,236 standard
+cells (timing note), more than projected, because a window flop maps to
+about eight cells with its shift and hold multiplexers. So the unit does not
+close on its 600,000 cells with this node. The part that is over is the 60
+one-pick nodes (574,340 cells), whose windows alone hold 54,500 flops (1,024
+per leaf and 780 per inner node) and take 424,168 cells. Two lanes are the
+least that one pick per cycle needs once the compare is registered, so
+reaching the budget needs a different leaf level or windows that do not
+shift, which we have not designed.
 
 Record fetch at the root
 ------------------------
@@ -428,6 +635,15 @@ same merge measured 1.707 at the engine. All 64 AXI IDs were then often held
 by bursts that had their data but waited for an older one, and R was idle on
 about 5% of the cycles it was offered.
 
+``perf_merge_ordered`` (``make perf``) runs two sorts through the engine at
+the timing of ``perf_merge_rate``, each of 64 runs of 512 records with u64
+keys and row-ID output. In the first every run lies above the runs before
+it, and in the second the runs take turns in streaks of 50 keys. Both are
+checked against the reference model, and the rate is records over the cycles
+from the first W beat of the output to the last. The target is 0.9 for each.
+It measured 0.142 (32,768 records over 230,386 cycles) and 0.193 (169,437
+cycles), so it is a known issue until the prefetch pool is built.
+
 Top-K and the end of a job
 --------------------------
 
@@ -468,6 +684,9 @@ Assertions
      - The lines requested and not yet fed, plus the lines not yet requested,
        match the records left. Blocks are used in ring order, and a line is
        fed only once it has arrived.
+   * - ``FeedTakesRest`` (prefetch)
+     - A fed line carries two records, or the one left, and it is marked as
+       the run's last exactly when at most two records were left.
    * - ``LoadedIsBusy``, ``TakeOnlyFed``, ``TakeLanesPacked``,
        ``TailPresent`` (prefetch)
      - A loaded block is busy, the root never takes more records of a run
@@ -643,21 +862,18 @@ All five passed at the reduced size. One earlier full-size build ran
 ``sort_pass_final`` through all its checks, and the full size is otherwise
 covered by the top-level sort tests.
 
-After the node moved to side-by-side slices and front and ring windows,
+With the node of one compare stage and the prefetch with its shared adder,
 the unit tests were run at full size with the test runner
-(``scripts/run_tests.py --jobs 2``). The ten other tests of ``tb_merge``
-passed, ``perf_merge_64`` at 1.895 as before, ``perf_merge_axi`` at 1.800 as
-before, and so did the five tests of ``tb_sort_pass`` and the nine tests of
-``tb_rungen``. ``merge_skew`` ran into its 300 s limit in the runner on a
-machine loaded to about three jobs per core, after 59 s of CPU time, and the
-runner counted that as a failure. Run alone from the same build it passed in
-183 s of wall time (75 s of CPU), and its first case took 183,077 cycles, as
-before.
+(``scripts/run_tests.py --jobs 2``). The eleven tests of ``tb_merge``
+passed, ``perf_merge_64`` at 1.896 (1.895 before), and so did the six tests
+of ``tb_sort_pass`` and the nine tests of ``tb_rungen``, ``perf_rungen`` at
+2.000. ``merge_skew`` took 178,359, 31,009 and 33,811 cycles for its three
+cases (183,077 for the first before). ``perf_merge_axi`` measured 1.799
+against 1.8 and stays a known issue.
 
-The top-level sort tests and ``perf_merge_rate`` have not been run on this
-RTL yet. Their last results (all twelve sort tests passed, and
-``perf_merge_rate`` at 1.997 records per cycle) come from the node before
-the rework.
+On the engine, the reduced build passed ``sort_random``, ``sort_formats``,
+``sort_topk``, ``sort_f64``, ``sort_nulls``, ``sort_pred``, ``sort_runs`` and
+``sort_topk_runs``, and the full build passed ``sys_merge_abort``.
 
 Before the node rework, ``make synth SYNTH_TOP=qae_merge`` mapped the unit
 at full size to 1,462,505 cells with 128,711 flops and 193,797 square
@@ -669,34 +885,33 @@ Flops
 -----
 
 A window entry holds the key and the run bits, 128 to 133 bits, where it held
-a whole 256-bit record before. Each lane keeps a less-than and an equal bit
-per slice, where it kept the second key half of both candidates before the
-slices were compared side by side. The figures are computed from the
-parameters.
+a whole 256-bit record before the keys-only change. Each lane keeps the slice
+bits of its comparison (three bits for a key, five with the row ID). The
+figures are computed from the parameters.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 22 22 22
 
    * - Flops of the 63 nodes (7 reduced)
-     - Now
-     - Keys, slices in series
+     - One compare stage
+     - Two compare stages
      - Whole records
    * - Windows, full size
-     - 85.2 Kbit
+     - 59.5 Kbit
      - 85.2 Kbit
      - 202.8 Kbit
    * - Slice registers, full size
      - 0.9 Kbit
-     - 28.1 Kbit
+     - 0.9 Kbit
      - 74.9 Kbit
    * - Windows, reduced size
-     - 12.9 Kbit
+     - 10.1 Kbit
      - 12.9 Kbit
      - 30.7 Kbit
    * - Slice registers, reduced size
      - 0.2 Kbit
-     - 6.2 Kbit
+     - 0.2 Kbit
      - 16.6 Kbit
 
 The prefetch RAM grows from 512 Kbit to 768 Kbit at full size, because the
@@ -712,10 +927,11 @@ Known limits
    * - Limit
      - Reason
    * - Input in which one run supplies a long stretch of the output merges
-       far below the target. In ``merge_skew`` at 200 cycles of latency, 64
-       runs lying one above the other merged at 0.14 records per cycle
-       (25,600 records in 183,077 cycles), and runs taking turns in streaks
-       of 50 keys at 0.18 to 0.19.
+       far below the target of 0.9. In ``merge_skew`` at 200 cycles of
+       latency, 64 runs lying one above the other merged at 0.14 records per
+       cycle (25,600 records in 178,359 cycles), and runs taking turns in
+       streaks of 50 keys at 0.19 to 0.18. Through the engine,
+       ``perf_merge_ordered`` measured 0.142 and 0.193 (see Rate).
      - A run can have at most its 1 KB ring, 32 records, between its
        request and the root, which is about 32 records per memory round
        trip. Every node below the top two levels also picks only one record
