@@ -631,6 +631,113 @@ so the lane and slot limits only gate the walk valids, where before they ran
 through a chain of sixteen picks. The whole unit has not been synthesized
 again since these changes, so their effect on its slack is not yet known.
 
+Area rework
+-----------
+
+The plan gives qae_hash 800,000 standard cells as ``make synth`` maps them,
+macros excluded. The last full mapping gave 1,355,269 cells (Timing note). A
+count of two-input gates before mapping (Yosys ``techmap`` on the full size,
+no ABC) gives 778,872 for the same RTL, so the flow maps about 1.74 cells per
+gate. The gates are spread like this:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Block
+     - Gates
+     - Main part
+   * - eight walk lanes
+     - 235,000
+     - group FIFO (8 x 423 bits) and the bank data mux of each lane
+   * - reorder buffer with its flop RAMs
+     - 161,000
+     - result RAM write data, 32 RAMs x 96 bits x 8 lanes (49,000), slot
+       control written from 12 places (18,000)
+   * - insert path without commit
+     - 162,000
+     - window compare, 2 x 64 x 142 bits (37,000), window key writes and the
+       walk key read of 2 x 142 bits from 64 slots (36,000), walk result
+       RAMs in flops (40,000)
+   * - write sets
+     - 78,000
+     - 16 bank write ports that pick among 8 write slots of 256 bits
+   * - everything else
+     - 143,000
+     - directory, commit, scan, phase control
+
+We make two changes in this round.
+
+**Signature window.** The window compares the 32-bit hash of a row instead
+of its 128-bit key. The bucket is the low 14 bits of the hash, so the bucket
+compare is part of the same compare. The youngest older row with the same
+hash (the candidate) is confirmed one stage later. Its key is read from a
+copy of the window keys in RAM and compared in full with the row's own key.
+A row whose candidate has the same key forwards from it as before. A row
+with no candidate walks as before, because no older row in the window can
+hold its key. A row whose candidate holds another key (a signature match on
+different keys) cannot tell whether a row further back holds its key, so it
+takes a late walk. A late walk starts only once every older row has been
+written, so it sees them all in the table. Such a row is slow but always
+right. A row whose candidate slot is being rewritten by a new row in the
+cycle of the key read is treated the same way, because the RAM read is then
+undefined. That only happens when the candidate is 62 or 63 rows back. The
+bucket forwarding is unchanged, since the bucket compare stays exact.
+
+The two rows of one beat are still compared with each other on the full key.
+The walks read their key and bucket from a RAM by slot parity, read one
+cycle ahead at the slots the dispatch will offer next.
+
+**Reorder buffer lanes by slot bank.** Slot s may only walk in lane s[1:0]
+or lane s[1:0] + 4. The four slots of a beat lie in four slot banks, so each
+walk has its own pair of lanes and the dispatch becomes a pick between two.
+Every result RAM of slot bank b then takes its word from lanes b and b + 4
+only, and every slot control word is written by two lanes and one
+allocation. A probe beat is taken when every keyed row finds a lane open in
+its pair. The scan gets the number of leading walks that find one.
+
+.. list-table:: Estimate of the change, in two-input gates
+   :header-rows: 1
+   :widths: 44 18 18 20
+
+   * - Part
+     - Before
+     - After
+     - Sizing
+   * - window compare flops
+     - 9,100
+     - 2,000
+     - 64 x 142, then 64 x 32
+   * - window compare
+     - 37,000
+     - 8,300
+     - 2 x 64 x (XOR plus OR tree), 142 then 32 bits, and one 128-bit
+       confirm per row
+   * - window writes and walk key read
+     - 36,000
+     - 4,100
+     - 2 writers per flop, then the walk key comes from RAM
+   * - result RAM write data
+     - 49,000
+     - 6,100
+     - 32 RAMs x 96 bits x 8, then 2 lanes
+   * - slot control writes
+     - 18,000
+     - 4,600
+     - 256 x 6 bits x 12, then 3 writers
+   * - total of the unit
+     - 778,900
+     - 655,000
+     -
+
+The new RAMs are macros (two window key copies of 64 x 128 bits for the
+confirm reads and two walk key RAMs of 32 x 142 bits), 16 fakeregfile macros
+in all. At 1.74 cells per gate the unit would map to about 1,140,000 cells,
+so these two changes alone do not reach the budget. The rest must come out
+of the walk lanes and the write sets: the group FIFO of every lane (27,000
+flops in all) and the 8-to-16 crossbar of 256-bit bank writes. They are
+left for the next round.
+
 Phases, flush and clear
 -----------------------
 
