@@ -3,15 +3,15 @@
 // Insert path of the hash table
 //
 // Build rows take sequence numbers in arrival order and sit in a window of
-// InsWindow slots until they commit. On entry each row is compared with the
-// rows ahead of it in the window, which finds the youngest older row of the
-// same key and of the same bucket. A row with an older row of its key takes
-// that row's outcome and never reads the table. Any other row walks its
-// bucket, but only once every row more than a window ahead of it has been
-// written, so the walk misses nothing outside the window. Rows then commit
-// two per cycle in order: the allocator hands out entries, stripe state and
-// bucket heads are forwarded from older rows, and the first row that finds
-// the table full squashes itself and everything after it.
+// InsWindow slots until they commit. On entry each row's hash is compared
+// with the rows ahead of it in the window, and the youngest older row of the
+// same hash is confirmed on the full key one stage later. A row with a
+// confirmed older row of its key takes that row's outcome and never reads
+// the table. Any other row walks its bucket once every row more than a
+// window ahead of it has been written, or, when its hash met another key,
+// once every older row has been written. Rows then commit two per cycle in
+// order, and the first row that finds the table full squashes itself and
+// everything after it.
 module qae_hash_ins
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -74,42 +74,41 @@ module qae_hash_ins
   // Window storage
   // ---------------------------------------------------------------------------
 
-  // The compare keys stay in flops (64 x 128 bits, 8 Kbit), over the RAM
-  // limit, because both new rows compare against all 64 of them in every
-  // cycle, which no RAM port can serve.
-  logic     [InsWindow-1:0][KeyW-1:0] hist_key_q;
-  bucket_t  [InsWindow-1:0]           hist_bucket_q;
-  logic     [InsWindow-1:0]           hist_valid_q;
+  // Only the hashes stay in flops, because both new rows compare against all
+  // 64 of them in every cycle. The bucket is the low part of the hash.
+  sig_t     [InsWindow-1:0] hist_sig_q;
+  logic     [InsWindow-1:0] hist_valid_q;
 
-  logic     [InsWindow-1:0]           kp_valid_q;
-  slot_t    [InsWindow-1:0]           kp_slot_q;
-  logic     [InsWindow-1:0]           bp_valid_q;
-  slot_t    [InsWindow-1:0]           bp_slot_q;
-  logic     [InsWindow-1:0]           need_walk_q;
-  logic     [InsWindow-1:0]           walk_done_q;
+  logic     [InsWindow-1:0] kp_valid_q;
+  slot_t    [InsWindow-1:0] kp_slot_q;
+  logic     [InsWindow-1:0] bp_valid_q;
+  slot_t    [InsWindow-1:0] bp_slot_q;
+  logic     [InsWindow-1:0] need_walk_q;
+  logic     [InsWindow-1:0] late_q;
+  logic     [InsWindow-1:0] walk_done_q;
 
-  ins_seq_t                           in_seq_q;  // next sequence number to hand out
-  ins_seq_t                           ent_seq_q;  // rows past the window compare
-  ins_seq_t                           walk_seq_q;  // next row to send on a walk
-  ins_seq_t                           res_seq_q;  // next row to commit
-  ins_seq_t                           performed;
-  logic                               full;
+  ins_seq_t                 in_seq_q;  // next sequence number to hand out
+  ins_seq_t                 ent_seq_q;  // rows past the window compare
+  ins_seq_t                 walk_seq_q;  // next row to send on a walk
+  ins_seq_t                 res_seq_q;  // next row to commit
+  ins_seq_t                 performed;
+  logic                     full;
 
-  logic                               eos_q;
-  logic                               half_q;
+  logic                     eos_q;
+  logic                     half_q;
 
   // ---------------------------------------------------------------------------
   // Input, two rows per cycle
   // ---------------------------------------------------------------------------
 
-  logic     [          1:0]           take_valid;
-  key_rec_t [          1:0]           take_rec;
-  logic                               more_rows;
-  logic     [          2:0]           take_count;
-  logic                               room;
-  logic                               dropping;
-  logic                               beat_done;
-  logic                               enter;
+  logic     [          1:0] take_valid;
+  key_rec_t [          1:0] take_rec;
+  logic                     more_rows;
+  logic     [          2:0] take_count;
+  logic                     room;
+  logic                     dropping;
+  logic                     beat_done;
+  logic                     enter;
 
   assign dropping = full;
 
@@ -137,7 +136,8 @@ module qae_hash_ins
   logic     [1:0]                i2_valid_q;
   logic     [1:0]                i2_null_q;
   ins_seq_t                      i2_seq_q;
-  logic     [1:0][InsWindow-1:0] i2_key_hit_q;
+  logic     [1:0][     KeyW-1:0] i2_key_q;
+  logic     [1:0][InsWindow-1:0] i2_sig_hit_q;
   logic     [1:0][InsWindow-1:0] i2_bucket_hit_q;
   logic                          i2_partner_key_q;
   logic                          i2_partner_bucket_q;
@@ -167,14 +167,18 @@ module qae_hash_ins
     for (int unsigned i = 0; i < 2; i++) begin
       for (int unsigned j = 0; j < InsWindow; j++) begin
         logic outside;
+        logic bucket_same;
+        logic upper_same;
         // The slot of the row itself holds the row a window older
         outside = (slot_t'(j) == slot_of(i1_seq_q + ins_seq_t'(i))) ||
             (i == 1 && slot_t'(j) == slot_of(i1_seq_q));
-        i2_key_hit_q[i][j] <= hist_valid_q[j] && !outside && (hist_key_q[j] == i1_rec_q[i].key);
-        i2_bucket_hit_q[i][j] <= hist_valid_q[j] && !outside
-                                 && (hist_bucket_q[j] == i1_rec_q[i].hash[DirIdxW-1:0]);
+        bucket_same = hist_sig_q[j][DirIdxW-1:0] == i1_rec_q[i].hash[DirIdxW-1:0];
+        upper_same = hist_sig_q[j][SigW-1:DirIdxW] == i1_rec_q[i].hash[SigW-1:DirIdxW];
+        i2_bucket_hit_q[i][j] <= hist_valid_q[j] && !outside && bucket_same;
+        i2_sig_hit_q[i][j] <= hist_valid_q[j] && !outside && bucket_same && upper_same;
       end
       i2_null_q[i] <= i1_rec_q[i].key_null;
+      i2_key_q[i]  <= i1_rec_q[i].key;
     end
     i2_partner_key_q <= !i1_rec_q[0].key_null && (i1_rec_q[0].key == i1_rec_q[1].key);
     i2_partner_bucket_q <= !i1_rec_q[0].key_null
@@ -182,7 +186,7 @@ module qae_hash_ins
     i2_seq_q <= i1_seq_q;
   end
 
-  // History of keys by slot
+  // History of hashes by slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_valid_q <= '0;
@@ -199,10 +203,7 @@ module qae_hash_ins
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < 2; i++) begin
-      if (i1_valid_q[i]) begin
-        hist_key_q[slot_of(i1_seq_q+ins_seq_t'(i))]    <= i1_rec_q[i].key;
-        hist_bucket_q[slot_of(i1_seq_q+ins_seq_t'(i))] <= i1_rec_q[i].hash[DirIdxW-1:0];
-      end
+      if (i1_valid_q[i]) hist_sig_q[slot_of(i1_seq_q+ins_seq_t'(i))] <= i1_rec_q[i].hash[SigW-1:0];
     end
   end
 
@@ -218,21 +219,109 @@ module qae_hash_ins
     return found;
   endfunction
 
-  logic [1:0][InsSlotW:0] i2_key_pred;
+  logic [1:0][InsSlotW:0] i2_sig_pred;
   logic [1:0][InsSlotW:0] i2_bucket_pred;
 
   always_comb begin
     for (int unsigned i = 0; i < 2; i++) begin
-      i2_key_pred[i] = youngest(i2_key_hit_q[i], i2_seq_q + ins_seq_t'(i));
+      i2_sig_pred[i] = youngest(i2_sig_hit_q[i], i2_seq_q + ins_seq_t'(i));
       i2_bucket_pred[i] = youngest(i2_bucket_hit_q[i], i2_seq_q + ins_seq_t'(i));
     end
-    if (i2_partner_key_q) i2_key_pred[1] = {1'b1, slot_of(i2_seq_q)};
     if (i2_partner_bucket_q) i2_bucket_pred[1] = {1'b1, slot_of(i2_seq_q)};
     for (int unsigned i = 0; i < 2; i++) begin
       if (i2_null_q[i]) begin
-        i2_key_pred[i] = '0;
+        i2_sig_pred[i] = '0;
         i2_bucket_pred[i] = '0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Key confirm
+  // ---------------------------------------------------------------------------
+
+  // The candidate of each row is read from the confirm copy of the window
+  // keys, one RAM per slot parity. A row that cannot read its candidate (the
+  // other row of the pair has the RAM, or the slot has been rewritten by a
+  // younger row) is treated like a hash met by another
+  // key and walks late, which is always correct.
+  logic [1:0]               cand_read;
+  logic [1:0]               cand_late;
+  logic [1:0][InsSlotW-1:0] cand_slot;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      logic rewritten;
+      cand_slot[i] = i2_sig_pred[i][InsSlotW-1:0];
+      rewritten = 1'b0;
+      // The slot after row 0 holds a committed row 63 older until row 1
+      // overwrites it in the RAM
+      if (i == 0 && i2_valid_q[1] && cand_slot[0] == slot_of(i2_seq_q + 1'b1)) rewritten = 1'b1;
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (i1_valid_q[k] && slot_of(i1_seq_q + ins_seq_t'(k)) == cand_slot[i]) rewritten = 1'b1;
+      end
+      cand_read[i] = i2_sig_pred[i][InsSlotW] && !rewritten;
+      cand_late[i] = i2_sig_pred[i][InsSlotW] && rewritten;
+    end
+    if (i2_partner_key_q) begin
+      cand_read[1] = 1'b0;
+      cand_late[1] = 1'b0;
+    end
+    if (cand_read[0] && cand_read[1] && cand_slot[0][0] == cand_slot[1][0]) begin
+      cand_read[1] = 1'b0;
+      cand_late[1] = 1'b1;
+    end
+  end
+
+  logic     [1:0]               i3_valid_q;
+  logic     [1:0]               i3_null_q;
+  ins_seq_t                     i3_seq_q;
+  logic     [1:0][    KeyW-1:0] i3_key_q;
+  logic     [1:0]               i3_read_q;
+  logic     [1:0]               i3_late_q;
+  logic     [1:0]               i3_parity_q;
+  logic     [1:0][InsSlotW-1:0] i3_cand_q;
+  logic                         i3_partner_q;
+  logic     [1:0][  InsSlotW:0] i3_bucket_pred_q;
+  logic     [1:0][    KeyW-1:0] confirm_key;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i3_valid_q <= '0;
+    end else if (flush_i || clear_i || start_i) begin
+      i3_valid_q <= '0;
+    end else begin
+      i3_valid_q <= i2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    i3_null_q <= i2_null_q;
+    i3_seq_q <= i2_seq_q;
+    i3_key_q <= i2_key_q;
+    i3_read_q <= cand_read;
+    i3_late_q <= cand_late;
+    i3_cand_q <= cand_slot;
+    i3_partner_q <= i2_partner_key_q && !i2_null_q[1];
+    i3_bucket_pred_q <= i2_bucket_pred;
+    for (int unsigned i = 0; i < 2; i++) i3_parity_q[i] <= cand_slot[i][0];
+  end
+
+  // Outcome of the compare: the older row of the same key, and rows that
+  // must walk late
+  logic [1:0][InsSlotW:0] i3_key_pred;
+  logic [1:0]             i3_late;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      logic same;
+      same = i3_read_q[i] && (confirm_key[i3_parity_q[i]] == i3_key_q[i]);
+      i3_key_pred[i] = same ? {1'b1, i3_cand_q[i]} : '0;
+      i3_late[i] = !i3_null_q[i] && (i3_late_q[i] || (i3_read_q[i] && !same));
+    end
+    if (i3_partner_q) begin
+      i3_key_pred[1] = {1'b1, slot_of(i3_seq_q)};
+      i3_late[1] = 1'b0;
     end
   end
 
@@ -243,7 +332,8 @@ module qae_hash_ins
   logic [1:0] walk_step;
   logic [1:0] walk_send;
 
-  // A walk needs a free context in the lane of its slot
+  // A walk needs a free context in the lane of its slot. A late walk also
+  // waits until every older row has been written.
   always_comb begin
     logic go_on;
     go_on = !dropping;
@@ -255,7 +345,8 @@ module qae_hash_ins
       logic gate;
       seq = walk_seq_q + ins_seq_t'(k);
       present = ins_seq_t'(seq - walk_seq_q) < ins_seq_t'(ent_seq_q - walk_seq_q);
-      gate = 32'(ins_seq_t'(seq - performed)) < InsWindow;
+      gate = late_q[slot_of(seq)] ?
+          (seq == performed) : (32'(ins_seq_t'(seq - performed)) < InsWindow);
       if (go_on && present) begin
         if (!need_walk_q[slot_of(seq)]) begin
           walk_step[k] = 1'b1;
@@ -271,20 +362,116 @@ module qae_hash_ins
     end
   end
 
+  ins_seq_t walk_seq_d;
+
+  always_comb begin
+    walk_seq_d = walk_seq_q + ins_seq_t'(walk_step[0]) + ins_seq_t'(walk_step[1]);
+    if (dropping) walk_seq_d = ent_seq_q;
+    if (flush_i || clear_i || start_i) walk_seq_d = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window key RAMs
+  // ---------------------------------------------------------------------------
+
+  // Two copies of the same RAM pair, one per read port. The walk copy is read
+  // one cycle ahead at the two slots the dispatch offers next, which always
+  // have different parities. The confirm copy is read at the candidates.
+  typedef struct packed {
+    logic [KeyW-1:0] key;
+    bucket_t         bucket;
+  } win_key_t;
+
+  localparam int unsigned KeyRows = InsWindow / 2;
+  localparam int unsigned KeyRowW = $clog2(KeyRows);
+
+  logic     [1:0]              key_we;
+  logic     [1:0][KeyRowW-1:0] key_waddr;
+  win_key_t [1:0]              key_wdata;
+  logic     [1:0][KeyRowW-1:0] walk_raddr;
+  logic     [1:0][KeyRowW-1:0] confirm_raddr;
+  win_key_t [1:0]              walk_rdata;
+  win_key_t [1:0]              confirm_rdata;
+  logic                        walk_parity_q;
+
+  always_comb begin
+    key_we = '0;
+    key_waddr = '0;
+    key_wdata = '0;
+    walk_raddr = '0;
+    confirm_raddr = '0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      slot_t s;
+      slot_t w;
+      s = slot_of(i1_seq_q + ins_seq_t'(i));
+      if (i1_valid_q[i]) begin
+        key_we[s[0]] = 1'b1;
+        key_waddr[s[0]] = s[InsSlotW-1:1];
+        key_wdata[s[0]] = '{key: i1_rec_q[i].key, bucket: i1_rec_q[i].hash[DirIdxW-1:0]};
+      end
+      w = slot_of(walk_seq_d + ins_seq_t'(i));
+      walk_raddr[w[0]] = w[InsSlotW-1:1];
+    end
+    // Row 0 has the RAM of its parity, row 1 reads only the other one
+    if (cand_read[1]) confirm_raddr[cand_slot[1][0]] = cand_slot[1][InsSlotW-1:1];
+    if (cand_read[0]) confirm_raddr[cand_slot[0][0]] = cand_slot[0][InsSlotW-1:1];
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_key_ram
+    logic [$bits(win_key_t)-1:0] walk_word;
+    logic [$bits(win_key_t)-1:0] confirm_word;
+
+    qae_ram_1r1w #(
+        .Width($bits(win_key_t)),
+        .Depth(KeyRows)
+    ) u_walk_ram (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(walk_raddr[p]),
+        .rdata_o(walk_word),
+        .we_i   (key_we[p]),
+        .waddr_i(key_waddr[p]),
+        .wdata_i(key_wdata[p])
+    );
+
+    qae_ram_1r1w #(
+        .Width($bits(win_key_t)),
+        .Depth(KeyRows)
+    ) u_confirm_ram (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(confirm_raddr[p]),
+        .rdata_o(confirm_word),
+        .we_i   (key_we[p]),
+        .waddr_i(key_waddr[p]),
+        .wdata_i(key_wdata[p])
+    );
+
+    assign walk_rdata[p]    = win_key_t'(walk_word);
+    assign confirm_rdata[p] = win_key_t'(confirm_word);
+    assign confirm_key[p]   = confirm_rdata[p].key;
+  end
+
+  always_ff @(posedge clk_i) begin
+    walk_parity_q <= walk_seq_d[0];
+  end
+
   always_comb begin
     walk_valid_o = '0;
     walk_o = '0;
     for (int unsigned k = 0; k < 2; k++) begin
       logic  idx;
       slot_t s;
+      logic  parity;
       idx = (k == 1) && walk_send[0];
-      s   = slot_of(walk_seq_q + ins_seq_t'(k));
+      s = slot_of(walk_seq_q + ins_seq_t'(k));
+      parity = walk_parity_q ^ 1'(k);
       if (walk_send[k]) begin
         walk_valid_o[idx] = 1'b1;
         walk_o[idx].kind = WalkInsert;
         walk_o[idx].slot = SlotW'(s);
-        walk_o[idx].key = hist_key_q[s];
-        walk_o[idx].bucket = hist_bucket_q[s];
+        walk_o[idx].key = walk_rdata[parity].key;
+        walk_o[idx].bucket = walk_rdata[parity].bucket;
       end
     end
   end
@@ -510,6 +697,7 @@ module qae_hash_ins
       res_seq_q   <= '0;
       walk_done_q <= '0;
       need_walk_q <= '0;
+      late_q      <= '0;
       eos_q       <= 1'b0;
     end else if (flush_i || clear_i || start_i) begin
       in_seq_q    <= '0;
@@ -518,23 +706,24 @@ module qae_hash_ins
       res_seq_q   <= '0;
       walk_done_q <= '0;
       need_walk_q <= '0;
+      late_q      <= '0;
       eos_q       <= 1'b0;
     end else begin
       if (enter) in_seq_q <= in_seq_q + ins_seq_t'(take_count);
       if (beat_done && key_i.eos) eos_q <= 1'b1;
 
       for (int unsigned i = 0; i < 2; i++) begin
-        if (i2_valid_q[i]) begin
+        if (i3_valid_q[i]) begin
           slot_t s;
-          s = slot_of(i2_seq_q + ins_seq_t'(i));
-          need_walk_q[s] <= !i2_null_q[i] && !i2_key_pred[i][InsSlotW];
-          walk_done_q[s] <= i2_null_q[i] || i2_key_pred[i][InsSlotW];
+          s = slot_of(i3_seq_q + ins_seq_t'(i));
+          need_walk_q[s] <= !i3_null_q[i] && !i3_key_pred[i][InsSlotW];
+          late_q[s] <= i3_late[i];
+          walk_done_q[s] <= i3_null_q[i] || i3_key_pred[i][InsSlotW];
         end
       end
-      ent_seq_q  <= ent_seq_q + ins_seq_t'(i2_valid_q[0]) + ins_seq_t'(i2_valid_q[1]);
+      ent_seq_q  <= ent_seq_q + ins_seq_t'(i3_valid_q[0]) + ins_seq_t'(i3_valid_q[1]);
 
-      walk_seq_q <= walk_seq_q + ins_seq_t'(walk_step[0]) + ins_seq_t'(walk_step[1]);
-      if (dropping) walk_seq_q <= ent_seq_q;
+      walk_seq_q <= walk_seq_d;
 
       for (int unsigned j = 0; j < InsWindow; j++) begin
         logic [LaneW-1:0] l;
@@ -550,20 +739,21 @@ module qae_hash_ins
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < 2; i++) begin
-      if (i2_valid_q[i]) begin
+      if (i3_valid_q[i]) begin
         slot_t s;
-        s = slot_of(i2_seq_q + ins_seq_t'(i));
-        kp_valid_q[s] <= i2_key_pred[i][InsSlotW];
-        kp_slot_q[s]  <= i2_key_pred[i][InsSlotW-1:0];
-        bp_valid_q[s] <= i2_bucket_pred[i][InsSlotW];
-        bp_slot_q[s]  <= i2_bucket_pred[i][InsSlotW-1:0];
+        s = slot_of(i3_seq_q + ins_seq_t'(i));
+        kp_valid_q[s] <= i3_key_pred[i][InsSlotW];
+        kp_slot_q[s]  <= i3_key_pred[i][InsSlotW-1:0];
+        bp_valid_q[s] <= i3_bucket_pred_q[i][InsSlotW];
+        bp_slot_q[s]  <= i3_bucket_pred_q[i][InsSlotW-1:0];
       end
     end
 
   end
 
   assign input_done_o = eos_q;
-  assign idle_o = (i1_valid_q == '0) && (i2_valid_q == '0) && (res_seq_q == in_seq_q) && commit_empty;
+  assign idle_o = (i1_valid_q == '0) && (i2_valid_q == '0) && (i3_valid_q == '0)
+                && (res_seq_q == in_seq_q) && commit_empty;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -584,7 +774,13 @@ module qae_hash_ins
   for (genvar l = 0; l < WalkLanes; l++) begin : g_lane_checks
     `QAE_ASSERT(ResultFromOwnLane, wres_valid_i[l] |-> (wres_slot_i[l][LaneW-1:0] == LaneW'(l)))
   end
+  `QAE_ASSERT(LateWalkAfterOlderRows, (walk_send[0] && late_q[slot_of(walk_seq_q
+                                      )]) |-> (walk_seq_q == performed))
+  `QAE_ASSERT(ConfirmReadsApart,
+              !(cand_read[0] && cand_read[1] && cand_slot[0][0] == cand_slot[1][0]))
   `QAE_COVER(KeyForward, resolve[0] && kp_valid_q[res_slot[0]])
+  `QAE_COVER(HashMetOtherKey, i3_valid_q[0] && i3_read_q[0] && i3_late[0])
+  `QAE_COVER(LateWalk, walk_send[0] && late_q[slot_of(walk_seq_q)])
   `QAE_COVER(PartnerForward,
              resolve[1] && kp_valid_q[res_slot[1]] && kp_slot_q[res_slot[1]] == res_slot[0])
   `QAE_COVER(GateStall, !dropping && ins_seq_t'(ent_seq_q - walk_seq_q) != '0 && walk_step == '0)

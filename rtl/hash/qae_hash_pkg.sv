@@ -25,6 +25,7 @@ package qae_hash_pkg;
   localparam int unsigned RobSlots = 256;
   localparam int unsigned SlotW = $clog2(RobSlots);
   localparam int unsigned RobBanks = 4;  // slots released per cycle
+  localparam int unsigned RobBankW = $clog2(RobBanks);
   localparam int unsigned RobCols = 8;  // result columns of a slot
   localparam int unsigned RobColW = $clog2(RobCols);
   localparam int unsigned RobPosW = RobColW + 1;
@@ -37,7 +38,11 @@ package qae_hash_pkg;
   localparam int unsigned InsSlotW = $clog2(InsWindow);
   localparam int unsigned InsSeqW = InsSlotW + 2;
 
+  // The window compares hashes, whose low part is the bucket
+  localparam int unsigned SigW = 32;
+
   typedef logic [EntryIdxW-1:0] entry_idx_t;
+  typedef logic [SigW-1:0] sig_t;
   typedef logic [DirIdxW-1:0] bucket_t;
   typedef logic [InsSeqW-1:0] ins_seq_t;
   typedef logic [InsSlotW-1:0] ins_slot_t;
