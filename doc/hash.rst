@@ -238,10 +238,13 @@ New walks reach a lane through a dispatch register of its own, one walk deep,
 so a walk enters its context one cycle after its probe beat, scan row or
 insert row was taken. The dispatch counts a lane as open when it has an idle
 context, or two idle contexts while its register still holds a walk, because
-that walk takes one of them in the next cycle. Probe and scan walks go to
-open lanes in rotating order from just after the last lane used, the walk of
-rank k to the open lane of rank k. The ranks come from flops, so the walk
-valids only gate the last step.
+that walk takes one of them in the next cycle. A probe or scan walk with
+reorder-buffer slot s goes to lane s[1:0] or lane s[1:0] + 4, whichever is
+open, and to the one not used last time when both are. The four walks of a
+beat have slots in four different slot banks, so they never compete for a
+lane. A probe beat is taken only when every row with a key finds one lane of
+its pair open, and the scan may hand out as many walks as there are leading
+slots whose pair has an open lane.
 
 An entry request is presented only when the lane's group FIFO has room for one
 group per response in flight, and a probe or scan request only when the walk's
@@ -277,8 +280,10 @@ enters only when the row a window ahead of it has committed.
 
 ::
 
-  I1  compare key and bucket with every row in the window (registered)
-  I2  pick the youngest older row of the same key and of the same bucket
+  I1  compare the hash with every row in the window (registered)
+  I2  pick the youngest older row of the same hash and of the same bucket,
+      read the candidate's key
+  I3  confirm the candidate on the full key
   W   rows without an older row of their key are sent on a walk, in order
   ..  walk: directory read, then the key chain
   F   take the next two rows out of the window
@@ -287,7 +292,8 @@ enters only when the row a window ahead of it has committed.
   S   write sets go out, entries first, bucket heads last
 
 A row whose key appears earlier in the window takes that row's outcome and
-never reads the table. This is what lets 32,768 inserts of one key run at two
+never reads the table. The window finds that row by its hash and confirms it
+on the key (Area rework, Signature window). This is what lets 32,768 inserts of one key run at two
 per cycle: every one of them forwards from the row before it. Any other row
 walks its bucket, in the lane given by the low three bits of its window slot,
 and waits in order while that lane has no free context. It may start only when
@@ -427,7 +433,9 @@ granted itself, so now and then a lane waits a cycle that a greedy pick would
 have spared it, but the grant takes a few gate levels instead of a chain of
 eight decisions. Each lane turns its four results so that result i sits
 at the RAM column modulo four, and each RAM then takes its word from the one
-lane granted to it. Every RAM is read in
+lane granted to it. Only lanes b and b + 4 serve slot bank b (Walk lanes), so
+a RAM picks between two lanes and a slot control word has two lane writers
+and one allocation. Every RAM is read in
 every cycle in which a release can happen, at the word of its bank's old
 slot, and one cycle later each of the four output lanes picks its result from
 any of the 32 RAMs and four stream banks, since a beat can hold results of
@@ -528,9 +536,11 @@ Sizes and why
      - rows wait in order for the slowest walk, with walk tails near 30 cycles
        (32 gave 1.74 rows per cycle on a uniform build, 64 gives 1.99)
 
-Only what is compared with every row each cycle stays in flops: the key and
-bucket of each slot (142 bits) and the slots of the older row of the same key
-and bucket (14 bits). Everything the commit reads for two rows at a time is
+Only what is compared with every row each cycle stays in flops: the hash of
+each slot (32 bits) and the slots of the older row of the same key and bucket
+(14 bits). The key and bucket of each slot (142 bits) sit in two copies of a
+RAM pair by slot parity, one read by the walk dispatch and one by the
+confirm. Everything the commit reads for two rows at a time is
 in small RAMs behind the wrapper. The row itself (239 bits) sits in two RAMs
 of 32 words, one per slot parity, since the two rows of a pair are in
 consecutive slots. The walk results (163 bits with the key body, and 54 bits

@@ -244,6 +244,9 @@ module qae_fv_hash_rob
     assign held = (slot == head_o) ? head_rel_o : '0;
 
     `QAE_FV_ASSUME(GroupSlotFits, group_valid_i[l], (group_i[l].slot >> SlotNumW) == '0)
+    // A lane serves the slots of its own slot bank
+    `QAE_FV_ASSUME(GroupLaneBank, group_valid_i[l],
+                   group_i[l].slot[RobBankW-1:0] == RobBankW'(l % RobBanks))
     `QAE_FV_ASSUME(GroupLive, group_valid_i[l],
                    ({1'b0, SlotNumW'(slot - head_o)} < occupied) && !u_dut.done_q[slot])
     `QAE_FV_ASSUME(GroupInOrder, group_valid_i[l],

@@ -437,10 +437,12 @@ module tb_qae_fv;
         hash_group_valid[l] = 1'b0;
         if (chance(draining ? 90 : 50)) begin
           int unsigned tries;
-          for (tries = 0; tries < 8 && !hash_group_valid[l]; tries++) begin
+          // A lane serves the slots of its own slot bank
+          for (tries = 0; tries < 32 && !hash_group_valid[l]; tries++) begin
             int unsigned slot;
             slot = HashSlotW'(hash_head + $urandom % (HashSlots - hash_free + 1));
-            if (HashSlotW'(slot - hash_head) < HashSlots - hash_free && hash_open(slot)) begin
+            if (HashSlotW'(slot - hash_head) < HashSlots - hash_free && hash_open(slot)
+                && slot % qae_hash_pkg::RobBanks == l % qae_hash_pkg::RobBanks) begin
               int unsigned written;
               int unsigned held;
               int unsigned room;

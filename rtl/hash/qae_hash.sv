@@ -143,10 +143,24 @@ module qae_hash
 
   logic       [               LaneW:0]                lanes_ready;
   logic                                               lanes_idle;
+  logic       [          RobBanks-1:0]                pair_open;
 
+  // Slot s walks in lane s[1:0] or lane s[1:0] + 4, so that every result RAM
+  // of the reorder buffer hears from two lanes only. The four slots of a beat
+  // lie in four slot banks, so their walks never compete for a lane.
   always_comb begin
+    logic go_on;
+    for (int unsigned b = 0; b < RobBanks; b++) begin
+      pair_open[b] = lane_open[b] || lane_open[b+RobBanks];
+    end
     lanes_ready = '0;
-    for (int unsigned l = 0; l < WalkLanes; l++) lanes_ready += (LaneW + 1)'(lane_open[l]);
+    go_on = 1'b1;
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      logic [RobBankW-1:0] bank;
+      bank  = rob_tail[RobBankW-1:0] + RobBankW'(i);
+      go_on = go_on && pair_open[bank];
+      if (go_on) lanes_ready = lanes_ready + 1'b1;
+    end
   end
 
   assign lanes_idle = (lane_idle == '1) && (pend_valid_q == '0);
@@ -164,7 +178,6 @@ module qae_hash
   walk_new_t [      3:0] probe_walk;
 
   always_comb begin
-    logic [2:0] w;
     probe_rows  = '0;
     probe_walks = '0;
     for (int unsigned i = 0; i < Lanes; i++) begin
@@ -174,10 +187,12 @@ module qae_hash
       probe_rows += 3'(key_i.valid[i]);
       probe_walks += 3'(probe_keyed[i]);
     end
-    probe_take = probe_phase && !probe_eos_q && key_valid_i
-               && (32'(rob_free) >= 32'(probe_rows)) && (32'(lanes_ready) >= 32'(probe_walks));
+    probe_take = probe_phase && !probe_eos_q && key_valid_i && (32'(rob_free) >= 32'(probe_rows));
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      if (probe_keyed[i] && !pair_open[RobBankW'(rob_tail[RobBankW-1:0]+RobBankW'(i))])
+        probe_take = 1'b0;
+    end
 
-    w = '0;
     probe_walk_valid = '0;
     probe_walk = '0;
     rob_alloc_valid = '0;
@@ -189,16 +204,13 @@ module qae_hash
       rob_alloc_done[i] = key_i.rec[i].key_null || probe_rejected[i];
       rob_alloc_synth[i] = (key_i.rec[i].key_null && cfg_i.keep_null_probe)
                          || (probe_rejected[i] && cfg_i.emit_unmatched_probe);
+      probe_walk[i].kind = WalkProbe;
+      probe_walk[i].slot = rob_tail + SlotW'(i);
+      probe_walk[i].key = key_i.rec[i].key;
+      probe_walk[i].bucket = key_i.rec[i].hash[DirIdxW-1:0];
       if (probe_take) begin
-        rob_alloc_valid[i] = key_i.valid[i];
-        if (probe_keyed[i]) begin
-          probe_walk_valid[w[1:0]] = 1'b1;
-          probe_walk[w[1:0]].kind = WalkProbe;
-          probe_walk[w[1:0]].slot = rob_tail + SlotW'(i);
-          probe_walk[w[1:0]].key = key_i.rec[i].key;
-          probe_walk[w[1:0]].bucket = key_i.rec[i].hash[DirIdxW-1:0];
-          w = w + 3'd1;
-        end
+        rob_alloc_valid[i]  = key_i.valid[i];
+        probe_walk_valid[i] = probe_keyed[i];
       end
     end
 
@@ -214,9 +226,10 @@ module qae_hash
   end
 
   // ---------------------------------------------------------------------------
-  // Walk dispatch: the i-th walk goes to the i-th lane with a free context
+  // Walk dispatch
   // ---------------------------------------------------------------------------
 
+  // Walk i of a probe beat or of the scan has slot rob_tail + i
   logic      [3:0] walk_valid;
   walk_new_t [3:0] walk;
 
@@ -241,39 +254,25 @@ module qae_hash
   // register is full takes another walk only with two idle contexts, since
   // the walk in the register will use one of them.
   walk_new_t [WalkLanes-1:0] pend_q;
-  logic      [    LaneW-1:0] lane_start_q;
-  logic      [    LaneW-1:0] lane_start_d;
+  logic      [ RobBanks-1:0] upper_first_q;
+  logic      [ RobBanks-1:0] upper_first_d;
 
   assign lane_open = (pend_valid_q & lane_spare) | (~pend_valid_q & lane_new_ready);
 
-  // Rank of each open lane, counted from lane_start_q
-  logic [WalkLanes-1:0][LaneW-1:0] lane_rank;
-
+  // A probe or scan walk takes the lane of its pair that was not used last
+  // time, when both are open. An insert walk goes to the lane named by its
+  // window slot instead, so that every window slot has a single lane writing
+  // its walk result.
   always_comb begin
-    for (int unsigned l = 0; l < WalkLanes; l++) begin
-      logic [LaneW-1:0] distance;
-      distance = LaneW'(l) - lane_start_q;
-      lane_rank[l] = '0;
-      for (int unsigned m = 0; m < WalkLanes; m++) begin
-        if (lane_open[m] && (LaneW'(LaneW'(m) - lane_start_q) < distance)) begin
-          lane_rank[l] = lane_rank[l] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // The walk of rank k goes to the open lane of rank k. Lanes are taken from
-  // just after the last one used, to spread walks. An insert walk goes to the
-  // lane named by its window slot instead, so that every window slot has a
-  // single lane writing its walk result.
-  always_comb begin
-    logic [LaneW-1:0] target;
-    logic [      1:0] rank;
+    logic [   LaneW-1:0] target;
+    logic [RobBankW-1:0] index;
+    logic                upper;
     target = '0;
-    rank = '0;
+    index = '0;
+    upper = 1'b0;
     lane_new_valid = '0;
     lane_new = '0;
-    lane_start_d = lane_start_q;
+    upper_first_d = upper_first_q;
     if (build_phase) begin
       for (int unsigned k = 0; k < 2; k++) begin
         target = ins_walk[k].slot[LaneW-1:0];
@@ -283,12 +282,14 @@ module qae_hash
         end
       end
     end else begin
-      for (int unsigned l = 0; l < WalkLanes; l++) begin
-        rank = lane_rank[l][1:0];
-        lane_new[l] = walk[rank];
-        if (lane_open[l] && (32'(lane_rank[l]) < 4) && walk_valid[rank]) begin
-          lane_new_valid[l] = 1'b1;
-          if (rank == 2'd3 || !walk_valid[rank+1'b1]) lane_start_d = LaneW'(l) + 1'b1;
+      for (int unsigned b = 0; b < RobBanks; b++) begin
+        index = RobBankW'(b) - rob_tail[RobBankW-1:0];
+        upper = lane_open[b+RobBanks] && (upper_first_q[b] || !lane_open[b]);
+        lane_new[b] = walk[index];
+        lane_new[b+RobBanks] = walk[index];
+        if (walk_valid[index] && pair_open[b]) begin
+          lane_new_valid[upper?b+RobBanks : b] = 1'b1;
+          upper_first_d[b] = !upper;
         end
       end
     end
@@ -296,14 +297,14 @@ module qae_hash
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_start_q <= '0;
-      pend_valid_q <= '0;
+      upper_first_q <= '0;
+      pend_valid_q  <= '0;
     end else if (flush_i) begin
-      lane_start_q <= lane_start_d;
-      pend_valid_q <= '0;
+      upper_first_q <= upper_first_d;
+      pend_valid_q  <= '0;
     end else begin
-      lane_start_q <= lane_start_d;
-      pend_valid_q <= lane_new_valid;
+      upper_first_q <= upper_first_d;
+      pend_valid_q  <= lane_new_valid;
     end
   end
 
@@ -628,6 +629,11 @@ module qae_hash
   `QAE_ASSERT_KNOWN(ResValidKnown, res_valid_o)
   `QAE_ASSERT_KNOWN(KeyReadyKnown, key_ready_o)
   `QAE_COVER(FourProbes, probe_take && probe_walks == 3'd4)
+  for (genvar b = 0; b < RobBanks; b++) begin : g_pair_checks
+    `QAE_ASSERT(WalkFindsItsPair,
+                (!build_phase && walk_valid[RobBankW'(RobBankW'(b) - rob_tail[RobBankW-1:0])])
+                |-> pair_open[b])
+  end
   `QAE_COVER(RejectedProbe, probe_take && (key_i.valid & probe_rejected) != '0)
   `QAE_COVER(FlushMidPhase, flush_i && state_q == StRun)
 

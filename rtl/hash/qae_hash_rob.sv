@@ -9,7 +9,8 @@
 // Release takes up to four results per cycle from the four oldest slots in
 // order and sends them out as a beat one cycle later. The head slot may also
 // write past its columns into a stream buffer, which lets one walk keep four
-// stripes in flight.
+// stripes in flight. Slot s walks in lane s[1:0] or lane s[1:0] + 4, so the
+// RAMs and slot control of a slot bank hear from two lanes only.
 module qae_hash_rob
   import qae_pkg::*;
   import qae_hash_pkg::*;
@@ -49,6 +50,7 @@ module qae_hash_rob
   localparam int unsigned StreamRows = StreamDepth / GroupRes;
   localparam int unsigned StreamRowW = $clog2(StreamRows);
   localparam int unsigned BankW = $clog2(RobBanks);
+  localparam int unsigned LanePairs = WalkLanes / RobBanks;
 
   logic [ SlotNumW:0]              head_q;
   logic [ SlotNumW:0]              tail_q;
@@ -87,12 +89,12 @@ module qae_hash_rob
 
   always_comb begin
     for (int unsigned l = 0; l < WalkLanes; l++) begin
-      logic [BankW+RobColW-1:0] slot;
-      logic [      RobColW-1:0] base;
-      logic [              1:0] turn;
-      logic [      RobCols-1:0] cols;
-      slot = group_i[l].slot[BankW+RobColW-1:0];
-      base = RobColW'(group_i[l].pos) + slot[4:2];
+      logic [RobColW-1:0] turn_group;
+      logic [RobColW-1:0] base;
+      logic [        1:0] turn;
+      logic [RobCols-1:0] cols;
+      turn_group = group_i[l].slot[BankW+:RobColW];
+      base = RobColW'(group_i[l].pos) + turn_group;
       turn = group_i[l].stream ? stream_wr_q[1:0] : base[1:0];
 
       for (int unsigned j = 0; j < GroupRes; j++) begin
@@ -106,9 +108,7 @@ module qae_hash_rob
       end
 
       lane_rams[l] = '0;
-      for (int unsigned b = 0; b < RobBanks; b++) begin
-        if (slot[BankW-1:0] == BankW'(b)) lane_rams[l][b*RobCols+:RobCols] = cols;
-      end
+      lane_rams[l][(l%RobBanks)*RobCols+:RobCols] = cols;
 
       lane_side[l] = '0;
       if (group_i[l].match_we) lane_side[l][group_i[l].match_idx[BankSelW-1:0]] = 1'b1;
@@ -367,18 +367,27 @@ module qae_hash_rob
     logic       [ SlotRowW-1:0] waddr;
     build_res_t                 wdata;
 
-    // The grant gives a RAM to one lane at most
+    // The grant gives a RAM to one lane at most, and only the two lanes of
+    // its slot bank can ask for it
     always_comb begin
       we = 1'b0;
       waddr = '0;
       wdata = '0;
-      for (int unsigned l = 0; l < WalkLanes; l++) begin
+      first = '0;
+      pick = '0;
+      for (int unsigned h = 0; h < LanePairs; h++) begin
+        int unsigned l;
+        l = Bank + h * RobBanks;
         first[l] = group_valid_i[l] && lane_rams[l][r];
-        for (int unsigned m = 0; m < WalkLanes; m++) begin
+        for (int unsigned g = 0; g < LanePairs; g++) begin
+          int unsigned m;
+          m = Bank + g * RobBanks;
           if (lane_ahead[l][m] && group_valid_i[m] && lane_rams[m][r]) first[l] = 1'b0;
         end
       end
-      for (int unsigned l = 0; l < WalkLanes; l++) begin
+      for (int unsigned h = 0; h < LanePairs; h++) begin
+        int unsigned l;
+        l = Bank + h * RobBanks;
         pick[l] = gnt[l] && lane_rams[l][r];
         we |= pick[l];
         waddr |= first[l] ? group_i[l].slot[SlotNumW-1:BankW] : '0;
@@ -473,10 +482,11 @@ module qae_hash_rob
     synth_d = synth_q;
 
     // Groups landing. A group starts where its slot's last group ended, so
-    // the new count is a plain write and needs no read of the slot.
+    // the new count is a plain write and needs no read of the slot. The bank
+    // of the slot is the lane's own.
     for (int unsigned l = 0; l < WalkLanes; l++) begin
       logic [SlotNumW-1:0] slot;
-      slot = SlotNumW'(group_i[l].slot);
+      slot = {group_i[l].slot[SlotNumW-1:BankW], BankW'(l % RobBanks)};
       if (gnt[l] && !group_i[l].stream) begin
         written_d[slot] = lane_end[l];
       end
@@ -484,14 +494,17 @@ module qae_hash_rob
       if (gnt[l] && group_i[l].synth) synth_d[slot] = 1'b1;
     end
 
-    // Allocation at the tail
-    for (int unsigned i = 0; i < Lanes; i++) begin
+    // Allocation at the tail, one slot per bank at most
+    for (int unsigned b = 0; b < RobBanks; b++) begin
+      logic [   BankW-1:0] index;
       logic [SlotNumW-1:0] slot;
-      slot = tail_q[SlotNumW-1:0] + SlotNumW'(i);
-      if (alloc_valid_i[i]) begin
-        written_d[slot] = RobPosW'(alloc_synth_i[i]);
-        done_d[slot] = alloc_done_i[i];
-        synth_d[slot] = alloc_synth_i[i];
+      index = BankW'(b) - tail_q[BankW-1:0];
+      slot  = tail_q[SlotNumW-1:0] + SlotNumW'(index);
+      slot  = {slot[SlotNumW-1:BankW], BankW'(b)};
+      if (alloc_valid_i[index]) begin
+        written_d[slot] = RobPosW'(alloc_synth_i[index]);
+        done_d[slot] = alloc_done_i[index];
+        synth_d[slot] = alloc_synth_i[index];
       end
     end
   end
@@ -672,6 +685,8 @@ module qae_hash_rob
   for (genvar l = 0; l < WalkLanes; l++) begin : g_group_checks
     logic [SlotNumW-1:0] slot;
     assign slot = SlotNumW'(group_i[l].slot);
+
+    `QAE_ASSERT(GroupInOwnBank, group_valid_i[l] |-> (slot[BankW-1:0] == BankW'(l % RobBanks)))
 
     // Groups of a slot land in ring order and never overfill its columns
     `QAE_ASSERT(GroupToLiveSlot,
