@@ -240,11 +240,10 @@ module qae_hash_ins
   // Key confirm
   // ---------------------------------------------------------------------------
 
-  // The candidate of each row is read from the confirm copy of the window
-  // keys, one RAM per slot parity. A row that cannot read its candidate (the
-  // other row of the pair has the RAM, or the slot has been rewritten by a
-  // younger row) is treated like a hash met by another
-  // key and walks late, which is always correct.
+  // The candidate of each row is read from that row's own copy of the window
+  // keys. A row whose candidate slot has been rewritten by a younger row
+  // cannot read it and is treated like a hash met by another key, so it
+  // walks late, which is always correct.
   logic [1:0]               cand_read;
   logic [1:0]               cand_late;
   logic [1:0][InsSlotW-1:0] cand_slot;
@@ -267,23 +266,19 @@ module qae_hash_ins
       cand_read[1] = 1'b0;
       cand_late[1] = 1'b0;
     end
-    if (cand_read[0] && cand_read[1] && cand_slot[0][0] == cand_slot[1][0]) begin
-      cand_read[1] = 1'b0;
-      cand_late[1] = 1'b1;
-    end
   end
 
-  logic     [1:0]               i3_valid_q;
-  logic     [1:0]               i3_null_q;
-  ins_seq_t                     i3_seq_q;
-  logic     [1:0][    KeyW-1:0] i3_key_q;
-  logic     [1:0]               i3_read_q;
-  logic     [1:0]               i3_late_q;
-  logic     [1:0]               i3_parity_q;
-  logic     [1:0][InsSlotW-1:0] i3_cand_q;
-  logic                         i3_partner_q;
-  logic     [1:0][  InsSlotW:0] i3_bucket_pred_q;
-  logic     [1:0][    KeyW-1:0] confirm_key;
+  logic     [1:0]                         i3_valid_q;
+  logic     [1:0]                         i3_null_q;
+  ins_seq_t                               i3_seq_q;
+  logic     [1:0][    KeyW-1:0]           i3_key_q;
+  logic     [1:0]                         i3_read_q;
+  logic     [1:0]                         i3_late_q;
+  logic     [1:0]                         i3_parity_q;
+  logic     [1:0][InsSlotW-1:0]           i3_cand_q;
+  logic                                   i3_partner_q;
+  logic     [1:0][  InsSlotW:0]           i3_bucket_pred_q;
+  logic     [1:0][         1:0][KeyW-1:0] confirm_key;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,7 +310,7 @@ module qae_hash_ins
   always_comb begin
     for (int unsigned i = 0; i < 2; i++) begin
       logic same;
-      same = i3_read_q[i] && (confirm_key[i3_parity_q[i]] == i3_key_q[i]);
+      same = i3_read_q[i] && (confirm_key[i][i3_parity_q[i]] == i3_key_q[i]);
       i3_key_pred[i] = same ? {1'b1, i3_cand_q[i]} : '0;
       i3_late[i] = !i3_null_q[i] && (i3_late_q[i] || (i3_read_q[i] && !same));
     end
@@ -374,9 +369,10 @@ module qae_hash_ins
   // Window key RAMs
   // ---------------------------------------------------------------------------
 
-  // Two copies of the same RAM pair, one per read port. The walk copy is read
-  // one cycle ahead at the two slots the dispatch offers next, which always
-  // have different parities. The confirm copy is read at the candidates.
+  // Three copies of the same RAM pair, one per read port. The walk copy is
+  // read one cycle ahead at the two slots the dispatch offers next, which
+  // always have different parities. Each row has its own confirm copy, read
+  // at its candidate.
   typedef struct packed {
     logic [KeyW-1:0] key;
     bucket_t         bucket;
@@ -385,14 +381,13 @@ module qae_hash_ins
   localparam int unsigned KeyRows = InsWindow / 2;
   localparam int unsigned KeyRowW = $clog2(KeyRows);
 
-  logic     [1:0]              key_we;
-  logic     [1:0][KeyRowW-1:0] key_waddr;
-  win_key_t [1:0]              key_wdata;
-  logic     [1:0][KeyRowW-1:0] walk_raddr;
-  logic     [1:0][KeyRowW-1:0] confirm_raddr;
-  win_key_t [1:0]              walk_rdata;
-  win_key_t [1:0]              confirm_rdata;
-  logic                        walk_parity_q;
+  logic     [1:0]                           key_we;
+  logic     [1:0][KeyRowW-1:0]              key_waddr;
+  win_key_t [1:0]                           key_wdata;
+  logic     [1:0][KeyRowW-1:0]              walk_raddr;
+  logic     [1:0][        1:0][KeyRowW-1:0] confirm_raddr;
+  win_key_t [1:0]                           walk_rdata;
+  logic                                     walk_parity_q;
 
   always_comb begin
     key_we = '0;
@@ -412,14 +407,13 @@ module qae_hash_ins
       w = slot_of(walk_seq_d + ins_seq_t'(i));
       walk_raddr[w[0]] = w[InsSlotW-1:1];
     end
-    // Row 0 has the RAM of its parity, row 1 reads only the other one
-    if (cand_read[1]) confirm_raddr[cand_slot[1][0]] = cand_slot[1][InsSlotW-1:1];
-    if (cand_read[0]) confirm_raddr[cand_slot[0][0]] = cand_slot[0][InsSlotW-1:1];
+    for (int unsigned i = 0; i < 2; i++) begin
+      confirm_raddr[i][cand_slot[i][0]] = cand_slot[i][InsSlotW-1:1];
+    end
   end
 
   for (genvar p = 0; p < 2; p++) begin : g_key_ram
     logic [$bits(win_key_t)-1:0] walk_word;
-    logic [$bits(win_key_t)-1:0] confirm_word;
 
     qae_ram_1r1w #(
         .Width($bits(win_key_t)),
@@ -434,22 +428,31 @@ module qae_hash_ins
         .wdata_i(key_wdata[p])
     );
 
-    qae_ram_1r1w #(
-        .Width($bits(win_key_t)),
-        .Depth(KeyRows)
-    ) u_confirm_ram (
-        .clk_i  (clk_i),
-        .re_i   (1'b1),
-        .raddr_i(confirm_raddr[p]),
-        .rdata_o(confirm_word),
-        .we_i   (key_we[p]),
-        .waddr_i(key_waddr[p]),
-        .wdata_i(key_wdata[p])
-    );
+    for (genvar i = 0; i < 2; i++) begin : g_confirm
+      logic     [$bits(win_key_t)-1:0] confirm_word;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // A confirm copy holds the same words as the walk copy, bucket included
+      win_key_t                        confirm_entry;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-    assign walk_rdata[p]    = win_key_t'(walk_word);
-    assign confirm_rdata[p] = win_key_t'(confirm_word);
-    assign confirm_key[p]   = confirm_rdata[p].key;
+      qae_ram_1r1w #(
+          .Width($bits(win_key_t)),
+          .Depth(KeyRows)
+      ) u_confirm_ram (
+          .clk_i  (clk_i),
+          .re_i   (1'b1),
+          .raddr_i(confirm_raddr[i][p]),
+          .rdata_o(confirm_word),
+          .we_i   (key_we[p]),
+          .waddr_i(key_waddr[p]),
+          .wdata_i(key_wdata[p])
+      );
+
+      assign confirm_entry     = win_key_t'(confirm_word);
+      assign confirm_key[i][p] = confirm_entry.key;
+    end
+
+    assign walk_rdata[p] = win_key_t'(walk_word);
   end
 
   always_ff @(posedge clk_i) begin
@@ -776,11 +779,10 @@ module qae_hash_ins
   end
   `QAE_ASSERT(LateWalkAfterOlderRows, (walk_send[0] && late_q[slot_of(walk_seq_q
                                       )]) |-> (walk_seq_q == performed))
-  `QAE_ASSERT(ConfirmReadsApart,
-              !(cand_read[0] && cand_read[1] && cand_slot[0][0] == cand_slot[1][0]))
   `QAE_COVER(KeyForward, resolve[0] && kp_valid_q[res_slot[0]])
   `QAE_COVER(HashMetOtherKey, i3_valid_q[0] && i3_read_q[0] && i3_late[0])
   `QAE_COVER(LateWalk, walk_send[0] && late_q[slot_of(walk_seq_q)])
+  `QAE_COVER(FlushWhileLateWaits, flush_i && ((late_q & need_walk_q & ~walk_done_q) != '0))
   `QAE_COVER(PartnerForward,
              resolve[1] && kp_valid_q[res_slot[1]] && kp_slot_q[res_slot[1]] == res_slot[0])
   `QAE_COVER(GateStall, !dropping && ins_seq_t'(ent_seq_q - walk_seq_q) != '0 && walk_step == '0)

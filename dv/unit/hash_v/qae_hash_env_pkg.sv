@@ -121,6 +121,8 @@ package qae_hash_env_pkg;
         "null_after_boundary": t_null_after_boundary();
         "cap_random": t_cap_random(8);
         "bank_storm": t_bank_storm(2);
+        "same_hash": t_same_hash();
+        "same_hash_flush": t_same_hash_flush();
         "flush_build": t_flush(PhaseBuild, 1'b0);
         "flush_probe": t_flush(PhaseProbe, 1'b0);
         "flush_scan": t_flush(PhaseScan, 1'b0);
@@ -1002,6 +1004,110 @@ package qae_hash_env_pkg;
       do_build(job_cfg, build_side);
       do_probe(job_cfg, probe_side);
       do_scan(job_cfg);
+    endtask
+
+    // Distinct keys that all share one 32-bit hash
+    function void same_hash_keys(ref int ids[$], input int count);
+      logic [KeyW-1:0] deltas[$];
+      logic [KeyW-1:0] base;
+      collision_deltas(deltas, 14);
+      base = random_key(16);
+      while (ids.size() < count) begin
+        logic [KeyW-1:0] value;
+        value = base;
+        foreach (deltas[delta]) if ($urandom_range(1) == 1) value ^= deltas[delta];
+        if (key_crc(value, HashSeed) != key_crc(base, HashSeed)) begin
+          fail("same-hash keys do not share their hash");
+        end
+        if (!pool_index.exists($sformatf("%032h", value))) ids.push_back(pool_key(value));
+      end
+    endfunction
+
+    // Rows whose keys share one hash: a key met by another key of its hash,
+    // a key that follows such a row, two rows of a pair with one hash and
+    // different keys, a long build over a few such keys, and a build whose
+    // last row is such a key and overflows
+    task t_same_hash();
+      int twin [$];
+      int other;
+      begin
+        stim_q_t   build_side;
+        stim_q_t   probe_side;
+        hash_cfg_t job_cfg;
+        int        ids        [$];
+        new_row_bases();
+        same_hash_keys(twin, 6);
+        other = new_key(8);
+        // A B A D A: the second A meets B and walks late, the third A
+        // forwards from it
+        ids = '{twin[0], twin[1], twin[0], other, twin[0]};
+        // Pairs of one hash and different keys, then one more of each
+        ids = '{ids[0], ids[1], ids[2], ids[3], ids[4], twin[2], twin[3], twin[2], twin[3],
+                twin[4], twin[5], twin[5], twin[4], twin[1], twin[0]};
+        push_ids(build_side, ids, 1'b1);
+        push_ids(probe_side, '{twin[0], twin[1], twin[2], twin[3], twin[4], twin[5], other,
+                               new_key(8)}, 1'b0);
+        job_cfg = join_cfg("full", TableEntries);
+        do_clear();
+        do_build(job_cfg, build_side);
+        do_probe(job_cfg, probe_side);
+        do_scan(job_cfg);
+      end
+      for (int job = 0; job < 2; job++) begin
+        stim_q_t   build_side;
+        stim_q_t   probe_side;
+        hash_cfg_t job_cfg;
+        int        keys       [$];
+        int        ids        [$];
+        real       insert_rate;
+        new_row_bases();
+        same_hash_keys(keys, 40);
+        for (int index = 0; index < 600; index++) ids.push_back(keys[$urandom_range(39)]);
+        if (job == 1) for (int index = 0; index < 200; index++) ids.push_back(new_key(8));
+        shuffle_ids(ids);
+        push_ids(build_side, ids, 1'b1);
+        foreach (keys[index]) push_row(probe_side, keys[index], 1'b0);
+        repeat (50) push_row(probe_side, new_key(8), 1'b0);
+        job_cfg = join_cfg("full", TableEntries);
+        do_clear();
+        do_build(job_cfg, build_side);
+        insert_rate = rate(build_side.size(), first_fire_cycle, done_cycle);
+        $display("INFO same-hash build %0d: %0d rows over 40 keys of one hash, %0.3f rows per cycle",
+                 job, build_side.size(), insert_rate);
+        do_probe(job_cfg, probe_side);
+        do_scan(job_cfg);
+      end
+      begin
+        int keys[$];
+        int names[$];
+        same_hash_keys(keys, 12);
+        // The twelfth key is new and needs the entry that is not there
+        foreach (keys[index]) names.push_back(keys[index]);
+        t_named_boundary(names, 11, '{keys[0], keys[10], keys[11]}, 0, 11);
+      end
+    endtask
+
+    // A flush while rows of one hash wait for their late walks
+    task t_same_hash_flush();
+      for (int job = 0; job < 4; job++) begin
+        stim_q_t   build_side;
+        hash_cfg_t job_cfg;
+        int        keys       [$];
+        int        ids        [$];
+        new_row_bases();
+        same_hash_keys(keys, 30);
+        for (int index = 0; index < 400; index++) ids.push_back(keys[$urandom_range(29)]);
+        push_ids(build_side, ids, 1'b1);
+        job_cfg = join_cfg("full", TableEntries);
+        do_clear();
+        model.build(build_side, job_cfg);
+        start_phase(PhaseBuild, job_cfg, make_beats(build_side));
+        repeat ($urandom_range(120, 10)) @(negedge vif.clk);
+        if (done_seen) fail("phase ended before the cut, the test is too short");
+        flush_for($urandom_range(8, 1));
+        do_clear(1'b1);
+        clean_job_after(keys);
+      end
     endtask
 
     task t_flush(phase_e cut_phase, bit use_reset);
