@@ -350,3 +350,92 @@ before reset.
      - ``sys_merge_abort``, ``sys_phase_reset``, ``sys_spill_reset``
 
 Row 7 was found by ``sys_merge_abort`` after the review, not by the reader.
+
+Review of the hash area rework
+------------------------------
+
+qae_hash was over its cell budget, so its insert window was changed to
+compare hashes and confirm on the key, and each reorder-buffer slot bank got
+a fixed pair of walk lanes (Area rework, in the hash table design note). A
+reader who had no part in it got the requirements, the architecture document
+and the note, and worked through two inserts of one key in a cycle, a hash
+match on different keys, a full window, overflow on the last insert and a
+flush in mid-probe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The note's own estimate after both changes is about 1,140,000 cells,
+       over the budget of 800,000, and the remaining cuts were left for a
+       later round.
+     - high
+     - Open. The reworked unit maps to 1,135,632 standard cells (Timing
+       note, beside the budget and the earlier 1,354,949), and it stays on
+       the known issues with that figure.
+       The further cuts the reader named (a shorter or RAM-based group FIFO
+       per lane, the 16 to 1 bank data multiplexer of every lane, and write
+       sets whose slots are tied to banks) are listed in the note.
+     - ``make synth SYNTH_TOP=qae_hash``
+   * - 2
+     - Rows A B A D A where B has the hash of A. The second A meets B and
+       walks late, and the third A must forward from a row whose walk has
+       not started.
+     - high
+     - No change. Forwarding is resolved at commit in arrival order, and a
+       row that forwards needs no walk of its own, so the third A waits for
+       the second to commit and then takes its outcome like any other
+       forward.
+     - ``hash_v_same_hash``
+   * - 3
+     - A flush while late walks wait must drop them, and no row may compare
+       against stale window keys afterwards.
+     - high
+     - No change. The flush clears every window valid, late flag and walk
+       flag, and the compare only looks at slots whose valid is set, so the
+       RAM copies are never read for a slot of an earlier job.
+     - ``hash_v_same_hash_flush``, ``hash_flush_collide``, cover point
+       ``FlushWhileLateWaits``
+   * - 4
+     - Hash matches on different keys are rare with random keys, so no test
+       reaches the late walk. Two rows of one beat with one hash and
+       different keys must still be told apart.
+     - medium
+     - Tests with many distinct keys of one 32-bit hash, built from the
+       kernel of the CRC, and pairs of such keys in one beat. Their build
+       falls to 0.012 rows per cycle, as the note says. The two rows of a
+       pair are compared on the full key.
+     - ``hash_v_same_hash``, ``hash_v_bank_storm``, ``hash_long_chains``
+   * - 5
+     - With lanes fixed by slot bank, a probe beat waits when both lanes of
+       one slot bank are busy, for example with two hot-key walks in one
+       pair.
+     - medium
+     - Measured. The figures of the unit testbenches and of the engine with
+       the pairs are in the note, beside the target.
+     - ``hash_v_full_rate``, ``hash_perf_skew``, ``perf_probe_skewed``
+   * - 6
+     - Overflow on the last insert when that row walks late.
+     - low
+     - No change. A late row commits like any other, so the boundary rule
+       holds.
+     - ``hash_v_same_hash`` (twelve keys of one hash at capacity 11),
+       ``hash_overflow_last_collide``
+   * - 7
+     - Both rows of a pair have a candidate, and the two candidates lie in
+       slots of the same parity. With one confirm copy per parity the
+       second row could not read its candidate and walked late, so a build
+       over 12 keys fell from 1.97 to 0.23 rows per cycle.
+     - high
+     - Each row of a pair has its own confirm copy, so only a candidate
+       slot that a younger row has rewritten makes a row walk late.
+     - ``hash_perf_few_keys`` (1.91 rows per cycle, checked against 1.8)
+
+Row 7 was found by measurement after the review, not by the reader.
+

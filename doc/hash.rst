@@ -293,8 +293,8 @@ enters only when the row a window ahead of it has committed.
 
 A row whose key appears earlier in the window takes that row's outcome and
 never reads the table. The window finds that row by its hash and confirms it
-on the key (Area rework, Signature window). This is what lets 32,768 inserts of one key run at two
-per cycle: every one of them forwards from the row before it. Any other row
+on the key (Area rework). This is what lets 32,768 inserts of one key run
+at two per cycle: every one of them forwards from the row before it. Any other row
 walks its bucket, in the lane given by the low three bits of its window slot,
 and waits in order while that lane has no free context. It may start only when
 every row more than a window ahead of it has been written (the write gate), so
@@ -538,9 +538,9 @@ Sizes and why
 
 Only what is compared with every row each cycle stays in flops: the hash of
 each slot (32 bits) and the slots of the older row of the same key and bucket
-(14 bits). The key and bucket of each slot (142 bits) sit in two copies of a
-RAM pair by slot parity, one read by the walk dispatch and one by the
-confirm. Everything the commit reads for two rows at a time is
+(14 bits). The key and bucket of each slot (142 bits) sit in three copies of
+a RAM pair by slot parity, one read by the walk dispatch and one by the
+confirm of each row of a pair. Everything the commit reads for two rows at a time is
 in small RAMs behind the wrapper. The row itself (239 bits) sits in two RAMs
 of 32 words, one per slot parity, since the two rows of a pair are in
 consecutive slots. The walk results (163 bits with the key body, and 54 bits
@@ -638,8 +638,14 @@ loaded from flops. The dispatch ranks the open lanes from flops, so a walk
 valid passes through one multiplexer level on its way to the dispatch
 register. The scan ranks its pending buckets from flops in the same way,
 so the lane and slot limits only gate the walk valids, where before they ran
-through a chain of sixteen picks. The whole unit has not been synthesized
-again since these changes, so their effect on its slack is not yet known.
+through a chain of sixteen picks. After these changes and the area rework the unit was
+synthesized whole (``make synth SYNTH_TOP=qae_hash``). It misses the clock
+by 1,107.9 ps, and every one of the 5,000 worst endpoints is in a walk
+lane, on paths of about 100 cells that start at the write sets. A write set
+picks its bank writes by a priority chain over its eight slots, the entry
+bank lets the commit write go first, and the lane steps its request register
+on the grant in the same cycle. Cutting that path means handing the banks
+the write sets' choice from registers, which has not been done.
 
 Area rework
 -----------
@@ -681,7 +687,7 @@ We make two changes in this round.
 **Signature window.** The window compares the 32-bit hash of a row instead
 of its 128-bit key. The bucket is the low 14 bits of the hash, so the bucket
 compare is part of the same compare. The youngest older row with the same
-hash (the candidate) is confirmed one stage later. Its key is read from a
+hash (the candidate) is confirmed one stage later. Its key is read from the row's own
 copy of the window keys in RAM and compared in full with the row's own key.
 A row whose candidate has the same key forwards from it as before. A row
 with no candidate walks as before, because no older row in the window can
@@ -740,13 +746,26 @@ its pair. The scan gets the number of leading walks that find one.
      - 655,000
      -
 
-The new RAMs are macros (two window key copies of 64 x 128 bits for the
-confirm reads and two walk key RAMs of 32 x 142 bits), 16 fakeregfile macros
-in all. At 1.74 cells per gate the unit would map to about 1,140,000 cells,
-so these two changes alone do not reach the budget. The rest must come out
-of the walk lanes and the write sets: the group FIFO of every lane (27,000
-flops in all) and the 8-to-16 crossbar of 256-bit bank writes. They are
-left for the next round.
+The new RAMs are macros, three copies of a window key RAM pair of 32 x 142
+bits (key and bucket), one read by the walk dispatch and one by the confirm
+of each row of a pair. A first version had one confirm copy, where the
+second row walked late whenever both candidates had the same slot parity.
+That cut a build over 12 keys from 1.97 to 0.23 rows per cycle, so each row
+got its own copy.
+The same gate count of the reworked RTL gives 612,998 gates, against 778,872
+before. The reorder buffer went from 161,681 to 85,936, the insert path
+without the commit from 155,517 to 76,819 and the phase control and dispatch
+from 32,166 to 20,728. At 1.74 cells per gate that is still about 1,070,000
+cells, so the budget is not met. The mapped figure is in the Timing note.
+What is left is mostly the eight walk lanes (237,742 gates) and the commit
+with its write sets (104,341). The next cuts we see are these:
+
+* the group FIFO of each lane (8 x 423 bits in flops) in a register file,
+  or shorter where a lane does not stream,
+* the 16 to 1 multiplexer that picks each lane's four entries out of the
+  sixteen bank outputs (256 bits for the first entry, 96 for the others),
+* write sets whose slots are tied to banks, so that a bank write port does
+  not pick among eight 256-bit slots.
 
 Phases, flush and clear
 -----------------------
@@ -767,8 +786,8 @@ Measured in the unit testbenches
 These figures come from the tests named, with full key beats and the result
 port always ready unless stated. The tb_hash_smoke tests are in our own
 testbench, the hash_v tests in the independent one. Rates over the result
-port count from the first result beat to the last. They were measured with
-the dispatch register in front of every lane (Walk lanes).
+port count from the first result beat to the last. They were measured after
+the area rework (signature window and lanes by slot bank).
 
 .. list-table::
    :header-rows: 1
@@ -778,28 +797,34 @@ the dispatch register in front of every lane (Walk lanes).
      - Result
      - Test
    * - uniform build, 16,384 distinct 8-byte keys
-     - 1.99 rows per cycle
+     - 1.98 rows per cycle
      - hash_perf_uniform
    * - 32,768 rows of one key (fills the table)
      - 1.99 rows per cycle
      - hash_one_key_full
+   * - 4,000 rows over 12 keys
+     - 1.91 rows per cycle (1.97 before the rework)
+     - hash_perf_few_keys
+   * - 600 rows over 40 distinct keys that share one 32-bit hash
+     - 0.012 rows per cycle
+     - hash_v_same_hash
    * - uniform probe at 50% load, one match per probe
-     - 3.90 probes per cycle
+     - 3.74 probes per cycle
      - hash_perf_uniform
    * - one key on 10% of build rows, each key probed once
-     - 3.52 probes per cycle
+     - 3.42 probes per cycle
      - hash_perf_skew
    * - one probe with 32,768 matches
      - 3.996 results per cycle
      - perf_hash_chain_ready
-   * - same, result port ready in 8,198 of 9,113 cycles
-     - 3.596 results per cycle, 3.997 per ready cycle
+   * - same, result port ready in 90% of cycles
+     - 3.594 results per cycle
      - perf_hash_chain
    * - uniform build and probe at 50% load
-     - 1.991 rows and 3.935 probes per cycle
+     - 1.991 rows and 3.743 probes per cycle
      - hash_v_full_rate
    * - one key on 10% of build rows
-     - 3.447 probes per cycle
+     - 3.652 probes per cycle
      - hash_v_full_rate
    * - 32,768 rows of one key
      - 1.997 rows per cycle
@@ -815,6 +840,20 @@ the dispatch register in front of every lane (Walk lanes).
      - hash_clear_empty (first and second), hash_clear_sparse,
        hash_clear_loaded
 
+Before the rework the same tests gave 3.90 uniform and 3.52 skewed probes
+per cycle (hash_perf_uniform, hash_perf_skew), and 3.935 uniform and 3.447
+skewed (hash_v_full_rate). The uniform rate fell because a probe beat now
+waits when one slot bank has neither of its two lanes open, where before
+any four open lanes of eight would do. The engine figures are in the
+project's results (perf_probe_uniform 3.662, perf_probe_skewed 3.408 with
+3.678 uniform in the same run, perf_probe_chain 4.001, perf_build_single
+1.980).
+
+The rows that share one hash are the worst case of the signature window.
+Each of them walks late, so it waits until every older row is written and
+then walks a bucket chain of 40 keys. Random keys share a 32-bit hash inside
+one window with a chance of about 64 in 2^32 per row.
+
 Before the occupancy bits, an empty table took 4,099 cycles to scan, the
 scan of hash_stream_scan 4,099 against 1,000, and every clear took 1,024
 cycles.
@@ -822,13 +861,47 @@ cycles.
 The setups with the result port ready in 90% of cycles for the uniform and
 skewed probes were not rerun after the stripe links went in.
 
+Skewed probe rate and the lane dispatch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 The dispatch register cost the skewed probe of hash_v_full_rate about an
-eighth of its rate. On the same seed, the unit before the change gave 3.980
-skewed and 3.956 uniform probes per cycle, against 3.447 and 3.935 now. The
-skewed figure is still above half the uniform one, but we have not yet found
-why it fell so much more than the others. A likely cause is that a probe
-beat waits until four lanes are open, and under a hot key more lanes hold
-their last idle context for the walk in their register.
+eighth of its rate (3.980 before, 3.447 after, on the same seed). We counted,
+in a copy of the RTL with counters added, the probe-phase cycles in which a
+probe beat was offered and not taken, split by what held it: too few free
+reorder-buffer slots, or no lane for one of its walks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - hash_v_full_rate, skewed probe
+     - Probes per cycle
+     - Held by slots (cycles)
+     - Held by lanes (cycles)
+   * - before the dispatch register
+     - 3.980
+     - 7
+     - 12
+   * - dispatch register, lanes by rank
+     - 3.447
+     - 2,112
+     - 40
+   * - lanes by slot bank
+     - 3.661
+     - 847
+     - 610
+
+So the lanes were not what held the skewed probe, as we first guessed. The
+beats waited for reorder-buffer slots. Every probe of the hot key returns
+1,638 results through the head slot at no more than four per cycle, and
+every younger probe keeps its slot until the head has left, so the 256
+slots fill whenever the head streams slower than the probes arrive. We
+think the dispatch register slowed the stream, because the head's lane then
+gives more of its one entry request per cycle to other walks, but we have
+not measured the stream rate, so that part is not shown. The row for lanes
+by slot bank was counted before each row of a pair got its own confirm
+copy, which does not touch the probe path (3.652 probes per cycle in
+the last run).
 
 Limits
 ------
@@ -841,6 +914,11 @@ Four stripes in flight cover a four-cycle step exactly. A stripe that loses a
 bank to another lane returns in parts, and the cycle it loses is not made up,
 so a chain probe running beside other walks streams somewhat below four
 results per cycle.
+
+A row whose hash matches an older row of another key in the window walks
+late, only once every older row is written. Rows of many distinct keys with
+one hash therefore build one at a time (0.012 rows per cycle in
+hash_v_same_hash). Random keys meet this about once in 2^32 / 64 rows.
 
 With the result port ready in 90% of cycles the unit cannot pass more than
 3.6 results per cycle, so perf_hash_chain (target 3.6 at 90% ready) is listed

@@ -161,6 +161,15 @@ paths that end at an output port.
        and 13,691 flops.
      - ``make synth-one SYNTH_TOP=qae_hash_rob SYNTH_FLIST=rtl/hash/rob_unit.f
        SYNTH_ABC_FAST=qae_hash_rob``
+   * - ``qae_hash``
+     - -1,119.9
+     - -1,107.9
+     - -1,107.9
+     - ``u_ins/u_commit/u_wset/ent_idx_q`` to ``ent_base_o`` of a walk
+       lane, 106 cells, through the bank picks of the write sets, the lane
+       grant of the entry bank and the next request of the lane. Every one
+       of the 5,000 worst endpoints runs from the write sets into the lanes.
+     - ``make synth SYNTH_TOP=qae_hash``
 
 Before the match bit writes were registered and the result RAM data were
 picked by rotating order (see the hash table design note, Timing), the
@@ -168,6 +177,45 @@ same run of qae_hash_rob gave -231.9 ps (-44.7 ps at a flop), and every
 failing path started at ``group_i``. The paths that start there are now
 the worst ones, timed from 834 ps into the cycle, while inside qae_hash
 ``group_i`` comes from the output register of a lane's group FIFO.
+
+qae_hash was mapped after the area rework of the hash table design note
+(signature window and lanes by slot bank). The run took 30 minutes to map
+and 11 minutes to time, with a peak of 5.9 GB. Its cells against the plan's
+budget of 800,000 standard cells:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - ``make synth SYNTH_TOP=qae_hash``
+     - Standard cells
+     - Flops
+     - Macros
+     - Area (um2)
+   * - before the rework
+     - 1,354,949
+     - 105,264
+     - 320
+     - 152,344 standard cells
+   * - after the rework
+     - 1,135,632
+     - 100,532
+     - 336
+     - 130,205 standard cells, 390,470 macros
+   * - budget
+     - 800,000
+     -
+     -
+     -
+
+The unit is still 335,632 cells over its budget, and it misses the clock by
+1,107.9 ps. The write sets choose their bank writes with a priority chain
+over eight slots, the entry bank arbiter gives the commit write precedence
+over the lanes, and the lane uses its grant to step its request register in
+the same cycle. The mapped netlist predates one change of the insert window
+(each row of a pair got its own confirm copy of the window keys, which adds
+two RAMs of 32 x 142 bits and removes one compare of candidate parities),
+so its macro count is eight lower than the RTL's.
 
 Before the lane change below, qae_pagedec missed the clock by 230.2 ps at
 343 endpoints, all in the lanes. Every failing path started at ``old_q`` of
@@ -304,7 +352,8 @@ Not timed
 The paths into, out of and inside these units were not timed, because
 their runs did not finish:
 
-* qae_hash. Its mapping finished for the first time after the table dump
+* qae_hash before its area rework (it is now timed, see the unit results).
+  Its mapping finished for the first time after the table dump
   was removed (1 hour 56 minutes, 4.0 GB): 1,934,041 cells, 203,598 um2 of
   standard cells, 105,248 flops (38,441 um2) and 320 macros (389,369 um2).
   The reorder buffer alone was 745,985 cells and the insert path 219,888.
@@ -330,11 +379,9 @@ their runs did not finish:
   The lane dispatch has since been cut. Its decision is registered in front
   of each lane, the open lanes are ranked from flops, and the scan ranks its
   pending buckets from flops, so neither the free slot count nor a walk
-  valid reaches the context state of a lane in the same cycle. The whole of
-  qae_hash has not been synthesized again since this change, so no slack is
-  claimed for it, and neither qae_hash_scan nor qae_hash_commit was run
-  alone. The commit outputs that missed the output budget by up to 37 ps
-  (``mark_o`` and the null-key results) were not changed.
+  valid reaches the context state of a lane in the same cycle. qae_hash
+  was then mapped and timed whole after the area rework, which gives its
+  row in the unit results above.
 * qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``,
   before the packer held tails) ended on signal 9 after 69 minutes and
   3.6 GB, while ABC mapped the third of its four decode lanes, so the
