@@ -845,9 +845,9 @@ per cycle (hash_perf_uniform, hash_perf_skew), and 3.935 uniform and 3.447
 skewed (hash_v_full_rate). The uniform rate fell because a probe beat now
 waits when one slot bank has neither of its two lanes open, where before
 any four open lanes of eight would do. The engine figures are in the
-project's results (perf_probe_uniform 3.662, perf_probe_skewed 3.408 with
-3.678 uniform in the same run, perf_probe_chain 4.001, perf_build_single
-1.980).
+project's results (perf_probe_uniform 3.665, perf_probe_skewed 3.427 with
+3.682 uniform in the same run, perf_probe_chain 4.001, perf_build_single
+1.992).
 
 The rows that share one hash are the worst case of the signature window.
 Each of them walks late, so it waits until every older row is written and
