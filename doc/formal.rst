@@ -84,7 +84,7 @@ about 40 s of wall time at two jobs, by the ratio of the other runs.
        ends one probe and starts the next, and a synthetic result are
        reachable
      - smtbmc yices, cover, depth 10, 32 slots
-     - reached, 141 s on the loaded machine
+     - reached, 21.2 s
    * - ``part_stage_flush``
      - After the flush walk no staging group holds a record
      - smtbmc yices, k-induction, k = 1
@@ -290,6 +290,42 @@ their ``KNOWN`` reason. The size change makes the planted faults cheap, though. 
 ``hash_rob_progress`` by ``ProgressHead`` in 202 s. ``fv_sim_hash_rob`` runs
 the same harness at the full 256 slots, with every property and invariant
 as concurrent SVA.
+
+Since every reorder-buffer slot bank is served by two fixed walk lanes, the
+harness also assumes that a lane sends groups only for slots of its own bank
+(``GroupLaneBank``), as the buffer itself asserts (``GroupInOwnBank``), and
+the random harness of ``fv_sim_hash_rob`` picks slots the same way. We ran
+the four proofs and both planted faults again after that change, beside
+other jobs on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Run
+     - Result
+     - Make target
+   * - ``hash_rob_cover``
+     - reached, 21.2 s
+     - ``make formal``
+   * - ``hash_rob_progress``
+     - proved by k-induction (k = 1) in 659.5 s
+     - ``make formal-long``
+   * - ``hash_rob_order``
+     - undecided at the 900 s limit
+     - ``make formal-long``
+   * - ``hash_rob_slots``
+     - undecided at the 900 s limit, eight properties proved and
+       ``InvSlotAny`` open
+     - ``make formal-long``
+   * - faults of ``hash_rob_order`` and ``hash_rob_progress``
+     - caught at depth 8 by ``InvTrackedGone`` (25.5 s) and
+       ``ProgressHead`` (13.0 s)
+     - ``make formal-faults``
+
+``hash_rob_progress`` keeps its ``KNOWN`` line for now, because one proof
+in 659.5 s against a limit of 900 s on a loaded machine is too little margin
+to count on.
 
 Merge tree
 ----------
