@@ -238,10 +238,13 @@ New walks reach a lane through a dispatch register of its own, one walk deep,
 so a walk enters its context one cycle after its probe beat, scan row or
 insert row was taken. The dispatch counts a lane as open when it has an idle
 context, or two idle contexts while its register still holds a walk, because
-that walk takes one of them in the next cycle. Probe and scan walks go to
-open lanes in rotating order from just after the last lane used, the walk of
-rank k to the open lane of rank k. The ranks come from flops, so the walk
-valids only gate the last step.
+that walk takes one of them in the next cycle. A probe or scan walk with
+reorder-buffer slot s goes to lane s[1:0] or lane s[1:0] + 4, whichever is
+open, and to the one not used last time when both are. The four walks of a
+beat have slots in four different slot banks, so they never compete for a
+lane. A probe beat is taken only when every row with a key finds one lane of
+its pair open, and the scan may hand out as many walks as there are leading
+slots whose pair has an open lane.
 
 An entry request is presented only when the lane's group FIFO has room for one
 group per response in flight, and a probe or scan request only when the walk's
@@ -277,8 +280,10 @@ enters only when the row a window ahead of it has committed.
 
 ::
 
-  I1  compare key and bucket with every row in the window (registered)
-  I2  pick the youngest older row of the same key and of the same bucket
+  I1  compare the hash with every row in the window (registered)
+  I2  pick the youngest older row of the same hash and of the same bucket,
+      read the candidate's key
+  I3  confirm the candidate on the full key
   W   rows without an older row of their key are sent on a walk, in order
   ..  walk: directory read, then the key chain
   F   take the next two rows out of the window
@@ -287,8 +292,9 @@ enters only when the row a window ahead of it has committed.
   S   write sets go out, entries first, bucket heads last
 
 A row whose key appears earlier in the window takes that row's outcome and
-never reads the table. This is what lets 32,768 inserts of one key run at two
-per cycle: every one of them forwards from the row before it. Any other row
+never reads the table. The window finds that row by its hash and confirms it
+on the key (Area rework). This is what lets 32,768 inserts of one key run
+at two per cycle: every one of them forwards from the row before it. Any other row
 walks its bucket, in the lane given by the low three bits of its window slot,
 and waits in order while that lane has no free context. It may start only when
 every row more than a window ahead of it has been written (the write gate), so
@@ -427,7 +433,9 @@ granted itself, so now and then a lane waits a cycle that a greedy pick would
 have spared it, but the grant takes a few gate levels instead of a chain of
 eight decisions. Each lane turns its four results so that result i sits
 at the RAM column modulo four, and each RAM then takes its word from the one
-lane granted to it. Every RAM is read in
+lane granted to it. Only lanes b and b + 4 serve slot bank b (Walk lanes), so
+a RAM picks between two lanes and a slot control word has two lane writers
+and one allocation. Every RAM is read in
 every cycle in which a release can happen, at the word of its bank's old
 slot, and one cycle later each of the four output lanes picks its result from
 any of the 32 RAMs and four stream banks, since a beat can hold results of
@@ -528,9 +536,11 @@ Sizes and why
      - rows wait in order for the slowest walk, with walk tails near 30 cycles
        (32 gave 1.74 rows per cycle on a uniform build, 64 gives 1.99)
 
-Only what is compared with every row each cycle stays in flops: the key and
-bucket of each slot (142 bits) and the slots of the older row of the same key
-and bucket (14 bits). Everything the commit reads for two rows at a time is
+Only what is compared with every row each cycle stays in flops: the hash of
+each slot (32 bits) and the slots of the older row of the same key and bucket
+(14 bits). The key and bucket of each slot (142 bits) sit in three copies of
+a RAM pair by slot parity, one read by the walk dispatch and one by the
+confirm of each row of a pair. Everything the commit reads for two rows at a time is
 in small RAMs behind the wrapper. The row itself (239 bits) sits in two RAMs
 of 32 words, one per slot parity, since the two rows of a pair are in
 consecutive slots. The walk results (163 bits with the key body, and 54 bits
@@ -628,8 +638,134 @@ loaded from flops. The dispatch ranks the open lanes from flops, so a walk
 valid passes through one multiplexer level on its way to the dispatch
 register. The scan ranks its pending buckets from flops in the same way,
 so the lane and slot limits only gate the walk valids, where before they ran
-through a chain of sixteen picks. The whole unit has not been synthesized
-again since these changes, so their effect on its slack is not yet known.
+through a chain of sixteen picks. After these changes and the area rework the unit was
+synthesized whole (``make synth SYNTH_TOP=qae_hash``). It misses the clock
+by 1,107.9 ps, and every one of the 5,000 worst endpoints is in a walk
+lane, on paths of about 100 cells that start at the write sets. A write set
+picks its bank writes by a priority chain over its eight slots, the entry
+bank lets the commit write go first, and the lane steps its request register
+on the grant in the same cycle. Cutting that path means handing the banks
+the write sets' choice from registers, which has not been done.
+
+Area rework
+-----------
+
+The plan gives qae_hash 800,000 standard cells as ``make synth`` maps them,
+macros excluded. The last full mapping gave 1,355,269 cells (Timing note). A
+count of two-input gates before mapping (Yosys ``techmap`` on the full size,
+no ABC) gives 778,872 for the same RTL, so the flow maps about 1.74 cells per
+gate. The gates are spread like this:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Block
+     - Gates
+     - Main part
+   * - eight walk lanes
+     - 235,000
+     - group FIFO (8 x 423 bits) and the bank data mux of each lane
+   * - reorder buffer with its flop RAMs
+     - 161,000
+     - result RAM write data, 32 RAMs x 96 bits x 8 lanes (49,000), slot
+       control written from 12 places (18,000)
+   * - insert path without commit
+     - 162,000
+     - window compare, 2 x 64 x 142 bits (37,000), window key writes and the
+       walk key read of 2 x 142 bits from 64 slots (36,000), walk result
+       RAMs in flops (40,000)
+   * - write sets
+     - 78,000
+     - 16 bank write ports that pick among 8 write slots of 256 bits
+   * - everything else
+     - 143,000
+     - directory, commit, scan, phase control
+
+We make two changes in this round.
+
+**Signature window.** The window compares the 32-bit hash of a row instead
+of its 128-bit key. The bucket is the low 14 bits of the hash, so the bucket
+compare is part of the same compare. The youngest older row with the same
+hash (the candidate) is confirmed one stage later. Its key is read from the row's own
+copy of the window keys in RAM and compared in full with the row's own key.
+A row whose candidate has the same key forwards from it as before. A row
+with no candidate walks as before, because no older row in the window can
+hold its key. A row whose candidate holds another key (a signature match on
+different keys) cannot tell whether a row further back holds its key, so it
+takes a late walk. A late walk starts only once every older row has been
+written, so it sees them all in the table. Such a row is slow but always
+right. A row whose candidate slot is being rewritten by a new row in the
+cycle of the key read is treated the same way, because the RAM read is then
+undefined. That only happens when the candidate is 62 or 63 rows back. The
+bucket forwarding is unchanged, since the bucket compare stays exact.
+
+The two rows of one beat are still compared with each other on the full key.
+The walks read their key and bucket from a RAM by slot parity, read one
+cycle ahead at the slots the dispatch will offer next.
+
+**Reorder buffer lanes by slot bank.** Slot s may only walk in lane s[1:0]
+or lane s[1:0] + 4. The four slots of a beat lie in four slot banks, so each
+walk has its own pair of lanes and the dispatch becomes a pick between two.
+Every result RAM of slot bank b then takes its word from lanes b and b + 4
+only, and every slot control word is written by two lanes and one
+allocation. A probe beat is taken when every keyed row finds a lane open in
+its pair. The scan gets the number of leading walks that find one.
+
+.. list-table:: Estimate of the change, in two-input gates
+   :header-rows: 1
+   :widths: 44 18 18 20
+
+   * - Part
+     - Before
+     - After
+     - Sizing
+   * - window compare flops
+     - 9,100
+     - 2,000
+     - 64 x 142, then 64 x 32
+   * - window compare
+     - 37,000
+     - 8,300
+     - 2 x 64 x (XOR plus OR tree), 142 then 32 bits, and one 128-bit
+       confirm per row
+   * - window writes and walk key read
+     - 36,000
+     - 4,100
+     - 2 writers per flop, then the walk key comes from RAM
+   * - result RAM write data
+     - 49,000
+     - 6,100
+     - 32 RAMs x 96 bits x 8, then 2 lanes
+   * - slot control writes
+     - 18,000
+     - 4,600
+     - 256 x 6 bits x 12, then 3 writers
+   * - total of the unit
+     - 778,900
+     - 655,000
+     -
+
+The new RAMs are macros, three copies of a window key RAM pair of 32 x 142
+bits (key and bucket), one read by the walk dispatch and one by the confirm
+of each row of a pair. A first version had one confirm copy, where the
+second row walked late whenever both candidates had the same slot parity.
+That cut a build over 12 keys from 1.97 to 0.23 rows per cycle, so each row
+got its own copy.
+The same gate count of the reworked RTL gives 612,998 gates, against 778,872
+before. The reorder buffer went from 161,681 to 85,936, the insert path
+without the commit from 155,517 to 76,819 and the phase control and dispatch
+from 32,166 to 20,728. At 1.74 cells per gate that is still about 1,070,000
+cells, so the budget is not met. The mapped figure is in the Timing note.
+What is left is mostly the eight walk lanes (237,742 gates) and the commit
+with its write sets (104,341). The next cuts we see are these:
+
+* the group FIFO of each lane (8 x 423 bits in flops) in a register file,
+  or shorter where a lane does not stream,
+* the 16 to 1 multiplexer that picks each lane's four entries out of the
+  sixteen bank outputs (256 bits for the first entry, 96 for the others),
+* write sets whose slots are tied to banks, so that a bank write port does
+  not pick among eight 256-bit slots.
 
 Phases, flush and clear
 -----------------------
@@ -650,8 +786,8 @@ Measured in the unit testbenches
 These figures come from the tests named, with full key beats and the result
 port always ready unless stated. The tb_hash_smoke tests are in our own
 testbench, the hash_v tests in the independent one. Rates over the result
-port count from the first result beat to the last. They were measured with
-the dispatch register in front of every lane (Walk lanes).
+port count from the first result beat to the last. They were measured after
+the area rework (signature window and lanes by slot bank).
 
 .. list-table::
    :header-rows: 1
@@ -661,28 +797,34 @@ the dispatch register in front of every lane (Walk lanes).
      - Result
      - Test
    * - uniform build, 16,384 distinct 8-byte keys
-     - 1.99 rows per cycle
+     - 1.98 rows per cycle
      - hash_perf_uniform
    * - 32,768 rows of one key (fills the table)
      - 1.99 rows per cycle
      - hash_one_key_full
+   * - 4,000 rows over 12 keys
+     - 1.91 rows per cycle (1.97 before the rework)
+     - hash_perf_few_keys
+   * - 600 rows over 40 distinct keys that share one 32-bit hash
+     - 0.012 rows per cycle
+     - hash_v_same_hash
    * - uniform probe at 50% load, one match per probe
-     - 3.90 probes per cycle
+     - 3.74 probes per cycle
      - hash_perf_uniform
    * - one key on 10% of build rows, each key probed once
-     - 3.52 probes per cycle
+     - 3.42 probes per cycle
      - hash_perf_skew
    * - one probe with 32,768 matches
      - 3.996 results per cycle
      - perf_hash_chain_ready
-   * - same, result port ready in 8,198 of 9,113 cycles
-     - 3.596 results per cycle, 3.997 per ready cycle
+   * - same, result port ready in 90% of cycles
+     - 3.594 results per cycle
      - perf_hash_chain
    * - uniform build and probe at 50% load
-     - 1.991 rows and 3.935 probes per cycle
+     - 1.991 rows and 3.743 probes per cycle
      - hash_v_full_rate
    * - one key on 10% of build rows
-     - 3.447 probes per cycle
+     - 3.652 probes per cycle
      - hash_v_full_rate
    * - 32,768 rows of one key
      - 1.997 rows per cycle
@@ -698,6 +840,20 @@ the dispatch register in front of every lane (Walk lanes).
      - hash_clear_empty (first and second), hash_clear_sparse,
        hash_clear_loaded
 
+Before the rework the same tests gave 3.90 uniform and 3.52 skewed probes
+per cycle (hash_perf_uniform, hash_perf_skew), and 3.935 uniform and 3.447
+skewed (hash_v_full_rate). The uniform rate fell because a probe beat now
+waits when one slot bank has neither of its two lanes open, where before
+any four open lanes of eight would do. The engine figures are in the
+project's results (perf_probe_uniform 3.665, perf_probe_skewed 3.427 with
+3.682 uniform in the same run, perf_probe_chain 4.001, perf_build_single
+1.992).
+
+The rows that share one hash are the worst case of the signature window.
+Each of them walks late, so it waits until every older row is written and
+then walks a bucket chain of 40 keys. Random keys share a 32-bit hash inside
+one window with a chance of about 64 in 2^32 per row.
+
 Before the occupancy bits, an empty table took 4,099 cycles to scan, the
 scan of hash_stream_scan 4,099 against 1,000, and every clear took 1,024
 cycles.
@@ -705,13 +861,47 @@ cycles.
 The setups with the result port ready in 90% of cycles for the uniform and
 skewed probes were not rerun after the stripe links went in.
 
+Skewed probe rate and the lane dispatch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 The dispatch register cost the skewed probe of hash_v_full_rate about an
-eighth of its rate. On the same seed, the unit before the change gave 3.980
-skewed and 3.956 uniform probes per cycle, against 3.447 and 3.935 now. The
-skewed figure is still above half the uniform one, but we have not yet found
-why it fell so much more than the others. A likely cause is that a probe
-beat waits until four lanes are open, and under a hot key more lanes hold
-their last idle context for the walk in their register.
+eighth of its rate (3.980 before, 3.447 after, on the same seed). We counted,
+in a copy of the RTL with counters added, the probe-phase cycles in which a
+probe beat was offered and not taken, split by what held it: too few free
+reorder-buffer slots, or no lane for one of its walks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - hash_v_full_rate, skewed probe
+     - Probes per cycle
+     - Held by slots (cycles)
+     - Held by lanes (cycles)
+   * - before the dispatch register
+     - 3.980
+     - 7
+     - 12
+   * - dispatch register, lanes by rank
+     - 3.447
+     - 2,112
+     - 40
+   * - lanes by slot bank
+     - 3.661
+     - 847
+     - 610
+
+So the lanes were not what held the skewed probe, as we first guessed. The
+beats waited for reorder-buffer slots. Every probe of the hot key returns
+1,638 results through the head slot at no more than four per cycle, and
+every younger probe keeps its slot until the head has left, so the 256
+slots fill whenever the head streams slower than the probes arrive. We
+think the dispatch register slowed the stream, because the head's lane then
+gives more of its one entry request per cycle to other walks, but we have
+not measured the stream rate, so that part is not shown. The row for lanes
+by slot bank was counted before each row of a pair got its own confirm
+copy, which does not touch the probe path (3.652 probes per cycle in
+the last run).
 
 Limits
 ------
@@ -724,6 +914,11 @@ Four stripes in flight cover a four-cycle step exactly. A stripe that loses a
 bank to another lane returns in parts, and the cycle it loses is not made up,
 so a chain probe running beside other walks streams somewhat below four
 results per cycle.
+
+A row whose hash matches an older row of another key in the window walks
+late, only once every older row is written. Rows of many distinct keys with
+one hash therefore build one at a time (0.012 rows per cycle in
+hash_v_same_hash). Random keys meet this about once in 2^32 / 64 rows.
 
 With the result port ready in 90% of cycles the unit cannot pass more than
 3.6 results per cycle, so perf_hash_chain (target 3.6 at 90% ready) is listed
