@@ -29,92 +29,92 @@ module qae_pagedec
     output logic      [63:0] err_detail_o
 );
 
-  logic                                        clear;
-  logic                                        req_valid;
-  logic                                        row_valid;
-  logic         [         2:0]                 rows;
-  logic                                        done;
-  logic                                        run_q;
-  logic                                        run;
-  logic         [  EpochW-1:0]                 epoch_q;
-  logic         [         2:0]                 rlog2_q;
-  logic                                        err_q;
-  err_loc_t                                    err_loc_q;
-  logic                                        any_err;
+  logic                                       clear;
+  logic                                       req_valid;
+  logic                                       row_valid;
+  logic         [         2:0]                rows;
+  logic                                       done;
+  logic                                       run_q;
+  logic                                       run;
+  logic         [  EpochW-1:0]                epoch_q;
+  logic         [         2:0]                rlog2_q;
+  logic                                       err_q;
+  err_loc_t                                   err_loc_q;
+  logic                                       any_err;
 
   // Stream buffer
-  logic                                        buf_we;
-  logic         [BufAddrW-1:0]                 buf_waddr;
-  line_t                                       buf_wdata;
-  logic                                        buf_re;
-  logic         [BufAddrW-1:0]                 buf_raddr;
-  line_t                                       buf_rdata;
-  line_cnt_t    [ MaxCols-1:0]                 arrived;
-  line_cnt_t    [ MaxCols-1:0]                 total;
-  logic                                        free_valid;
-  slot_t                                       free_slot;
+  logic                                       buf_we;
+  logic         [BufAddrW-1:0]                buf_waddr;
+  line_t                                      buf_wdata;
+  logic                                       buf_re;
+  logic         [BufAddrW-1:0]                buf_raddr;
+  line_t                                      buf_rdata;
+  line_cnt_t    [ MaxCols-1:0]                arrived;
+  line_cnt_t    [ MaxCols-1:0]                total;
+  logic                                       free_valid;
+  slot_t                                      free_slot;
 
   // Parser to lanes, stores and null sources
-  logic         [NumLanes-1:0]                 desc_space;
-  logic         [NumLanes-1:0]                 line_space;
-  logic         [NumLanes-1:0]                 line_space2;
-  logic         [NumLanes-1:0]                 line_push2;
-  logic         [NumLanes-1:0]                 desc_push;
-  lane_desc_t                                  desc;
-  logic         [NumLanes-1:0]                 line_push;
-  line_t                                       line;
-  logic         [ MaxCols-1:0]                 store_space;
-  logic         [ MaxCols-1:0][     QuadW-1:0] store_ptr;
-  logic                                        resv_valid;
-  slot_t                                       resv_slot;
-  logic         [         2:0]                 resv_quads;
-  logic         [ MaxCols-1:0]                 null_space;
-  logic         [ MaxCols-1:0]                 ring_space;
-  logic         [ MaxCols-1:0][ NullFreeW-1:0] ring_free;
-  logic                                        null_push;
-  slot_t                                       null_slot;
-  null_ent_t                                   null_entry;
-  logic                                        refetch_start;
-  refetch_cmd_t                                refetch_cmd;
-  logic         [ MaxCols-1:0]                 refetch_busy;
-  logic                                        bm_req_valid;
-  logic                                        bm_req_ready;
-  rd_req_t                                     bm_req;
-  logic                                        bm_wr_valid;
-  logic                                        ring_push;
-  slot_t                                       ring_slot;
-  null_ent_t                                   ring_entry;
-  logic                                        bm_wr_ready;
-  slot_t                                       bm_wr_slot;
-  null_ent_t                                   bm_wr_entry;
-  logic         [ MaxCols-1:0]                 col_done;
-  phdr_chk_t                                   phdr_chk;
-  bhdr_chk_t                                   bhdr_chk;
-  bm_chk_t                                     bm_chk;
-  pend_chk_t                                   pend_chk;
-  send_chk_t                                   send_chk;
-  chk_ev_t                                     ovr_chk;
-  logic                                        parse_err;
-  err_loc_t                                    parse_loc;
+  logic         [NumLanes-1:0]                desc_space;
+  logic         [NumLanes-1:0]                line_space;
+  logic         [NumLanes-1:0]                line_space2;
+  logic         [NumLanes-1:0]                line_push2;
+  logic         [NumLanes-1:0]                desc_push;
+  lane_desc_t                                 desc;
+  logic         [NumLanes-1:0]                line_push;
+  line_t                                      line;
+  logic         [ MaxCols-1:0]                store_space;
+  logic         [ MaxCols-1:0][    QuadW-1:0] store_ptr;
+  logic                                       resv_valid;
+  slot_t                                      resv_slot;
+  logic         [         2:0]                resv_quads;
+  logic         [ MaxCols-1:0]                null_space;
+  logic         [ MaxCols-1:0]                ring_space;
+  logic         [ MaxCols-1:0][NullFreeW-1:0] ring_free;
+  logic                                       null_push;
+  slot_t                                      null_slot;
+  null_ent_t                                  null_entry;
+  logic                                       refetch_start;
+  refetch_cmd_t                               refetch_cmd;
+  logic         [ MaxCols-1:0]                refetch_busy;
+  logic                                       bm_req_valid;
+  logic                                       bm_req_ready;
+  rd_req_t                                    bm_req;
+  logic                                       bm_wr_valid;
+  logic                                       ring_push;
+  slot_t                                      ring_slot;
+  null_ent_t                                  ring_entry;
+  logic                                       bm_wr_ready;
+  slot_t                                      bm_wr_slot;
+  null_ent_t                                  bm_wr_entry;
+  logic         [ MaxCols-1:0]                col_done;
+  phdr_chk_t                                  phdr_chk;
+  bhdr_chk_t                                  bhdr_chk;
+  bm_chk_t                                    bm_chk;
+  pend_chk_t                                  pend_chk;
+  send_chk_t                                  send_chk;
+  chk_ev_t                                    ovr_chk;
+  logic                                       parse_err;
+  err_loc_t                                   parse_loc;
 
   // Lanes to stores
-  logic         [NumLanes-1:0]                 lane_wr_valid;
-  quad_wr_t     [NumLanes-1:0]                 lane_wr;
-  logic         [NumLanes-1:0]                 lane_wr_ready;
-  logic         [NumLanes-1:0]                 lane_err;
-  err_loc_t     [NumLanes-1:0]                 lane_loc;
-  logic                                        wr_prio_q;
+  logic         [NumLanes-1:0]                lane_wr_valid;
+  quad_wr_t     [NumLanes-1:0]                lane_wr;
+  logic         [NumLanes-1:0]                lane_wr_ready;
+  logic         [NumLanes-1:0]                lane_err;
+  err_loc_t     [NumLanes-1:0]                lane_loc;
+  logic                                       wr_prio_q;
 
   // Stores and null sources to the row assembler
-  value_t       [ MaxCols-1:0][HeadValues-1:0] head;
-  logic         [ MaxCols-1:0][           3:0] head_count;
-  logic         [ MaxCols-1:0][           2:0] head_pop;
-  logic         [ MaxCols-1:0]                 null_valid;
-  null_ent_t                                   null_out;
-  logic         [ MaxCols-1:0][           1:0] null_fill;
-  logic         [ MaxCols-1:0][     Lanes-1:0] null_bits;
-  logic         [ MaxCols-1:0][           7:0] null_count;
-  logic         [ MaxCols-1:0][           2:0] null_pop;
+  value_t       [ MaxCols-1:0][    Lanes-1:0] row_value;
+  logic         [ MaxCols-1:0][          3:0] head_count;
+  logic         [ MaxCols-1:0][          2:0] head_pop;
+  logic         [ MaxCols-1:0]                null_valid;
+  null_ent_t                                  null_out;
+  logic         [ MaxCols-1:0][          1:0] null_fill;
+  logic         [ MaxCols-1:0][    Lanes-1:0] null_bits;
+  logic         [ MaxCols-1:0][          7:0] null_count;
+  logic         [ MaxCols-1:0][          2:0] null_pop;
 
   assign clear = flush_i || start_i;
   assign any_err = err_q || parse_err || (lane_err != '0);
@@ -372,7 +372,8 @@ module qae_pagedec
         .wr_quad_i   (wr_quad),
         .wr_count_i  (wr_count),
         .wr_value_i  (wr_value),
-        .head_o      (head[c]),
+        .null_bits_i (null_bits[c]),
+        .row_value_o (row_value[c]),
         .head_count_o(head_count[c]),
         .pop_i       (head_pop[c])
     );
@@ -403,7 +404,7 @@ module qae_pagedec
       .null_bits_i (null_bits),
       .null_count_i(null_count),
       .null_pop_o  (null_pop),
-      .head_i      (head),
+      .row_value_i (row_value),
       .head_count_i(head_count),
       .head_pop_o  (head_pop),
       .row_valid_o (row_valid),

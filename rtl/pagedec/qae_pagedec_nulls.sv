@@ -18,6 +18,10 @@ module qae_pagedec_nulls
 
   localparam int unsigned CntW = $clog2(NullBits + 1);
 
+  if (NullBits < 68 || NullBits > 71) begin : g_bad_size
+    $error("qae_pagedec_nulls needs room for one word above four bits");
+  end
+
   logic      in_ready;
   logic      head_valid;
   null_ent_t head;
@@ -43,7 +47,9 @@ module qae_pagedec_nulls
       .count_o    (fill_o)
   );
 
-  // Bits above the count are kept zero, so a run only moves the count
+  // Bits above the count are kept zero, so a run only moves the count. An
+  // entry is taken only when at most four bits are kept, which is enough for
+  // four rows a cycle and limits the insert shift to three steps.
   always_comb begin
     logic [    CntW-1:0] kept;
     logic [        15:0] run_left;
@@ -61,7 +67,7 @@ module qae_pagedec_nulls
     add = '0;
     word = '0;
 
-    if (head_valid && cnt_q <= CntW'(NullBits - 64)) begin
+    if (head_valid && kept <= CntW'(NullBits - 64)) begin
       if (head.is_run) begin
         add = (run_left > 16'd64) ? 7'd64 : 7'(run_left);
         if (run_left <= 16'd64) begin
@@ -76,7 +82,7 @@ module qae_pagedec_nulls
                (head.bits & ((64'd1 << head.count[5:0]) - 64'd1));
         head_pop = 1'b1;
       end
-      placed = NullBits'(word) << kept;
+      placed = NullBits'(word) << kept[2:0];
       bits_d = bits_d | placed;
       cnt_d  = kept + CntW'(add);
     end

@@ -18,7 +18,7 @@ package qae_pagedec_pkg;
   localparam int unsigned StoreQuads = 16;
   localparam int unsigned QuadW = $clog2(StoreQuads);
   localparam int unsigned HeadValues = 8;
-  localparam int unsigned NullBits = 128;
+  localparam int unsigned NullBits = 68;
   localparam int unsigned NullEntries = 3;
   localparam int unsigned NullWords = 64;
   localparam int unsigned NullAddrW = $clog2(MaxCols * NullWords);

@@ -8,26 +8,26 @@ module qae_pagedec_rows
   import qae_pkg::*;
   import qae_pagedec_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    clear_i,
-    input  logic                                    run_i,
-    input  logic      [       31:0]                 rows_i,
-    input  logic      [ ColSlotW:0]                 num_cols_i,
-    input  logic      [MaxCols-1:0]                 col_done_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               clear_i,
+    input  logic                               run_i,
+    input  logic      [       31:0]            rows_i,
+    input  logic      [ ColSlotW:0]            num_cols_i,
+    input  logic      [MaxCols-1:0]            col_done_i,
     // Per column null bits and values
-    input  logic      [MaxCols-1:0][     Lanes-1:0] null_bits_i,
-    input  logic      [MaxCols-1:0][           7:0] null_count_i,
-    output logic      [MaxCols-1:0][           2:0] null_pop_o,
-    input  value_t    [MaxCols-1:0][HeadValues-1:0] head_i,
-    input  logic      [MaxCols-1:0][           3:0] head_count_i,
-    output logic      [MaxCols-1:0][           2:0] head_pop_o,
+    input  logic      [MaxCols-1:0][Lanes-1:0] null_bits_i,
+    input  logic      [MaxCols-1:0][      7:0] null_count_i,
+    output logic      [MaxCols-1:0][      2:0] null_pop_o,
+    input  value_t    [MaxCols-1:0][Lanes-1:0] row_value_i,
+    input  logic      [MaxCols-1:0][      3:0] head_count_i,
+    output logic      [MaxCols-1:0][      2:0] head_pop_o,
     // Rows
-    output logic                                    row_valid_o,
-    input  logic                                    row_ready_i,
-    output row_beat_t                               row_o,
-    output logic      [        2:0]                 rows_o,
-    output logic                                    done_o
+    output logic                               row_valid_o,
+    input  logic                               row_ready_i,
+    output row_beat_t                          row_o,
+    output logic      [        2:0]            rows_o,
+    output logic                               done_o
 );
 
   logic                    loaded_q;
@@ -53,10 +53,8 @@ module qae_pagedec_rows
     logic [Lanes-1:0] mask;
     logic [Lanes-1:0] present;
     logic [      2:0] values;
-    logic [      1:0] idx;
 
     mask = 4'((5'd1 << take) - 5'd1);
-    idx = '0;
     present = '0;
     values = '0;
     beat = '0;
@@ -74,14 +72,10 @@ module qae_pagedec_rows
       if (col_active[c]) begin
         null_pop_o[c] = take;
         head_pop_o[c] = values;
-        idx = '0;
         for (int r = 0; r < Lanes; r++) begin
           if (mask[r]) begin
             beat.row[r].is_null[c] = null_bits_i[c][r];
-            if (!null_bits_i[c][r]) begin
-              beat.row[r].value[c] = head_i[c][idx];
-              idx = idx + 1'b1;
-            end
+            if (!null_bits_i[c][r]) beat.row[r].value[c] = row_value_i[c][r];
           end
         end
       end

@@ -1,47 +1,54 @@
 // Value store of one column: reserved quads in a RAM and a head buffer.
 // The parser reserves the quads of a block when it dispatches it, so a lane
 // never waits for space and blocks of one column may finish out of order.
-// Quads are read back in order into an eight-value head buffer that the row
-// assembler takes up to four values from per cycle.
+// Quads are read back in order into an eight-value head ring. Each row of a
+// beat reads the ring at its own offset, which the null bits of the rows
+// before it give, so values never move once they are written.
 `include "qae_assert.svh"
 
 module qae_pagedec_store
   import qae_pkg::*;
   import qae_pagedec_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                clear_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
     // Reservation by the parser
-    input  logic                                resv_i,
-    input  logic   [           2:0]             resv_quads_i,
-    output logic   [     QuadW-1:0]             resv_ptr_o,
-    output logic                                space_o,
+    input  logic                           resv_i,
+    input  logic   [      2:0]             resv_quads_i,
+    output logic   [QuadW-1:0]             resv_ptr_o,
+    output logic                           space_o,
     // Quad writes from the lanes
-    input  logic                                wr_i,
-    input  logic   [     QuadW-1:0]             wr_quad_i,
-    input  logic   [           2:0]             wr_count_i,
-    input  logic   [     Lanes-1:0][ValueW-1:0] wr_value_i,
-    // Head buffer
-    output value_t [HeadValues-1:0]             head_o,
-    output logic   [           3:0]             head_count_o,
-    input  logic   [           2:0]             pop_i
+    input  logic                           wr_i,
+    input  logic   [QuadW-1:0]             wr_quad_i,
+    input  logic   [      2:0]             wr_count_i,
+    input  logic   [Lanes-1:0][ValueW-1:0] wr_value_i,
+    // Head ring
+    input  logic   [Lanes-1:0]             null_bits_i,
+    output value_t [Lanes-1:0]             row_value_o,
+    output logic   [      3:0]             head_count_o,
+    input  logic   [      2:0]             pop_i
 );
 
   localparam int unsigned PtrW = QuadW + 1;
   localparam int unsigned QuadBits = Lanes * ValueW;
+  localparam int unsigned HeadW = $clog2(HeadValues);
 
   logic [PtrW-1:0] resv_q, rd_q;
-  logic [StoreQuads-1:0]      written_q;
-  logic [StoreQuads-1:0][2:0] count_q;
+  logic   [StoreQuads-1:0]      written_q;
+  logic   [StoreQuads-1:0][2:0] count_q;
 
-  logic                       re;
-  logic [  QuadBits-1:0]      rdata;
-  logic                       inflight_q;
-  logic [           2:0]      in_count_q;
+  logic                         re;
+  logic   [  QuadBits-1:0]      rdata;
+  logic                         inflight_q;
+  logic   [           2:0]      in_count_q;
 
-  value_t [HeadValues-1:0] head_q, head_d;
-  logic [3:0] hcnt_q, hcnt_d;
+  value_t [HeadValues-1:0]      head_q;
+  value_t [     Lanes-1:0]      quad;
+  value_t [     Lanes-1:0]      rotated;
+  logic   [HeadValues-1:0]      head_we;
+  logic [HeadW-1:0] head_rd_q, head_wr_q;
+  logic [     3:0] hcnt_q;
 
   logic [PtrW-1:0] used;
   logic [     3:0] kept;
@@ -79,6 +86,8 @@ module qae_pagedec_store
       inflight_q <= 1'b0;
       in_count_q <= '0;
       hcnt_q     <= '0;
+      head_rd_q  <= '0;
+      head_wr_q  <= '0;
     end else if (clear_i) begin
       resv_q     <= '0;
       rd_q       <= '0;
@@ -87,6 +96,8 @@ module qae_pagedec_store
       inflight_q <= 1'b0;
       in_count_q <= '0;
       hcnt_q     <= '0;
+      head_rd_q  <= '0;
+      head_wr_q  <= '0;
     end else begin
       if (resv_i) resv_q <= resv_q + PtrW'(resv_quads_i);
       if (wr_i) begin
@@ -99,32 +110,44 @@ module qae_pagedec_store
       end
       inflight_q <= re;
       in_count_q <= count_q[rd_q[QuadW-1:0]];
-      hcnt_q     <= hcnt_d;
+      hcnt_q     <= kept + incoming;
+      head_rd_q  <= head_rd_q + HeadW'(pop_i);
+      head_wr_q  <= head_wr_q + HeadW'(incoming);
     end
   end
 
-  // Head buffer: drop the popped values, append the quad read last cycle
+  assign quad = rdata;
+
+  // Ring write: turn the quad read last cycle to the tail position
   always_comb begin
-    logic [2:0] src;
-    logic [3:0] arr;
-    head_d = head_q;
-    for (int i = 0; i < HeadValues; i++) begin
-      src = 3'(i) + pop_i;
-      arr = 4'(i) - kept;
-      if (4'(i) < kept) begin
-        head_d[i] = head_q[src];
-      end else if (inflight_q && arr < 4'(in_count_q)) begin
-        head_d[i] = rdata[ValueW*arr[1:0]+:ValueW];
-      end
+    logic [HeadW-1:0] offset;
+    logic [      1:0] lane;
+    for (int k = 0; k < Lanes; k++) begin
+      lane = 2'(k) - head_wr_q[1:0];
+      rotated[k] = quad[lane];
     end
-    hcnt_d = kept + incoming;
+    for (int i = 0; i < HeadValues; i++) begin
+      offset = HeadW'(i) - head_wr_q;
+      head_we[i] = inflight_q && (3'(offset) < in_count_q);
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    head_q <= head_d;
+    for (int i = 0; i < HeadValues; i++) begin
+      if (head_we[i]) head_q[i] <= rotated[i%Lanes];
+    end
   end
 
-  assign head_o       = head_q;
+  // Row reads: row r takes the value after the non-null rows before it
+  always_comb begin
+    logic [HeadW-1:0] pos;
+    pos = head_rd_q;
+    for (int r = 0; r < Lanes; r++) begin
+      row_value_o[r] = head_q[pos];
+      pos = pos + HeadW'(!null_bits_i[r]);
+    end
+  end
+
   assign head_count_o = hcnt_q;
 
   // Checks
