@@ -377,11 +377,12 @@ reset in the middle of a block.
        and the unit lands well over its budget of 250,000 cells.
      - high
      - Not fixed. The unit maps to 756,417 standard cells with the new
-       lanes (1,222,021 before). The rest of the unit alone is about
-       367,000 cells (nine value stores of 17,724 each, the null
-       expanders, the parser and the row assembler), so the budget cannot
-       be met by the lanes. The figures by module are in the Timing
-       document, and the miss is a known issue.
+       lanes (1,222,021 before) and to 702,686 with the head rings of the
+       value stores and the 68-bit null expanders. The rest of the unit
+       alone is then about 313,000 cells (nine value stores of 15,324
+       each, the null expanders, the parser and the row assembler), so the
+       budget cannot be met by the lanes. The figures by module are in the
+       Timing document, and the miss is a known issue.
      - ``make synth SYNTH_TOP=qae_pagedec``
    * - 2
      - Bits past a block's end are the next block's payload. A Rice block

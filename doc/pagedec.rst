@@ -54,7 +54,7 @@ Structure
    * - ``qae_pagedec_recon``
      - Field extraction, zigzag inverse and DPCM reconstruction of a lane.
    * - ``qae_pagedec_store``
-     - Value store of one column and its eight-value head buffer.
+     - Value store of one column and its eight-value head ring.
    * - ``qae_pagedec_nullbuf``
      - Null entry rings of all columns in one RAM.
    * - ``qae_pagedec_refetch``
@@ -341,16 +341,39 @@ of the second run:
      - 69,000
      - 194,572
 
-The unit has 756,417 standard cells against its budget of 250,000, and the
-rest of the unit alone is about 367,000 (Timing document, qae_pagedec).
+With the lanes of the second run the unit had 756,417 standard cells against
+its budget of 250,000. It now has 702,686 with the value stores and null
+expanders described below, and the rest of the unit alone is about 313,000
+(Timing document, qae_pagedec).
 
 Value stores and nulls
 ----------------------
 
 Each column has a 16-quad value store. Because quads are reserved at
 dispatch, a lane never waits for space, and blocks of one column may be
-decoded out of order by the two lanes. Quads are read back in order into an
-eight-value head buffer.
+decoded out of order by the two lanes. Quads are read back in order into a
+head ring of eight values.
+
+The head ring is written in place. A quad read from the RAM is turned by the
+low two bits of the ring's write pointer and lands at the next free entries,
+and values never move after that. Row r of a beat reads the ring at the read
+pointer plus the number of non-null rows before it, so each row has one 8:1
+select and the assembler only gates the value with the row's null bit. The
+read pointer then steps by the values the beat took.
+
+Eight entries are the least that keeps four values a cycle. A quad is read
+when the values left after this cycle's beat, the quad already in flight and
+the new quad fit in the ring, because the read is started a cycle before the
+quad lands and before the next beat is known. At full rate that is 0 + 4 + 4
+= 8 in every cycle, so every beat finds four values. With seven entries a quad
+could be read only every other cycle and the column would fall to two values
+a cycle. More entries would only help a column whose quads are partly empty,
+which happens at the last block of a page.
+
+The expander of each column keeps 68 null bits. It takes the next ring entry
+(up to 64 bits) when at most four bits are left after the cycle's beat, so a
+waiting entry always fits, the next beat always has its four bits, and the
+insert shift has only the offsets 0 to 4.
 
 A page's bitmap comes before all of its values. Each column has a null ring
 of 64 entries in a shared RAM, and an entry is a bitmap word with its row
@@ -376,6 +399,47 @@ tests, keep the read-once rule, while the rings take 40.5 Kbit instead of the
 648 Kbit that whole bitmaps of 65,535-row pages would need. Half the size
 would double the second reads of large pages and make 4,096-row pages pay
 them too.
+
+Area of a value store
+~~~~~~~~~~~~~~~~~~~~~
+
+Counted as for a lane, with two cells for each two-input multiplexer, which
+is about what the flow gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Part
+     - Widths
+     - Estimate
+     - Mapped
+   * - ring entries
+     - 1,024 flops and their hold select
+     - 3,100
+     -
+   * - quad turn
+     - 512 bits, 4:1
+     - 3,100
+     -
+   * - row reads
+     - 4 rows x 128 bits, 8:1
+     - 7,200
+     -
+   * - pointers, quad flags, control
+     -
+     - 600
+     -
+   * - store
+     -
+     - 14,000
+     - 15,324
+
+The head buffer of before shifted all eight entries by the values taken (an
+8:1 select per bit) and inserted the quad at any of eight positions, and the
+assembler read it again at up to four offsets per row. It mapped to 17,724
+cells per store and about 1,900 per column in the assembler. The 68-bit null
+expander maps to 3,910 cells against 5,606 for the 128-bit one.
 
 Row assembler
 -------------
@@ -470,7 +534,7 @@ Sizes
    * - refetch lines
      - 1 Kbit flops
      - 2 lines
-   * - head buffers, null bits, stages
+   * - head rings, null bits, stages
      - about 25 Kbit flops
      -
 
@@ -491,20 +555,22 @@ cycle and no other backpressure, on 40,000 rows in pages of 1,024 rows.
      - Target
    * - ``perf_pagedec_1col``
      - one ``u64`` column, bit-packed, 64-bit values
-     - 3.915
+     - 3.913
      - 3.6
    * - ``perf_pagedec_2col``
      - two ``u64`` columns, bit-packed, 32-bit values
-     - 3.764
+     - 3.754
      - 3.6
    * - ``perf_pagedec_rice1``
      - one ``u64`` column, every block DPCM plus Rice, a random walk
-     - 3.915
+     - 3.914
      - 3.6
 
 The figures come from ``make perf`` (or ``make test``). With two columns the
 parser switches column about every two blocks, and the window refill after
-each switch is what keeps the rate below 4.
+each switch is what keeps the rate below 4. The head ring and the 68-bit null
+expander give the same three figures as the shifting head buffer and the
+128-bit expander of before.
 
 Timing
 ------

@@ -103,7 +103,8 @@ paths that end at an output port.
      - ``u_parse/free_slot_o[0]`` to ``u_nullbuf/wr_q[13]``, 43 cells, of
        which 26 are the buffer chain that ABC built for the loads of
        ``free_slot_o[0]``. The repair resized 142 cells and added no buffer.
-       With the single-window lanes (756,551 instances, see below).
+       With the single-window lanes and the head rings of the value stores
+       (702,820 instances, see below).
      - ``make synth SYNTH_TOP=qae_pagedec``
    * - ``qae_filter``
      - 561.7
@@ -260,8 +261,15 @@ instances less the 134 RAM macros, as above, and the areas leave out the
      - 134
      - 131.3
      - 438.2
+   * - head rings, 68-bit null expanders
+     - 702,686
+     - 76,897.0
+     - 39,752
+     - 134
+     - 131.3
+     - 438.2
 
-The worst path is the same parser path as before in all three runs, and the
+The worst path is the same parser path as before in all four runs, and the
 worst slack as mapped is -315.2 ps on that path before the repair. From a
 lane, the worst endpoint in the last run runs from the line FIFO read
 pointer through the parser's line space to the stream buffer read address
@@ -269,43 +277,59 @@ pointer through the parser's line space to the stream buffer read address
 endpoints end at 542.0 ps, and no endpoint of the Rice issue loop is among
 them.
 
-The unit misses its budget by a factor of three, and the lanes are only
-half of it. By module, the last run gives (counts as the flow lists them,
-with the macros among the value stores):
+In the last run the head buffer of each value store became a ring that is
+written in place and read once per row, and the null expanders hold 68 bits
+instead of 128 (Value stores and nulls in the page decoder design note).
+The unit still misses its budget by a factor of 2.8, and the lanes are more
+than half of it. By module, the last two runs give (counts as the flow lists
+them, macros excluded):
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 34 16 16 34
 
    * - Part
-     - Cells
+     - Narrow shifts
+     - Head rings
      - Main contents
    * - two decode lanes
      - 389,144
+     - 389,149
      - per lane 114,961 of window, line FIFO, tap select and control,
        29,996 of tap spans and group view, 44,939 of reconstruction with
        its field cut, 4,676 of Rice steps
    * - nine value stores
      - 159,516
-     - head buffers of eight 128-bit values, each read at five offsets
+     - 137,915
+     - per store 1,024 ring flops with their hold select, a 4:1 turn of the
+       read quad and four 8:1 row reads of 128 bits
    * - nine null expanders
      - 50,454
+     - 35,190
      -
    * - parser
+     - 45,283
      - 45,283
      -
    * - row assembler
      - 40,731
-     -
+     - 23,861
+     - the beat register and the null gating
    * - fetch, bitmap refetch and its line FIFO
+     - 46,197
      - 46,197
      -
    * - unit glue, checker, null rings
      - 25,091
+     - 25,091
      -
 
-The rest of the unit alone is about 367,000 cells, so the budget cannot be
-met by the lanes. The miss is listed as a known issue.
+The row reads moved from the assembler into the stores, so the two rows are
+best compared together (200,247 cells before, 161,776 after). No path
+through a store, a null expander or the assembler is among the 5,000 worst
+endpoints, which end at 542.0 ps. The rest of the unit alone is about
+313,000 cells, so the budget cannot be met by the lanes. The miss is listed
+as a known issue.
 
 The engine
 ----------
