@@ -368,7 +368,10 @@ quad lands and before the next beat is known. At full rate that is 0 + 4 + 4
 = 8 in every cycle, so every beat finds four values. With seven entries a quad
 could be read only every other cycle and the column would fall to two values
 a cycle. More entries would only help a column whose quads are partly empty,
-which happens at the last block of a page.
+which happens at the last block of a page. Two slots of one whole quad each
+would drop the turn, but they can end up holding one value each while the
+next beat needs three, and then the column never moves (``pagedec_cols_2``
+hangs that way). That is why the ring is counted in values.
 
 The expander of each column keeps 68 null bits. It takes the next ring entry
 (up to 64 bits) when at most four bits are left after the cycle's beat, so a
