@@ -317,39 +317,81 @@ class Baseline:
         return {test: self.status[test] for test in tests}
 
 
-def prove(row, timeout, jobs):
-    """Runs the row's eqy proof of its whole module against the mutant copy."""
-    template = os.path.join(os.path.dirname(TABLE), row["id"] + ".eqy")
-    if not os.path.isfile(template):
-        return "no-proof", f"{template} does not exist"
+def proof_of(row_id):
+    """The row's proof: a Yosys script (<id>.ys) or an eqy configuration (<id>.eqy)."""
+    for ext in (".ys", ".eqy"):
+        path = os.path.join(os.path.dirname(TABLE), row_id + ext)
+        if os.path.isfile(path):
+            return path
+    return None
+
+
+def prove(row, timeout, jobs, slots):
+    """Runs the row's proof against the mutant copy.
+
+    A Yosys script passes when it ends without an error, so it must end in a command that
+    fails on an unproven goal (equiv_status -assert, sat -verify).
+    """
+    template = proof_of(row["id"])
+    if not template:
+        return "no-proof", f"no proof of {row['id']} in {os.path.dirname(TABLE)}", 0.0
     tree = os.path.join(WORK, row["id"] + "_proof")
     copy_tree(tree)
     number, problem = find_line(tree, row)
     if problem:
-        return "not-applied", problem
+        return "not-applied", problem, 0.0
     apply(tree, row, number)
     with open(template) as handle:
         text = handle.read()
-    config = os.path.join(tree, "proof.eqy")
+    script = template.endswith(".ys")
+    config = os.path.join(tree, "proof.ys" if script else "proof.eqy")
     with open(config, "w") as handle:
         handle.write(text.replace("{gold}", os.path.abspath(".")).replace(
             "{gate}", os.path.abspath(tree)))
     workdir = os.path.join(tree, "proof")
     log = os.path.join(tree, "proof.log")
-    with open(log, "w") as handle:
+    if script:
+        tool = "yosys"
+        command = ["yosys", "-q", "-l", log, "-s", config]
+    else:
+        tool = "eqy"
+        command = ["eqy", "-f", "-j", str(jobs), "-d", workdir, config]
+    env = dict(os.environ, TMPDIR="/tmp")
+    tokens = slots.acquire(jobs)
+    start = time.monotonic()
+    with open(log + ".out" if script else log, "w") as handle:
         try:
-            result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", workdir, config],
-                                    stdout=handle,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=timeout)
-            code = result.returncode
+            process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, env=env)
+            try:
+                _, status, usage = wait_with_timeout(process, timeout)
+            except subprocess.TimeoutExpired:
+                process.kill()
+                process.wait()
+                return "proof-failed", f"{tool} timed out after {timeout} s, see {log}", 0.0
+            code = os.waitstatus_to_exitcode(status)
         except FileNotFoundError:
-            return "proof-failed", "eqy is not installed"
-        except subprocess.TimeoutExpired:
-            return "proof-failed", f"eqy timed out after {timeout} s, see {log}"
-    if code == 0 and os.path.isfile(os.path.join(workdir, "PASS")):
-        return "equivalent", f"proved by eqy, see {log}"
-    return "proof-failed", f"eqy exit {code}, see {log}"
+            return "proof-failed", f"{tool} is not installed", 0.0
+        finally:
+            slots.release(tokens)
+    cpu = usage.ru_utime + usage.ru_stime
+    took = f"{cpu:.0f} s CPU, {time.monotonic() - start:.0f} s wall"
+    if code == 0 and (script or os.path.isfile(os.path.join(workdir, "PASS"))):
+        return "equivalent", f"proved by {tool} ({took}), see {log}", cpu
+    return "proof-failed", f"{tool} exit {code} ({took}), see {log}", cpu
+
+
+def wait_with_timeout(process, timeout):
+    """os.wait4 of a process, raising TimeoutExpired after timeout seconds."""
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return pid, status, usage
+        if time.monotonic() > deadline:
+            raise subprocess.TimeoutExpired(process.args, timeout)
+        time.sleep(0.5)
 
 
 def verdict(status, detail):
@@ -569,8 +611,7 @@ def main():
     for row in list(rows):
         rows.remove(row)
         mark = settled(row)
-        if args.prove and os.path.isfile(os.path.join(os.path.dirname(TABLE),
-                                                      row["id"] + ".eqy")):
+        if args.prove and proof_of(row["id"]):
             proofs.append(row)
             continue
         if mark:
@@ -659,7 +700,7 @@ def main():
         shutil.rmtree(os.path.join(WORK, row_id), ignore_errors=True)
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         runs = [pool.submit(run_row, row_id) for row_id in order]
-        proved = [(row, pool.submit(prove, row, args.proof_timeout, args.test_jobs))
+        proved = [(row, pool.submit(prove, row, args.proof_timeout, args.test_jobs, slots))
                   for row in proofs]
         for run in concurrent.futures.as_completed(runs):
             row_id, found, statuses, problem, cpu, wall = run.result()
@@ -673,10 +714,10 @@ def main():
                   f"({cpu:.0f} s CPU, {wall:.0f} s wall)", flush=True)
             results.append((row, outcome, detail, cpu, wall))
         for row, run in proved:
-            outcome, detail = run.result()
+            outcome, detail, cpu = run.result()
             print(f"{row['id']} {row['unit']} {row['file']}:{lines_of[row['id']]} {outcome}: "
                   f"{detail}", flush=True)
-            results.append((row, outcome, detail, 0.0, 0.0))
+            results.append((row, outcome, detail, cpu, 0.0))
     for test, status in sorted(baseline.status.items()):
         if status != "PASS":
             print(f"baseline {test}: {status}", flush=True)
