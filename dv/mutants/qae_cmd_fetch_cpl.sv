@@ -112,4 +112,24 @@ module qae_cmd_fetch_cpl
       .wr_err_i       (wr_err_i)
   );
 
+  // Proof invariants
+  //
+  // The mutant changes the detail of a descriptor that passes its checks, so
+  // the check's detail and the slot record differ in the two copies. These
+  // masked copies are matched by name and hold the induction: the check's
+  // detail agrees whenever it reports a failure, and the record's detail agrees
+  // in the check, reject and commit states of the slot (4, 6 and 7).
+  (* keep *) logic [63:0] proof_check_detail;
+  (* keep *) cpl_rec_t proof_rec;
+  (* keep *) logic proof_rec_detail_live;
+
+  assign proof_check_detail = (u_fetch.u_check.valid_o && !u_fetch.u_check.ok_o) ?
+      u_fetch.u_check.detail_o : '0;
+  assign proof_rec_detail_live = u_fetch.state_q inside {3'd4, 3'd6, 3'd7};
+
+  always_comb begin
+    proof_rec = u_fetch.rec_q;
+    if (!proof_rec_detail_live) proof_rec.err_detail = '0;
+  end
+
 endmodule
