@@ -106,7 +106,7 @@ no-test         the row names no catching test
 invalid         the test fails on the unchanged tree
 waived          the row is waived, with its reason in the table
 equivalent      the table says the mutant is equivalent to the original
-proof-failed    ``--prove`` was given and the eqy proof did not pass
+proof-failed    ``--prove`` was given and the proof did not pass
 =============== =============================================================
 
 The run ends with a line ``N killed, N waived or proved equivalent, N not
@@ -128,8 +128,8 @@ Option                Effect
 ``--stop-at-kill``    with ``--all-tests``, the catching test (or the first
                       test) alone, and the others only if the mutant
                       survived it
-``--prove``           rows with a proof in ``dv/mutants/<id>.eqy`` are
-                      proved with eqy
+``--prove``           rows with a proof in ``dv/mutants/`` (``<id>.ys``,
+                      or else ``<id>.eqy``) are proved
 ``--jobs N``          slots of the run, unless make gives a jobserver
 ``--test-jobs N``     slots of each copy
 ``--opt-fast LEVEL``  g++ level of the generated model (``-O1``) in place of
@@ -143,7 +143,7 @@ The make targets are:
   against its catching test.
 * ``make mutants-all`` runs the same rows against the unit tests of their unit
   with ``--stop-at-kill``, which is how the catching tests are found.
-* ``make mutants-prove`` runs the eqy proofs of the units in
+* ``make mutants-prove`` runs the proofs of the units in
   ``MUTANT_PROOF_UNITS``.
 * ``make mutants-ci`` runs every row whose catching test is a unit test
   (``--scope unit``). This is the CI run.
@@ -153,21 +153,39 @@ The make targets are:
 Equivalence proofs
 ------------------
 
-A row proved equivalent has its proof in ``dv/mutants/<id>.eqy``. The script
-fills in the paths of the unchanged tree (gold) and of a copy with the mutant
-(gate, ``build/mutants/<id>_proof/``) and runs eqy. Registers are matched by
-name, so each partition of the proof is the logic between matched signals. The
-bit-level partitions of eqy number in the thousands for a module with
-row-wide registers, so the proof groups them by signal. Most data registers
-have no reset, so the sby strategy with its X-aware check takes what the quick
-sat strategy leaves open.
+A row proved equivalent has its proof in ``dv/mutants/<id>.ys``, a Yosys
+script. The runner fills in the paths of the unchanged tree (gold) and of a
+copy with the mutant (gate, ``build/mutants/<id>_proof/``) and runs it with
+``yosys -q -s``, and the proof passes only when the script ends without an
+error. Each script reads and flattens the two designs, pairs their signals by
+name (``equiv_make``), merges the logic that is the same in both
+(``equiv_struct -icells``), proves the pairs one cone at a time
+(``equiv_simple``) and then all that are left together by induction
+(``equiv_induct -seq 1``). These are the passes that the sat strategy of
+eqy runs on each of its partitions, here applied to the whole design at once,
+which saves the thousands of partitions that eqy made of the wide registers.
+``equiv_status -assert`` fails the script if a single pair is left
+unproven. A proof may still be an eqy configuration (``<id>.eqy``), which the
+runner uses when there is no script. The induction assumes that every paired signal
+agrees in one cycle and shows that all of them agree in the next, so the proof
+holds for two copies that start in the same state, which is what a mutant and
+its original do after the same reset.
 
 Some mutants change a value that its reader looks at only when a valid bit is
 set. Such a mutant changes an output of its module, so a proof of the module
 alone fails. For these rows, a small wrapper in ``dv/mutants/`` joins the
-module to its reader as the parent does, and the proof leaves the changed
-signal and the reader's copy of it unmatched. eqy then has to show that every
-output and every other register of the pair is the same.
+module to its reader as the parent does. The signals that carry the changed
+value are listed in ``dv/mutants/<id>.blacklist`` and stay unpaired. The
+wrapper adds a copy of each of them, masked by the condition under which it is
+read (``proof_rec`` in ``qae_cmd_fetch_cpl`` keeps the error detail of the slot
+record only in the check, reject and commit states, for example), and these
+copies are paired in their place. The induction then shows that the masked
+copies, every output and every other signal agree in every cycle.
+
+To check that the method can fail, we ran the M008 proof once on a copy in
+which a failing descriptor check reports another detail (``64'd3`` in place of
+``64'd2``). ``equiv_induct`` left cells unproven and the script ended with an
+error, as it should.
 
 Rules
 -----
@@ -185,17 +203,25 @@ Rules
   qae_sort_write, qae_spill_beat_queue, qae_spill_cost, qae_spill_enc,
   qae_spill_fetch, qae_spill_parse and the grace glue (qae_grace_chunk,
   qae_grace_emit, qae_grace_route, qae_grace_skip). qae_spill itself only
-  wires its parts and has no line to draw. Row M004 has left the table
-  because the line of qae_out it named was rewritten when qae_out gained its
-  sort port, and row M019 left it because its copy of qae_out does not
-  build. Row M054 left it before its first run, because the window register
-  it named (``win_q``) was replaced by the front stage and ring of the
-  reworked merge window.
+  wires its parts and has no line to draw.
+* Three rows have left the table, and none of them had survived a run, so
+  none has come back. M004 (``res_ready_o`` of qae_out, ``||`` made ``&&``)
+  left before its first run, when the line was rewritten as qae_out gained
+  its sort port. M019 (the line word count of qae_out, ``+ 1`` made ``- 1`` in
+  a width cast) left after the first run, in which its copy did not build
+  because Verilator stops on the width warning (``WIDTHEXPAND``) of the
+  narrower cast. A lint run of the same change on this tree still gives that
+  warning.
+  M054 (``win_q <= win_d`` of qae_merge_window held) left before its first
+  run, because the front stage and ring of the reworked merge window replaced
+  that register. No row has been redrawn. One fault was rewritten: M030
+  follows the rename of ``p3_ctx_q`` to ``p3_ctx`` in qae_hash_walk, with the
+  same operator on the same expression.
 * The table is committed before any run. Later draws only add rows.
 * A row leaves the table only when its copy does not build or its line is
   gone from the RTL.
-* A survivor gets a new test that kills it, or a proof with eqy or mcy that
-  the mutant is equivalent to the original. A proved row has ``equivalent:``
+* A survivor gets a new test that kills it, or a proof with eqy, mcy or the
+  Yosys equivalence passes that the mutant is equivalent to the original. A proved row has ``equivalent:``
   and the way it was proved in its status column.
 * At most two rows may be waived. A waived row has ``waived:`` and the reason
   in its status column.
@@ -270,8 +296,7 @@ unit with ``--stop-at-kill`` (the three qae_cmd rows against all 15 tests of
 outcome of their last run, from before the hash, merge and grace rework of
 this release. Their lines still hold their old text on this tree, which the
 runner checks before every run, but they have not been run again. Rows with
-no outcome have not been run yet, and ``make mutants-all`` fills in their
-catching tests.
+no outcome have not been run yet.
 
 ====== ========= ================= =============== ======================== =============
 Row    Unit      Operator          Outcome         Catching test            Last run
@@ -282,7 +307,7 @@ M003   cmd       invert-condition  killed          cmd_jobs                 earl
 M005   cmd       one-to-zero       killed          cmd_cpl_full             earlier
 M006   hash      invert-condition  killed          hash_smoke               earlier
 M007   out       drop-term         killed          out_pair                 earlier
-M008   cmd       zeros-to-ones     open                                     this release
+M008   cmd       zeros-to-ones     equivalent                               this release
 M009   out       zeros-to-ones     killed          out_pair                 earlier
 M010   pagedec   invert-condition  killed          pagedec_err_mode3        earlier
 M011   cmd       drop-term         killed          cmd_align_lowest         earlier
@@ -308,7 +333,7 @@ M031   part      invert-condition  killed          part_every_partition     earl
 M032   spill     and-to-or         killed          spill_enc_random         earlier
 M033   merge     plus-to-minus     killed          merge_random             earlier
 M034   part      invert-condition  killed          part_random              earlier
-M035   filter    minus-to-plus     equivalent                               earlier
+M035   filter    minus-to-plus     equivalent                               this release
 M036   spill     zeros-to-ones     killed          spill_flush              earlier
 M037   spill     plus-to-minus     killed          spill_enc_random         earlier
 M038   merge     plus-to-minus     killed          merge_64_runs            earlier
@@ -325,24 +350,23 @@ M048   cmd       plus-to-minus     not run         join_segcase_past        this
 M049   filter    invert-condition  killed          filter_types             this release
 M050   hash      and-to-or         open                                     this release
 M051   hash      zero-to-one       killed          hash_flush_build         this release
-M052   merge     one-to-zero       not run
+M052   merge     one-to-zero       equivalent                               this release
 M053   merge     invert-condition  killed          merge_random             this release
-M054   merge     hold-register     not run
 M055   pagedec   drop-term         open                                     this release
 M056   pagedec   minus-to-plus     killed          pagedec_types_modes      this release
 M057   part      invert-condition  killed          part_random              this release
 M058   part      zero-to-one       killed          part_overflow            this release
 M059   part      zeros-to-ones     killed          part_random              this release
-M060   rungen    or-to-and         not run
-M061   rungen    eq-to-ne          not run
-M062   rungen    zeros-to-ones     not run
+M060   rungen    or-to-and         killed          rungen_stop              this release
+M061   rungen    eq-to-ne          killed          rungen_dup_keys          this release
+M062   rungen    zeros-to-ones     killed          rungen_random            this release
 M063   sort      invert-condition  not run
 M064   sort      one-to-zero       killed          sort_pass_multi          this release
 M065   spill     zeros-to-ones     killed          spill_flush              this release
 M066   spill     zero-to-one       killed          spill_enc_random         this release
 M067   spill     minus-to-plus     killed          spill_enc_random         this release
 M068   spill     zeros-to-ones     killed          spill_enc_random         this release
-M069   spill     invert-condition  not run
+M069   spill     invert-condition  killed          spill_reload_regions_s20 this release
 M070   top       drop-term         not run         join_grace_hot
 M071   top       invert-condition  not run         join_grace_2x
 M072   top       one-to-zero       not run         join_grace_boundary
@@ -355,54 +379,93 @@ bases only sometimes put the second half past a 2^21-line (128 MB) boundary.
 ``sort_pass_carry`` places four jobs just below that boundary so that every
 second half starts past it, and kills the row.
 
-M029 sets the default position of a page header event in qae_pagedec_parse
-to all ones. The position reaches only qae_pagedec_check, which registers the
+M029 sets the default position of a page header event in qae_pagedec_parse to
+all ones. The position reaches only qae_pagedec_check, which registers the
 event every cycle and reads the position only when the event is valid, so it
 survived all 38 ``tb_pagedec`` tests. ``M029.eqy`` proves the parser and the
 checker together (``dv/mutants/qae_pagedec_parse_check.sv``) with the event
 position, its valid bit, the checker's event register and its header check
-left unmatched. The proof passed with all 2,357 partitions proved, in 2,900 s of wall
-time and 1,312 s of CPU on the loaded machine
-(``scripts/run_mutants.py --prove --ids M029``).
+left unmatched. The proof passed with all 2,357 partitions proved, in 2,900 s
+of wall time and 1,312 s of CPU on the loaded machine
+(``scripts/run_mutants.py --prove --ids M029``), which is too long for CI. The
+parser's main combinational block assigns the event position, so the mutant
+changes the structure of every signal of that block, and each of them has to
+be proved through the 1,160-bit windows and their shifters. A Yosys script of
+the kind described above ran on the same parser for M026 (below) for about 11
+minutes of CPU without finishing, so the row keeps its eqy proof.
 
 M008 sets the default error detail of the descriptor check to all ones. Every
 failing check writes its own detail, so only a descriptor that passes keeps
 the default. Its record goes to the completion writer only from the reject
 state, so the default never reaches memory, and the row survived all 15
-``tb_cmd`` tests. ``M008.eqy`` proves the descriptor fetch with its check and
-the completion writer together (``dv/mutants/qae_cmd_fetch_cpl.sv``), with
-the detail, the fetch slot's record and its state left unmatched, which needs
-an invariant that abc pdr has to find. The proof was started at the end of this release and has not finished, so
-the row is still open.
+``tb_cmd`` tests. ``M008.ys`` proves the descriptor fetch with its check and
+the completion writer together (``dv/mutants/qae_cmd_fetch_cpl.sv``). The
+check's detail, the slot record and the completion writer's choice between a
+job record and a rejection stay unpaired, and the wrapper's masked copies of
+the detail and the record take their place. The proof passed in 117 s of CPU
+(``scripts/run_mutants.py --prove --ids M008``).
 
 M047 makes the grace sequencer of qae_cmd raise ``done_o`` in the cycle after
 a flush or a counter clear. It survived the 15 ``tb_cmd`` tests, in which the
 grace sequencer stays idle. The job sequencer reads that signal only in its
-grace state, which a job reaches long after the clear, so the row is most
-likely equivalent. It stays open until a proof over qae_cmd_grace and
-qae_cmd_seq, or an engine test, settles it.
+grace state. We asked sby (``abc pdr``) whether qae_cmd_seq, with free inputs,
+can be in its grace state in the cycle after ``flush_o`` or ``cnt_clear_o``,
+and it found a trace of 27 cycles in which it can. A hard error of the job
+arrives in the completion request state in the same cycle as the completion
+take (a firmware abort can do that, because the state counts as active), so
+``flush_o`` is set while the state moves on to the completion wait and not to
+the flush state, and ``flush_o`` then stays set into the next job. In that
+trace the ``seq_flush_ending`` assertion of qae_cmd_seq does not hold. With
+the flush held, the grace sequencer of the original stays idle and never
+raises ``done_o``, while the mutant's ``done_o`` lets the job sequencer leave
+its grace state. The row is therefore not equivalent at the level of the two
+sequencers, and it stays open as a known issue together with that path, which
+is a fault of qae_cmd_seq whether or not the rest of the engine can then reach
+the grace state.
 
-The rows that had never run (M043, M050 to M053, M055, M060 to M062 and
-M064 to M069) were started in this release against every unit test of their
-unit with ``--stop-at-kill`` at -O0, with two slots on a machine shared with
-other builds (load average near 40 on eight cores). The unchanged builds of
-the hash unit alone took about 25 minutes of wall time there. The table
-records the rows that finished, and the others still show "not run". The
-rerun of M001 to M040 against their catching tests after the hash, merge and
-grace rework has not been done yet, so those rows keep their earlier outcome.
-The cost of a top-level row on the reduced engine build has not been
-measured either.
+The rows that had never run (M043, M050 to M053, M055, M060 to M062 and M064
+to M069) were run in this release against every unit test of their unit with
+``--stop-at-kill`` at -O0. M060 fails ``rungen_stop`` (the unit stays active
+after the stop), M061 fails ``rungen_dup_keys`` and ``rungen_stop`` on the
+``PushFits`` assertion of qae_rungen_level, and M062 fails ``rungen_random``
+(a burst without its last beat). M069 fails ``spill_reload_regions_s20``, in
+which a reloaded record comes back wrong, and that test passes on the
+unchanged tree. The rerun of M001 to M040 against their catching tests after
+the hash, merge and grace rework has not been done, so those rows keep their
+earlier outcome.
 
-M050 turns ``kind == WalkProbe && cfg_i.emit_unmatched_probe`` into an
-``||`` in the end branch of the hash walk decoder (qae_hash_walk_dec), which a
-walk reaches through ``ReqEnd`` with no entry to read. The group it sends then
+M050 turns ``kind == WalkProbe && cfg_i.emit_unmatched_probe`` into an ``||``
+in the end branch of the hash walk decoder (qae_hash_walk_dec), which a walk
+reaches through ``ReqEnd`` with no entry to read. The group it sends then
 carries the synthetic flag with a count of zero for a scan walk, or for a
-probe walk when unmatched probes are not emitted. The flag only changes the
-results of its slot, and the slot gets no result from that group. The row
-survived all 76 hash unit tests (387 s of CPU for the copy). It is most likely
-equivalent as long as a walk never reaches ``ReqEnd`` after a group with
-results, but we have not shown that, so the row stays open until a test or an
-eqy proof over the walk and the reorder buffer settles it.
+probe walk when unmatched probes are not emitted. The reorder buffer sets the
+slot's synthetic bit from that group, and a slot with that bit set releases
+every one of its results with a null build row. As we read qae_hash_walk, it
+sends ``ReqEnd`` only after a directory read that finds an empty bucket, which
+is the first step of a walk, so the slot has no other result. The row survived
+all 76 hash unit tests (387 s of CPU for the copy). We have not written a
+proof over the walker, its decoder and the reorder buffer, so the row stays
+open as a known issue.
+
+M052 holds ``fill_seen_q`` of qae_merge at zero. The register, like
+``fill_last_q`` beside it, only feeds the ``OrderedAcrossBeats`` assertion,
+so the mutant switches that check off and changes no signal that synthesis
+keeps. It survived the 10 of the 11 ``tb_merge`` tests that counted
+(``merge_skew`` ran past its 300 s of CPU on the unchanged tree at -O0, which
+the run takes as invalid, not as a pass). ``M052.ys`` proves qae_merge with
+four ways equivalent to its copy, with only registers and ports paired, so the
+proof has one cell per register bit. It passed in 111 s of CPU
+(``scripts/run_mutants.py --prove --ids M052``). The register does not depend
+on the number of ways, so we proved a four-way tree rather than the 64-way
+one.
+
+M055 drops ``|| req_ready_i`` from the issue condition of the bitmap refetch
+in qae_pagedec_refetch, so a new line request waits one cycle after the
+previous one is taken. Every request is still made and in the same order, so
+the mutant changes only the timing of the refetch reads. The interface
+specification states no rate for them, so no test can expect a figure, and
+the two designs differ cycle by cycle, so no equivalence proof exists. The row
+survived the 38 qae_pagedec unit tests and stays open as a known issue.
 
 M043 inverts the end-of-job test of the run generator intake. Without a
 cycle limit it passed ``rungen_random`` and hung the other ``tb_rungen``
@@ -414,36 +477,39 @@ row (103 s of CPU for the copy and its test).
 
 M035 turns ``total - 4`` into ``total + 4`` in the carry count of
 qae_filter_pack. Both sides are three bits wide, and 4 and -4 are the same
-number modulo 8, which Yosys proved for every ``total`` with ``sat -prove``
-at the module's widths. The eqy proof of the whole module (``M035.eqy``)
-matches every register of the original and the mutant by name. An earlier
-run proved 22 of its 23 partitions and the base case of the last one, the
-wide ``packed_row_q`` register, and was stopped after 50 minutes. The proof
-now tries the sat strategy before the X-aware one of sby. That run was started at the end of this release, after M008, and has not
-finished.
+number modulo 8. ``M035.ys`` proves the whole module equivalent to its copy in
+42 s of CPU (``scripts/run_mutants.py --prove --ids M035``). Its earlier eqy
+proof had one partition left after 50 minutes and is gone.
 
 M026 sets the default of ``lane_ok0`` in qae_pagedec_parse to one. The
 variable is assigned again in the block header state before it is read, and
 no other state reads it. The eqy proof of the whole module (``M026.eqy``)
 passed, with all 78 partitions proved, in about 40 minutes on a loaded
 machine. It was run by hand with the same configuration and has not been run
-again through ``make mutants-prove``.
+again since. A Yosys script of the kind described above, with ``equiv_struct``
+and ``equiv_induct`` alone, had not finished after about 11 minutes of CPU in
+``equiv_induct`` and was stopped, for the reason given for M029. The row
+keeps its eqy proof, which is too long for CI.
 
 M018 sets the default null byte position of a key column to all ones instead
 of zero. The default only survives when a nullable sort key column starts at
 key byte 16 or later, and such a column does not fit in the key. Every other
 configuration overwrites the default with a one-hot position or never uses
 it because the column has no null byte. A row that meets a column that does
-not fit already fails the ``KeyFits`` assertion, and the interface
-specification has no descriptor that reaches qae_keynorm with such a key
-today (sorts end with ``ERR_UNSUPPORTED``, and check 5 rejects a join key over
-16 bytes). We therefore waived the row. The waiver must be looked at again
-when sorts are built, because the specification does not yet say what
-happens to a sort key whose null bytes take it past 16 bytes.
+not fit already fails the ``KeyFits`` assertion. The table descriptor checks
+of the interface specification end a sort whose key needs more than 16 bytes
+with its null bytes counted (``ERR_KEY``, detail 4) before any page is read,
+and check 5 rejects a join key over 16 bytes, so no job brings such a key to
+qae_keynorm. The mutant is therefore equivalent for every job the engine
+runs, but a proof of qae_keynorm alone would need that descriptor check as an
+assumption, so we waived the row.
 
 M022 sets the default read slot of qae_pagedec_nullbuf to all ones. The
 default is used only in a cycle in which no column waits for a read, so the
 ring RAM is not read, and the slot register that it loads is looked at only
-after a read. No output of the module changes, but that register does, so a
-proof must hold the ring RAM in the miter. We waived the row, which is the
+after a read. No output of the module changes, but that register does, and a
+proof must hold the 40.5 Kbit ring RAM. A proof of the same kind as M008's,
+with the slot register masked by its valid bit, proved fewer than a hundred of
+its 42,760 pairs in its first minutes, because every bit of the read data
+depends on the whole RAM, and we stopped it. We waived the row, which is the
 second and last waiver.
