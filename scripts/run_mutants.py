@@ -8,6 +8,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -361,12 +362,14 @@ def prove(row, timeout, jobs, slots):
     start = time.monotonic()
     with open(log + ".out" if script else log, "w") as handle:
         try:
+            # A session of its own, so a time-out also stops the solvers eqy starts
             process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
-                                       stdin=subprocess.DEVNULL, env=env)
+                                       stdin=subprocess.DEVNULL, env=env,
+                                       start_new_session=True)
             try:
                 _, status, usage = wait_with_timeout(process, timeout)
             except subprocess.TimeoutExpired:
-                process.kill()
+                os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
                 return "proof-failed", f"{tool} timed out after {timeout} s, see {log}", 0.0
             code = os.waitstatus_to_exitcode(status)
