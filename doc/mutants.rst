@@ -161,15 +161,17 @@ error. Each script reads and flattens the two designs, pairs their signals by
 name (``equiv_make``), merges the logic that is the same in both
 (``equiv_struct -icells``), proves the pairs one cone at a time
 (``equiv_simple``) and then all that are left together by induction
-(``equiv_induct -seq 1``). These are the passes that the sat strategy of
-eqy runs on each of its partitions, here applied to the whole design at once,
+(``equiv_induct -seq 1``). These are the passes that the sat strategy of eqy
+runs on each of its partitions, here applied to the whole design at once,
 which saves the thousands of partitions that eqy made of the wide registers.
-``equiv_status -assert`` fails the script if a single pair is left
-unproven. A proof may still be an eqy configuration (``<id>.eqy``), which the
-runner uses when there is no script. The induction assumes that every paired signal
-agrees in one cycle and shows that all of them agree in the next, so the proof
-holds for two copies that start in the same state, which is what a mutant and
-its original do after the same reset.
+``equiv_status -assert`` fails the script if a single pair is left unproven.
+For a large module (qae_merge, qae_pagedec_parse) the script pairs only
+registers and ports, which leaves far fewer cells to prove. A proof may still
+be an eqy configuration (``<id>.eqy``), which the runner uses when there is no
+script. The induction assumes that every paired signal agrees in one cycle and
+shows that all of them agree in the next, so the proof holds for two copies
+that start in the same state, which is what a mutant and its original do after
+the same reset.
 
 Some mutants change a value that its reader looks at only when a valid bit is
 set. Such a mutant changes an output of its module, so a proof of the module
@@ -324,7 +326,7 @@ M022   pagedec   zeros-to-ones     waived                                   earl
 M023   cmd       zero-to-one       killed          cmd_regs                 earlier
 M024   axi       one-to-zero       killed          axi_abort                earlier
 M025   cmd       and-to-or         killed          cmd_regs                 earlier
-M026   pagedec   zero-to-one       equivalent                               earlier
+M026   pagedec   zero-to-one       equivalent                               this release
 M027   cmd       zero-to-one       killed          cmd_jobs                 earlier
 M028   hash      lt-to-le          killed          hash_inner_backpressure  earlier
 M029   pagedec   zeros-to-ones     equivalent                               this release
@@ -390,9 +392,11 @@ of wall time and 1,312 s of CPU on the loaded machine
 (``scripts/run_mutants.py --prove --ids M029``), which is too long for CI. The
 parser's main combinational block assigns the event position, so the mutant
 changes the structure of every signal of that block, and each of them has to
-be proved through the 1,160-bit windows and their shifters. A Yosys script of
-the kind described above ran on the same parser for M026 (below) for about 11
-minutes of CPU without finishing, so the row keeps its eqy proof.
+be proved through the 1,160-bit windows and their shifters. A Yosys script
+with only registers, ports and the masked copies paired, as for M026 (below),
+left 74 pairs of the checker's error location unproven after 156 s of CPU, and
+we have not found which invariant it lacks there, so the row keeps its eqy
+proof.
 
 M008 sets the default error detail of the descriptor check to all ones. Every
 failing check writes its own detail, so only a descriptor that passes keeps
@@ -482,14 +486,13 @@ number modulo 8. ``M035.ys`` proves the whole module equivalent to its copy in
 proof had one partition left after 50 minutes and is gone.
 
 M026 sets the default of ``lane_ok0`` in qae_pagedec_parse to one. The
-variable is assigned again in the block header state before it is read, and
-no other state reads it. The eqy proof of the whole module (``M026.eqy``)
-passed, with all 78 partitions proved, in about 40 minutes on a loaded
-machine. It was run by hand with the same configuration and has not been run
-again since. A Yosys script of the kind described above, with ``equiv_struct``
-and ``equiv_induct`` alone, had not finished after about 11 minutes of CPU in
-``equiv_induct`` and was stopped, for the reason given for M029. The row
-keeps its eqy proof, which is too long for CI.
+variable is assigned again in the block header state before it is read, and no
+other state reads it. ``M026.ys`` proves the whole module equivalent to its
+copy with only registers and ports paired, in 112 s of CPU
+(``scripts/run_mutants.py --prove --ids M026``). With every named signal
+paired, the same script had not finished after about 11 minutes of CPU, for
+the reason given for M029. The eqy proof it replaces took about 40 minutes,
+run by hand.
 
 M018 sets the default null byte position of a key column to all ones instead
 of zero. The default only survives when a nullable sort key column starts at
