@@ -357,15 +357,13 @@ def prove(row, timeout, jobs, slots):
     else:
         tool = "eqy"
         command = ["eqy", "-f", "-j", str(jobs), "-d", workdir, config]
-    env = dict(os.environ, TMPDIR="/tmp")
     tokens = slots.acquire(jobs)
     start = time.monotonic()
     with open(log + ".out" if script else log, "w") as handle:
         try:
             # A session of its own, so a time-out also stops the solvers eqy starts
             process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
-                                       stdin=subprocess.DEVNULL, env=env,
-                                       start_new_session=True)
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
             try:
                 _, status, usage = wait_with_timeout(process, timeout)
             except subprocess.TimeoutExpired:
