@@ -165,13 +165,13 @@ name (``equiv_make``), merges the logic that is the same in both
 runs on each of its partitions, here applied to the whole design at once,
 which saves the thousands of partitions that eqy made of the wide registers.
 ``equiv_status -assert`` fails the script if a single pair is left unproven.
-For a large module (qae_merge, qae_pagedec_parse) the script pairs only
-registers and ports, which leaves far fewer cells to prove. A proof may still
-be an eqy configuration (``<id>.eqy``), which the runner uses when there is no
-script. The induction assumes that every paired signal agrees in one cycle and
-shows that all of them agree in the next, so the proof holds for two copies
-that start in the same state, which is what a mutant and its original do after
-the same reset.
+For a large module or one with a RAM in flops (qae_merge, qae_pagedec_parse,
+qae_pagedec_nullbuf) the script pairs only registers and ports, which leaves
+far fewer cells to prove. A proof may still be an eqy configuration
+(``<id>.eqy``), which the runner uses when there is no script. The induction
+assumes that every paired signal agrees in one cycle and shows that all of
+them agree in the next, so the proof holds for two copies that start in the
+same state, which is what a mutant and its original do after the same reset.
 
 Some mutants change a value that its reader looks at only when a valid bit is
 set. Such a mutant changes an output of its module, so a proof of the module
@@ -322,7 +322,7 @@ M017   axi       drop-term         killed          axi_wr_err               earl
 M018   keynorm   zeros-to-ones     waived          keynorm_directed         earlier
 M020   hash      zero-to-one       killed          hash_smoke               earlier
 M021   hash      one-to-zero       killed          hash_smoke               earlier
-M022   pagedec   zeros-to-ones     waived                                   earlier
+M022   pagedec   zeros-to-ones     equivalent                               this release
 M023   cmd       zero-to-one       killed          cmd_regs                 earlier
 M024   axi       one-to-zero       killed          axi_abort                earlier
 M025   cmd       and-to-or         killed          cmd_regs                 earlier
@@ -511,8 +511,10 @@ M022 sets the default read slot of qae_pagedec_nullbuf to all ones. The
 default is used only in a cycle in which no column waits for a read, so the
 ring RAM is not read, and the slot register that it loads is looked at only
 after a read. No output of the module changes, but that register does, and a
-proof must hold the 40.5 Kbit ring RAM. A proof of the same kind as M008's,
-with the slot register masked by its valid bit, proved fewer than a hundred of
-its 42,760 pairs in its first minutes, because every bit of the read data
-depends on the whole RAM, and we stopped it. We waived the row, which is the
-second and last waiver.
+proof must hold the 40.5 Kbit ring RAM. ``M022.ys`` proves the module with
+its RAM (``dv/mutants/qae_pagedec_nullbuf_proof.sv``), with the read slot,
+the read address and the slot register unpaired and the slot register masked
+by its valid bit paired in their place. Only registers and ports are paired,
+so every bit of the RAM is one small cell. The proof passed in 183 s of CPU
+(``scripts/run_mutants.py --prove --ids M022``). The row was waived until
+this proof, so M018 is now the only waived row.
