@@ -157,13 +157,13 @@ A row proved equivalent has its proof in ``dv/mutants/<id>.ys``, a Yosys
 script. The runner fills in the paths of the unchanged tree (gold) and of a
 copy with the mutant (gate, ``build/mutants/<id>_proof/``) and runs it with
 ``yosys -q -s``, and the proof passes only when the script ends without an
-error. Each script reads and flattens the two designs, pairs their signals by
-name (``equiv_make``), merges the logic that is the same in both
-(``equiv_struct -icells``), proves the pairs one cone at a time
-(``equiv_simple``) and then all that are left together by induction
-(``equiv_induct -seq 1``). These are the passes that the sat strategy of eqy
-runs on each of its partitions, here applied to the whole design at once,
-which saves the thousands of partitions that eqy made of the wide registers.
+error. Each script reads and flattens the two designs and pairs their signals
+by name (``equiv_make``). Most scripts then prove the pairs one cone at a time
+(``equiv_simple``), and some first merge the logic that is the same in both
+(``equiv_struct``). An induction (``equiv_induct -seq 1``) proves all pairs
+that are left together. These are the passes that the sat strategy of eqy runs
+on each of its partitions, here applied to the whole design at once, which
+saves the thousands of partitions that eqy made of the wide registers.
 ``equiv_status -assert`` fails the script if a single pair is left unproven.
 For a large module or one with a RAM in flops (qae_merge, qae_pagedec_parse,
 qae_pagedec_nullbuf) the script pairs only registers and ports, which leaves
