@@ -164,14 +164,15 @@ by name (``equiv_make``). Most scripts then prove the pairs one cone at a time
 that are left together. These are the passes that the sat strategy of eqy runs
 on each of its partitions, here applied to the whole design at once, which
 saves the thousands of partitions that eqy made of the wide registers.
-``equiv_status -assert`` fails the script if a single pair is left unproven.
-For a large module or one with a RAM in flops (qae_merge, qae_pagedec_parse,
-qae_pagedec_nullbuf) the script pairs only registers and ports, which leaves
-far fewer cells to prove. A proof may still be an eqy configuration
-(``<id>.eqy``), which the runner uses when there is no script. The induction
-assumes that every paired signal agrees in one cycle and shows that all of
-them agree in the next, so the proof holds for two copies that start in the
-same state, which is what a mutant and its original do after the same reset.
+``equiv_status -assert`` fails the script if a single pair is left unproven,
+and the script also stops if nothing was paired at all. For a large module or
+one with a RAM in flops (qae_merge, qae_pagedec_parse, qae_pagedec_nullbuf)
+the script pairs only registers and ports, which leaves far fewer cells to
+prove. A proof may still be an eqy configuration (``<id>.eqy``), which the
+runner uses when there is no script. The induction assumes that every paired
+signal agrees in one cycle and shows that all of them agree in the next, so
+the proof holds for two copies that start in the same state, which is what a
+mutant and its original do after the same reset.
 
 Some mutants change a value that its reader looks at only when a valid bit is
 set. Such a mutant changes an output of its module, so a proof of the module

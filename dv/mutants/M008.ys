@@ -20,6 +20,8 @@ design -copy-from gold -as gold gold
 # copies of the wrapper are matched in their place
 equiv_make -blacklist {gold}/dv/mutants/M008.blacklist gold gate equiv
 hierarchy -top equiv
+# Stop if nothing was paired, because an empty proof passes
+select -assert-min 1 t:$equiv
 async2sync
 equiv_struct
 equiv_induct -seq 1

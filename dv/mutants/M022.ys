@@ -23,6 +23,8 @@ select -set keep gate/t:*dff* %co1:+[Q] gate/w:* %i gate/x:* %u gate/w:proof_* %
 rename -hide gate/w:* @keep %d
 equiv_make -blacklist {gold}/dv/mutants/M022.blacklist gold gate equiv
 hierarchy -top equiv
+# Stop if nothing was paired, because an empty proof passes
+select -assert-min 1 t:$equiv
 async2sync
 equiv_simple
 equiv_induct -seq 1

@@ -18,6 +18,8 @@ design -copy-from gold -as gold gold
 
 equiv_make gold gate equiv
 hierarchy -top equiv
+# Stop if nothing was paired, because an empty proof passes
+select -assert-min 1 t:$equiv
 async2sync
 equiv_struct -icells
 equiv_simple

@@ -23,6 +23,8 @@ select -set keep gate/t:*dff* %co1:+[Q] gate/w:* %i gate/x:* %u
 rename -hide gate/w:* @keep %d
 equiv_make gold gate equiv
 hierarchy -top equiv
+# Stop if nothing was paired, because an empty proof passes
+select -assert-min 1 t:$equiv
 async2sync
 equiv_simple
 equiv_induct -seq 1
