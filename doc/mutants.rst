@@ -188,7 +188,9 @@ copies, every output and every other signal agree in every cycle.
 To check that the method can fail, we ran the M008 proof once on a copy in
 which a failing descriptor check reports another detail (``64'd3`` in place of
 ``64'd2``). ``equiv_induct`` left cells unproven and the script ended with an
-error, as it should.
+error, as it should. The five Yosys proofs (M008, M022, M026, M035 and M052)
+ran together in 523 s of CPU on two slots (``scripts/run_mutants.py --prove
+--ids M008,M022,M026,M035,M052``), which gives the figures quoted below.
 
 Rules
 -----
@@ -407,7 +409,7 @@ state, so the default never reaches memory, and the row survived all 15
 the completion writer together (``dv/mutants/qae_cmd_fetch_cpl.sv``). The
 check's detail, the slot record and the completion writer's choice between a
 job record and a rejection stay unpaired, and the wrapper's masked copies of
-the detail and the record take their place. The proof passed in 117 s of CPU
+the detail and the record take their place. The proof passed in 103 s of CPU
 (``scripts/run_mutants.py --prove --ids M008``).
 
 M047 makes the grace sequencer of qae_cmd raise ``done_o`` in the cycle after
@@ -453,16 +455,15 @@ proof over the walker, its decoder and the reorder buffer, so the row stays
 open as a known issue.
 
 M052 holds ``fill_seen_q`` of qae_merge at zero. The register, like
-``fill_last_q`` beside it, only feeds the ``OrderedAcrossBeats`` assertion,
-so the mutant switches that check off and changes no signal that synthesis
-keeps. It survived the 10 of the 11 ``tb_merge`` tests that counted
-(``merge_skew`` ran past its 300 s of CPU on the unchanged tree at -O0, which
-the run takes as invalid, not as a pass). ``M052.ys`` proves qae_merge with
-four ways equivalent to its copy, with only registers and ports paired, so the
-proof has one cell per register bit. It passed in 111 s of CPU
-(``scripts/run_mutants.py --prove --ids M052``). The register does not depend
-on the number of ways, so we proved a four-way tree rather than the 64-way
-one.
+``fill_last_q`` beside it, only feeds the ``OrderedAcrossBeats`` assertion, so
+the mutant switches that check off and changes no signal that synthesis keeps.
+It survived the 10 of the 11 ``tb_merge`` tests that counted (``merge_skew``
+ran past its 300 s of CPU on the unchanged tree at -O0, which the run takes as
+invalid, not as a pass). ``M052.ys`` proves qae_merge with four ways
+equivalent to its copy, with only registers and ports paired, so the proof has
+one cell per register bit. It passed in 102 s of CPU (``scripts/run_mutants.py
+--prove --ids M052``). The register does not depend on the number of ways, so
+we proved a four-way tree rather than the 64-way one.
 
 M055 drops ``|| req_ready_i`` from the issue condition of the bitmap refetch
 in qae_pagedec_refetch, so a new line request waits one cycle after the
@@ -483,13 +484,13 @@ row (103 s of CPU for the copy and its test).
 M035 turns ``total - 4`` into ``total + 4`` in the carry count of
 qae_filter_pack. Both sides are three bits wide, and 4 and -4 are the same
 number modulo 8. ``M035.ys`` proves the whole module equivalent to its copy in
-42 s of CPU (``scripts/run_mutants.py --prove --ids M035``). Its earlier eqy
+36 s of CPU (``scripts/run_mutants.py --prove --ids M035``). Its earlier eqy
 proof had one partition left after 50 minutes and is gone.
 
 M026 sets the default of ``lane_ok0`` in qae_pagedec_parse to one. The
 variable is assigned again in the block header state before it is read, and no
 other state reads it. ``M026.ys`` proves the whole module equivalent to its
-copy with only registers and ports paired, in 112 s of CPU
+copy with only registers and ports paired, in 114 s of CPU
 (``scripts/run_mutants.py --prove --ids M026``). With every named signal
 paired, the same script had not finished after about 11 minutes of CPU, for
 the reason given for M029. The eqy proof it replaces took about 40 minutes,
@@ -512,10 +513,10 @@ M022 sets the default read slot of qae_pagedec_nullbuf to all ones. The
 default is used only in a cycle in which no column waits for a read, so the
 ring RAM is not read, and the slot register that it loads is looked at only
 after a read. No output of the module changes, but that register does, and a
-proof must hold the 40.5 Kbit ring RAM. ``M022.ys`` proves the module with
-its RAM (``dv/mutants/qae_pagedec_nullbuf_proof.sv``), with the read slot,
-the read address and the slot register unpaired and the slot register masked
-by its valid bit paired in their place. Only registers and ports are paired,
-so every bit of the RAM is one small cell. The proof passed in 183 s of CPU
-(``scripts/run_mutants.py --prove --ids M022``). The row was waived until
-this proof, so M018 is now the only waived row.
+proof must hold the 40.5 Kbit ring RAM. ``M022.ys`` proves the module with its
+RAM (``dv/mutants/qae_pagedec_nullbuf_proof.sv``), with the read slot, the
+read address and the slot register unpaired and the slot register masked by
+its valid bit paired in their place. Only registers and ports are paired, so
+every bit of the RAM is one small cell. The proof passed in 167 s of CPU
+(``scripts/run_mutants.py --prove --ids M022``). The row was waived until this
+proof, so M018 is now the only waived row.
