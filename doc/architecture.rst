@@ -330,8 +330,9 @@ Chunk match bitmap on chip
    The probe-side match bitmap of a chunked join is a 32,768-bit RAM in
    qae_grace_chunk rather than a region of scratch memory, so a bitmap pass
    needs no extra reads and writes. A probe partition of more than 32,768
-   rows under a join type that needs the bitmap therefore ends the job with
-   ``ERR_TABLE_FULL`` (doc/interface.rst, table capacity).
+   rows under a join type that needs the bitmap is cut into segments of
+   that size, and every build chunk is reloaded once per segment
+   (doc/part.rst).
 
 Merge reads in completion order
    qae_axi releases the read bursts of qae_merge whole and in the order they

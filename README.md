@@ -30,15 +30,19 @@ below say which features have not yet been seen to pass at the top level.
   descriptor prefetch owned by its queue, descriptor checks, completion ring,
   interrupt, abort, per-queue error isolation and the device fault of a failed
   completion write (qae_cmd). A read of the low word of a 64-bit status value
-  holds its high word for the next read, so a value is never torn.
+  holds its high word for the next read, so a value is never torn. After
+  every kind of error and after an abort, the completion and status counters
+  follow the rules of Counters after an error in `doc/interface.rst`, and
+  ROWS_OUT counts the records that the job's write bursts carried.
 - AXI4 read engine with up to 64 outstanding 256-byte bursts, out-of-order
   and interleaved responses, a reorder buffer, 4 KB splits, SLVERR and DECERR
   reports, the write engine and byte counters that are exact in every cycle
   (qae_axi).
 - Column page decoding of bit-packed, constant and DPCM plus Rice blocks with
-  null bitmaps, two decode lanes of four values per cycle from a single block
-  of either coding, and up to nine columns per table (qae_pagedec). The null
-  bitmap buffer is 40.5 Kbit.
+  null bitmaps, and up to nine columns per table (qae_pagedec). Each of the
+  two decode lanes keeps one 1,160-bit window in which the payloads of its
+  blocks lie end to end, and decodes four values per cycle from either
+  coding. The null bitmap buffer is 40.5 Kbit.
 - Up to four column predicates per table with SQL null rules, compacted into
   full beats at four rows per cycle (qae_filter).
 - Order-preserving key normalization of one to four columns (integers,
@@ -52,11 +56,16 @@ below say which features have not yet been seen to pass at the top level.
   scan for outer joins, and stripes that link to the four before them so a
   long chain streams four results per cycle. An occupancy bit per directory
   row lets the clear and the scan visit only rows that can hold a
-  key, so an empty table clears in 2 cycles and scans in 4 (qae_hash).
+  key, so an empty table clears in 2 cycles and scans in 4 (qae_hash). The
+  insert window compares 32-bit hashes and confirms a candidate on the full
+  key, and a probe or scan walk runs in one of two lanes fixed by its
+  reorder-buffer slot.
 - Join result records in all three formats, and sorted records in all three
   sort formats (qae_out).
-- The spill encoder with exact option choice over each group of 16, the
-  valid-bit packer and the reload decoder (qae_spill), and the histogram,
+- The spill encoder with exact option choice over each group of 16, a
+  packer that compacts the coded words into beats with a word-level output
+  shifter and holds each partition's tail, and the reload decoder
+  (qae_spill), and the histogram,
   region allocation, 64-way scatter and write-combining buffers of grace
   partitioning (qae_part). When the table fills, the grace sequencer in
   qae_cmd clears the table, partitions the build table and the probe table
@@ -65,13 +74,19 @@ below say which features have not yet been seen to pass at the top level.
   join for one that still does not fit. The chunked join keeps a probe match
   bitmap of 32,768 rows and runs a larger probe partition in segments of
   that size, so no size of either side ends the job (doc/part.rst).
-- Sorts: qae_rungen sorts blocks of 16 with a bitonic network and merges
-  them into runs in scratch memory, and qae_sort merges up to 64 runs per
-  pass with qae_merge, runs extra passes through scratch memory when there
-  are more runs, and stops early for top-K (doc/rungen.rst, doc/sort.rst).
+- Sorts: qae_rungen sorts blocks of 16 with a streaming bitonic network of
+  ten compare-exchange stages at two records per cycle and merges them into
+  runs in level buffers built from banks of one-port RAM. qae_sort merges up
+  to 64 runs per pass with qae_merge, runs extra passes through scratch
+  memory when there are more runs, and stops early for top-K
+  (doc/rungen.rst, doc/sort.rst).
 - Clock gates in front of qae_sort and qae_spill, which shut their clocks
   for whole jobs in which they have nothing to do (Clock gating in
-  doc/architecture.rst).
+  doc/architecture.rst). The gates and their enables sit in qae_top_gates.
+  With `+ram_noise_own`, which gives every RAM model a noise generator of its
+  own, a gated run and a run with the enables forced high give the same value
+  on every engine port in every cycle (`sort_random`, `join_inner`,
+  `join_grace_2x`).
 
 The joins run end to end in memory, with the Bloom filter and with
 predicates: inner, left, right and full outer, semi, anti and NOT IN. Sorts
@@ -249,29 +264,31 @@ The unit figures come from unit testbenches, the engine figures from
 
 | Figure | Measured | Target | Test (make target) |
 | --- | --- | --- | --- |
-| uniform probe rate, engine | 3.871 probes per cycle | at least 3.6 | `perf_probe_uniform` (`make perf`) |
-| uniform probe rate with the Bloom filter on, engine | 3.871 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
-| skewed probe rate, engine | 3.502 probes per cycle (uniform in the same run 3.857) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
+| uniform probe rate, engine | 3.665 probes per cycle (3.871 before the hash area rework) | at least 3.6 | `perf_probe_uniform` (`make perf`) |
+| uniform probe rate with the Bloom filter on, engine | 3.871 probes per cycle (before the hash area rework, not run again) | at least 3.6 | `perf_probe_bloom` (`make perf`) |
+| skewed probe rate, engine | 3.427 probes per cycle (uniform in the same run 3.682) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
 | probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
-| single-key build, engine | 1.995 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
-| partition writes of a grace join, engine | 0.934 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
-| 64-way merge of random runs, row-ID output, engine | 1.997 records per cycle, with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make test-long`, last run before this release) |
-| 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.800 records per cycle on seed 12 (1.797 to 1.799 on four seeds before the merge windows held only keys) | at least 1.8 (met with no margin) | `perf_merge_axi` (`make perf`) |
+| single-key build, engine | 1.992 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
+| partition writes of a grace join, engine | 0.938 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
+| 64-way merge of random runs, row-ID output, engine | 1.997 records per cycle, with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make test-long`, run on the new merge node) |
+| 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.799 records per cycle on seed 12, 134 cycles too many (1.800 before the node rework) | at least 1.8 (missed, known issue) | `perf_merge_axi` (`make perf`) |
+| merge of ordered input, 64 runs lying one above the other and 64 runs taking turns in streaks of 50 keys, engine | 0.142 and 0.193 records per cycle | at least 0.9 (missed, known issue) | `perf_merge_ordered` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
 | AXI read, 64 streams | 0.940 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
-| page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
-| page decode, one u64 column of Rice blocks | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
-| page decode, two columns | 3.764 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
+| page decode, one u64 column | 3.913 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
+| page decode, one u64 column of Rice blocks | 3.914 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
+| page decode, two columns | 3.754 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
 | filter, 50% selectivity | 4.000 input rows per cycle, output beats full | at least 3.6 | `perf_filter_rate` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
-| partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.941 of cycles with WREADY (one-column side 0.554) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
-| 64-way merge of 8,192-record runs, qae_merge alone | 1.895 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
+| partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.959 of cycles with WREADY (one-column side 0.556) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
+| 64-way merge of 8,192-record runs, qae_merge alone | 1.896 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
 | sort input taken by qae_rungen alone, run write ready held high | 2.000 records per cycle | 2 | `perf_rungen` (`make perf`) |
 | spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
-| spill encoder and packer, every group to another partition | 3.636 records per cycle | at least 3.6 | `perf_spill_pack_scatter` (`make perf`) |
+| spill encoder and packer, every group to another partition | 3.614 records per cycle | at least 3.6 | `perf_spill_pack_scatter` (`make perf`) |
 | spill reload, random 8-byte keys | 3.893 records per cycle | at least 3.6 | `perf_spill_reload` (`make perf`) |
 | worst slack at 2,780 ps, ASAP7 slow corner, before placement, engine without qae_hash, qae_spill, qae_merge and qae_rungen | -230.2 ps (343 endpoints in the qae_pagedec lanes, measured before the lane change of `doc/timing.rst`) | at least 0 (missed) | `make -j2 synth SYNTH_SKIP="qae_hash qae_spill qae_merge qae_rungen"` (outside CI) |
+| clock gate enables, qae_top_gates alone, before placement | +1,803.3 ps setup at the enable pin of the gate cell (slow corner), +166.6 ps hold (fast corner) | at least 0 | `make synth SYNTH_TOP=qae_top_gates` (outside CI) |
 
 The AXI, page decode, filter, result writer, unit partition, qae_merge,
 qae_rungen and spill figures are unit measurements. The unit partition
@@ -285,25 +302,42 @@ its own testbench keeps the 90% RVALID and reaches 1.800 (`perf_merge_axi`,
 listed as known because it has no margin). The one-column partition figure is bounded by the four-row
 path, as the architecture notes.
 
+## Area
+
+The plan gives every large unit a budget of standard cells at full size as
+`make synth` maps them, macros excluded (Area, in the architecture plan).
+This release reworked the five units that were over it. Each figure comes
+from a synthesis of the unit alone at full size, before placement, outside
+CI, and none of the five is within its budget yet.
+
+| Unit | Budget | Start of release | Now | Worst slack at 2,780 ps | Run |
+| --- | --- | --- | --- | --- | --- |
+| qae_pagedec | 250,000 | 1,222,021 | 702,686 (two lanes 389,149) | +131.3 ps | `make synth SYNTH_TOP=qae_pagedec` |
+| qae_spill | 600,000 | about 2.7 million | encoder 414,514; the reload decoder with four of the new lanes was not synthesized | encoder +142.6 ps | `make synth-one SYNTH_TOP=qae_spill_enc SYNTH_FLIST=rtl/spill/spill_unit.f SYNTH_ABC_FAST=qae_spill_enc` |
+| qae_hash | 800,000 | 1,354,949 | 1,135,632, on the tree before the second window key copy (8 macros more) | -1,107.9 ps | `make synth SYNTH_TOP=qae_hash` |
+| qae_rungen | 600,000 | 1,944,013 | 1,861,922, with the merge node of the start of the release | +636.4 ps | `make synth SYNTH_TOP=qae_rungen` |
+| qae_merge | 600,000 | 1,170,545 | 815,236 | -155.6 ps | `make synth SYNTH_TOP=qae_merge` |
+
+`doc/timing.rst` gives the flops, macros and areas of each run and the
+cells by module.
+
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
 | The segment cases of the chunked join run in CI on the reduced build, with 512-row segments (`join_segcase_at`, `join_segcase_past`, `join_segcase_many`, all passed). At the full size they take 20 to 40 minutes each and run under `make test-long`, where only the case of one segment exactly has passed, on the engine before the segment change. | CI time |
 | A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
-| The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.800 records per cycle in the last run, exactly the target, with RVALID offered on 90% of cycles. Before the merge nodes kept only their keys it measured 1.797 to 1.799 on four seeds. It stays on the known list, because one stall cycle more fails it. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
-| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.460 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers take 2.37 Mbit, 18% over the 2 Mbit of the plan (one sequence per level and four spare pages). | the scratchpad holds a spare page per level |
-| When one run supplies the merge output alone, the merge falls far below two records per cycle: 0.140 records per cycle when each of 64 runs lies above the last, and 0.18 to 0.19 when runs take turns in streaks of 50 keys (`merge_skew`, 200-cycle latency). Keeping 1.8 records per cycle from one run needs about 200 lines in flight for it. A shared pool of the same 1,024 prefetch lines, with a guaranteed block per run and free blocks handed to the run that drains fastest, would cost a free list and next-block pointers of about 5 Kbit, but a lone run still passes one-pick nodes and stays under one record per cycle (`doc/sort.rst`). | a run has a 1 KB ring, 32 records per memory round trip, and records inside the tree keep their blocks busy |
-| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane change, and it has not been run again. Alone, qae_pagedec meets the clock with +131.3 ps, qae_grace_chunk with +1,499.6 ps, qae_cmd with +1,171.2 ps and qae_part with +871.6 ps. In qae_hash, the lane dispatch that failed by -3,500.4 ps as mapped is now registered in front of each lane and the scan ranks its buckets from flops, and the reorder buffer alone meets the clock with +11.3 ps (+46.4 ps at a flop; `make synth-one SYNTH_TOP=qae_hash_rob SYNTH_FLIST=rtl/hash/rob_unit.f SYNTH_ABC_FAST=qae_hash_rob`), but the whole of qae_hash has not been synthesized since. qae_rungen maps to 1,944,345 cells (332 macros, 158,164 flops, before its level write was registered) and its timing step has not finished. Alone, its intake, bitonic network and writer meet the clock, and its largest level fails by 327.3 ps on the read-address net of 136 RAM macros (-1,213.9 ps before the write was registered). qae_merge_fetch alone fails by 98.4 ps from `rd_data_i` through a 96-pin RAM write-address net, with port budgets that may be pessimistic inside qae_merge, and qae_merge has not been timed whole. The qae_spill decoder alone maps to 1,835,311 cells, and neither it nor the whole qae_spill has been timed. The figures come before placement. | the full-size runs take hours and several GB each, and this machine ran them beside the test builds |
-| The window rows, walk results and commit key records of qae_hash moved into small RAMs, and `make synth SYNTH_TOP=qae_hash_commit` mapped the commit with +226 ps on its worst register-to-register path, before the rule that takes two rows at once only while 24 window entries are free, which was not synthesized again. Its outputs to the rest of qae_hash miss the 834 ps output budget of a unit run by up to 37 ps. The compare keys of the 64-entry insert window (8 Kbit) stay in flops, because both new rows compare against all 64 every cycle. The reorder buffer keeps 6 control bits per slot in flops, read once per bank, and its results in 64 register-file macros, and its probe-row RAMs (4 of 2 Kbit) stay flops behind the wrapper. | no full-size timing report of qae_hash yet |
-| Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (85 Kbit, with 0.9 Kbit of slice bits), the windows of the 18 nodes of qae_rungen (113 Kbit), the compare keys of the qae_hash insert window, the bit windows of the page decode lanes and the spill queues. The one-record merge nodes still shift a five-entry window, because a ring mapped larger (`doc/sort.rst`). Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
-| The same test takes a different number of cycles with the clock gates working and with their enables forced high from the testbench (`sort_random` 67,877 against 74,985, `join_inner` 14,870 against 14,814). Every test passes both ways. Whether the testbench's random stream or a gated unit that is not cycle-transparent causes it was not found. The enable paths and the gated clock trees have not been timed. | not yet found |
-| The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.596 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
+| The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.799 records per cycle after the merge node rework of this release, 134 cycles more than 1.8 allows, with RVALID offered on 90% of cycles. It measured exactly 1.800 before the rework and 1.797 to 1.799 on four seeds before the merge nodes kept only their keys. More window room in the nodes gave at best 291,288 cycles where 291,271 are needed. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
+| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.456 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers are banks of one-port RAM with rows of two words, whose macros take about 199,900 µm² against 88,700 µm² of the register files before, because one-port macros hold fewer bits per area and the small levels fill only part of theirs. | the read-address net of 136 register-file macros failed the clock, and the one-port banks meet it with +636.4 ps |
+| Ordered input merges at 0.142 records per cycle when each of 64 runs lies above the last and at 0.193 when runs take turns in streaks of 50 keys (`perf_merge_ordered`, engine, on the known list), against 0.9. The results are correct. A shared prefetch pool of the same 1,024 lines, with a guaranteed block per run and the next burst given to the run whose last fetched key is smallest, is designed and reviewed in `doc/sort.rst` but not built. | a run keeps only its own 1 KB ring, about 32 records per memory round trip |
+| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane changes of the last two releases, and it has not been run again. The units alone are in the Area section. qae_hash misses the clock by 1,107.9 ps on paths from the write-set registers of the commit through the bank grant into the request registers of the walk lanes, and qae_merge by 155.6 ps on the read data into the 96-pin write-address net of its prefetch RAMs (registering the read data alone did not fix it, because the write address itself must come from a register). The whole qae_spill has not been synthesized. The figures come before placement. | the full-size runs take up to an hour and up to 9.3 GB each, and this machine ran them beside the test builds |
+| Every unit reworked for area in this release is still over its budget (Area section). qae_pagedec had three attempts (the lane, its narrow shifts, the value stores and null expanders) and its two lanes alone are 389,149 cells. qae_merge had two (the node, then the prefetch counters), and the windows of its 60 one-pick nodes take 424,168 cells. qae_hash had one round (signature window, lanes fixed by slot bank, a key copy per row of a pair), and its walk lanes and write sets are the next cuts. qae_rungen had one, and its 18 level nodes (1,290,455 cells with the node of the start of the release) and level buffers (262,278, of which 141,179 are write queues) are left. qae_spill's packer went from 592,138 to 121,479 cells, its encoder is 414,514, and the reload must feed 3.6 records per cycle, which needs four decode lanes that do not fit the 185,486 cells left at today's lane size. | the designs of the next cuts are not made yet |
+| Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (59.5 Kbit), the windows of the 18 nodes of qae_rungen, the compare signatures of the qae_hash insert window, the bit windows of the page decode lanes and the spill field queues. The one-record merge nodes still shift their windows. Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
+| The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.594 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
 | `.ci/run` from a clean clone took 55 minutes 33 seconds on 6 cores beside a second run on the other 2 cores, and 13,178 s of CPU (see Running the tests). At that CPU time 2 cores need at least 110 minutes, over the 100-minute limit, and 8 cores about half an hour at best. Most of it is the two engine builds (about 2,550 s), the other test builds (about 3,750 s) and the engine tests. The run on 2 cores was still going when this was written. | CPU time of the test builds and the engine tests |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. | detailed routing takes hours and several GB per unit on this machine |
 | The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults, but its order, slot and progress proofs are still undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9 (`doc/formal.rst`). | pdr and k-induction did not close the hash reorder buffer, the merge node or the partition buffers within 10 to 20 minutes |
 | `make mutants-ci` runs in CI every row whose catching test is a unit test, compiled at -O0, except the rows of `dv/mutants/heavy.txt` (the largest unit testbenches, `make mutants-heavy`) and of `dv/mutants/pending.txt` (rows not yet run or not yet settled, each with its reason), and `make mutants-top` runs the rows caught only at the top level. Killed so far beyond the CI rows: M043 (by its cycle watchdog), M051, M053, M041, M042, M044, M045, M046, M049, M056 to M059, and M064 to M068, whose rows now run in `make mutants-ci`. M029 is proved equivalent by eqy, M026 stays equivalent, M018 and M022 stay waived. M050 survived all 76 hash unit tests and M055 the 38 qae_pagedec unit tests, and both are open. M008 and M047 survived every qae_cmd unit test and wait for their proofs, M063 survived the sort-pass tests, and M052, M060 to M062 and M069 have not run. The top-level rows M048 and M070 to M073 have not run, so no top-level row runs in CI. Rows M001 to M040 were not run again after the reworks of the last two releases, other than those of mutants-ci (`doc/mutants.rst`). | CI time, and machine time this release |
-| `sys_overflow_then_error` is a known failure: after an output overflow (`ERR_OUT_OVERFLOW`, one output line of 8 records) followed by a SLVERR on the probe side, the completion keeps `ERR_OUT_OVERFLOW` as it should but reports ROWS_OUT 0, where the test expects the 8 records written. Whether the engine or the test's reading of the specification is wrong was not found. | not yet found |
-| Since the lane dispatch of qae_hash is registered, the skewed probe rate of the full-size unit testbench fell from 3.980 to 3.447 (`hash_v_full_rate`), above half the uniform 3.935, while the engine figures held (`perf_probe_skewed` 3.502). Every walk starts one cycle later. The cause of the fall was not found. | not yet found |
+| Rows whose keys differ but share one 32-bit hash build one at a time in qae_hash, down to 0.012 rows per cycle when every row of a build shares one hash (`hash_v_same_hash`), because a row whose signature candidate holds another key walks only once every older row is written. Random keys meet this about once in 2^32 / 64 rows. The skewed probe rate of the full-size hash unit testbench, which fell from 3.980 to 3.447 when the lane dispatch was registered, is 3.652 with the lanes fixed by slot bank (`hash_v_full_rate`). Stall counts show that it was lost to a full reorder buffer, not to the lanes (`doc/hash.rst`), and why the dispatch register fills the buffer was not measured. | the insert window compares 32-bit signatures |
