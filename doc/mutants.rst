@@ -442,14 +442,37 @@ M050 turns ``kind == WalkProbe && cfg_i.emit_unmatched_probe`` into an ``||``
 in the end branch of the hash walk decoder (qae_hash_walk_dec), which a walk
 reaches through ``ReqEnd`` with no entry to read. The group it sends then
 carries the synthetic flag with a count of zero for a scan walk, or for a
-probe walk when unmatched probes are not emitted. The reorder buffer sets the
-slot's synthetic bit from that group, and a slot with that bit set releases
-every one of its results with a null build row. As we read qae_hash_walk, it
-sends ``ReqEnd`` only after a directory read that finds an empty bucket, which
-is the first step of a walk, so the slot has no other result. The row survived
-all 76 hash unit tests (387 s of CPU for the copy). We have not written a
-proof over the walker, its decoder and the reorder buffer, so the row stays
-open as a known issue.
+probe walk when unmatched probes are not emitted. A scan walk never takes that
+branch, because qae_hash_scan hands a bucket to a lane at its head key, and
+only a walk that starts with a directory read can find an empty bucket. A
+probe walk that finds its bucket empty sends one group at ring position zero,
+marked done, and nothing else, so its slot never holds a result. The reorder
+buffer reads the flag twice. It keeps a synthetic group out of the result
+RAMs, which a count of zero already does, and it sets the synthetic bit of the
+slot, which gives every result released from the slot a null build row and a
+zero payload. The slot releases nothing, so no valid result changes, and an
+inner join whose probe finds an empty bucket still gives no result.
+
+The bit does reach the result port. An output lane without a result takes the
+head slot of the release decision as its source, so in a beat released while
+the empty slot is the head, the lanes whose valid bit is clear carry the null
+build row and a zero payload in place of stale RAM data. Lanes are packed from
+lane 0 and every reader, both hash unit testbenches included, ignores a lane
+whose valid bit is clear, so the row survived all 76 hash unit tests (387 s of
+CPU for the copy). No test can kill it without checking lanes whose contents
+are not defined.
+
+A proof must therefore compare the result lanes masked by their valid bits,
+and it needs two facts that an induction over paired signals does not carry.
+The first is that ``ReqEnd`` is the first step of a walk, at ring position
+zero, which is a property of the contexts, the request register and the
+response pipeline of a lane together. The second is that no group reaches a
+slot after its done group, which the reorder buffer only asserts
+(``NoGroupAfterDone``). From a state in which both designs agree but a context
+waits for its end step at a nonzero ring position, the mutant sets the bit of
+a slot with results and changes a valid lane, so ``equiv_induct`` fails there
+although no run can reach that state. We have not written a proof that carries
+these invariants, and the row stays open as a known issue.
 
 M052 holds ``fill_seen_q`` of qae_merge at zero. The register, like
 ``fill_last_q`` beside it, only feeds the ``OrderedAcrossBeats`` assertion,
