@@ -456,11 +456,14 @@ inner join whose probe finds an empty bucket still gives no result.
 The bit does reach the result port. An output lane without a result takes the
 head slot of the release decision as its source, so in a beat released while
 the empty slot is the head, the lanes whose valid bit is clear carry the null
-build row and a zero payload in place of stale RAM data. Lanes are packed from
-lane 0 and every reader, both hash unit testbenches included, ignores a lane
-whose valid bit is clear, so the row survived all 76 hash unit tests (387 s of
-CPU for the copy). No test can kill it without checking lanes whose contents
-are not defined.
+build row and a zero payload in place of stale RAM data. We printed every lane
+of every result beat of ``hash_smoke`` (an inner join) on the unchanged tree
+and on a copy with the fault, with the print added to the testbench for that
+run only. Of 116 beats, the two runs differed in 15 lanes without a result and
+in no valid lane. Lanes are packed from lane 0 and every reader, both hash
+unit testbenches included, ignores a lane whose valid bit is clear, so the row
+survived all 76 hash unit tests (387 s of CPU for the copy). No test can kill
+it without checking lanes whose contents are not defined.
 
 A proof must therefore compare the result lanes masked by their valid bits,
 and it needs two facts that an induction over paired signals does not carry.
