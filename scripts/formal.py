@@ -15,6 +15,8 @@ import sys
 import threading
 import time
 
+import jobslots
+
 FORMAL_DIR = "formal"
 BUILD_DIR = "build/formal"
 FAULTS = os.path.join(FORMAL_DIR, "faults.txt")
@@ -111,10 +113,9 @@ class SharedSlots:
     lock = threading.Lock()
 
     def __init__(self, count):
-        path, _, total = os.environ.get("QAE_JOBSERVER", "").rpartition(":")
-        shared = path and total.isdigit() and os.path.exists(path)
-        self.handle = os.open(path, os.O_RDWR) if shared else None
-        self.count = min(count, int(total)) if shared else 0
+        shared = jobslots.shared()
+        self.handle = os.open(shared[0], os.O_RDWR) if shared else None
+        self.count = min(count, shared[1]) if shared else 0
         self.tokens = b""
 
     def __enter__(self):

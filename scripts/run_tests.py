@@ -19,6 +19,7 @@ import time
 import zlib
 
 import flist
+import jobslots
 
 TEST_DIR = "build/test"
 LOG_DIR = os.path.join(TEST_DIR, "logs")
@@ -162,23 +163,13 @@ def last_durations():
     return durations
 
 
-def shared_slots():
-    """The fifo and slot count that .ci/run shares between the tests and the other checks
-    in QAE_JOBSERVER ("path:count"), or None."""
-    value = os.environ.get("QAE_JOBSERVER", "")
-    path, _, count = value.rpartition(":")
-    if path and count.isdigit() and os.path.exists(path):
-        return path, int(count)
-    return None
-
-
 class Jobserver:
     """Slots shared by the compile jobs of every build and by the test runs, through a
     GNU make jobserver fifo, so that all of them together keep to the CPU count. Under
     .ci/run the fifo is the one of the whole run, already filled."""
 
     def __init__(self, slots):
-        shared = shared_slots()
+        shared = jobslots.shared()
         if shared:
             self.path, self.slots = shared
             self.handle = os.open(self.path, os.O_RDWR)
@@ -418,8 +409,14 @@ def build(key, directory, jobserver, options, first=False):
         log.flush()
         token = jobserver.acquire()
         pool = PriorityPool(jobserver, os.path.basename(directory)) if first else None
+        # Mutant copies build in other folders and look up the objects of these builds.
+        # Verilator writes its headers just before the compile, which ccache takes for
+        # a header changed under it unless the header times are ignored.
         env = dict(os.environ, MAKEFLAGS=(pool or jobserver).makeflags(),
-                   CCACHE_DIR=os.path.abspath(os.path.join("build", "ccache")))
+                   CCACHE_DIR=os.path.abspath(os.path.join("build", "ccache")),
+                   CCACHE_NOHASHDIR="1",
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
+                                     "include_file_ctime")
         start = time.monotonic()
         try:
             # The precompiled headers come first. Otherwise make starts every slow-path
@@ -558,6 +555,34 @@ def run(test, executable):
     else:
         test.status = "PASS" if passed else "FAIL"
     return test
+
+
+def result_line(test):
+    return (f"{test.name}\t{test.status}\t{test.seconds:.1f}\t{test.detail}\t{test.cpu:.1f}\t"
+            f"{test.cycles}\t{test.filelist}\n")
+
+
+class LiveResults:
+    """Each result as its test ends, in the file that QAE_TEST_RESULTS names, so that a
+    mutant run beside the tests can take the results on the unchanged tree as its own.
+    The last line is '# done'."""
+
+    def __init__(self):
+        self.path = os.environ.get("QAE_TEST_RESULTS")
+        self.lock = threading.Lock()
+        if self.path:
+            with open(self.path, "w"):
+                pass
+
+    def add(self, test):
+        if self.path:
+            with self.lock, open(self.path, "a") as handle:
+                handle.write(result_line(test))
+
+    def close(self):
+        if self.path:
+            with self.lock, open(self.path, "a") as handle:
+                handle.write("# done\n")
 
 
 def cpu_count():
@@ -830,6 +855,8 @@ def main():
     parser.add_argument("--prepare", action="append", default=[],
                         help="shell command that writes test inputs, run beside the builds; "
                              "tests with +cases= wait for it")
+    parser.add_argument("--no-merge", action="store_true",
+                        help="with --coverage, leave the coverage data unmerged (mutant copies)")
     args = parser.parse_args()
     global TEST_DIR, LOG_DIR, COVERAGE
     COVERAGE = args.coverage
@@ -879,6 +906,7 @@ def main():
                                      len(tests_of[item[1]])))
     cpus = cpu_count()
     started = time.monotonic()
+    live = LiveResults()
     jobserver = Jobserver(max(1, args.jobs))
     preparation = Preparation(args.prepare, jobserver) if args.prepare else None
     ready = ReadyTests()
@@ -898,6 +926,7 @@ def main():
                     test.status = "BUILD-ERROR"
                     test.detail = error
                     print(f"{test.status:15} {test.name}: {test.detail}", flush=True)
+                    live.add(test)
                 continue
             print(f"BUILT {key[1]} ({key[0]}): verilated in {figures['verilate']:.0f} s, "
                   f"{figures['cpp'] / 1e6:.1f} MB of C++ ({figures['slow'] / 1e6:.1f} MB at -O0) "
@@ -911,6 +940,8 @@ def main():
             detail = f": {test.detail}" if test.detail else ""
             speed = f", {test.cycles / test.cpu:.0f} cycles/s" if test.cycles and test.cpu else ""
             print(f"{test.status:15} {test.name} ({test.seconds:.1f} s{speed}){detail}", flush=True)
+            live.add(test)
+    live.close()
 
     with open(os.path.join(TEST_DIR, "builds.tsv"), "w") as handle:
         handle.write("top\tfile list\tverilate s\tC++ bytes\tC++ bytes at -O0\tcompile s\t"
@@ -932,8 +963,7 @@ def main():
 
     with open(os.path.join(TEST_DIR, "results.tsv"), "w") as handle:
         for test in tests:
-            handle.write(f"{test.name}\t{test.status}\t{test.seconds:.1f}\t{test.detail}\t"
-                         f"{test.cpu:.1f}\t{test.cycles}\t{test.filelist}\n")
+            handle.write(result_line(test))
 
     known = [test for test in tests if test.status in ("KNOWN-FAIL", "UNEXPECTED-PASS")]
     if known:
@@ -958,7 +988,7 @@ def main():
     print(f"{time.monotonic() - started:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU "
           f"({build_cpu:.0f} s in builds, {test_cpu:.0f} s in tests) with {jobserver.slots} jobs "
           f"on {cpus} cores, load average {os.getloadavg()[0]:.1f} at the end")
-    if COVERAGE:
+    if COVERAGE and not args.no_merge:
         start = time.monotonic()
         for problem in coverage_summary(tests):
             print(f"coverage: {problem}")
