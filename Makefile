@@ -73,7 +73,7 @@ formal-faults:
 
 # Mutant rows against their catching tests. The runner shares the job slots of
 # make -jN between its copies, or takes one slot per core.
-mutants:
+mutants: cases
 	+$(PYTHON) scripts/run_mutants.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # Every unit test of each row's unit, to find the catching tests
@@ -208,21 +208,16 @@ gate-reset:
 clean:
 	rm -rf build
 
-# Every row whose catching test is a unit test, and the waived and proved rows
-# from the table, except the rows of dv/mutants/heavy.txt and of
-# dv/mutants/pending.txt (rows not yet run or not yet settled). The rows caught
-# only by a top-level test need the engine testbench and run under
-# mutants-top. The copies compile the model at -O0, because a catching test
-# runs for seconds and an -Os build takes minutes (tb_sort_pass took 32 s of
-# CPU at -O0 against 77 s at -Os).
-.PHONY: mutants-ci mutants-heavy mutants-top
-mutants-ci:
-	+$(PYTHON) scripts/run_mutants.py --scope unit --opt-fast=-O0 --skip-list dv/mutants/heavy.txt \
-	  --skip-list dv/mutants/pending.txt
+# Every row of the table, the CI run. A row runs against its catching test, unit rows
+# and top-level rows alike, a proved row runs its proof unless the proof is marked LONG,
+# a waived row is listed with its reason, and the rows of dv/mutants/pending.txt are
+# listed with theirs. The copies carry the coverage counters of make test, so the
+# generated files that a mutant leaves alone come out of the cache of the test builds.
+# MUTANT_BASELINE names the results file of a test run beside this one, whose results
+# stand for the unchanged tree, and the join cases are then that run's.
+MUTANT_BASELINE ?=
 
-# The unit rows whose copies build the largest testbenches, outside CI
-mutants-heavy:
-	+$(PYTHON) scripts/run_mutants.py --scope unit --opt-fast=-O0 --only-list dv/mutants/heavy.txt
-
-mutants-top: cases
-	+$(PYTHON) scripts/run_mutants.py --scope top --opt-fast=-O1
+.PHONY: mutants-ci
+mutants-ci: $(if $(MUTANT_BASELINE),,cases)
+	+$(PYTHON) scripts/run_mutants.py --coverage --prove --pending dv/mutants/pending.txt \
+	  $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))

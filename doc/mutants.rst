@@ -67,12 +67,13 @@ Running
 
 ``scripts/run_mutants.py`` copies the tree once per row to
 ``build/mutants/<id>/``, replaces the row's line there and runs tests in the
-copy through ``scripts/run_tests.py``. Every test is first run on an
-unchanged copy (one per test file list, ``build/mutants/baseline_<list>/``)
-and must pass there, or it does not count for the row. A test runs on the
-unchanged copy once per run, before the first mutant that needs it, so the
-mutant builds find the unchanged objects in the shared ccache folder and
-compile only the few files that Verilator writes differently.
+copy through ``scripts/run_tests.py``. Every test must pass on the unchanged
+tree, or it does not count for the row. In CI that result comes from the test
+run beside the mutants (``--baseline``, see Cost and the CI run). Otherwise
+the test runs once on an unchanged copy (one per test file list,
+``build/mutants/baseline_<list>/``), before the first mutant that needs it.
+Either way the mutant builds find the unchanged objects in the shared ccache
+folder and compile only the few files that Verilator writes differently.
 
 Designers keep editing the RTL, so a row's line moves. The script looks for
 the row's old text within 300 lines of its stored line and takes the one line
@@ -105,13 +106,18 @@ not-applied     the old text was not found at its line, see above
 no-test         the row names no catching test
 invalid         the test fails on the unchanged tree
 waived          the row is waived, with its reason in the table
-equivalent      the table says the mutant is equivalent to the original
+equivalent      the table says the mutant is equivalent to the original, or
+                with ``--prove`` its eqy proof passed in this run
+proof-not-run   with ``--prove``, an equivalent row whose proof is marked
+                ``# LONG`` with its reason, printed as "proof not run in CI"
+no-proof        with ``--prove``, an equivalent row without a proof
 proof-failed    ``--prove`` was given and the eqy proof did not pass
+pending         the row is in ``dv/mutants/pending.txt``, with its reason
 =============== =============================================================
 
-The run ends with a line ``N killed, N waived or proved equivalent, N not
-killed`` and fails if any row was not killed and is neither waived nor proved
-equivalent.
+The run ends with the count of every outcome, for example ``66 rows: 50
+killed, 2 waived, 0 proved equivalent, 3 proof not run in CI, 11 pending, 0 not
+killed``. It fails if any row is not killed, waived, equivalent or pending.
 
 ===================== =======================================================
 Option                Effect
@@ -129,7 +135,11 @@ Option                Effect
                       test) alone, and the others only if the mutant
                       survived it
 ``--prove``           rows with a proof in ``dv/mutants/<id>.eqy`` are
-                      proved with eqy
+                      proved with eqy, except proofs marked ``# LONG``
+``--pending FILE``    rows listed with their reason and not run
+``--coverage``        copies built with the coverage counters of ``make test``
+``--baseline FILE``   the results file of a test run beside this one, whose
+                      results stand for the unchanged tree
 ``--jobs N``          slots of the run, unless make gives a jobserver
 ``--test-jobs N``     slots of each copy
 ``--opt-fast LEVEL``  g++ level of the generated model (``-O1``) in place of
@@ -145,10 +155,8 @@ The make targets are:
   with ``--stop-at-kill``, which is how the catching tests are found.
 * ``make mutants-prove`` runs the eqy proofs of the units in
   ``MUTANT_PROOF_UNITS``.
-* ``make mutants-ci`` runs every row whose catching test is a unit test
-  (``--scope unit``). This is the CI run.
-* ``make mutants-top`` runs the rows whose catching test is a top-level test
-  (``--scope top``), which need the engine testbench.
+* ``make mutants-ci`` runs every row of the table with ``--coverage --prove``
+  and the pending list. This is the CI run.
 
 Equivalence proofs
 ------------------
@@ -207,58 +215,83 @@ Cost and the CI run
 
 A row costs little to simulate: almost every catching test ends within a few
 seconds of CPU time. What costs is the build. A copy runs Verilator again and
-compiles every generated file that differs from the unchanged build. For most
-rows that is a few files, but some mutants change much of what Verilator
-writes, and their copy compiles nearly the whole model again (M044 took 321 s
-of CPU, against 44 s for M041 in the same unit). The unchanged builds come
-first, once per test file list.
+compiles every generated file that differs from the unchanged build, which
+for most rows is a handful of files. Some mutants shift the numbering of
+Verilator's temporaries and change most of what it writes, and then the copy
+compiles nearly the whole model again (M044 in qae_rungen, M070 in the grace
+chunk).
 
-Figures from this release, on a machine shared with other builds (load near
-30 on eight cores), with one slot per copy:
+``.ci/run`` therefore builds no unchanged copies of its own. The test run
+writes every result to ``build/ci_test_results.tsv`` as its test ends
+(``QAE_TEST_RESULTS``), and ``make mutants-ci MUTANT_BASELINE=...`` takes
+those results as the results on the unchanged tree. A row waits, without a
+job slot, until the test run has passed its catching test, so its copy starts
+after the test build it shares. The copies are built with the coverage
+counters and the optimization of ``make test`` (``--coverage``), so every
+generated file that the mutant leaves alone comes out of the compiler cache
+that the test build filled. Two cases still run on an unchanged copy: a test
+that the test run did not run, and a test of ``dv/mutants/watchdogs.txt``
+whose run did not report a cycle count under its limit, because a copy runs
+with that limit and the unchanged tree must be seen to pass with it.
 
-============ ================================= ================================
-Build        Unchanged tree, first test        Mutant copy, catching test
-============ ================================= ================================
-tb_cmd       5 to 51 s CPU per group at -Os    about 15 s CPU per group at -Os
-tb_pagedec   156 s CPU at -Os, 69 s at -O0     33 s at -Os, 111 s at -O0 (M056)
-tb_sort_pass 77 s CPU at -Os, 32 s at -O0      14 s at -Os, 10 s at -O0
-tb_rungen    313 s CPU at -Os                  44 to 321 s at -Os
-tb_filter    55 s CPU at -Os                   14 s at -Os
-tb_part      133 s CPU at -O0                  30 s at -O0
-============ ================================= ================================
+Rows of ``dv/mutants/pending.txt`` are listed with their reason and not run.
+A waived row is listed with its reason. A proved row runs its eqy proof in
+the job slots of the run, unless the proof file carries a ``# LONG`` line with
+the reason it is too slow for CI, and then the row is printed as "proof not
+run in CI" with that reason. A proved row without a proof file fails the run.
 
-``make mutants-ci`` therefore compiles the copies and the unchanged trees at
--O0. The rows of ``dv/mutants/heavy.txt`` (every row of
-qae_hash, qae_merge and qae_rungen, whose copies build the largest unit
-testbenches) run under ``make mutants-heavy`` instead. ``make mutants-ci`` has
-not been timed as a whole in this release. From the figures above, the
-unchanged builds of its file lists take about 1,000 to 1,500 s of CPU at -O0
-from an empty cache, and its rows 10 to 110 s each, so the 39 rows it runs
-come to roughly 2,500 to 4,000 s of CPU, against an aim of 2,000 s. The rows
-whose copy compiles nearly the whole model, not the number of rows, decide
-the total.
+These figures were measured on pieces, on the shared machine with a load
+average of 10 to 22 on eight cores, with the cache filled by the test builds
+or an earlier copy:
+
+============================== ============================================
+Copy                           CPU of the copy and its catching test
+============================== ============================================
+unchanged reduced engine       39 s build (Verilator and cache hits), 38 s
+                               for three tests
+M063, M071, M072, M073         49 to 74 s, of which about 50 s is the build
+M070                           most of a full engine compile (see above)
+M042, M045, M049, M064         7 to 9 s
+============================== ============================================
+
+Verilator takes about 1 GB for the engine and g++ about 250 MB per file, so
+eight copies of the engine at once fit beside the test run.
 
 Rows that only the engine can catch
 -----------------------------------
 
 The grace glue (qae_grace_route, qae_grace_emit, qae_grace_chunk,
-qae_grace_skip) has no unit testbench, and the grace sequencers in qae_cmd are
-idle in ``tb_cmd``, so rows M048 and M070 to M073 name a top-level test and
-run under ``make mutants-top``. Each copy then builds ``tb_qae_top``. The last
-CI run of the engine build took 121 s to verilate and 1,440 s of CPU for
-136 MB of C++ at -Os, and the shortest grace tests take 30 s
-(``join_grace_boundary``, ``join_grace_scratch``) to 53 s (``join_grace_2x``).
-A copy shares the compiler cache with its unchanged build, so it pays the
-Verilator run and the files that differ, plus its test. ``make mutants-top``
-compiles at -O1, because g++ at -Os spends most of the engine build on a few
-very large generated functions that -O1 compiles about twenty times faster.
-Neither the -O1 build nor a mutant copy of the engine has been measured yet.
-The one run we started (M072 against ``join_grace_boundary``) was stopped
-during Verilator, when the free memory of the shared machine fell below 2 GB. M048 is reached only by a probe partition of more than one 32,768-row
-segment, which only the long segment cases build (``join_segcase_past``, about
-20 minutes). The reduced engine (``dv/top/tb_qae_top_reduced.f``) has
-512-row segments and would reach it far sooner, but no test list runs on that
-build yet.
+qae_grace_skip) has no unit testbench, the grace sequencers in qae_cmd are
+idle in ``tb_cmd``, and qae_sort is instantiated only by the engine, so rows
+M048, M063 and M070 to M073 name a top-level test. Every one of them runs on
+the reduced engine build (``dv/top/tb_qae_top_reduced.f``), whose shortest
+tests take 10 to 60 s of CPU and whose probe match bitmap holds 512 rows, so a
+probe partition of 513 rows already takes two segments.
+
+Each catching test has a cycle limit in ``dv/mutants/watchdogs.txt`` of about
+five times its passing run, because the engine testbench allows 3,000,000
+cycles by default, and a hung copy would reach its CPU time limit first, which
+is no kill.
+
+M063 stops the run generator flag of qae_sort from ever being set outside a
+flush. ``sort_f64`` fails at once on the NoRunWriteAfterGen assertion. M071
+swaps the build and probe sides of the grace emitter, and M073 turns the push
+condition of the grace skip stage around, and ``join_grace_2x`` catches both.
+M072 keeps the seek of a chunk reload from ever ending, so every beat after the
+seek row is dropped. It survived ``join_grace_boundary``, whose chunks do not
+seek, and ``join_grace_hot`` kills it. M070 drops the match term from the
+probe match bitmap of the chunked join, and ``join_grace_hot`` catches it too.
+
+M048 turns the step of the segment end in qae_cmd_grace_pairs into a
+subtraction. The segment end only decides which round is the last, while the
+segment start keeps its own count. With 512-row segments the ends run 512, 0
+and then past every row count, so a partition of two segments takes one extra
+round with no probe rows in it and gives the right results, and one of three
+segments takes exactly the right rounds. The row survived
+``join_segcase_past`` (513 rows) and ``join_segcase_many`` (1,031 rows). A
+probe partition of four or more segments (over 1,536 rows on the reduced
+build) would lose its fourth segment, but no CI test has one, so the row
+waits in ``dv/mutants/pending.txt``.
 
 Results
 -------

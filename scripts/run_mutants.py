@@ -8,10 +8,13 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
 import time
+
+import jobslots
 
 TABLE = "dv/mutants/mutants.tsv"
 WATCHDOGS = "dv/mutants/watchdogs.txt"
@@ -20,10 +23,16 @@ SKIPPED = shutil.ignore_patterns(".git", "build", "__pycache__")
 COLUMNS = ["id", "unit", "file", "line", "old text", "new text", "catching test", "status",
            "anchor"]
 OPT_FAST = None
+COVERAGE = False
 LONG_TESTS = set()
 # How far from its stored line a row's old text may have moved
 WINDOW = 300
 UNIT_TESTS = "dv/unit/"
+
+
+# Outcomes that pass a run, in the order of its count line. Every other outcome fails it.
+SETTLED = {"killed": "killed", "waived": "waived", "equivalent": "proved equivalent",
+           "proof-not-run": "proof not run in CI", "pending": "pending"}
 
 
 def code_of(text):
@@ -119,20 +128,21 @@ class Slots:
         self.lock = threading.Lock()
         self.free_implicit = 0
         match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
-        shared = os.environ.get("QAE_JOBSERVER", "").rpartition(":")[0]
-        if shared and os.path.exists(shared):
+        shared = jobslots.shared()
+        if shared:
             # The fifo of .ci/run, which the tests share, with no slot given to us apart
-            self.path = shared
+            self.path, self.count = shared
             self.handle = os.open(self.path, os.O_RDWR)
-            self.source = "shared jobserver of the CI run"
-            self.count = None
+            self.source = f"{self.count} slots of the shared jobserver"
+            self.own = False
         elif match and os.path.exists(match.group(1)):
             self.path = match.group(1)
             self.handle = os.open(self.path, os.O_RDWR)
             # make gave this process one slot of its own, beside those in the fifo
             self.free_implicit = 1
             self.source = "make jobserver"
-            self.count = None
+            self.count = jobs
+            self.own = False
         else:
             os.makedirs(WORK, exist_ok=True)
             self.path = os.path.abspath(os.path.join(WORK, f"jobserver_{os.getpid()}.fifo"))
@@ -143,9 +153,10 @@ class Slots:
             os.write(self.handle, b"+" * jobs)
             self.source = f"{jobs} slots"
             self.count = jobs
+            self.own = True
 
     def close(self):
-        if self.count is not None:
+        if self.own:
             os.close(self.handle)
             os.unlink(self.path)
 
@@ -182,10 +193,11 @@ def copy_tree(target):
     os.makedirs(cache, exist_ok=True)
     os.makedirs(os.path.join(target, "build"))
     os.symlink(cache, os.path.join(target, "build", "ccache"))
-    # Top-level tests read the join cases and their oracle results
-    cases = os.path.abspath(os.path.join("build", "cases"))
-    if os.path.isdir(cases):
-        os.symlink(cases, os.path.join(target, "build", "cases"))
+    # Top-level tests read the join cases and their oracle results, at both sizes
+    for cases in ("cases", "cases_reduced"):
+        path = os.path.abspath(os.path.join("build", cases))
+        if os.path.isdir(path):
+            os.symlink(path, os.path.join(target, "build", cases))
 
 
 def read_watchdogs():
@@ -229,23 +241,27 @@ def run_tests(tree, tests, wrap, jobs, slots, tag):
     pattern = "^(" + "|".join(re.escape(test) for test in tests) + ")$"
     command = wrap + [sys.executable, "scripts/run_tests.py", "--filter", pattern,
                       "--jobs", str(jobs)]
+    # With the counters of the test run, every generated file that the mutant leaves
+    # alone comes out of the cache that the test builds filled
+    if COVERAGE:
+        command += ["--coverage", "--no-merge"]
     # Tests of the long lists run only under --long, so a copy runs them alone
     if any(test in LONG_TESTS for test in tests):
         if not all(test in LONG_TESTS for test in tests):
             sys.exit(f"run_mutants: {' '.join(tests)} mixes long and other tests in one run")
         command.append("--long")
-    # Every object goes through ccache, not only the run-time library
-    env = dict(os.environ, OBJCACHE="ccache", CCACHE_NOHASHDIR="1",
-               CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    env = dict(os.environ)
     env.pop("MAKEFLAGS", None)
     env.pop("MFLAGS", None)
-    # The copy runs in the slots taken for it here
+    # The copy runs in the slots taken for it here, and its results stay in the copy
     env.pop("QAE_JOBSERVER", None)
+    env.pop("QAE_TEST_RESULTS", None)
     # GNUMAKEFLAGS reaches the generated makefiles, where run_tests.py sets MAKEFLAGS
     env.pop("GNUMAKEFLAGS", None)
     if OPT_FAST:
         env["GNUMAKEFLAGS"] = f"OPT_FAST={OPT_FAST}"
-    results = os.path.join(tree, "build/test/results.tsv")
+    results = os.path.join(tree, "build/coverage/test" if COVERAGE else "build/test",
+                           "results.tsv")
     if os.path.isfile(results):
         os.unlink(results)
     tokens = slots.acquire(jobs)
@@ -271,9 +287,15 @@ def run_tests(tree, tests, wrap, jobs, slots, tag):
 
 
 class Baseline:
-    """Results of tests on the unchanged tree, each run once when a row first needs it."""
+    """Results of tests on the unchanged tree.
 
-    def __init__(self, listed, wrap, jobs, slots, wanted=()):
+    With the results file of a test run beside us (--baseline), a test's result is
+    taken from that run once it is written there, which also tells that its build has
+    filled the cache. Any other test runs once on an unchanged copy, when a row first
+    needs it.
+    """
+
+    def __init__(self, listed, wrap, jobs, slots, wanted=(), results=None):
         self.listed = listed
         # Tests that rows will need, run together with the first that a row asks for,
         # because every run of a list verilates its testbench again
@@ -284,12 +306,50 @@ class Baseline:
         self.jobs = jobs
         self.slots = slots
         self.status = {}
+        self.source = {}
         self.cpu = 0.0
         self.trees = set()
         self.lock = threading.Lock()
         self.list_locks = {}
+        self.results = results
+        self.limits = read_watchdogs()
+
+    def from_test_run(self, tests):
+        """Waits until the test run has written a result for each test or has ended, and
+        returns the results that can stand for the unchanged tree."""
+        taken = {}
+        while True:
+            lines, done = [], False
+            if os.path.isfile(self.results):
+                with open(self.results) as handle:
+                    lines = [line.rstrip("\n").split("\t") for line in handle]
+                done = ["# done"] in lines
+            found = {fields[0]: fields for fields in lines if len(fields) >= 7}
+            if done or all(test in found for test in tests):
+                break
+            time.sleep(5)
+        for test in tests:
+            if test not in found:
+                continue
+            status, cycles = found[test][1], found[test][5]
+            # A mutant copy runs with the cycle limit of the watchdog list, which the
+            # unchanged run must have stayed under
+            limit = self.limits.get(test)
+            if limit and not (cycles.isdigit() and 0 < int(cycles) < limit):
+                print(f"baseline {test}: {cycles} cycles in the test run, against a limit of "
+                      f"{limit}, so it runs again on an unchanged copy", flush=True)
+                continue
+            taken[test] = status
+        return taken
 
     def need(self, tests):
+        if self.results:
+            taken = self.from_test_run(tests)
+            with self.lock:
+                for test, status in taken.items():
+                    if test not in self.status:
+                        self.status[test] = status
+                        self.source[test] = "test run"
         by_list = {}
         for test in tests:
             by_list.setdefault((self.listed[test][0], test in LONG_TESTS), []).append(test)
@@ -299,9 +359,14 @@ class Baseline:
             with list_lock:
                 with self.lock:
                     done = set(self.status)
-                mine = sorted((set(mine) | self.wanted.get((filelist, long), set())) - done)
-                if not mine:
+                if set(mine) <= done:
                     continue
+                mine = sorted((set(mine) | self.wanted.get((filelist, long), set())) - done)
+                if self.results:
+                    # The test run has ended, and the others of the list it did not run
+                    mine = [test for test in mine if test not in self.from_test_run(mine)]
+                    if not mine:
+                        continue
                 stem = os.path.splitext(os.path.basename(filelist))[0]
                 tree = os.path.join(WORK, "baseline_" + stem)
                 if tree not in self.trees:
@@ -310,16 +375,35 @@ class Baseline:
                 found, cpu, wall = run_tests(tree, mine, self.wrap, self.jobs, self.slots,
                                              str(len(self.status)))
                 with self.lock:
-                    self.status.update({test: status for test, (status, _) in found.items()})
+                    for test, (status, _) in found.items():
+                        self.status[test] = status
+                        self.source[test] = "unchanged copy"
                     self.cpu += cpu
                 print(f"baseline {filelist}: {len(mine)} tests, {cpu:.0f} s CPU, "
                       f"{wall:.0f} s wall", flush=True)
         return {test: self.status[test] for test in tests}
 
 
-def prove(row, timeout, jobs):
+def proof_path(row):
+    return os.path.join(os.path.dirname(TABLE), row["id"] + ".eqy")
+
+
+def long_proof(row):
+    """Reason on a '# LONG reason' line among the leading comments of the row's proof, for
+    a proof too slow for CI, or None."""
+    with open(proof_path(row)) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line.startswith("#"):
+                break
+            if line.startswith("# LONG"):
+                return line[len("# LONG"):].strip() or "no reason given"
+    return None
+
+
+def prove(row, timeout, jobs, slots):
     """Runs the row's eqy proof of its whole module against the mutant copy."""
-    template = os.path.join(os.path.dirname(TABLE), row["id"] + ".eqy")
+    template = proof_path(row)
     if not os.path.isfile(template):
         return "no-proof", f"{template} does not exist"
     tree = os.path.join(WORK, row["id"] + "_proof")
@@ -336,19 +420,25 @@ def prove(row, timeout, jobs):
             "{gate}", os.path.abspath(tree)))
     workdir = os.path.join(tree, "proof")
     log = os.path.join(tree, "proof.log")
-    with open(log, "w") as handle:
-        try:
-            result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", workdir, config],
-                                    stdout=handle,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=timeout)
-            code = result.returncode
-        except FileNotFoundError:
-            return "proof-failed", "eqy is not installed"
-        except subprocess.TimeoutExpired:
-            return "proof-failed", f"eqy timed out after {timeout} s, see {log}"
+    if not shutil.which("eqy"):
+        return "proof-failed", "eqy is not installed"
+    tokens = slots.acquire(jobs)
+    try:
+        with open(log, "w") as handle:
+            # eqy runs sby and yosys below it, which a time-out must stop as well
+            process = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", workdir, config],
+                                       stdout=handle, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+            try:
+                code = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return "proof-failed", f"eqy timed out after {timeout} s, see {log}"
+    finally:
+        slots.release(tokens)
     if code == 0 and os.path.isfile(os.path.join(workdir, "PASS")):
-        return "equivalent", f"proved by eqy, see {log}"
+        return "equivalent", f"proved by eqy in this run, see {log}"
     return "proof-failed", f"eqy exit {code}, see {log}"
 
 
@@ -455,6 +545,17 @@ def read_ids(path):
         return {line.split("#")[0].split()[0] for line in handle if line.split("#")[0].strip()}
 
 
+def read_reasons(path):
+    """Mutant ids of a list file with the reason after each id, as {id: reason}."""
+    reasons = {}
+    with open(path) as handle:
+        for line in handle:
+            code, _, reason = line.partition("#")
+            if code.strip():
+                reasons[code.split()[0]] = reason.strip() or "no reason given"
+    return reasons
+
+
 def last_walls():
     """Wall time of each row in the last run."""
     walls = {}
@@ -476,9 +577,9 @@ def main():
     parser.add_argument("--units", help="comma-separated units to run (default: all)")
     parser.add_argument("--ids", help="comma-separated mutant ids to run")
     parser.add_argument("--only-list", help="file of mutant ids, one per line: only these rows")
-    parser.add_argument("--skip-list", action="append", default=[],
-                        help="file of mutant ids, one per line: rows left to another target, "
-                             "which are named in the output")
+    parser.add_argument("--pending", action="append", default=[],
+                        help="file of rows not yet settled, one id and its reason per line, "
+                             "which are listed with their reason and not run")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="slots shared by all copies, unless make gives a jobserver")
     parser.add_argument("--test-jobs", type=int, default=1,
@@ -507,11 +608,18 @@ def main():
                              "unchanged tree, such as -O1, in place of the default -Os")
     parser.add_argument("--wrap", default="",
                         help="command put in front of every test run, such as a slot wrapper")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build every copy with the coverage counters, as make test does")
+    parser.add_argument("--baseline",
+                        help="results file of a test run on the unchanged tree beside this "
+                             "run (QAE_TEST_RESULTS of run_tests.py), whose results stand for "
+                             "the unchanged tree")
     args = parser.parse_args()
     LONG_TESTS.update(name for name, _, _, _ in read_lists("dv/**/long_tests.txt"))
     wrap = shlex.split(args.wrap)
-    global OPT_FAST
+    global OPT_FAST, COVERAGE
     OPT_FAST = args.opt_fast
+    COVERAGE = args.coverage
     start = time.monotonic()
     rows = read_table()
 
@@ -563,29 +671,43 @@ def main():
 
     listed = {name: (filelist, path) for name, filelist, _, path in
               read_lists("dv/**/tests.txt") + read_lists("dv/**/long_tests.txt")}
-    skip_of = {row_id: path for path in args.skip_list for row_id in read_ids(path)}
+    pending = {}
+    for path in args.pending:
+        pending.update(read_reasons(path))
     plan = {}
     proofs = []
     for row in list(rows):
         rows.remove(row)
         mark = settled(row)
-        if args.prove and os.path.isfile(os.path.join(os.path.dirname(TABLE),
-                                                      row["id"] + ".eqy")):
-            proofs.append(row)
+        has_proof = os.path.isfile(proof_path(row))
+        if row["id"] in pending:
+            results.append((row, "pending", pending[row["id"]], 0.0, 0.0))
             continue
-        if mark:
+        if mark == "waived":
             if args.scope != "top":
                 results.append((row, mark, row["status"], 0.0, 0.0))
+            continue
+        if mark == "equivalent" and args.scope == "top":
+            continue
+        if mark == "equivalent" and args.prove:
+            reason = long_proof(row) if has_proof else None
+            if not has_proof:
+                results.append((row, "no-proof", f"{proof_path(row)} does not exist", 0.0, 0.0))
+            elif reason:
+                results.append((row, "proof-not-run", reason, 0.0, 0.0))
+            else:
+                proofs.append(row)
+            continue
+        if mark == "equivalent":
+            results.append((row, mark, f"from the table, proof not run: {row['status']}", 0.0,
+                            0.0))
+            continue
+        if args.prove and has_proof and args.scope != "top" and not long_proof(row):
+            proofs.append(row)
             continue
         catcher = row["catching test"]
         top_level = catcher in listed and not listed[catcher][1].startswith(UNIT_TESTS)
         if (args.scope == "unit" and top_level) or (args.scope == "top" and not top_level):
-            if args.scope == "unit":
-                print(f"{row['id']} {row['unit']} left to make mutants-top: {catcher} is a "
-                      "top-level test", flush=True)
-            continue
-        if row["id"] in skip_of:
-            print(f"{row['id']} {row['unit']} left to the rows of {skip_of[row['id']]}", flush=True)
             continue
         if args.all_tests:
             tests = args.tests.split(",") if args.tests else unit_suite(row["unit"])
@@ -619,9 +741,13 @@ def main():
     slots = Slots(max(1, args.jobs))
     first_tests = {test for _, names in plan.values()
                    for test in (names[:1] if args.stop_at_kill else names)}
-    baseline = Baseline(listed, wrap, args.test_jobs, slots, first_tests)
+    baseline = Baseline(listed, wrap, args.test_jobs, slots, first_tests, args.baseline)
     print(f"run_mutants: {len(plan)} rows to run, {len(proofs)} proofs, {slots.source}, "
           f"{args.test_jobs} per copy", flush=True)
+    for row, outcome, detail, _, _ in results:
+        if outcome in ("pending", "waived", "equivalent", "proof-not-run", "no-proof"):
+            label = "equivalent, proof not run in CI" if outcome == "proof-not-run" else outcome
+            print(f"{row['id']} {row['unit']} {label}: {detail}", flush=True)
 
     def run_row(row_id):
         row, names = plan[row_id]
@@ -657,10 +783,12 @@ def main():
                                              -last.get(row_id, 0.0), row_id))
     for row_id in order:
         shutil.rmtree(os.path.join(WORK, row_id), ignore_errors=True)
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        runs = [pool.submit(run_row, row_id) for row_id in order]
-        proved = [(row, pool.submit(prove, row, args.proof_timeout, args.test_jobs))
+    # A row waits for its baseline without a slot, so every row gets a thread, and the
+    # slots alone bound the work
+    with concurrent.futures.ThreadPoolExecutor(max(1, len(order) + len(proofs))) as pool:
+        proved = [(row, pool.submit(prove, row, args.proof_timeout, args.test_jobs, slots))
                   for row in proofs]
+        runs = [pool.submit(run_row, row_id) for row_id in order]
         for run in concurrent.futures.as_completed(runs):
             row_id, found, statuses, problem, cpu, wall = run.result()
             row, names = plan[row_id]
@@ -680,10 +808,10 @@ def main():
     for test, status in sorted(baseline.status.items()):
         if status != "PASS":
             print(f"baseline {test}: {status}", flush=True)
+    taken = sum(source == "test run" for source in baseline.source.values())
     print(f"baseline: {sum(status == 'PASS' for status in baseline.status.values())} of "
-          f"{len(baseline.status)} tests pass on the unchanged tree, {baseline.cpu:.0f} s CPU",
-          flush=True)
-    baseline_cpu = baseline.cpu
+          f"{len(baseline.status)} tests pass on the unchanged tree ({taken} taken from the "
+          f"test run), {baseline.cpu:.0f} s CPU in unchanged copies", flush=True)
 
     slots.close()
     results.sort(key=lambda item: item[0]["id"])
@@ -692,19 +820,21 @@ def main():
         for row, outcome, detail, cpu, wall in results:
             handle.write(f"{row['id']}\t{row['unit']}\t{outcome}\t{detail}\t{cpu:.0f}\t"
                          f"{wall:.0f}\n")
-    for row, outcome, detail, _, _ in results:
-        if outcome in ("waived", "equivalent", "no-test", "not-applied"):
-            print(f"{row['id']} {row['unit']} {outcome}: {detail}")
-    killed = sum(outcome == "killed" for _, outcome, _, _, _ in results)
-    settled_rows = sum(outcome in ("waived", "equivalent") for _, outcome, _, _, _ in results)
-    failing = [row for row, outcome, _, _, _ in results
-               if outcome not in ("killed", "waived", "equivalent")]
+    failing = [(row, outcome, detail) for row, outcome, detail, _, _ in results
+               if outcome not in SETTLED]
+    for row, outcome, detail in failing:
+        print(f"NOT KILLED {row['id']} {row['unit']} {outcome}: {detail}")
     usage = os.times()
     print(f"run_mutants: {time.monotonic() - start:.0f} s wall, "
           f"{usage.children_user + usage.children_system:.0f} s CPU "
-          f"({baseline_cpu:.0f} s in unchanged builds and tests)")
-    print(f"{killed} killed, {settled_rows} waived or proved equivalent, "
-          f"{len(failing)} not killed")
+          f"({baseline.cpu:.0f} s in unchanged copies)")
+    counts = {}
+    for _, outcome, _, _, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    named = [f"{counts.get(outcome, 0)} {label}" for outcome, label in SETTLED.items()]
+    named += [f"{count} {outcome}" for outcome, count in sorted(counts.items())
+              if outcome not in SETTLED]
+    print(f"{len(results)} rows: " + ", ".join(named) + f", {len(failing)} not killed")
     sys.exit(1 if failing else 0)
 
 

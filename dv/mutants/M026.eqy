@@ -1,4 +1,5 @@
 # qae_pagedec_parse against its copy with M026, read by scripts/run_mutants.py --prove
+# LONG the proof took about 40 minutes of wall time on a loaded machine
 [gold]
 read_slang -D SYNTHESIS -I {gold}/rtl/include --top qae_pagedec_parse {gold}/rtl/pkg/qae_pkg.sv {gold}/rtl/lib/qae_lib_pkg.sv {gold}/rtl/pagedec/qae_pagedec_pkg.sv {gold}/rtl/pagedec/qae_pagedec_parse.sv
 prep -top qae_pagedec_parse

@@ -1,5 +1,6 @@
 # The page parser and its checker together against their copy with M029, read by
 # scripts/run_mutants.py --prove
+# LONG the proof took 2,900 s of wall time and 1,312 s of CPU
 [gold]
 read_slang -D SYNTHESIS -I {gold}/rtl/include --top qae_pagedec_parse_check {gold}/rtl/pkg/qae_pkg.sv {gold}/rtl/lib/qae_lib_pkg.sv {gold}/rtl/pagedec/qae_pagedec_pkg.sv {gold}/rtl/pagedec/qae_pagedec_parse.sv {gold}/rtl/pagedec/qae_pagedec_check.sv {gold}/dv/mutants/qae_pagedec_parse_check.sv
 prep -top qae_pagedec_parse_check

@@ -1,4 +1,5 @@
 # qae_filter_pack against its copy with M035, read by scripts/run_mutants.py --prove
+# LONG the proof had not finished after 50 minutes
 [gold]
 read_slang -D SYNTHESIS -I {gold}/rtl/include --top qae_filter_pack {gold}/rtl/pkg/qae_pkg.sv {gold}/rtl/filter/qae_filter_pack.sv
 prep -top qae_filter_pack
