@@ -1,6 +1,5 @@
 # Descriptor fetch and completion writer together against their copy with M008, read by
 # scripts/run_mutants.py --prove
-# LONG the proof has not finished
 [gold]
 read_slang -D SYNTHESIS -I {gold}/rtl/include --top qae_cmd_fetch_cpl {gold}/rtl/pkg/qae_pkg.sv {gold}/rtl/lib/qae_lib_pkg.sv {gold}/rtl/cmd/qae_cmd_pkg.sv {gold}/rtl/cmd/qae_cmd_check.sv {gold}/rtl/cmd/qae_cmd_fetch.sv {gold}/rtl/cmd/qae_cmd_cpl.sv {gold}/dv/mutants/qae_cmd_fetch_cpl.sv
 prep -top qae_cmd_fetch_cpl
