@@ -223,7 +223,7 @@ reduced build, and the merge rate is measured in CI by ``perf_merge_64`` in
 the qae_merge testbench.
 
 ``.ci/run`` starts ``make test`` beside a chain of ``make elab``, ``make
-lint``, ``make mutants-ci`` and ``make formal``. It creates one jobserver fifo
+lint``, ``make formal`` and ``make mutants-ci``. It creates one jobserver fifo
 with a slot per core it may use and passes it to the test runner, the mutant
 runner and the proof runner in ``QAE_JOBSERVER``. A Verilator run, a compile
 job, a test and a mutant copy each hold one slot while they run, and a proof

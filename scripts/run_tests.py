@@ -501,19 +501,22 @@ def needs_inputs(test):
     return any(arg.startswith("+cases=") for arg in test.plusargs)
 
 
-def run_next(ready, jobserver, preparation):
+def run_next(ready, jobserver, preparation, live):
     test, executable = ready.take()
     if preparation and needs_inputs(test):
         preparation.done.wait()
         if preparation.error:
             test.status = "KNOWN-FAIL" if test.known else "FAIL"
             test.detail = "no test inputs: " + preparation.error
+            live.add(test)
             return test
     token = jobserver.acquire()
     try:
-        return run(test, executable)
+        run(test, executable)
     finally:
         jobserver.release(token)
+    live.add(test)
+    return test
 
 
 def run(test, executable):
@@ -934,13 +937,12 @@ def main():
             executable = os.path.join(dirs[key], "V" + key[1])
             for test in mine:
                 ready.add(test, executable, durations.get(test.name, test.timeout))
-                runs.append(runners.submit(run_next, ready, jobserver, preparation))
+                runs.append(runners.submit(run_next, ready, jobserver, preparation, live))
         for future in concurrent.futures.as_completed(runs):
             test = future.result()
             detail = f": {test.detail}" if test.detail else ""
             speed = f", {test.cycles / test.cpu:.0f} cycles/s" if test.cycles and test.cpu else ""
             print(f"{test.status:15} {test.name} ({test.seconds:.1f} s{speed}){detail}", flush=True)
-            live.add(test)
     live.close()
 
     with open(os.path.join(TEST_DIR, "builds.tsv"), "w") as handle:
