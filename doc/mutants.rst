@@ -250,7 +250,7 @@ Copy                           CPU of the copy and its catching test
 unchanged reduced engine       39 s build (Verilator and cache hits), 38 s
                                for three tests
 M063, M071, M072, M073         49 to 74 s, of which about 50 s is the build
-M070                           most of a full engine compile (see above)
+M070                           501 s, most of it a whole engine compile
 M042, M045, M049, M064         7 to 9 s
 ============================== ============================================
 
@@ -354,7 +354,7 @@ M044   rungen    one-to-zero       killed          rungen_random            this
 M045   sort      plus-to-minus     killed          sort_pass_carry          this release
 M046   rungen    drop-not          killed          rungen_random            this release
 M047   cmd       zero-to-one       open                                     this release
-M048   cmd       plus-to-minus     not run         join_segcase_past        this release
+M048   cmd       plus-to-minus     open                                     this release
 M049   filter    invert-condition  killed          filter_types             this release
 M050   hash      and-to-or         open                                     this release
 M051   hash      zero-to-one       killed          hash_flush_build         this release
@@ -369,17 +369,17 @@ M059   part      zeros-to-ones     killed          part_random              this
 M060   rungen    or-to-and         not run
 M061   rungen    eq-to-ne          not run
 M062   rungen    zeros-to-ones     not run
-M063   sort      invert-condition  not run
+M063   sort      invert-condition  killed          sort_f64                 this release
 M064   sort      one-to-zero       killed          sort_pass_multi          this release
 M065   spill     zeros-to-ones     killed          spill_flush              this release
 M066   spill     zero-to-one       killed          spill_enc_random         this release
 M067   spill     minus-to-plus     killed          spill_enc_random         this release
 M068   spill     zeros-to-ones     killed          spill_enc_random         this release
 M069   spill     invert-condition  not run
-M070   top       drop-term         not run         join_grace_hot
-M071   top       invert-condition  not run         join_grace_2x
-M072   top       one-to-zero       not run         join_grace_boundary
-M073   top       ne-to-eq          not run         join_grace_2x
+M070   top       drop-term         killed          join_grace_hot           this release
+M071   top       invert-condition  killed          join_grace_2x            this release
+M072   top       one-to-zero       killed          join_grace_hot           this release
+M073   top       ne-to-eq          killed          join_grace_2x            this release
 ====== ========= ================= =============== ======================== =============
 
 M045 turns the carry into the high half of the second scratch half of a sort
@@ -423,8 +423,6 @@ the hash unit alone took about 25 minutes of wall time there. The table
 records the rows that finished, and the others still show "not run". The
 rerun of M001 to M040 against their catching tests after the hash, merge and
 grace rework has not been done yet, so those rows keep their earlier outcome.
-The cost of a top-level row on the reduced engine build has not been
-measured either.
 
 M050 turns ``kind == WalkProbe && cfg_i.emit_unmatched_probe`` into an
 ``||`` in the end branch of the hash walk decoder (qae_hash_walk_dec), which a
