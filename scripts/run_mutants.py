@@ -313,6 +313,7 @@ class Baseline:
         self.list_locks = {}
         self.results = results
         self.limits = read_watchdogs()
+        self.rerun = set()
 
     def from_test_run(self, tests):
         """Waits until the test run has written a result for each test or has ended, and
@@ -336,8 +337,12 @@ class Baseline:
             # unchanged run must have stayed under
             limit = self.limits.get(test)
             if limit and not (cycles.isdigit() and 0 < int(cycles) < limit):
-                print(f"baseline {test}: {cycles} cycles in the test run, against a limit of "
-                      f"{limit}, so it runs again on an unchanged copy", flush=True)
+                with self.lock:
+                    if test not in self.rerun:
+                        self.rerun.add(test)
+                        print(f"baseline {test}: {cycles} cycles in the test run, against a "
+                              f"limit of {limit}, so it runs again on an unchanged copy",
+                              flush=True)
                 continue
             taken[test] = status
         return taken
