@@ -257,6 +257,26 @@ M042, M045, M049, M064         7 to 9 s
 Verilator takes about 1 GB for the engine and g++ about 250 MB per file, so
 eight copies of the engine at once fit beside the test run.
 
+A clean-clone run of ``.ci/run`` with an empty HOME, pinned to three cores
+(``taskset``) of the shared machine at a load average of 14 to 21, passed in
+4,809 s of wall time and 7,117 s of CPU. Its mutant run counted 55 killed, 2
+waived, 3 proofs not run in CI and 10 pending rows, with none failing, in
+1,930 s of CPU:
+
+======================================== ========= ============
+Rows                                     Rows      CPU
+======================================== ========= ============
+top level, reduced engine                5         743 s
+qae_hash, qae_merge and qae_rungen       17        527 s
+every other unit                         33        587 s
+unchanged copies (watchdog tests)        7 tests   74 s
+======================================== ========= ============
+
+M070 alone took 494 s, M044 128 s and M053 123 s, and most other rows 4 to
+70 s. In that run the test results reached the mutant run only after the last
+test build, because the runner then wrote them with its printed lines. It now
+writes each result when its test ends. The run was not repeated on two cores.
+
 Rows that only the engine can catch
 -----------------------------------
 
