@@ -135,7 +135,6 @@ Option                Effect
                       test) alone, and the others only if the mutant
                       survived it
 ``--prove``           rows with a proof in ``dv/mutants/`` (``<id>.ys``,
-``--prove``           rows with a proof in ``dv/mutants/`` (``<id>.ys``,
                       or else ``<id>.eqy``) are proved, except proofs
                       marked ``# LONG``
 ``--pending FILE``    rows listed with their reason and not run
