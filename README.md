@@ -124,8 +124,11 @@ make elab-long # elaboration of the builds too large for CI (rtl/elab_long.txt)
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang and
 Python 3 with NumPy. `.ci/run` runs `make test` from a fresh clone, which
 gives both the test results and the coverage figures, and beside it elab,
-lint, the unit mutant rows (`make mutants-ci`) and `make formal` one after
-another. One jobserver with a slot per core that the run may use serves the
+lint, `make formal` and every row of the mutant table (`make mutants-ci`),
+one after another. The test run writes each result as its test ends, and the
+mutant run takes those results as its results on the unchanged tree. Its
+copies use the coverage counters and flags of the test builds, so every
+unchanged object comes from the compiler cache. One jobserver with a slot per core that the run may use serves the
 whole run: the test builds and runs, the mutant copies and the proofs take
 their slots from it, so `taskset -c 0,1 .ci/run` runs two jobs at a time.
 Lint and elab run one job per core they may use. A test's time limit
@@ -339,5 +342,5 @@ cells by module.
 | `.ci/run` from a clean clone took 55 minutes 33 seconds on 6 cores beside a second run on the other 2 cores, and 13,178 s of CPU (see Running the tests). At that CPU time 2 cores need at least 110 minutes, over the 100-minute limit, and 8 cores about half an hour at best. Most of it is the two engine builds (about 2,550 s), the other test builds (about 3,750 s) and the engine tests. The run on 2 cores was still going when this was written. | CPU time of the test builds and the engine tests |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. | detailed routing takes hours and several GB per unit on this machine |
 | The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults, but its order, slot and progress proofs are still undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9 (`doc/formal.rst`). | pdr and k-induction did not close the hash reorder buffer, the merge node or the partition buffers within 10 to 20 minutes |
-| `make mutants-ci` runs in CI every row whose catching test is a unit test, compiled at -O0, except the rows of `dv/mutants/heavy.txt` (the largest unit testbenches, `make mutants-heavy`) and of `dv/mutants/pending.txt` (rows not yet run or not yet settled, each with its reason), and `make mutants-top` runs the rows caught only at the top level. Killed so far beyond the CI rows: M043 (by its cycle watchdog), M051, M053, M041, M042, M044, M045, M046, M049, M056 to M059, and M064 to M068, whose rows now run in `make mutants-ci`. M029 is proved equivalent by eqy, M026 stays equivalent, M018 and M022 stay waived. M050 survived all 76 hash unit tests and M055 the 38 qae_pagedec unit tests, and both are open. M008 and M047 survived every qae_cmd unit test and wait for their proofs, M063 survived the sort-pass tests, and M052, M060 to M062 and M069 have not run. The top-level rows M048 and M070 to M073 have not run, so no top-level row runs in CI. Rows M001 to M040 were not run again after the reworks of the last two releases, other than those of mutants-ci (`doc/mutants.rst`). | CI time, and machine time this release |
+| `make mutants-ci` runs every row of the mutant table in CI, unit and top-level rows alike, and ends with the count of every outcome. The proofs of M008, M022, M026, M035 and M052 are Yosys equivalence runs of 36 to 167 s of CPU and run in CI. M029 is proved by an eqy run of about 22 minutes of CPU, which CI prints as "proof not run in CI". M018 is the one waived row. M047, M048, M050 and M055 are open and wait in `dv/mutants/pending.txt` with their reasons: M047 (done pulse of the grace sequencer after a flush) has no proof over the grace and job sequencers, M048 (segment end of the chunked join) is caught only by a probe partition of four or more segments, M050 (synthetic flag of an empty walk group) changes only result lanes whose valid bit is clear and needs walk lane invariants that the Yosys induction does not carry, and M055 (one cycle between refetch requests) changes only read timing, which the specification does not state. Rows M001 to M040 were not run again after the reworks of the last three releases, other than in the CI run (`doc/mutants.rst`). | more than two rows are left after this release's attempts |
 | Rows whose keys differ but share one 32-bit hash build one at a time in qae_hash, down to 0.012 rows per cycle when every row of a build shares one hash (`hash_v_same_hash`), because a row whose signature candidate holds another key walks only once every older row is written. Random keys meet this about once in 2^32 / 64 rows. The skewed probe rate of the full-size hash unit testbench, which fell from 3.980 to 3.447 when the lane dispatch was registered, is 3.652 with the lanes fixed by slot bank (`hash_v_full_rate`). Stall counts show that it was lost to a full reorder buffer, not to the lanes (`doc/hash.rst`), and why the dispatch register fills the buffer was not measured. | the insert window compares 32-bit signatures |
