@@ -1,4 +1,3 @@
-# LONG it is the cover of merge_rungen_order, which runs only under make formal-long
 [options]
 mode cover
 depth 12

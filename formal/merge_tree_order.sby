@@ -1,4 +1,3 @@
-# LONG the bounded run took 7 to 8 minutes on a shared machine, which does not fit the CI budget beside the other proofs
 [options]
 mode bmc
 depth 13
