@@ -288,11 +288,16 @@ built yet" and must pass once the feature is right.
      - every join type at capacity 32 on double keys with -0.0, +0.0, NaNs
        of several bit patterns and infinities, through both oracles, so the
        special values go through spill coding and the rehash on reload
-   * - ``join_segcase_at``, ``join_segcase_past``, ``join_segcase_many``
+   * - ``join_segcase_at``, ``join_segcase_past``, ``join_segcase_many``,
+       ``join_segcase_four``
      - chunked joins of every join type at capacity 128 whose hot probe
        partition holds exactly the bitmap size, one row more, and more than
        two bitmaps of rows (three segments), through both oracles. A case
        whose partition does not hold that count for ``+bitmap_rows`` fails.
+       ``join_segcase_four`` holds four bitmaps of rows and 52 more (2,100
+       rows in five segments on the reduced build), because a wrong step
+       from one segment end to the next can still give the right rounds for
+       two or three segments.
    * - ``join_grace_hot``
      - as many build rows of one key as the table has entries, at a quarter
        of the table (one partition at each level, then chunks), under inner,

@@ -1923,6 +1923,10 @@ task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, outp
         join_test_model.grace_built = 1'b1;
         join_test_cases_run("segcase_many_", 2 * join_bitmap_rows + 1, 3 * join_bitmap_rows);
       end else known = 1'b0;
+      "join_segcase_four": if (TestGroups[7]) begin
+        join_test_model.grace_built = 1'b1;
+        join_test_cases_run("segcase_four_", 3 * join_bitmap_rows + 1, 5 * join_bitmap_rows);
+      end else known = 1'b0;
       default: begin
         // join_random_<n> differ by seed only, and join_<prefix> runs the
         // generated cases whose names start with the prefix
