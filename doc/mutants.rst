@@ -217,9 +217,19 @@ Rules
   qae_sort_write, qae_spill_beat_queue, qae_spill_cost, qae_spill_enc,
   qae_spill_fetch, qae_spill_parse and the grace glue (qae_grace_chunk,
   qae_grace_emit, qae_grace_route, qae_grace_skip). qae_spill itself only
-  wires its parts and has no line to draw.
-* Three rows have left the table, and none of them had survived a run, so
-  none has come back. M004 (``res_ready_o`` of qae_out, ``||`` made ``&&``)
+  wires its parts and has no line to draw. A fifth draw of 13 rows (M074 to
+  M086, ``--per-file``) takes one line from every file that the area rework
+  of this release wrote anew or added: qae_hash_ins, qae_hash_rob,
+  qae_merge_fetch, qae_merge_node, qae_pagedec_lane, qae_pagedec_nulls,
+  qae_pagedec_rows, qae_pagedec_store, qae_rungen_bitonic,
+  qae_rungen_buffer, qae_rungen_commute, qae_spill_pack and qae_top_gates
+  (qae_pagedec_shift has no line of either kind).
+* Four rows left the table in this release because their lines are gone:
+  M012 (the window key write of qae_hash_ins, whose keys moved into RAM
+  copies), M037 (a line of the old qae_spill_pack), and M041 and M044 (lines
+  of the old qae_rungen_bitonic). All four had been killed.
+* Three rows left the table in earlier releases, and none of them had
+  survived a run, so none has come back. M004 (``res_ready_o`` of qae_out, ``||`` made ``&&``)
   left before its first run, when the line was rewritten as qae_out gained
   its sort port. M019 (the line word count of qae_out, ``+ 1`` made ``- 1`` in
   a width cast) left after the first run, in which its copy did not build
@@ -342,8 +352,11 @@ round with no probe rows in it and gives the right results, and one of three
 segments takes exactly the right rounds. The row survived
 ``join_segcase_past`` (513 rows) and ``join_segcase_many`` (1,031 rows). A
 probe partition of four or more segments (over 1,536 rows on the reduced
-build) would lose its fourth segment, but no CI test has one, so the row
-waits in ``dv/mutants/pending.txt``.
+build) loses its rows past the third segment. ``join_segcase_four`` was
+written for it: its hot probe partition of 2,100 rows takes five segments,
+and with the fault the left outer, full outer, anti, NOT IN and semi jobs
+lose the 564 rows past row 1,536 against the reference model and both
+oracles, while the unchanged tree passes.
 
 Results
 -------
@@ -370,7 +383,6 @@ M008   cmd       zeros-to-ones     equivalent                               this
 M009   out       zeros-to-ones     killed          out_pair                 earlier
 M010   pagedec   invert-condition  killed          pagedec_err_mode3        earlier
 M011   cmd       drop-term         killed          cmd_align_lowest         earlier
-M012   hash      invert-condition  killed          hash_smoke               earlier
 M013   hash      zeros-to-ones     killed          hash_smoke               earlier
 M014   cmd       invert-condition  killed          cmd_regs                 earlier
 M015   cmd       drop-term         killed          cmd_regs                 earlier
@@ -394,18 +406,15 @@ M033   merge     plus-to-minus     killed          merge_random             earl
 M034   part      invert-condition  killed          part_random              earlier
 M035   filter    minus-to-plus     equivalent                               this release
 M036   spill     zeros-to-ones     killed          spill_flush              earlier
-M037   spill     plus-to-minus     killed          spill_enc_random         earlier
 M038   merge     plus-to-minus     killed          merge_64_runs            earlier
 M039   bloom     one-to-zero       killed          bloom_jobs               earlier
 M040   spill     one-to-zero       killed          spill_roundtrip          earlier
-M041   rungen    plus-to-minus     killed          rungen_random            this release
 M042   sort      invert-condition  killed          sort_pass_final          this release
 M043   rungen    invert-condition  killed          rungen_random            this release
-M044   rungen    one-to-zero       killed          rungen_random            this release
 M045   sort      plus-to-minus     killed          sort_pass_carry          this release
 M046   rungen    drop-not          killed          rungen_random            this release
 M047   cmd       zero-to-one       open                                     this release
-M048   cmd       plus-to-minus     open                                     this release
+M048   cmd       plus-to-minus     killed          join_segcase_four        this release
 M049   filter    invert-condition  killed          filter_types             this release
 M050   hash      and-to-or         open                                     this release
 M051   hash      zero-to-one       killed          hash_flush_build         this release
@@ -430,7 +439,27 @@ M070   top       drop-term         killed          join_grace_hot           this
 M071   top       invert-condition  killed          join_grace_2x            this release
 M072   top       one-to-zero       killed          join_grace_hot           this release
 M073   top       ne-to-eq          killed          join_grace_2x            this release
+M074   hash      one-to-zero       killed          hash_smoke               this release
+M075   hash      eq-to-ne          killed          hash_smoke               this release
+M076   merge     zeros-to-ones     killed          merge_random             this release
+M077   merge     minus-to-plus     killed          merge_random             this release
+M078   pagedec   zero-to-one       killed          pagedec_types_modes      this release
+M079   pagedec   zeros-to-ones     equivalent                               this release
+M080   pagedec   one-to-zero       killed          pagedec_types_modes      this release
+M081   pagedec   minus-to-plus     killed          pagedec_types_modes      this release
+M082   rungen    invert-condition  killed          rungen_random            this release
+M083   rungen    drop-term         killed          rungen_random            this release
+M084   rungen    invert-condition  killed          rungen_random            this release
+M085   spill     zeros-to-ones     not run
+M086   top       drop-not          killed          join_grace_2x            this release
 ====== ========= ================= =============== ======================== =============
+
+M079 sets the default of ``placed`` in qae_pagedec_nulls to all ones. The
+variable is assigned again before its only read, in the branch that takes an
+entry, so it survived all 41 ``tb_pagedec`` tests. ``M079.ys`` proves the
+whole module equivalent to its copy (493 paired cells, about a second of
+CPU), and the same script fails on a copy whose insert shift is cut to two
+bits, as a check that it can fail.
 
 M045 turns the carry into the high half of the second scratch half of a sort
 pass into a borrow. It survived the five ``tb_sort_pass`` tests, whose scratch
