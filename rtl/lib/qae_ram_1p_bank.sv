@@ -3,8 +3,8 @@
 // Read data appears the cycle after a read and is undefined in every other
 // cycle. The bank is at most one macro deep, so the address goes straight to
 // every macro of the row. With QAE_SYNTH_MACROS the words are tiled across
-// macros of Shape (an index of qae_lib_pkg::Shapes1p), otherwise a behavioral
-// model is used.
+// macros of Shape (an index of qae_lib_pkg::Shapes1p), otherwise the model of
+// qae_ram_1p is used.
 `include "qae_assert.svh"
 
 module qae_ram_1p_bank #(
@@ -55,34 +55,19 @@ module qae_ram_1p_bank #(
 
   assign rdata_o = Width'(rdata_row);
 `else
-  logic [Width-1:0] mem[Depth];
-  logic [Width-1:0] rdata_q;
-
-  // Scrambled output outside read cycles in simulation, so that a user who
-  // relies on held read data fails
-  function automatic logic [Width-1:0] noise();
-`ifdef SYNTHESIS
-    return '0;
-`else
-    return Width'({(Width + 31) / 32{$urandom()}});
-`endif
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    if (req_i && we_i) begin
-      mem[addr_i] <= wdata_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_i && !we_i) begin
-      rdata_q <= mem[addr_i];
-    end else begin
-      rdata_q <= rdata_q ^ noise();
-    end
-  end
-
-  assign rdata_o = rdata_q;
+  // The plain RAM's model, so that a bank behaves and draws noise as every
+  // other RAM of the engine in simulation
+  qae_ram_1p #(
+      .Width(Width),
+      .Depth(Depth)
+  ) u_model (
+      .clk_i  (clk_i),
+      .req_i  (req_i),
+      .we_i   (we_i),
+      .addr_i (addr_i),
+      .wdata_i(wdata_i),
+      .rdata_o(rdata_o)
+  );
 `endif
 
   // Address range
