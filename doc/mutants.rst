@@ -347,7 +347,7 @@ M043   rungen    invert-condition  killed          rungen_random            this
 M044   rungen    one-to-zero       killed          rungen_random            this release
 M045   sort      plus-to-minus     killed          sort_pass_carry          this release
 M046   rungen    drop-not          killed          rungen_random            this release
-M047   cmd       zero-to-one       open                                     this release
+M047   cmd       zero-to-one       equivalent                               this release
 M048   cmd       plus-to-minus     not run         join_segcase_past        this release
 M049   filter    invert-condition  killed          filter_types             this release
 M050   hash      and-to-or         open                                     this release
@@ -412,20 +412,36 @@ the detail and the record take their place. The proof passed in 117 s of CPU
 M047 makes the grace sequencer of qae_cmd raise ``done_o`` in the cycle after
 a flush or a counter clear. It survived the 15 ``tb_cmd`` tests, in which the
 grace sequencer stays idle. The job sequencer reads that signal only in its
-grace state. We asked sby (``abc pdr``) whether qae_cmd_seq, with free inputs,
-can be in its grace state in the cycle after ``flush_o`` or ``cnt_clear_o``,
-and it found a trace of 27 cycles in which it can. A hard error of the job
-arrives in the completion request state in the same cycle as the completion
-take (a firmware abort can do that, because the state counts as active), so
-``flush_o`` is set while the state moves on to the completion wait and not to
-the flush state, and ``flush_o`` then stays set into the next job. In that
-trace the ``seq_flush_ending`` assertion of qae_cmd_seq does not hold. With
-the flush held, the grace sequencer of the original stays idle and never
-raises ``done_o``, while the mutant's ``done_o`` lets the job sequencer leave
-its grace state. The row is therefore not equivalent at the level of the two
-sequencers, and it stays open as a known issue together with that path, which
-is a fault of qae_cmd_seq whether or not the rest of the engine can then reach
-the grace state.
+grace state, and it is never in that state in the cycle after ``flush_o`` or
+``cnt_clear_o``. It sets ``flush_o`` when it enters the flush state and clears
+it when it leaves for the completion request state, and it sets
+``cnt_clear_o`` only for the first cycle of the initial state.
+
+``M047.ys`` proves the two sequencers equivalent to their copy, joined as in
+qae_cmd (``dv/mutants/qae_cmd_seq_grace.sv``). The done pulse stays unpaired,
+and its copy masked with ``grace_o`` is paired in its place. The masked copy
+holds only with the argument above, which the wrapper states as
+``proof_invariant`` over the encoding of ``state_q`` (a valid state,
+``flush_o`` set exactly in the flush state, ``cnt_clear_o`` only in the
+initial state). The script proves that invariant on each copy alone by
+induction (``sat -tempinduct``). The cone proofs (``equiv_simple``) run
+without it and leave the masked pulse and the state of the job sequencer to
+``equiv_induct -set-assumes``, which takes the invariant as an assumption. The
+completion take of the job sequencer is ``cpl_valid_o`` gated by a free input,
+because qae_cmd_cpl takes a job record only while it is offered (its
+``job_take_o`` is ``CplIdle && !fault_i && job_valid_i``, and qae_cmd drives
+``job_valid_i`` from ``cpl_valid_o``). Every other input is free. The proof
+passed in 27 s of CPU (``scripts/run_mutants.py --prove --ids M047``). As a
+control, the same script on a copy whose grace sequencer holds ``done_o`` high
+outside a flush (the default of the normal branch set to one) left the masked
+pulse unproven and ended with an error, in 28 s of CPU.
+
+An earlier search with sby (``abc pdr``) over qae_cmd_seq alone had found a
+trace in which ``flush_o`` stays set into the next job, and this document
+took it for a fault of qae_cmd_seq. That trace needs the completion take in
+the same cycle as a hard error (an abort) in the completion request state.
+qae_cmd_seq holds ``cpl_valid_o`` low in that cycle, so qae_cmd never gives
+the take then, and the trace cannot occur in the engine.
 
 The rows that had never run (M043, M050 to M053, M055, M060 to M062 and M064
 to M069) were run in this release against every unit test of their unit with
