@@ -156,7 +156,7 @@ the issue stage with the Rice taps.
        and the block being issued. An entry is freed after its last group
        issues.
    * - line FIFO
-     - Four payload lines in flops, read only at the head.
+     - Eight payload lines in flops, read only at the head.
    * - window
      - 1,160 bits with a fill count. The head line is appended at the fill
        position when the window keeps at most 648 bits after this cycle's
@@ -276,8 +276,8 @@ or a two-input gate as one cell:
      - Widths times stages
      - Cells
    * - line FIFO
-     - 2,048 flops, their write select, a 4:1 head read of 512 bits
-     - 5,600
+     - 4,096 flops, their write select, an 8:1 head read of 512 bits
+     - 11,000
    * - window
      - 1,160 flops with clear, head shift 1,160 x 10, insert shift about
        800 x 10, start shift 512 x 3, end mask, hold select and OR
@@ -529,8 +529,8 @@ Sizes
      - 40.5 Kbit
      - 576 x 72, one read and one write port
    * - lane line FIFOs
-     - 4 Kbit flops
-     - 2 x 4 lines
+     - 8 Kbit flops
+     - 2 x 8 lines
    * - lane windows and Rice taps
      - about 2.6 Kbit flops
      - 2 lanes x (1,160 + 164)

@@ -352,6 +352,13 @@ pointer through the parser's line space to the stream buffer read address
 endpoints end at 542.0 ps, and no endpoint of the Rice issue loop is among
 them.
 
+All four runs had line FIFOs of four lines per lane. The FIFOs went back to
+eight lines after these runs, because with four the grace scatter of
+``perf_part_write`` fell to 0.820 of the write port in the engine, and with
+eight it gave 0.937. That adds 2,048 flops to each lane of qae_pagedec and
+of the spill reload decoder, and qae_pagedec has not been synthesized again
+with them.
+
 In the last run the head buffer of each value store became a ring that is
 written in place and read once per row, and the null expanders hold 68 bits
 instead of 128 (Value stores and nulls in the page decoder design note).

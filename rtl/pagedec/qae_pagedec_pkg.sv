@@ -12,7 +12,9 @@ package qae_pagedec_pkg;
 
   // Decode lanes and value stores
   localparam int unsigned NumLanes = 2;
-  localparam int unsigned LaneLines = 4;
+  // Eight lines per lane, because with four the grace scatter of a two-column
+  // build side fell to 0.82 of the write port in the engine
+  localparam int unsigned LaneLines = 8;
   localparam int unsigned LaneDescs = 4;
   localparam int unsigned MaxPayloadWords = 32;
   localparam int unsigned StoreQuads = 16;

@@ -315,7 +315,7 @@ CI, and none of the five is within its budget yet.
 
 | Unit | Budget | Start of release | Now | Worst slack at 2,780 ps | Run |
 | --- | --- | --- | --- | --- | --- |
-| qae_pagedec | 250,000 | 1,222,021 | 702,686 (two lanes 389,149) | +131.3 ps | `make synth SYNTH_TOP=qae_pagedec` |
+| qae_pagedec | 250,000 | 1,222,021 | 702,686 (two lanes 389,149), with line FIFOs of four lines, which have since gone back to eight (4,096 flops more, not synthesized) | +131.3 ps | `make synth SYNTH_TOP=qae_pagedec` |
 | qae_spill | 600,000 | about 2.7 million | encoder 414,514; the reload decoder with four of the new lanes was not synthesized | encoder +142.6 ps | `make synth-one SYNTH_TOP=qae_spill_enc SYNTH_FLIST=rtl/spill/spill_unit.f SYNTH_ABC_FAST=qae_spill_enc` |
 | qae_hash | 800,000 | 1,354,949 | 1,135,632, on the tree before the second window key copy (8 macros more) | -1,107.9 ps | `make synth SYNTH_TOP=qae_hash` |
 | qae_rungen | 600,000 | 1,944,013 | 1,861,922, with the merge node of the start of the release | +636.4 ps | `make synth SYNTH_TOP=qae_rungen` |
