@@ -191,21 +191,27 @@ names the list of each test's group where a testbench has groups. Lists with
 the same contents share one build, so every group list of `tb_qae_top`, which
 names the full list, leads to the same full build.
 
-The last clean-clone run of `.ci/run` (this release, with an empty HOME)
-passed in 55 minutes 33 seconds pinned to 6 cores (`taskset -c 2-7`), beside
-a second clean-clone run pinned to the other 2 cores and a layout job, and
-used 13,178 s of CPU. Lint (22 builds), elab (21 builds), `make formal`
-(15 runs) and `make mutants-ci` (28 killed, 5 settled, 1,681 s of CPU) were
-clean, and the test run gave 355 passed and 0 failed, with 2 known failures,
-in 10,209 s of CPU, of which 6,302 s went to builds (1,456 s for the full
-engine and about 1,100 s for the reduced one) and 3,840 s to tests. At that
-CPU time a machine of 2 cores needs at least 110 minutes, over the
-100-minute limit, and 8 cores about 30 minutes at best. The clock gates of
-qae_sort and qae_spill raised the engine's simulation rate to 1,250 to 1,950
-cycles per second over the longest engine tests (`join_inner` 1,958,
-`join_grace_2x` 1,624, `sort_random` 1,452 and `join_grace_large` 1,245, from
-`results.tsv`). `doc/architecture.rst` compares three tests with the gates
-working and forced open.
+The last clean-clone run of `.ci/run` (this release, with an empty HOME,
+on all 8 cores of a machine that other builds kept at a load average of
+about 13) took 29 minutes 10 seconds and 7,542 s of CPU, on the tree before
+the last fixes below. Lint, elab and `make formal` (15 runs) were clean. The
+test run gave 364 passed, 1 failed and 3 known failures. The failure was
+`perf_part_write` (0.821), which came from line FIFOs of four lines in the
+page decode lanes. With eight lines again it gave 0.937. `make mutants-ci`
+counted 79 rows: 54 killed, 1 waived, 5 proved equivalent, 1 proof not run
+in CI, 17 pending, and M061, which `rungen_dup_keys` no longer kills on the
+new level buffers. The fixes after that run (the eight-line FIFOs, the bank
+RAM model of qae_rungen, the proofs of M047 and M079, `join_segcase_four`
+for M048, the merge proofs in `make formal` and the catching tests of the
+fifth draw) were checked by running the tests, proofs and rows they touch,
+not by a second whole run. At 7,542 s of CPU a machine of 2 cores needs at
+least 63 minutes, and a 2-core run was not made. The engine simulates at
+about 5,000 to 7,800 cycles per CPU second on the reduced build in that
+run's `results.tsv` (`sort_random` 5,511, `join_grace_2x` 6,195,
+`join_inner` 7,767), against 6,701 and 5,323 cycles per second for
+`join_grace_2x` and `sort_random` before the page decode lane changed, on
+the same build and machine load. `doc/architecture.rst` compares three
+tests with the gates working and forced open.
 
 ## Coverage
 
@@ -229,25 +235,27 @@ cannot be produced (no data, a passing test without data, a tool error or an
 unreadable data line), while a figure under 90% is printed and the run goes
 on. `TESTS` selects tests as for `make test`.
 
-The clean-clone run of this release gave 99.2% of the RTL's lines (5,309 of
-5,352) and 99.2% of its branches (4,202 of 4,236) over the 355 tests that
-passed, and 468 of the 478 cover points, with 6 excluded and 4 missed. Every
-unit is at 94.6% of lines or more (qae_filter is the lowest) and 97.6% of
-branches or more (qae_out). Verilator counts one line per statement block,
-so these totals are coarse. The bit depths and Rice parameters of spilled
-blocks are reached in the qae_spill unit testbench (`spill_cover_options`),
-which counts the same points as the engine testbench. The excluded points
-are the read-data stalls of qae_pagedec, qae_spill and qae_sort and the
-stalls of the AXI R and B channels, whose readies the engine never drops,
-and Rice parameter 63 of a spilled field, which never codes shorter than
-64-bit packing and loses the tie. The missed points are a stall of the grace
-emitter (`cp_stall_route_emit`), a stall of the sorted output
-(`cp_stall_sort_out`, hit in the previous release's run, where
-`perf_merge_rate` still ran in CI; which test reached it was not checked),
-`Full` of the output line queue, which
-`sys_out_backpressure` did not reach with WREADY on 3% of cycles, and
-`seq_overflow_then_hard`, whose test `sys_overflow_then_error` is a known
-failure.
+The clean-clone run of this release gave 99.0% of the RTL's lines (5,496 of
+5,552) and 99.1% of its branches (4,358 of 4,397) over the 364 tests that
+passed, and 479 of the 491 cover points, with 6 excluded and 6 missed.
+Every unit but the library is at 94.6% of lines or more (qae_filter is the
+lowest) and 97.6% of branches or more (qae_out). The library has 89.0% of
+lines and 93.8% of branches, because the `+ram_noise_own` generators of the
+RAM models run in no CI test. Verilator counts one line per statement
+block, so these totals are coarse. The bit depths and Rice parameters of
+spilled blocks are reached in the qae_spill unit testbench
+(`spill_cover_options`), which counts the same points as the engine
+testbench. The excluded points are the read-data stalls of qae_pagedec,
+qae_spill and qae_sort and the stalls of the AXI R and B channels, whose
+readies the engine never drops, and Rice parameter 63 of a spilled field,
+which never codes shorter than 64-bit packing and loses the tie. The missed
+points are a stall of the grace emitter (`cp_stall_route_emit`), a stall of
+the sorted output (`cp_stall_sort_out`), `Full` of the output line queue,
+which `sys_out_backpressure` did not reach with WREADY on 3% of cycles, and
+three that were hit in the previous release's run and were not looked at
+again: bit depth 54 of a page block (`cp_page_depth_54`), a stall of the
+spill code stage (`cp_stall_spill_code`) and a ring tail that meets its
+head in qae_cmd (`regs_tail_meets_head`).
 
 The counters are compiled into the test builds themselves, so CI builds
 everything once. On the library testbench they made the C++ 40% larger
