@@ -39,7 +39,7 @@ module qae_spill_pack_proof
   // The mutant changes the remainders of the open group in a flush, when no
   // group is open, and every opening of a group loads them. The remainders,
   // masked by the open bit, are matched by name in their place.
-  (* keep *) logic [SpillFields-1:0][$bits(u_pack.rem_q[0])-1:0] proof_rem;
+  (* keep *) logic [SpillFields-1:0][BlockWordsW-1:0] proof_rem;
 
   assign proof_rem = u_pack.open_q ? u_pack.rem_q : '0;
 

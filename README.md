@@ -275,24 +275,24 @@ The unit figures come from unit testbenches, the engine figures from
 
 | Figure | Measured | Target | Test (make target) |
 | --- | --- | --- | --- |
-| uniform probe rate, engine | 3.665 probes per cycle (3.871 before the hash area rework) | at least 3.6 | `perf_probe_uniform` (`make perf`) |
-| uniform probe rate with the Bloom filter on, engine | 3.871 probes per cycle (before the hash area rework, not run again) | at least 3.6 | `perf_probe_bloom` (`make perf`) |
-| skewed probe rate, engine | 3.427 probes per cycle (uniform in the same run 3.682) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
+| uniform probe rate, engine | 3.684 probes per cycle (3.871 before the hash area rework) | at least 3.6 | `perf_probe_uniform` (`make perf`) |
+| uniform probe rate with the Bloom filter on, engine | 3.666 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
+| skewed probe rate, engine | 3.365 probes per cycle (uniform in the same run 3.681) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
 | probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
-| single-key build, engine | 1.992 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
-| partition writes of a grace join, engine | 0.938 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
+| single-key build, engine | 2.000 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
+| partition writes of a grace join, engine | 0.936 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
 | 64-way merge of random runs, row-ID output, engine | 1.997 records per cycle, with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make test-long`, run on the new merge node) |
-| 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.799 records per cycle on seed 12, 134 cycles too many (1.800 before the node rework) | at least 1.8 (missed, known issue) | `perf_merge_axi` (`make perf`) |
+| 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.797 records per cycle on seed 12 in the CI run, 1.799 in the unit run of the node rework (1.800 before it) | at least 1.8 (missed, known issue) | `perf_merge_axi` (`make perf`) |
 | merge of ordered input, 64 runs lying one above the other and 64 runs taking turns in streaks of 50 keys, engine | 0.142 and 0.193 records per cycle | at least 0.9 (missed, known issue) | `perf_merge_ordered` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
 | AXI read, 64 streams | 0.940 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
-| page decode, one u64 column | 3.913 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
+| page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
 | page decode, one u64 column of Rice blocks | 3.914 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
-| page decode, two columns | 3.754 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
+| page decode, two columns | 3.755 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
 | filter, 50% selectivity | 4.000 input rows per cycle, output beats full | at least 3.6 | `perf_filter_rate` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
-| partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.959 of cycles with WREADY (one-column side 0.556) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
+| partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.964 of cycles with WREADY (one-column side 0.556 in the unit run of the packer) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
 | 64-way merge of 8,192-record runs, qae_merge alone | 1.896 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
 | sort input taken by qae_rungen alone, run write ready held high | 2.000 records per cycle | 2 | `perf_rungen` (`make perf`) |
 | spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
