@@ -426,7 +426,7 @@ M057   part      invert-condition  killed          part_random              this
 M058   part      zero-to-one       killed          part_overflow            this release
 M059   part      zeros-to-ones     killed          part_random              this release
 M060   rungen    or-to-and         killed          rungen_stop              this release
-M061   rungen    eq-to-ne          killed          rungen_dup_keys          this release
+M061   rungen    eq-to-ne          open                                     this release
 M062   rungen    zeros-to-ones     killed          rungen_random            this release
 M063   sort      invert-condition  killed          sort_f64                 this release
 M064   sort      one-to-zero       killed          sort_pass_multi          this release
@@ -450,9 +450,24 @@ M081   pagedec   minus-to-plus     killed          pagedec_types_modes      this
 M082   rungen    invert-condition  killed          rungen_random            this release
 M083   rungen    drop-term         killed          rungen_random            this release
 M084   rungen    invert-condition  killed          rungen_random            this release
-M085   spill     zeros-to-ones     not run
+M085   spill     zeros-to-ones     open                                     this release
 M086   top       drop-not          killed          join_grace_2x            this release
 ====== ========= ================= =============== ======================== =============
+
+M061 makes the level of qae_rungen take a new record while exactly one
+record of the turn is left. It was killed by ``rungen_dup_keys`` and
+``rungen_stop`` on the ``PushFits`` assertion before the level buffers
+became banks of one-port RAM in this release. On the new buffers it
+survived all nine ``tb_rungen`` tests, in the CI run and in a run of every
+test, and it is open.
+
+M085 sets the remainders of the open group of qae_spill_pack to all ones in
+a flush. A flush also clears the open bit, the remainders are read only
+while a group is open, and every opening of a group loads them, so we expect
+it to be equivalent. It survived the 24 ``tb_spill`` tests. A Yosys proof
+with the remainders masked by the open bit (``M085.ys``) was started and
+spent most of its time on the bits of the tail RAM model, and the row is
+open until it finishes.
 
 M079 sets the default of ``placed`` in qae_pagedec_nulls to all ones. The
 variable is assigned again before its only read, in the branch that takes an
