@@ -454,8 +454,8 @@ M085   spill     zeros-to-ones     open                                     this
 M086   top       drop-not          killed          join_grace_2x            this release
 ====== ========= ================= =============== ======================== =============
 
-M061 makes the level of qae_rungen take a new record while exactly one
-record of the turn is left. It was killed by ``rungen_dup_keys`` and
+M061 turns ``turn_left == RecW'(1)`` into ``!=`` in a branch condition of
+the output side of qae_rungen_level. It was killed by ``rungen_dup_keys`` and
 ``rungen_stop`` on the ``PushFits`` assertion before the level buffers
 became banks of one-port RAM in this release. On the new buffers it
 survived all nine ``tb_rungen`` tests, in the CI run and in a run of every
