@@ -338,7 +338,7 @@ cells by module.
 | --- | --- |
 | The segment cases of the chunked join run in CI on the reduced build, with 512-row segments (`join_segcase_at`, `join_segcase_past`, `join_segcase_many`, all passed). At the full size they take 20 to 40 minutes each and run under `make test-long`, where only the case of one segment exactly has passed, on the engine before the segment change. | CI time |
 | A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
-| The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.799 records per cycle after the merge node rework of this release, 134 cycles more than 1.8 allows, with RVALID offered on 90% of cycles. It measured exactly 1.800 before the rework and 1.797 to 1.799 on four seeds before the merge nodes kept only their keys. More window room in the nodes gave at best 291,288 cycles where 291,271 are needed. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
+| The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.799 records per cycle after the merge node rework of this release, 134 cycles more than 1.8 allows, and 1.797 in this release's CI run, with RVALID offered on 90% of cycles. It measured exactly 1.800 before the rework and 1.797 to 1.799 on four seeds before the merge nodes kept only their keys. More window room in the nodes gave at best 291,288 cycles where 291,271 are needed. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
 | qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.456 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers are banks of one-port RAM with rows of two words, whose macros take about 199,900 µm² against 88,700 µm² of the register files before, because one-port macros hold fewer bits per area and the small levels fill only part of theirs. | the read-address net of 136 register-file macros failed the clock, and the one-port banks meet it with +636.4 ps |
 | Ordered input merges at 0.142 records per cycle when each of 64 runs lies above the last and at 0.193 when runs take turns in streaks of 50 keys (`perf_merge_ordered`, engine, on the known list), against 0.9. The results are correct. A shared prefetch pool of the same 1,024 lines, with a guaranteed block per run and the next burst given to the run whose last fetched key is smallest, is designed and reviewed in `doc/sort.rst` but not built. | a run keeps only its own 1 KB ring, about 32 records per memory round trip |
 | `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane changes of the last two releases, and it has not been run again. The units alone are in the Area section. qae_hash misses the clock by 1,107.9 ps on paths from the write-set registers of the commit through the bank grant into the request registers of the walk lanes, and qae_merge by 155.6 ps on the read data into the 96-pin write-address net of its prefetch RAMs (registering the read data alone did not fix it, because the write address itself must come from a register). The whole qae_spill has not been synthesized. The figures come before placement. | the full-size runs take up to an hour and up to 9.3 GB each, and this machine ran them beside the test builds |
@@ -350,5 +350,5 @@ cells by module.
 | `.ci/run` from a clean clone took 55 minutes 33 seconds on 6 cores beside a second run on the other 2 cores, and 13,178 s of CPU (see Running the tests). At that CPU time 2 cores need at least 110 minutes, over the 100-minute limit, and 8 cores about half an hour at best. Most of it is the two engine builds (about 2,550 s), the other test builds (about 3,750 s) and the engine tests. The run on 2 cores was still going when this was written. | CPU time of the test builds and the engine tests |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. | detailed routing takes hours and several GB per unit on this machine |
 | The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults, but its order, slot and progress proofs are still undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9 (`doc/formal.rst`). | pdr and k-induction did not close the hash reorder buffer, the merge node or the partition buffers within 10 to 20 minutes |
-| `make mutants-ci` runs every row of the mutant table in CI, unit and top-level rows alike, and ends with the count of every outcome. The proofs of M008, M022, M026, M035 and M052 are Yosys equivalence runs of 36 to 167 s of CPU and run in CI. M029 is proved by an eqy run of about 22 minutes of CPU, which CI prints as "proof not run in CI". M018 is the one waived row. M047, M048, M050 and M055 are open and wait in `dv/mutants/pending.txt` with their reasons: M047 (done pulse of the grace sequencer after a flush) has no proof over the grace and job sequencers, M048 (segment end of the chunked join) is caught only by a probe partition of four or more segments, M050 (synthetic flag of an empty walk group) changes only result lanes whose valid bit is clear and needs walk lane invariants that the Yosys induction does not carry, and M055 (one cycle between refetch requests) changes only read timing, which the specification does not state. Rows M001 to M040 were not run again after the reworks of the last three releases, other than in the CI run (`doc/mutants.rst`). | more than two rows are left after this release's attempts |
+| `make mutants-ci` runs every row of the mutant table in CI, unit and top-level rows alike, and ends with the count of every outcome. The proofs of M008, M022, M026, M035, M047, M052 and M079 are Yosys equivalence runs of 1 to 167 s of CPU and run in CI. M029 is proved by an eqy run of about 22 minutes of CPU, which CI prints as "proof not run in CI". M018 is the one waived row. M048 is killed by `join_segcase_four`, written for it. Four rows are open and wait in `dv/mutants/pending.txt` with their reasons: M050 (synthetic flag of an empty walk group) changes only result lanes whose valid bit is clear and needs walk lane invariants that the Yosys induction does not carry, M055 (one cycle between refetch requests) changes only read timing, which the specification does not state, M061 (a branch condition of the qae_rungen level output) survived every qae_rungen test on the new level buffers, and M085 (remainders of qae_spill_pack set in a flush) is most likely equivalent but its proof has not finished. Four rows left the table because the rework removed their lines (M012, M037, M041, M044), and a fifth draw added M074 to M086 (`doc/mutants.rst`). | more than two rows are left after this release's attempts |
 | Rows whose keys differ but share one 32-bit hash build one at a time in qae_hash, down to 0.012 rows per cycle when every row of a build shares one hash (`hash_v_same_hash`), because a row whose signature candidate holds another key walks only once every older row is written. Random keys meet this about once in 2^32 / 64 rows. The skewed probe rate of the full-size hash unit testbench, which fell from 3.980 to 3.447 when the lane dispatch was registered, is 3.652 with the lanes fixed by slot bank (`hash_v_full_rate`). Stall counts show that it was lost to a full reorder buffer, not to the lanes (`doc/hash.rst`), and why the dispatch register fills the buffer was not measured. | the insert window compares 32-bit signatures |
