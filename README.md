@@ -347,8 +347,8 @@ cells by module.
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.594 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone took 55 minutes 33 seconds on 6 cores beside a second run on the other 2 cores, and 13,178 s of CPU (see Running the tests). At that CPU time 2 cores need at least 110 minutes, over the 100-minute limit, and 8 cores about half an hour at best. Most of it is the two engine builds (about 2,550 s), the other test builds (about 3,750 s) and the engine tests. The run on 2 cores was still going when this was written. | CPU time of the test builds and the engine tests |
-| `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. | detailed routing takes hours and several GB per unit on this machine |
-| The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12 in `make formal`, and the four-run tree (depth 13) and the run generator node (depth 12) under `make formal-long`. The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults, but its order, slot and progress proofs are still undecided and run only under `make formal-long`. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9 (`doc/formal.rst`). | pdr and k-induction did not close the hash reorder buffer, the merge node or the partition buffers within 10 to 20 minutes |
+| `.ci/run` from a clean clone took 29 minutes 10 seconds on 8 cores and 7,542 s of CPU in this release, with every mutant row in it (see Running the tests). At that CPU time 2 cores need at least 63 minutes, but no 2-core run was made this release, so the 100-minute limit on 2 cores is not shown. | machine time this release |
+| `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. This release started the layout of qae_grace_route again and stopped it in detailed routing after 45 minutes, at 8.5 GB, to leave memory for the syntheses of the reworked units. | detailed routing takes hours and several GB per unit on this machine |
+| The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12, the four-run tree at depth 13 and the run generator node at depth 12, all three now in `make formal` (33 s, 79 s and 34 s in the last runs). The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults. Its progress proof closed by k-induction in 659.5 s in one run and stays under `make formal-long`, and its order and slot proofs are still undecided at 900 s. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9 (`doc/formal.rst`). | pdr and k-induction did not close the hash reorder buffer, the merge node or the partition buffers within 10 to 20 minutes |
 | `make mutants-ci` runs every row of the mutant table in CI, unit and top-level rows alike, and ends with the count of every outcome. The proofs of M008, M022, M026, M035, M047, M052 and M079 are Yosys equivalence runs of 1 to 167 s of CPU and run in CI. M029 is proved by an eqy run of about 22 minutes of CPU, which CI prints as "proof not run in CI". M018 is the one waived row. M048 is killed by `join_segcase_four`, written for it. Four rows are open and wait in `dv/mutants/pending.txt` with their reasons: M050 (synthetic flag of an empty walk group) changes only result lanes whose valid bit is clear and needs walk lane invariants that the Yosys induction does not carry, M055 (one cycle between refetch requests) changes only read timing, which the specification does not state, M061 (a branch condition of the qae_rungen level output) survived every qae_rungen test on the new level buffers, and M085 (remainders of qae_spill_pack set in a flush) is most likely equivalent but its proof has not finished. Four rows left the table because the rework removed their lines (M012, M037, M041, M044), and a fifth draw added M074 to M086 (`doc/mutants.rst`). | more than two rows are left after this release's attempts |
 | Rows whose keys differ but share one 32-bit hash build one at a time in qae_hash, down to 0.012 rows per cycle when every row of a build shares one hash (`hash_v_same_hash`), because a row whose signature candidate holds another key walks only once every older row is written. Random keys meet this about once in 2^32 / 64 rows. The skewed probe rate of the full-size hash unit testbench, which fell from 3.980 to 3.447 when the lane dispatch was registered, is 3.652 with the lanes fixed by slot bank (`hash_v_full_rate`). Stall counts show that it was lost to a full reorder buffer, not to the lanes (`doc/hash.rst`), and why the dispatch register fills the buffer was not measured. | the insert window compares 32-bit signatures |
