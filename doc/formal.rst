@@ -24,7 +24,10 @@ Proofs
 ------
 
 ``make formal`` runs every proof except those marked ``LONG`` in a comment
-at the top of their ``.sby`` file, which ``make formal-long`` runs. A proof
+at the top of their ``.sby`` file, which ``make formal-long`` runs. The merge
+tree and run generator node proofs moved into ``make formal`` once the node
+compared in one stage, because their bounded runs took 79 s and 34 s
+there (101 s and 97 s beside other jobs). A proof
 either passes or fails, and a time out or an undecided induction fails. The
 rows marked as known issues carry the reason in a ``KNOWN`` comment at the top
 of their ``.sby`` file and do not fail the run. A bounded proof holds for
@@ -133,12 +136,12 @@ about 40 s of wall time at two jobs, by the ratio of the other runs.
      - Every ``Merge`` property at each node of the four-run tree of
        qae_merge, with one record of a one-bit key on each leaf
      - abc bmc3 after scorr, bounded, depth 13
-     - passed to depth 13 (``make formal-long``)
+     - passed to depth 13 (``make formal``)
    * - ``merge_rungen_order``
      - Every ``Merge`` property of the run generator's node, with runs of up
        to two records, one-bit keys and one-bit row IDs
      - abc bmc3 after scorr, bounded, depth 12
-     - passed to depth 12 (``make formal-long``)
+     - passed to depth 12 (``make formal``)
    * - ``merge_cover``
      - A pair from one side of the root right after a pick from the other
        side, and the end of a job with a record on every leaf
@@ -147,7 +150,7 @@ about 40 s of wall time at two jobs, by the ratio of the other runs.
    * - ``merge_rungen_cover``
      - The same for the run generator's node, with two records on each side
      - smtbmc yices, cover, depth 12
-     - reached at steps 4 and 6 (``make formal-long``)
+     - reached at steps 4 and 6 (``make formal``)
 
 Planted faults
 --------------
