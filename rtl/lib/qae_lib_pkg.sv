@@ -124,4 +124,12 @@ package qae_lib_pkg;
     return best;
   endfunction
 
+  // Next state of the per-instance noise generator of the RAM models
+  function automatic logic [63:0] noise_step(logic [63:0] value);
+    logic [63:0] next;
+    next = value ^ (value << 13);
+    next = next ^ (next >> 7);
+    return next ^ (next << 17);
+  endfunction
+
 endpackage

@@ -108,15 +108,8 @@ module qae_ram_1p #(
       noise_state = 64'h9E37_79B9_7F4A_7C15;
     end
 
-    function automatic logic [63:0] xorshift(logic [63:0] value);
-      logic [63:0] next;
-      next = value ^ (value << 13);
-      next = next ^ (next >> 7);
-      return next ^ (next << 17);
-    endfunction
-
     always @(posedge clk_i) begin
-      if (noise_own) noise_state <= xorshift(noise_state);
+      if (noise_own) noise_state <= noise_step(noise_state);
     end
 `endif
 `endif
