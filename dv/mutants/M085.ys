@@ -1,5 +1,6 @@
 # The spill packer against its copy with M085, read by
 # scripts/run_mutants.py --prove
+# LONG the proof did not finish within 15 minutes of wall time, most of it spent on the bits of the tail RAM model
 read_slang -D SYNTHESIS -I {gold}/rtl/include --top qae_spill_pack_proof {gold}/rtl/pkg/qae_pkg.sv {gold}/rtl/lib/qae_lib_pkg.sv {gold}/rtl/lib/qae_ram_macro_1r1w.sv {gold}/rtl/lib/qae_ram_1r1w.sv {gold}/rtl/spill/qae_spill_pkg.sv {gold}/rtl/spill/qae_spill_pack.sv {gold}/dv/mutants/qae_spill_pack_proof.sv
 prep -top qae_spill_pack_proof
 flatten
