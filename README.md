@@ -148,9 +148,9 @@ reduced table), `sort_fan_in` (the 64-way tree), and `sort_edges`,
 `sort_region`, `sort_oracle`, `sys_reserved_bits`, `sys_cpl_order`,
 `sys_run_err` and `sys_merge_abort`, whose jobs or model counts assume the
 full table, run size or tree. A test moves between the two by naming the
-other list in `tests.txt`. The reduced model is still about 115 MB of C++,
-because the spill coder, qae_rungen and the page decoder do not shrink with
-the size set.
+other list in `tests.txt`. The reduced model is still about 120 MB of C++
+(119.8 MB with coverage counters in the CI run), because the spill coder,
+qae_rungen and the page decoder do not shrink with the size set.
 
 The segment cases of the chunked join run on the reduced build
 (`join_segcase_at`, `join_segcase_past` and `join_segcase_many`), where their
