@@ -204,7 +204,13 @@ new level buffers. The fixes after that run (the eight-line FIFOs, the bank
 RAM model of qae_rungen, the proofs of M047 and M079, `join_segcase_four`
 for M048, the merge proofs in `make formal` and the catching tests of the
 fifth draw) were checked by running the tests, proofs and rows they touch,
-not by a second whole run. At 7,542 s of CPU a machine of 2 cores needs at
+and then by a second clean-clone run on the landed tree. Its test run gave
+366 passed, 0 failed and 3 known failures, with lint, elab and `make formal`
+(18 runs) clean, in 17 minutes of wall time and 7,125 s of CPU. Its mutant
+stage stopped when the shared machine's disk filled, and `make mutants-ci`
+run again alone in the same clone, against that test run's results, gave 79
+rows: 66 killed, 1 waived, 7 proved equivalent, 1 proof not run in CI, 4
+pending and 0 not killed (437 s of wall time, 2,848 s of CPU). At 7,542 s of CPU a machine of 2 cores needs at
 least 63 minutes, and a 2-core run was not made. The engine simulates at
 about 5,000 to 7,800 cycles per CPU second on the reduced build in that
 run's `results.tsv` (`sort_random` 5,511, `join_grace_2x` 6,195,
