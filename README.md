@@ -85,8 +85,9 @@ below say which features have not yet been seen to pass at the top level.
   doc/architecture.rst). The gates and their enables sit in qae_top_gates.
   With `+ram_noise_own`, which gives every RAM model a noise generator of its
   own, a gated run and a run with the enables forced high give the same value
-  on every engine port in every cycle (`sort_random`, `join_inner`,
-  `join_grace_2x`).
+  on every engine port in every cycle (`sort_random` on the landed tree,
+  `join_inner` and `join_grace_2x` before this release's unit reworks were
+  merged).
 
 The joins run end to end in memory, with the Bloom filter and with
 predicates: inner, left, right and full outer, semi, anti and NOT IN. Sorts
