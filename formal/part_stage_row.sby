@@ -1,12 +1,14 @@
+# FAULT-ENGINE abc bmc3
+# FAULT-DEFINE QAE_FV_PARTS=2
 [options]
-mode bmc
-depth 5
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D QAE_FV_KEEP_BITS=1 -D QAE_FV_KEEP_STRIDE=224 -D QAE_FV_ONE_ROW_BITS=4096 -D QAE_FV_PARTS=2 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/part/qae_part_pkg.sv formal/model/qae_ram_1r1w.sv rtl/lib/qae_fifo.sv rtl/part/qae_part_stage.sv formal/qae_fv_part_stage.sv --top qae_fv_part_stage
+read_slang -D FORMAL -D QAE_FV_KEEP_BITS=1 -D QAE_FV_KEEP_STRIDE=224 -D QAE_FV_ONE_ROW_BITS=4096 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/part/qae_part_pkg.sv formal/model/qae_ram_1r1w.sv rtl/lib/qae_fifo.sv rtl/part/qae_part_stage.sv formal/qae_fv_part_stage.sv --top qae_fv_part_stage
 hierarchy -top qae_fv_part_stage
 proc
 delete -output o:*
@@ -16,7 +18,7 @@ opt -noff -keepdc
 wreduce -keepdc
 memory_collect
 opt_clean
-chformal -assert -remove c:* c:*StageOwnRow* %d
+chformal -assert -remove c:* c:*StageOwnRow* c:*StageInv* %u %d
 memory_map
 opt -keepdc -fast
 async2sync

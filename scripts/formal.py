@@ -187,12 +187,21 @@ def read_faults():
 
 def bounded_copy(sby, depth):
     """Rewrites a copied proof as a bounded check of the given depth, so that a
-    fault shows as a counterexample trace rather than an open induction."""
+    fault shows as a counterexample trace rather than an open induction. A proof
+    headed '# FAULT-ENGINE engine' runs its faults on that engine, and one headed
+    '# FAULT-DEFINE NAME=value' adds that define, which may narrow the stimulus,
+    because a counterexample of a narrower harness is one of the proof's too."""
+    engine = header_reason(sby, "FAULT-ENGINE")
+    define = header_reason(sby, "FAULT-DEFINE")
     with open(sby) as handle:
         text = handle.read()
     text = re.sub(r"(?m)^mode \w+$", "mode bmc", text)
     text = re.sub(r"(?m)^depth \d+$", f"depth {depth}", text)
     text = re.sub(r"(?m)^abc pdr$", "smtbmc yices", text)
+    if engine:
+        text = re.sub(r"(?ms)^\[engines\]\n.*?\n\n", f"[engines]\n{engine}\n\n", text)
+    if define:
+        text = re.sub(r"(?m)^read_slang ", f"read_slang -D {define} ", text)
     with open(sby, "w") as handle:
         handle.write(text)
 
@@ -200,9 +209,11 @@ def bounded_copy(sby, depth):
 def run_faults(jobs, only):
     faults = [fault for fault in read_faults() if not only or fault[0] in only]
 
-    def one(fault):
+    def one(item):
+        # A proof may have several faults, so each gets its own copy
+        index, fault = item
         proof, depth, path, old, new = fault
-        root = os.path.join(BUILD_DIR, "faults", proof)
+        root = os.path.join(BUILD_DIR, "faults", f"{proof}-{index}")
         shutil.rmtree(root, ignore_errors=True)
         shutil.copytree("rtl", os.path.join(root, "rtl"))
         shutil.copytree(FORMAL_DIR, os.path.join(root, FORMAL_DIR),
@@ -221,7 +232,7 @@ def run_faults(jobs, only):
 
     caught = missed = 0
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        for (proof, depth, path, old, new), status, seconds in pool.map(one, faults):
+        for (proof, depth, path, old, new), status, seconds in pool.map(one, enumerate(faults)):
             ok = status.startswith("FAIL")
             caught += ok
             missed += not ok
