@@ -1,12 +1,14 @@
+# FAULT-ENGINE abc bmc3
+# FAULT-DEFINE QAE_FV_PARTS=2
 [options]
-mode bmc
-depth 9
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D QAE_FV_KEEP_BITS=1 -D QAE_FV_ONE_ROW_BITS=4096 -D QAE_FV_PARTS=2 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/part/qae_part_pkg.sv formal/model/qae_ram_1r1w.sv rtl/lib/qae_fifo.sv rtl/part/qae_part_wcb.sv formal/qae_fv_part_wcb.sv --top qae_fv_part_wcb
+read_slang -D FORMAL -D QAE_FV_KEEP_BITS=1 -D QAE_FV_ONE_ROW_BITS=4096 +incdir+rtl/include +incdir+formal rtl/pkg/qae_pkg.sv rtl/part/qae_part_pkg.sv formal/model/qae_ram_1r1w.sv rtl/lib/qae_fifo.sv rtl/part/qae_part_wcb.sv formal/qae_fv_part_wcb.sv --top qae_fv_part_wcb
 hierarchy -top qae_fv_part_wcb
 proc
 delete -output o:*
@@ -16,7 +18,7 @@ opt -noff -keepdc
 wreduce -keepdc
 memory_collect
 opt_clean
-chformal -assert -remove c:* c:*Burst* c:*Place* %u %d
+chformal -assert -remove c:* c:*Burst* c:*Place* %u c:*Pool* %u c:*InvDrain* %u c:*InvSpare* %u c:*InvIdRange* %u c:*InvData* %u c:*InvPort* %u c:*InvBeat* %u c:*InvTrack* %u %d
 memory_map
 opt -keepdc -fast
 async2sync

@@ -96,6 +96,9 @@ module qae_fv_part_wcb
   logic                  t_popped_q;
   logic [    BurstW-1:0] t_burst_q;
   logic                  t_sent_q;
+  logic                  t_write_q;
+  logic                  t_read_q;
+  logic                  t_requested_q;
   logic                  started_q;
   logic                  flushing_q;
   logic                  walked_q;
@@ -106,12 +109,14 @@ module qae_fv_part_wcb
   logic [  BufLineW-1:0] t_line;
   logic [ LineWordW-1:0] t_word;
   logic                  t_pop;
+  logic                  t_issue;
 
   assign arm_slot = {1'b0, u_dut.fill} + (BufWordW + 1)'(track_word_i);
   assign t_block  = t_base_q + BlockAddrW'(t_pos_q >> BufWordW);
   assign t_line   = t_pos_q[BufWordW-1:LineWordW];
   assign t_word   = t_pos_q[LineWordW-1:0];
   assign t_pop    = armed_q && !t_popped_q && u_dut.drain_pop && (u_dut.drain_head.buffer == t_buf_q);
+  assign t_issue  = t_popped_q && !t_read_q && u_dut.line_issue && (u_dut.line_q == t_line);
 
   // Port counters: bursts queued, requests taken, bursts written and the beat
   logic [BurstW-1:0] pushed_q;
@@ -134,6 +139,9 @@ module qae_fv_part_wcb
       t_popped_q  <= 1'b0;
       t_burst_q   <= '0;
       t_sent_q    <= 1'b0;
+      t_write_q   <= 1'b0;
+      t_read_q    <= 1'b0;
+      t_requested_q <= 1'b0;
       started_q   <= 1'b0;
       flushing_q  <= 1'b0;
       walked_q    <= 1'b0;
@@ -148,6 +156,10 @@ module qae_fv_part_wcb
       if (flush_start_i) flushing_q <= 1'b1;
       if (u_dut.walk_q) walked_q <= 1'b1;
 
+      t_write_q <= arm;
+      if (t_issue) t_read_q <= 1'b1;
+      if (req_fire && t_popped_q && (requested_q == t_burst_q)) t_requested_q <= 1'b1;
+
       if (arm) begin
         armed_q <= 1'b1;
         t_pos_q <= u_dut.words_q[t_part_q] + WordPosW'(track_word_i);
@@ -158,7 +170,7 @@ module qae_fv_part_wcb
         t_popped_q <= 1'b1;
         t_burst_q  <= pushed_q;
       end
-      if (data_fire && t_popped_q && (written_q == t_burst_q) && (beat_q == t_line)) begin
+      if (data_fire && t_read_q && (written_q == t_burst_q) && (beat_q == t_line)) begin
         t_sent_q <= 1'b1;
       end
 
@@ -224,11 +236,11 @@ module qae_fv_part_wcb
 
   // The tracked word is written once, at its partition's base plus its
   // position among the partition's coded words
-  `QAE_FV_ASSERT(PlaceAddress, req_fire && t_popped_q && (requested_q == t_burst_q),
+  `QAE_FV_ASSERT(PlaceAddress, req_fire && t_popped_q && !t_requested_q && (requested_q == t_burst_q),
                  wr_req_o.addr == {t_block, BlockShift'(0)}
                  && (2'(t_line) <= wr_req_o.len))
-  `QAE_FV_ASSERT(PlaceWord, data_fire && t_popped_q && (written_q == t_burst_q) && (beat_q == t_line),
-                 !t_sent_q && wr_data_o.data[64*t_word])
+  `QAE_FV_ASSERT(PlaceWord, data_fire && t_popped_q && !t_sent_q && (written_q == t_burst_q)
+                 && (beat_q == t_line), t_read_q && wr_data_o.data[64*t_word])
 
   // The flush walk queues every buffer that holds words of its partition.
   // A partition's buffer holds words from its first write until the buffer
@@ -402,6 +414,194 @@ module qae_fv_part_wcb
   `QAE_FV_ASSERT(InvSparePtr, 1'b1,
                  (u_dut.spare_count_q <= SpareCountW'(SpareBuffers))
                  && (u_dut.spare_tail_q == SparePtrW'(u_dut.spare_head_q + SparePtrW'(u_dut.spare_count_q))))
+
+  // Every buffer ID in use names a buffer
+  logic ids_in_range;
+
+  always_comb begin
+    ids_in_range = !u_dut.queue_valid_q || (u_dut.queue_buffer_q < buf_id_t'(NumBuffers));
+    if (u_dut.active_q && (u_dut.current_buffer_q >= buf_id_t'(NumBuffers))) ids_in_range = 1'b0;
+    for (int unsigned p = 0; p < PartFanout; p++) begin
+      if (u_dut.buffer_q[p] >= buf_id_t'(NumBuffers)) ids_in_range = 1'b0;
+    end
+    for (int unsigned i = 0; i < SpareBuffers; i++) begin
+      if ((SpareCountW'(i) < u_dut.spare_count_q)
+          && (u_dut.spare_q[SparePtrW'(u_dut.spare_head_q + SparePtrW'(i))] >= buf_id_t'(NumBuffers)))
+        ids_in_range = 1'b0;
+      if (((DrainPtrW + 1)'(i) < u_dut.drain_count) && (drain_id(IndexW'(i)) >= buf_id_t'(NumBuffers)))
+        ids_in_range = 1'b0;
+    end
+  end
+
+  `QAE_FV_ASSERT(InvIdRange, 1'b1, ids_in_range)
+
+  // ---------------------------------------------------------------------------
+  // Invariants of the write path
+  // ---------------------------------------------------------------------------
+
+  // Bursts whose last line has been read from the buffers
+  logic [BurstW-1:0] issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) issued_q <= '0;
+    else if (u_dut.line_final) issued_q <= issued_q + 1'b1;
+  end
+
+  // Beats between the buffer read and the W port, named by burst and line.
+  // The oldest one is the beat that the port counters expect, and each later
+  // one follows it in burst order.
+  typedef struct packed {
+    logic [BurstW-1:0]   burst;
+    logic [BufLineW-1:0] line;
+  } beat_id_t;
+
+  localparam int unsigned DataDepth = 3;
+  localparam int unsigned DataPtrW = 1;
+
+  function automatic beat_id_t next_beat(beat_id_t id);
+    if (2'(id.line) == burst_len_q[id.burst]) return '{burst: id.burst + 1'b1, line: '0};
+    return '{burst: id.burst, line: id.line + 1'b1};
+  endfunction
+
+  function automatic wr_data_t data_entry(logic [1:0] pos);
+    if (pos == '0) return u_dut.u_data.out_data_q;
+    return u_dut.u_data.buffer_q[DataPtrW'(u_dut.u_data.read_ptr_q + DataPtrW'(pos - 1'b1))];
+  endfunction
+
+  beat_id_t beat_id[DataDepth+1];
+  beat_id_t issue_id;
+  logic [2:0] in_flight;
+
+  always_comb begin
+    beat_id[0] = '{burst: written_q, line: beat_q};
+    for (int unsigned j = 1; j <= DataDepth; j++) beat_id[j] = next_beat(beat_id[j-1]);
+    issue_id = '{burst: issued_q, line: u_dut.active_q ? u_dut.line_q : '0};
+    in_flight = 3'(u_dut.u_data.count_q) + 3'(u_dut.read_valid_q);
+  end
+
+  `QAE_FV_ASSERT(InvDataQueue, 1'b1,
+                 (u_dut.u_data.count_q == u_dut.u_data.buf_count_q + 2'(u_dut.u_data.out_valid_q))
+                 && (u_dut.u_data.buf_count_q <= 2'd2)
+                 && ((u_dut.u_data.buf_count_q == '0) || u_dut.u_data.out_valid_q)
+                 && (u_dut.u_data.full_q == (u_dut.u_data.count_q == 2'(DataDepth)))
+                 && (u_dut.u_data.write_ptr_q
+                 == DataPtrW'(u_dut.u_data.read_ptr_q + DataPtrW'(u_dut.u_data.buf_count_q)))
+                 && (in_flight <= 3'(DataDepth)))
+  `QAE_FV_ASSERT(InvPortCount, 1'b1,
+                 (pushed_q == issued_q + BurstW'(u_dut.active_q))
+                 && (pushed_q == requested_q + BurstW'(u_dut.u_req.count_q))
+                 && (2'(beat_q) <= burst_len_q[written_q])
+                 && (!u_dut.active_q || ((u_dut.current_last_line_q == BufLineW'(burst_len_q[issued_q]))
+                 && (u_dut.line_q <= u_dut.current_last_line_q))))
+  `QAE_FV_ASSERT(InvBeatNext, 1'b1, beat_id[2'(in_flight)] == issue_id)
+
+  for (genvar j = 0; j < DataDepth; j++) begin : g_inv_beat
+    wr_data_t entry;
+    logic last;
+
+    assign entry = data_entry(2'(j));
+    assign last  = 2'(beat_id[j].line) == burst_len_q[beat_id[j].burst];
+
+    `QAE_FV_ASSERT(InvBeatQueued, 2'(j) < u_dut.u_data.count_q,
+                   (entry.last == last) && (entry.strb == '1))
+    `QAE_FV_ASSERT(InvBeatRead, u_dut.read_valid_q && (2'(j) == u_dut.u_data.count_q),
+                   u_dut.read_last_q == last)
+  end
+
+  // Tracked word on its way: written into its buffer, held there until its
+  // line is read, then a beat in flight until the port takes it
+  function automatic logic covers(logic [BufLineW-1:0] last_line, logic [LineWordW:0] last_words);
+    return (last_line > t_line) || ((last_line == t_line) && (last_words > (LineWordW + 1)'(t_word)));
+  endfunction
+
+  function automatic drain_t drain_entry(logic [IndexW-1:0] pos);
+    logic [DrainPtrW:0] slot;
+    if (pos == '0) return u_dut.u_drain.out_data_q;
+    slot = (DrainPtrW + 1)'(u_dut.u_drain.read_ptr_q) + (DrainPtrW + 1)'(pos - 1'b1);
+    if (slot >= (DrainPtrW + 1)'(DrainBuf)) slot -= (DrainPtrW + 1)'(DrainBuf);
+    return u_dut.u_drain.buffer_q[DrainPtrW'(slot)];
+  endfunction
+
+  function automatic wr_req_t req_entry(logic [BurstW-1:0] pos);
+    if (pos == '0) return u_dut.u_req.out_data_q;
+    return u_dut.u_req.buffer_q[0];
+  endfunction
+
+  logic t_owned;
+  logic t_held;
+  drain_t t_drain;
+  wr_req_t t_req;
+  logic [BurstW-1:0] t_req_pos;
+  logic [DataDepth-1:0] t_found;
+
+  assign t_owned   = armed_q && (any_id_q == t_buf_q);
+  assign t_held    = t_owned && !t_write_q && !t_read_q;
+  assign t_drain   = drain_entry(id_index_q);
+  assign t_req_pos = t_burst_q - requested_q;
+  assign t_req     = req_entry(t_req_pos);
+
+  `QAE_FV_ASSERT(InvTrackFlags, 1'b1,
+                 (!armed_q || (t_buf_q < buf_id_t'(NumBuffers)))
+                 && (!t_write_q || (armed_q && !t_popped_q)) && (!t_popped_q || armed_q)
+                 && (!t_read_q || t_popped_q) && (!t_sent_q || t_read_q)
+                 && (!t_requested_q || t_popped_q) && (!armed_q || started_q)
+                 && (started_q || (u_dut.words_q[t_part_q] == '0))
+                 && (u_dut.base_q[t_part_q] == t_base_q))
+
+  // The beat that carries the tracked word is written to its row and bank
+  `QAE_FV_ASSERT(InvTrackWrite, t_write_q,
+                 u_dut.bank_we[t_word] && (u_dut.bank_waddr[t_word] == {t_buf_q, t_line})
+                 && u_dut.bank_wdata[t_word][0])
+  `QAE_FV_ASSERT(InvTrackKept, t_held,
+                 !(u_dut.bank_we[t_word] && (u_dut.bank_waddr[t_word] == {t_buf_q, t_line})))
+
+  // Until its burst leaves the drain queue, the tracked buffer is its
+  // partition's or waits with the block and length that cover the word
+  `QAE_FV_ASSERT(InvTrackOwner, t_owned && !t_popped_q,
+                 ((id_at_q == AtPart) && (id_index_q == IndexW'(t_part_q))
+                 && (u_dut.words_q[t_part_q][WordPosW-1:BufWordW] == t_pos_q[WordPosW-1:BufWordW])
+                 && (u_dut.words_q[t_part_q][BufWordW-1:0] > t_pos_q[BufWordW-1:0]))
+                 || ((id_at_q == AtQueue) && (u_dut.queue_in.block == t_block)
+                 && covers(u_dut.queue_last_line_q, u_dut.queue_last_words_q))
+                 || ((id_at_q == AtDrain) && (t_drain.block == t_block)
+                 && covers(t_drain.last_line, t_drain.last_words)))
+  `QAE_FV_ASSERT(InvTrackActive, t_owned && t_popped_q && !t_read_q,
+                 (id_at_q == AtActive) && (issued_q == t_burst_q) && (u_dut.line_q <= t_line)
+                 && covers(u_dut.current_last_line_q, u_dut.current_last_words_q))
+  `QAE_FV_ASSERT(InvTrackRequest, t_popped_q && !t_requested_q,
+                 ({1'b0, t_req_pos} < (BurstW + 1)'(u_dut.u_req.count_q))
+                 && (t_req.addr == {t_block, BlockShift'(0)}) && (2'(t_line) <= t_req.len)
+                 && (2'(t_req.len) == burst_len_q[t_burst_q]))
+
+  // Once read, the tracked word is in exactly one beat in flight
+  for (genvar j = 0; j < DataDepth; j++) begin : g_found
+    assign t_found[j] = (3'(j) < in_flight) && (beat_id[j] == beat_id_t'{burst: t_burst_q, line: t_line});
+  end
+
+  `QAE_FV_ASSERT(InvTrackFlight, t_read_q && !t_sent_q, t_found != '0)
+
+`ifdef FORMAL
+  // The solver's picked ID is the tracked buffer, so the pool invariants
+  // hold for it
+  `QAE_FV_ASSUME(TrackPicksId, armed_q, any_id_q == t_buf_q)
+
+  for (genvar j = 0; j < DataDepth; j++) begin : g_inv_mark
+    wr_data_t entry;
+
+    assign entry = data_entry(2'(j));
+
+    `QAE_FV_ASSERT(InvTrackBeat, t_read_q && !t_sent_q && t_found[j] && (2'(j) < u_dut.u_data.count_q),
+                   entry.data[64*t_word])
+    `QAE_FV_ASSERT(InvTrackBeatRead, t_read_q && !t_sent_q && t_found[j]
+                   && (2'(j) == u_dut.u_data.count_q), u_dut.data_in.data[64*t_word])
+  end
+
+  // The kept row of the tracked bank holds the word until its line is read
+  for (genvar b = 0; b < SpillWords; b++) begin : g_inv_row
+    `QAE_FV_ASSERT(InvTrackRow, t_held && (t_word == LineWordW'(b)),
+                   u_dut.g_bank[b].u_bank.g_one_row.word_q[0])
+  end
+`endif
 
   // Reachable: a tracked word written after a buffer swap, and one written
   // by a burst that the flush walk queued
