@@ -39,6 +39,16 @@ jobs (load average 35 on eight cores), where the two merge runs took 272 s of
 the 1,614 s that the 14 runs took together. On an idle machine the two add
 about 40 s of wall time at two jobs, by the ratio of the other runs.
 
+With the three partition buffer proofs by induction, ``make formal`` ran its
+18 proofs in 934 s of wall time with two jobs and 464 s of processor time, on
+the shared machine at a load average of about 23 on eight cores. The times
+given below for the qae_axi reorder buffer and the partition buffers are the
+wall times of that run. Run alone with one job, the
+proofs took 14 s (``part_stage_row``), 35 s (``part_wcb_pool``), 119 s
+(``part_wcb_place``) and 11 s (``axi_rob_slots``) of processor time.
+``part_wcb_place`` is the most expensive proof of ``make formal``, and it sits
+at the two-minute mark that we keep for a proof in CI.
+
 .. list-table::
    :header-rows: 1
 
@@ -51,22 +61,22 @@ about 40 s of wall time at two jobs, by the ratio of the other runs.
        one before it, the tracked burst in beat order with its client, tag,
        last flag and error, each beat once
      - smtbmc bitwuzla, k-induction, k = 3
-     - proved
+     - proved, 304.6 s
    * - ``axi_rob_slots``
      - No slot is handed out while its data is still owed, none is freed
        twice, and an empty buffer takes a new burst
      - smtbmc bitwuzla, k-induction, k = 2
-     - proved
+     - proved, 82.6 s
    * - ``axi_rob_drain``
      - With every beat back and every client ready, some beat or burst moves
        on every cycle until the buffer is empty
      - smtbmc bitwuzla, k-induction, k = 3
-     - proved
+     - proved, 70.7 s
    * - ``axi_rob_cover``
      - Out-of-order return, a four-beat tracked burst, a younger beat behind
        it, a dropped tracked burst and a full output queue are reachable
      - smtbmc yices, cover, depth 16
-     - reached
+     - reached, 52.6 s
    * - ``hash_rob_order``
      - Results leave in probe order, the tracked probe's results in order and
        each once, beats packed from lane 0
@@ -91,42 +101,42 @@ about 40 s of wall time at two jobs, by the ratio of the other runs.
    * - ``part_stage_flush``
      - After the flush walk no staging group holds a record
      - smtbmc yices, k-induction, k = 1
-     - proved
+     - proved, 44.2 s
    * - ``part_stage_row``
      - A record is written only to its own partition's staging row
-     - abc bmc3, bounded, depth 5
-     - passed to depth 5
+     - smtbmc bitwuzla, k-induction, k = 1
+     - proved, 53.0 s
    * - ``part_stage_cover``
      - The tracked record reaches the encoder in a group of 16 and in a
        group that the flush sent
      - smtbmc yices, cover, depth 14
-     - reached
+     - reached, 68.1 s
    * - ``part_wcb_flush``
      - After the flush walk every buffer that holds words has been queued
      - smtbmc yices, k-induction, k = 1
-     - proved
+     - proved, 25.9 s
    * - ``part_wcb_burst``
      - Every burst starts on a 256-byte block, so with at most four beats it
        never crosses 4 KB
      - smtbmc yices, k-induction, k = 1
-     - proved
+     - proved, 25.5 s
    * - ``part_wcb_pool``
      - Every buffer ID sits in exactly one place (a partition, the spare
        pool, the queue register, the drain queue or the burst being read),
        and the pool, queue and burst account for all 16 spares
-     - abc bmc3, bounded, depth 7
-     - passed to depth 7
+     - smtbmc bitwuzla, k-induction, k = 1
+     - proved, 99.7 s
    * - ``part_wcb_place``
-     - The tracked word is written once, at its partition's base plus eight
-       bytes per coded word ahead of it, and each burst has as many W beats
-       as its request says
-     - abc bmc3, bounded, depth 9
-     - passed to depth 9
+     - The tracked word is written at its partition's base plus eight bytes
+       per coded word ahead of it, in exactly one beat, and each burst has as
+       many W beats as its length says
+     - smtbmc bitwuzla, k-induction, k = 1
+     - proved, 195.5 s
    * - ``part_wcb_cover``
      - The tracked word is written after a buffer swap and by a burst that
        the flush walk queued
      - smtbmc yices, cover, depth 15
-     - reached
+     - reached, 50.1 s
    * - ``merge_node_order``
      - Every ``Merge`` property of one node as qae_merge builds its upper
        levels (two picks a cycle), with runs of up to two one-bit keys
@@ -159,7 +169,15 @@ Planted faults
 the RTL and checks the properties of its proof as a bounded run from reset to
 the depth given in the file, which must then end in a counterexample trace. An
 undecided induction is not a catch, which is why the faults are not run in
-prove mode. These are deliberate test bugs and never enter the product.
+prove mode. These are deliberate test bugs and never enter the product. A
+proof may have several faults. The partition buffer proofs name in their
+``.sby`` header the engine of their fault runs (``FAULT-ENGINE``, abc bmc3)
+and a define that narrows the stimulus (``FAULT-DEFINE``, two partitions),
+because a bounded run over all 64 partitions grows too fast. A counterexample
+of the narrower harness is one of the full proof too. Even so, the faults of
+``part_wcb_place`` took 189 s to 661 s each on the shared machine (load
+average about 23 on eight cores), against the 900 s limit of a run, and the
+slowest is the one-line burst, whose counterexample needs eight steps.
 
 .. list-table::
    :header-rows: 1
@@ -196,6 +214,10 @@ prove mode. These are deliberate test bugs and never enter the product.
      - every bank write takes lane 0's partition
      - 5
      - caught (``StageOwnRow``)
+   * - ``part_stage_row``
+     - a record in the window takes the digit of the other partition level
+     - 5
+     - caught (``StageInvWindow``)
    * - ``part_wcb_flush``
      - the flush walk stops after partition 1
      - 8
@@ -211,7 +233,35 @@ prove mode. These are deliberate test bugs and never enter the product.
    * - ``part_wcb_place``
      - a flush burst zeroes the last coded word of its final line
      - 9
-     - caught (``PlaceWord``)
+     - caught (``InvTrackOwner``)
+   * - ``part_wcb_place``
+     - a word is written to the bank of its index plus the fill, not minus
+     - 8
+     - caught (``InvTrackKept``)
+   * - ``part_wcb_place``
+     - a queued buffer names the block after its own
+     - 8
+     - caught (``InvTrackOwner``)
+   * - ``part_wcb_place``
+     - every write request asks for four beats
+     - 8
+     - caught (``InvTrackRequest``)
+   * - ``part_wcb_place``
+     - every burst reads all four lines of its buffer
+     - 8
+     - caught (``InvPortCount``)
+   * - ``part_wcb_place``
+     - a burst of one line has no last flag
+     - 8
+     - caught (``InvBeatRead``)
+   * - ``part_wcb_place``
+     - a burst starts reading at its second line
+     - 8
+     - caught (``InvBeatNext``, ``InvPortCount``)
+   * - ``part_wcb_place``
+     - the buffer read takes the line after the one it issues
+     - 8
+     - caught (``InvTrackBeatRead``)
    * - ``merge_node_order``
      - the second pick of a cycle reads the compare lane of the first pick
      - 12
@@ -234,8 +284,8 @@ write-combining buffers (``qae_part_wcb``) one at a time. The harness plays the
 key stream or the packer and the encoder or the write port, and it starts the
 flush the way the partition sequencer does, once the window is empty and with
 no input after it. ``clear_i`` is held low because it repeats the reset.
-Bounded runs assume that records fall into two partitions (``QAE_FV_PARTS``),
-while the proofs by induction take every partition.
+The cover runs and the planted fault runs assume that records fall into two
+partitions (``QAE_FV_PARTS``), while the proofs take every partition.
 
 The staging banks and the buffer RAM keep one row in the proof model, which is
 the tracked partition's row or the tracked word's row, and everything else in
@@ -243,19 +293,75 @@ them reads as free data. The tracked record and word carry a mark bit in their
 payload and every other one carries none. The properties read marks only from
 the kept row and from registers, where a mark can come only from the design.
 
-Three proofs are only bounded. The ownership of buffer IDs (``PoolOnce``)
-and the row of a staged record (``StageOwnRow``) did not close by k-induction
-within five minutes, even with a shadow of the tracked ID's place and
-invariants on the window. abc pdr ran out its 900 s on the pool and on
-``StageOnce``, and a pdr run on the placement of the tracked word was stopped
-after six minutes. abc pdr after ``scorr`` on ``part_wcb_pool`` and
-``part_stage_row`` had no result either when it was stopped after ten
-minutes. Bounded runs grow steeply past the depths above, so the
-pool is seen before it first runs dry, a staged record before its group
-leaves, and a word only in the first burst of a side. ``StageOnce`` (the
-tracked record reaches the encoder once, in a group of its own partition) is
-therefore checked only in simulation (``fv_sim_part_stage``), as concurrent
-SVA beside a reference model of every record.
+Every partition buffer proof closes by k-induction at k = 1. The invariants
+that the ownership and row proofs need were already in the harnesses (the
+drain queue and spare pool pointers, ``InvPlace`` and the window and write
+stage checks ``StageInv*``), but the bounded runs left them out. With them
+asserted beside the properties, yices was still in the induction step of
+either proof after five minutes on the shared machine, and abc pdr proved
+every pool invariant except ``PoolOnce`` within three minutes and then made no
+progress. bitwuzla closes the row proof in 14 s and the pool proof in 35 s of
+processor time, so these proofs use bitwuzla.
+
+The placement proof needed new invariants, which follow the tracked word
+from the packer to the W port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Meaning
+   * - ``InvTrackWrite``, ``InvTrackKept``, ``InvTrackRow``
+     - The beat that carries the word writes it to the kept row of its bank,
+       and no later write reaches that row and bank before its line is read
+   * - ``InvTrackOwner``
+     - Until its burst leaves the drain queue, the word's buffer belongs to
+       the word's partition with the fill past the word, or waits in the queue
+       register or the drain queue with the word's block and a length that
+       covers it
+   * - ``InvTrackActive``, ``InvTrackRequest``
+     - Once popped, the buffer is being read with the word's line still ahead,
+       and the burst's request waits in the request queue with the word's block
+       and the burst's length
+   * - ``InvTrackFlight``, ``InvTrackBeat``, ``InvTrackBeatRead``
+     - Once its line is read, the word is in exactly one beat between the
+       buffer read and the W port
+   * - ``InvDataQueue``, ``InvPortCount``, ``InvBeatNext``, ``InvBeatQueued``,
+       ``InvBeatRead``
+     - The beats in flight are named by burst and line. The oldest is the one
+       that the port counters expect, each later one follows it in burst
+       order, the next line read follows the youngest, and every last flag
+       matches its burst's length
+   * - ``InvIdRange``
+     - Every buffer ID in use is below 80
+
+Planted faults reach ``InvTrackKept``, ``InvTrackOwner``,
+``InvTrackRequest``, ``InvTrackBeatRead``, ``InvPortCount``, ``InvBeatNext``
+and ``InvBeatRead``. The fault that we aimed at ``InvTrackWrite`` (the bank
+of a word) tripped ``InvTrackKept`` first, and the one aimed at
+``InvTrackActive`` (the first line of a burst) tripped ``InvBeatNext``.
+``InvDataQueue`` would need four beats in flight against a stalled port,
+about twelve steps from reset, which is past what a fault run affords. The
+remaining invariants have no fault of their own.
+
+The ownership part reuses the pool proof. The harness assumes that the
+solver's picked buffer ID is the tracked word's buffer (``TrackPicksId``), so
+``PoolOnce`` says that no other partition, spare or queue entry holds it. That
+assumption only chooses which ID the pool properties look at, and they hold
+for every ID.
+
+The port counters of the harness are four bits wide, so they come back to
+the tracked burst's number sixteen bursts later. ``PlaceWord`` and
+``PlaceAddress`` therefore check the first W beat and the first request at
+the tracked word's place, where the bounded run checked every one within its
+depth. A second beat at that place can only come after sixteen bursts, which
+the bounded run never reached either.
+
+``StageOnce`` (the tracked record reaches the encoder once, in a group of its
+own partition) is still checked only in simulation (``fv_sim_part_stage``),
+as concurrent SVA beside a reference model of every record. It would need
+invariants on the group queue and the encoder beats that the staging proofs
+do not have yet.
 
 Hash reorder buffer
 -------------------
