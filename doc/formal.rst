@@ -44,10 +44,15 @@ With the three partition buffer proofs by induction, ``make formal`` ran its
 the shared machine at a load average of about 23 on eight cores. The times
 given below for the qae_axi reorder buffer and the partition buffers are the
 wall times of that run. Run alone with one job, the
-proofs took 14 s (``part_stage_row``), 35 s (``part_wcb_pool``), 119 s
-(``part_wcb_place``) and 11 s (``axi_rob_slots``) of processor time.
-``part_wcb_place`` is the most expensive proof of ``make formal``, and it sits
-at the two-minute mark that we keep for a proof in CI.
+proofs took 14 s (``part_stage_row``), 35 s (``part_wcb_pool``), 98 s and
+119 s in two runs (``part_wcb_place``) and 11 s (``axi_rob_slots``) of
+processor time. ``part_wcb_place`` is the most expensive proof of ``make
+formal``, and it stays just under the two minutes of processor time that we
+allow a proof in CI. Taking the pool and request queue invariants, which
+``part_wcb_pool`` and ``part_wcb_burst`` prove, as assumptions of the
+placement proof halved its time to 57 s in a trial run. We kept them
+asserted, so that a fault run of the placement proof still sees a broken pool
+instead of assuming it away.
 
 .. list-table::
    :header-rows: 1
