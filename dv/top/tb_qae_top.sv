@@ -366,6 +366,7 @@ module tb_qae_top;
     `include "qae_join_tests.svh"
     `include "qae_filter_tests.svh"
     `include "qae_cover_tests.svh"
+    `include "qae_closure_tests.svh"
 `endif
   endclass
 
@@ -403,6 +404,7 @@ module tb_qae_top;
       tests.run_sys_test(test_name, known);
 `ifdef QAE_JOIN_TESTS
       if (!known) tests.run_cover_test(test_name, known);
+      if (!known) tests.run_closure_test(test_name, known);
 `endif
     end else if (test_name.substr(0, 10) == "filter_top_" ||
                  test_name == "perf_probe_uniform_bloom") begin
