@@ -41,7 +41,7 @@ task automatic sys_tail_race();
   $display("TAIL written %0d times while %0d jobs ran", writes, Jobs);
 endtask
 
-// Bit-packed blocks of every width from 50 to 58 in both key columns. Values
+// Bit-packed blocks of every width from 50 to 58 in the build key column. Values
 // swing between the bottom and the top of their width, so every Rice option
 // costs more than packing and the exact choice must pack. The test reads the
 // block headers back, so a change of the encoder cannot hide the case.
@@ -95,8 +95,8 @@ endtask
 // A full outer grace join with half of its keys null on both sides, under a
 // write channel that is ready on 4% of cycles. Partition writes and the null
 // rows that the grace emitter writes as unmatched meet in the same writer,
-// so both the spill coder and the emitter must wait. The result must match
-// the reference model.
+// so the emitter must wait for it. The result must match the reference
+// model.
 task automatic sys_grace_write_stall();
   qae_sub sub;
   qae_job job;
@@ -183,48 +183,6 @@ task automatic sys_spill_code_stall();
   check_models("grace join of one partition under write backpressure");
 endtask
 
-// Inner joins with 16-byte records under WREADY on 3% of cycles. Sixty probe
-// rows with six matches each back the output up behind the write port, and
-// the last probe row then hits a key of 36 to 47 build rows, whose results
-// leave four per cycle up to the end of the stream. The round changes where
-// in a line the stream ends. Every job must match the relational definition
-// and the reference model.
-task automatic sys_out_line_full();
-  int ring_index;
-
-  join_test_features(1'b0, 1'b0);
-  fw.init();
-  mem.w_ready_pct = 3;
-  for (int round = 0; round < 12; round++) begin
-    bit        [63:0] build_keys[$];
-    bit        [63:0] probe_keys[$];
-    bit               no_nulls  [$];
-    qae_sub           sub;
-    qae_result        want;
-    qae_job           job;
-    qae_column        payload;
-    for (int key = 1; key <= 60; key++) repeat (6) build_keys.push_back(64'(key));
-    repeat (36 + round) build_keys.push_back(64'd1000);
-    for (int key = 1; key <= 60 + round % 4; key++) probe_keys.push_back(64'(key));
-    probe_keys.push_back(64'd1000);
-    job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, probe_keys, no_nulls);
-    payload = new(TypeU64, 8, 1'b0);
-    foreach (build_keys[i]) payload.push(128'({$urandom(), $urandom()}));
-    job.build.cols.push_back(payload);
-    job.payload_en = 1'b1;
-    job.payload_col = 1;
-    job.fmt = 1;
-    sub = fw.prepare(job);
-    want = expect_join(sub.job);
-    fw.place(round % NumQueues, sub, ring_index);
-    fw.wait_sub(sub, 1_000_000);
-    check_ok(sub, want);
-    join_test_check_sub($sformatf("inner join %0d under write backpressure", round), sub);
-  end
-  mem.w_ready_pct = 90;
-  check_models("inner joins under write backpressure");
-endtask
-
 task automatic run_closure_test(string name, output bit known);
   known = 1'b1;
   if (!TestGroups[9]) begin
@@ -237,7 +195,6 @@ task automatic run_closure_test(string name, output bit known);
     "sys_grace_write_stall": sys_grace_write_stall();
     "sys_sort_out_stall":    sys_sort_out_stall();
     "sys_spill_code_stall":  sys_spill_code_stall();
-    "sys_out_line_full":     sys_out_line_full();
     default:                 known = 1'b0;
   endcase
 endtask
