@@ -141,14 +141,14 @@ endtask
 // and the packer's output must stall. The partition then splits at level 1.
 // The result must match the reference model.
 task automatic sys_spill_code_stall();
-  bit     [63:0] build_keys[$];
-  bit     [63:0] probe_keys[$];
-  bit            no_nulls  [$];
-  bit            used      [bit [63:0]];
-  qae_sub        sub;
-  qae_job        job;
-  qae_column     payload;
-  int            ring_index;
+  bit        [63:0] build_keys [$];
+  bit        [63:0] probe_keys [$];
+  bit               no_nulls   [$];
+  bit               used       [bit [63:0]];
+  qae_sub           sub;
+  qae_job           job;
+  qae_column        payload;
+  int               ring_index;
 
   join_test_features(1'b1, 1'b0);
   fw.init();
