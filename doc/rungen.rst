@@ -43,8 +43,8 @@ Structure
      - The commutator that pairs records j apart in one word, and puts them
        back.
    * - ``qae_rungen_level``
-     - One merge level, with the page and sequence lists, one reader, two
-       merge nodes that take pairs in turn, and the output packer.
+     - One merge level, with the page and sequence lists, one reader, one
+       merge node that stays open across pairs, and the output packer.
    * - ``qae_rungen_buffer``
      - The pages of a level in banks of one-port RAM with rows of two words,
        the gather register, the write queue and the pair registers.
@@ -287,37 +287,61 @@ the level takes in one word per cycle and sends out one, so what it holds
 stays close to one sequence however the draw goes. Each buffer therefore
 holds one sequence of the level and four spare pages.
 
-A pair starts once A holds a whole sequence, on the node whose turn it is.
-Its A descriptor is taken at the start, and B is merged while it streams in,
-so a level never waits for the whole of B. A sequence that ends a run is
-merged with an empty B and comes out unchanged. The buffer has one read port, and
-each cycle the reader reads one word for the pair that owns the side, only
-into room the node has left after the word arriving in this cycle. The pair
-whose output is due goes first, and of two candidates the side with more room
-is read.
+A pair starts once A holds a whole sequence and fewer than two pairs are
+open. Its A descriptor is taken at the start, and B is merged while it
+streams in, so a level never waits for the whole of B. A sequence that ends
+a run is merged with an empty B and comes out unchanged. The buffer has one
+read port, and each cycle the reader reads one word of either side, only into
+room the node has left after the word arriving in this cycle. A side reads
+its sequences in order, so a word of the next pair may follow the last word
+of the current one on the same side. The pair whose output is due goes
+first, and of two candidates the side with more room is read.
 
-The node is ``qae_merge_node`` with two picks per cycle, ``Room`` set to 4,
-and the row ID compared and the payload carried. Its three slices (key bytes
-0 to 7, key bytes 8 to 15 and the row ID) are compared side by side and
-combined a cycle later, so it compares six candidates ahead on each input.
-Its windows hold 14 records per side, eight more than the look-ahead, and
-those eight sit in a ring behind the front stage (see the sort merge design
-note). The reader feeds one side per cycle and its word reaches the node two
-cycles after the choice. With four records of room the look-ahead ran short
-whenever the draw swung from one input to the other, and the level lost
-about one cycle in 30. A node starts empty for every pair and needs about six
-cycles after its first words before the first pick. Two nodes take pairs in
-turn, so while one finishes a pair, the other fills its windows and launches
-its comparisons.
+Each level has one node, ``qae_merge_node`` with two picks per cycle,
+``Room`` set to 4, the row ID compared, the payload carried and ``Stream``
+set. Its three slices (key bytes 0 to 7, key bytes 8 to 15 and the row ID)
+are compared side by side and combined in the pick, so it compares four
+candidates ahead on each input. Its windows hold 12 records per side, eight
+more than the look-ahead, and those eight sit in a ring behind the front
+stage (see the sort merge design note). The reader feeds one side per cycle
+and its word reaches the node two cycles after the choice.
 
-The level counts the records left in the pair whose output is due. It knows
-the length of A at the start and adds that of B once the reader has read B's
-last word. The pair ends with the pick of its last record, so the other node may
-send in the very next cycle. The packer turns picks into words, holding back
-one record between words, and queues them two deep. When a record is held
-and an odd pair has two records left, they are taken one at a time, so no
-cycle makes more than one word. The last word of a pair carries ``last``
-with the pair's end-of-run and end-of-job flags.
+The node is never cleared between pairs. Two pairs can be open at once, the
+one whose output is due (the current pair) and the next one, and every
+record carries the parity of its pair in the node's run tag. A comparison
+ranks both records before it compares their keys. A record of the current
+pair has rank 0 and a record of the next pair rank 1, so the next pair only
+starts to come out once the current one is empty, and no cycle is lost at
+the boundary. For example, with A holding the last two records of pair 4 and
+two records of pair 5, and B holding three records of pair 5, the next three
+picks are the two of pair 4 and then whichever of A and B holds the smaller
+first record of pair 5.
+
+A side whose window is empty may still owe records of the current pair, so
+every side counts the ends of sequences it has received for open pairs (0
+to 2). A missing candidate ranks at least as high as that count. A diagonal
+is only launched when every one of its lanes is decided, either by two
+candidates that are both in the windows or by a missing one whose lowest
+rank lies above the other's. For example, if B's window is empty and B has
+sent the end of its current sequence, a record of the current pair on A
+wins, but a record of the next pair waits for B's first record of the next
+pair. The lane of the first pick of a new pair therefore waits for both
+heads, which a merge needs in any case. The current pair closes once both
+sides have sent its end and neither window starts with one of its records,
+and the node then moves its current parity on and takes one end off each
+count. A lone pair sends the end of its empty B once every earlier B word
+has reached the node.
+
+The level counts the records left in the current pair. It knows the length
+of A at the start and adds that of B once the reader has read B's last word.
+A cycle may pick the last record of one pair and the first of the next, and
+the extra pick is taken off the next pair's count. The packer turns picks
+into words, holding back one record between words, and queues them two
+deep. A word never holds records of two pairs. When a record is held and a
+pair has two records left, or when the next pair has a single record, only
+one record is picked in that cycle, so no cycle makes more than one word.
+The last word of a pair carries ``last`` with the pair's end-of-run and
+end-of-job flags.
 
 Levels above the run size pass words straight through, so a job with runs of
 16 records goes from the network to the writer directly. The last level's
@@ -534,12 +558,12 @@ bit per page.
    * - Intake stage, six records
      - 1.5 Kbit
      - 8 Kbit ring of 32 records
-   * - Node windows, 18 nodes of 2 x 14 entries of 224 bits (key, row ID,
-       payload)
-     - 113 Kbit
+   * - Node windows, 9 nodes of 2 x 12 entries of 225 bits (key, row ID,
+       payload, pair parity)
+     - 48.6 Kbit
      - 129 Kbit with 16 entries per side
-   * - Slice results of the node comparators, 18 nodes of 12 lanes
-     - 1.3 Kbit
+   * - Slice results of the node comparators, 9 nodes of 4 slots of 4 lanes
+     - 0.4 Kbit
      - 75 Kbit with the operands carried from slice to slice
    * - Page lists and free maps, levels 0 to 8
      - about 4 Kbit
@@ -548,6 +572,82 @@ bit per page.
        registers, levels 0 to 8
      - about 33 Kbit
      - 4.7 Kbit of registered writes
+
+Cut for the budget
+------------------
+
+The unit run gave 1,861,922 cells with two nodes per level, and the nodes
+were 1,290,455 of them. We cut where the cells are. Each level now has one
+node instead of two, kept open across pairs as described under Merge
+levels, so nine nodes remain.
+
+The node's cells come from its windows, its lanes and its selects. The
+estimate counts widths times stages. A field in the window is 225 bits (key
+128, row ID 32, payload 64 and the pair parity), and a compared candidate is
+160 bits. We count a flop of the front at five cells (the flop and a
+four-way select), a flop of the ring at three (the flop, its enable and the
+shared write bus) and a compared bit at three. The same count gives about
+40,300 cells for the node of the last unit run, which mapped to about 71,700
+there, so the figures in the last column are scaled by 1.8.
+
+.. list-table:: Cell estimate of one level node
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Block
+     - Flops
+     - Count
+     - Scaled
+   * - Front stage, 2 sides x 4 entries x 225 bits
+     - 1,800
+     - 9,000
+     - 16,200
+   * - Ring, 2 sides x 8 entries x 225 bits, and its two bank reads per side
+     - 3,600
+     - 13,500
+     - 24,300
+   * - Comparators, 2 diagonals x 4 lanes x 160 bits, and the ranks
+     -
+     - 3,900
+     - 7,000
+   * - B selects, 2 diagonals x (3 + 2 + 1) x 161 bits
+     -
+     - 1,900
+     - 3,500
+   * - Pick selects, 2 picks x 225 bits from four entries
+     -
+     - 1,400
+     - 2,500
+   * - Slice ring, counts, end counts, lane decisions
+     - 100
+     - 1,000
+     - 1,800
+   * - Total
+     - 5,500
+     - 30,700
+     - about 55,000
+
+Nine nodes come to about 495,000 cells. With the write queues (141,179),
+the other buffer logic (121,099), the level logic (160,480, of which about
+20,000 go with the second node), the network (97,862) and the rest (50,847),
+the unit comes to about 1,046,000 cells, still over the budget of 600,000.
+We weighed three more cuts.
+
+* A ring of four records per side (``Room`` 2) takes 1,800 flops and about
+  13,600 scaled cells off a node, about 122,000 in nine nodes, but the last
+  node with four records of room lost about one cycle in 30. It is tried
+  and kept only if ``perf_rungen`` stays at 2.000.
+* Taking the payload out of the windows into an in-order queue per side
+  keeps the same 768 bits per side in flops, and the queue's write decode
+  and two read selects of twelve entries cost about as much as the front
+  and ring selects they replace, so it saves nothing worth its control.
+* Writing a row at once when its bank is free and keeping only one queued
+  row would save about two thirds of the write queues (about 94,000
+  cells). A queue of two rows already stalled level 0 209 times, so this
+  needs a reader that yields to writes, which was not designed here.
+
+The budget therefore stays open after this cut, and what remains is listed
+under Area.
 
 Area
 ----
