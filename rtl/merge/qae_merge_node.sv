@@ -8,7 +8,9 @@
 // only selects finished bits and combines them in two gates. Equal candidates
 // go to A. Each input keeps the candidates that are read in a small front
 // stage that shifts, and in two-pick nodes the rest in a ring that never
-// moves.
+// moves. A streaming node is never cleared between pairs of sequences: every
+// record carries its pair's parity in the run tag, and a record of the next
+// pair ranks above every record of the current one.
 module qae_merge_node
   import qae_pkg::*;
   import qae_merge_pkg::*;
@@ -21,7 +23,9 @@ module qae_merge_node
     parameter bit          CompareRow   = 1'b0,
     parameter bit          CarryPayload = 1'b0,
     // Run tag bits that arrive from below. The node puts its side bit above them.
-    parameter int unsigned TagBits      = 0
+    parameter int unsigned TagBits      = 0,
+    // Pairs stream back to back, told apart by tag bit 0
+    parameter bit          Stream       = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -79,6 +83,9 @@ module qae_merge_node
   end
   if (InPicks < 1 || InPicks > MaxPicks) begin : g_bad_in_picks
     $error("qae_merge_node takes one or two arrivals per cycle");
+  end
+  if (Stream && (TagBits < 1 || !CompareRow || Front <= Picks)) begin : g_bad_stream
+    $error("qae_merge_node streams pairs only with a pair tag, row IDs and a front past the picks");
   end
 
   typedef logic [CmpW-1:0] cmp_t;
@@ -224,6 +231,50 @@ module qae_merge_node
   end
 
   // ---------------------------------------------------------------------------
+  // Open pairs of a streaming node: the current parity, and the sequence ends
+  // each side has received for pairs that are still open
+  // ---------------------------------------------------------------------------
+
+  logic cur_q;
+  logic [1:0][1:0] ends_q;
+  logic [1:0] head_current;
+  logic close;
+
+  for (genvar s = 0; s < 2; s++) begin : g_head
+    logic head_tag;
+
+    always_comb begin
+      head_tag = tag_win[s][0][0];
+      for (int unsigned e = 1; e <= Picks; e++) begin
+        if (taken[s] == PickW'(e)) begin
+          head_tag = tag_win[s][e][0];
+        end
+      end
+    end
+
+    assign head_current[s] = CntW'(taken[s]) < cnt_q[s] && head_tag == cur_q;
+  end
+
+  // The current pair closes once both sides sent its end and neither window
+  // starts with one of its records after this cycle's picks
+  assign close = Stream && ends_q[0] != '0 && ends_q[1] != '0 && head_current == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q  <= 1'b0;
+      ends_q <= '0;
+    end else if (clear_i || !Stream) begin
+      cur_q  <= 1'b0;
+      ends_q <= '0;
+    end else begin
+      cur_q <= cur_q ^ close;
+      for (int unsigned s = 0; s < 2; s++) begin
+        ends_q[s] <= ends_q[s] - 2'(close) + 2'(in_i[s].last);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Diagonal ring: one slot per outstanding diagonal, oldest at the head
   // ---------------------------------------------------------------------------
 
@@ -287,15 +338,24 @@ module qae_merge_node
       end else begin
         a_none = CntW'(taken[0]) >= cnt_q[0];
         b_none = CntW'(taken[1]) >= cnt_q[1];
-        if (a_none && b_none) begin
+        lane   = shift_q[slot] + LaneW'(taken[0]);
+        if (Stream) begin
+          // Every lane in the ring was decided at launch, missing candidates included
+          pick_a = a_first(lt_q[slot][lane], eq_q[slot][lane]);
+        end else begin
+          pick_a = b_none || (!a_none && a_first(lt_q[slot][lane], eq_q[slot][lane]));
+        end
+        if (!Stream && a_none && b_none) begin
           finish  = 1'b1;
           blocked = 1'b1;
         end else begin
           // An input without a candidate here must have ended
-          dry = dry || (a_none && !end_q[0]) || (b_none && !end_q[1]);
-          lane = shift_q[slot] + LaneW'(taken[0]);
-          pick_a = b_none || (!a_none && a_first(lt_q[slot][lane], eq_q[slot][lane]));
-          side = !pick_a;
+          if (Stream) begin
+            dry = dry || (pick_a ? a_none : b_none);
+          end else begin
+            dry = dry || (a_none && !end_q[0]) || (b_none && !end_q[1]);
+          end
+          side   = !pick_a;
           // Only the first two front entries can be picked
           second = taken[side] != '0;
           if (side) begin
@@ -326,6 +386,7 @@ module qae_merge_node
   // ---------------------------------------------------------------------------
 
   logic [Picks-1:0] launch;
+  logic [Picks-1:0][CmpLanes-1:0] decided;
   logic [Picks-1:0][SlotW-1:0] launch_slot;
   logic [Picks-1:0][CmpLanes-1:0][CmpSlices-1:0] launch_lt;
   logic [Picks-1:0][CmpLanes-1:0][CmpSlices-2:0] launch_eq;
@@ -334,9 +395,13 @@ module qae_merge_node
     logic [OutW:0] depth;
     for (int unsigned g = 0; g < Picks; g++) begin
       depth = (OutW + 1)'(count_q) + (OutW + 1)'(g);
-      launch[g] = !done_q && depth < (OutW + 1)'(CmpLanes) &&
-          ((OutW + 1)'(cnt_q[0]) > depth || end_q[0]) &&
-          ((OutW + 1)'(cnt_q[1]) > depth || end_q[1]);
+      if (Stream) begin
+        launch[g] = depth < (OutW + 1)'(CmpLanes) && decided[g] == '1;
+      end else begin
+        launch[g] = !done_q && depth < (OutW + 1)'(CmpLanes) &&
+            ((OutW + 1)'(cnt_q[0]) > depth || end_q[0]) &&
+            ((OutW + 1)'(cnt_q[1]) > depth || end_q[1]);
+      end
       if (g > 0 && !launch[g-1]) begin
         launch[g] = 1'b0;
       end
@@ -351,6 +416,8 @@ module qae_merge_node
       logic [CntW-1:0] depth;
       logic [CntW-1:0] b_idx;
       logic [KeyW-1:0] b_key;
+      logic [CmpSlices-1:0] slice_lt;
+      logic [CmpSlices-2:0] slice_eq;
 
       assign depth = CntW'(count_q) + CntW'(g);
       if (d == 0) begin : g_first
@@ -393,11 +460,56 @@ module qae_merge_node
         localparam int unsigned Width = (Top + 1 < SliceW) ? Top + 1 : SliceW;
 
         if (i == CmpSlices - 1) begin : g_lowest
-          assign launch_lt[g][d][i] = a[Top-:Width] <= b[Top-:Width];
+          assign slice_lt[i] = a[Top-:Width] <= b[Top-:Width];
         end else begin : g_upper
-          assign launch_lt[g][d][i] = a[Top-:Width] < b[Top-:Width];
-          assign launch_eq[g][d][i] = a[Top-:Width] == b[Top-:Width];
+          assign slice_lt[i] = a[Top-:Width] < b[Top-:Width];
+          assign slice_eq[i] = a[Top-:Width] == b[Top-:Width];
         end
+      end
+
+      if (Stream) begin : g_rank
+        logic [TagKeepW-1:0] b_tag;
+        logic known_a;
+        logic known_b;
+        logic [1:0] rank_a;
+        logic [1:0] rank_b;
+        logic by_rank;
+        logic a_wins;
+        logic beyond;
+
+        // Lanes past the diagonal's depth are never picked from
+        if (d == 0) begin : g_first
+          assign beyond = 1'b0;
+        end else begin : g_rest
+          assign beyond = depth < CntW'(d);
+        end
+
+        always_comb begin
+          b_tag = tag_win[1][0];
+          for (int unsigned e = 1; e + d < CmpLanes; e++) begin
+            if (b_idx == CntW'(e)) begin
+              b_tag = tag_win[1][e];
+            end
+          end
+        end
+
+        // A candidate not yet in its window ranks at least as high as the
+        // ends its side has sent, so it can still decide a lane
+        assign known_a = cnt_q[0] > CntW'(d);
+        assign known_b = cnt_q[1] > b_idx;
+        assign rank_a = known_a ? {1'b0, tag_win[0][d][0] ^ cur_q} : ends_q[0];
+        assign rank_b = known_b ? {1'b0, b_tag[0] ^ cur_q} : ends_q[1];
+        assign decided[g][d] = beyond || (known_a && known_b) ||
+            (known_a && rank_a < rank_b) || (known_b && rank_b < rank_a);
+        assign by_rank = !known_a || !known_b || rank_a != rank_b;
+        assign a_wins = rank_a < rank_b;
+
+        assign launch_lt[g][d] = by_rank ? {CmpSlices{a_wins}} : slice_lt;
+        assign launch_eq[g][d] = by_rank ? '0 : slice_eq;
+      end else begin : g_plain
+        assign decided[g][d]   = 1'b1;
+        assign launch_lt[g][d] = slice_lt;
+        assign launch_eq[g][d] = slice_eq;
       end
     end
   end
@@ -464,7 +576,12 @@ module qae_merge_node
   for (genvar s = 0; s < 2; s++) begin : g_input_checks
     `QAE_ASSERT(InFits, !clear_i |-> SpaceW'(in_i[s].count) <= space_o[s])
     `QAE_ASSERT(InCountLegal, in_i[s].count <= 2'(InPicks))
-    `QAE_ASSERT(NothingAfterLast, (!clear_i && end_q[s]) |-> (in_i[s].count == '0 && !in_i[s].last))
+    if (Stream) begin : g_stream_ends
+      `QAE_ASSERT(EndsBounded, !clear_i |-> 3'(ends_q[s]) + 3'(in_i[s].last) - 3'(close) <= 3'd2)
+    end else begin : g_single_end
+      `QAE_ASSERT(NothingAfterLast,
+                  (!clear_i && end_q[s]) |-> (in_i[s].count == '0 && !in_i[s].last))
+    end
   end
 
   // Output order: key, then row ID (strictly) or run tag (equal within a run)
@@ -477,6 +594,7 @@ module qae_merge_node
   /* verilator lint_on UNUSEDSIGNAL */
 
   out_order_t last_order_q;
+  logic last_tag_q;
   logic last_valid_q;
   logic in_order;
 
@@ -492,17 +610,21 @@ module qae_merge_node
   always_ff @(posedge clk_i) begin
     if (picks != '0) begin
       last_order_q <= out_order(out_cand[32'(picks)-1]);
+      last_tag_q   <= out_cand[32'(picks)-1].run[0];
     end
   end
   out_order_t first_order;
   assign first_order = out_order(out_cand[0]);
-  assign in_order = CompareRow ? first_order > last_order_q : first_order >= last_order_q;
+  // A streaming node starts over with every pair
+  assign in_order = (Stream && out_cand[0].run[0] != last_tag_q) ||
+      (CompareRow ? first_order > last_order_q : first_order >= last_order_q);
   `QAE_ASSERT(OutOrdered, (!clear_i && picks != '0 && last_valid_q) |-> in_order)
   if (Picks > 1) begin : g_pair_order
     out_order_t second_order;
     logic pair_in_order;
-    assign second_order  = out_order(out_cand[1]);
-    assign pair_in_order = CompareRow ? second_order > first_order : second_order >= first_order;
+    assign second_order = out_order(out_cand[1]);
+    assign pair_in_order = (Stream && out_cand[1].run[0] != out_cand[0].run[0]) ||
+        (CompareRow ? second_order > first_order : second_order >= first_order);
     `QAE_ASSERT(PairOrdered, picks == PickW'(2) |-> pair_in_order)
   end
   `QAE_COVER(TwoPicks, picks == PickW'(Picks))

@@ -5,8 +5,8 @@
 // Both sides share one buffer of pages, so a level holds about one sequence
 // however unevenly the merge draws on its inputs. Once A holds a whole
 // sequence, a two-record merge node merges it with B while B streams in, and a
-// packer turns the picks back into words. Two nodes take pairs in turn, so one
-// fills its windows while the other finishes.
+// packer turns the picks back into words. The node stays open across pairs,
+// so the next pair fills its windows while the current one finishes.
 module qae_rungen_level
   import qae_pkg::*;
   import qae_merge_pkg::merge_link_t;
@@ -36,7 +36,8 @@ module qae_rungen_level
   localparam int unsigned RecW = RunWordW + 1;
   localparam int unsigned SideA = 0;
   localparam int unsigned SideB = 1;
-  localparam int unsigned Nodes = 2;
+  // Pairs open at once, each with its own context: the current and the next
+  localparam int unsigned Pairs = 2;
 
   // ---------------------------------------------------------------------------
   // Pages
@@ -253,34 +254,33 @@ module qae_rungen_level
   end
 
   // ---------------------------------------------------------------------------
-  // Pairs: started on the nodes in turn once A holds a whole sequence
+  // Pairs: started in turn once A holds a whole sequence, at most two open
   // ---------------------------------------------------------------------------
 
   logic start_turn_q;
   logic out_turn_q;
-  logic [Nodes-1:0] active_q;
-  logic [Nodes-1:0] start;
-  logic [Nodes-1:0] finish;
-  logic [Nodes-1:0] lone_end_q;
-  logic [Nodes-1:0] run_end_q;
-  logic [Nodes-1:0] job_end_q;
-  logic [Nodes-1:0] b_known_q;
-  logic [Nodes-1:0][RecW-1:0] left_q;
-  logic [Nodes-1:0][RunWordW-1:0] a_words_q;
-  logic [Nodes-1:0] a_odd_q;
+  logic [Pairs-1:0] active_q;
+  logic [Pairs-1:0] start;
+  logic [Pairs-1:0] finish;
+  logic [Pairs-1:0] run_end_q;
+  logic [Pairs-1:0] job_end_q;
+  logic [Pairs-1:0] b_known_q;
+  logic [Pairs-1:0][RecW-1:0] left_q;
+  logic [Pairs-1:0][RunWordW-1:0] a_words_q;
+  logic [Pairs-1:0] a_odd_q;
+  logic [Pairs-1:0][1:0] pair_picks;
   logic lone;
+  logic lone_wait_q;
+  logic lone_end;
   logic [1:0][RecW-1:0] desc_records;
 
-  merge_link_t node_in[Nodes][2];
-  logic [SpaceW-1:0] node_space[Nodes][2];
-  merge_link_t node_out[Nodes];
-  logic [SpaceW-1:0] out_space[Nodes];
-  // The node's own end is not used, the pair end is counted
+  merge_link_t node_in[2];
+  logic [SpaceW-1:0] node_space[2];
+  logic [SpaceW-1:0] out_space;
+  // The node never ends its stream, the pair end is counted
   /* verilator lint_off UNUSEDSIGNAL */
   merge_link_t picked;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign picked = node_out[out_turn_q];
 
   assign lone = desc[SideA].run_end;
   assign desc_pop[SideA] = start != '0;
@@ -289,14 +289,24 @@ module qae_rungen_level
     assign desc_records[s] = {desc[s].words, 1'b0} - RecW'(desc[s].odd);
   end
 
+  // Picks of each pair, told apart by the parity the node carries along
+  always_comb begin
+    pair_picks = '0;
+    for (int unsigned j = 0; j < 2; j++) begin
+      if (2'(j) < picked.count) begin
+        pair_picks[picked.cand[j].run[0]] = pair_picks[picked.cand[j].run[0]] + 2'd1;
+      end
+    end
+  end
+
   // The pair ends with the pick of its last record, counted from the lengths
-  // of A and B, so the next node can send in the very next cycle
+  // of A and B, and a pick of the next pair may follow in the same cycle
   always_comb begin
     start = '0;
     start[start_turn_q] = !active_q[start_turn_q] && desc_valid[SideA];
     finish = '0;
-    finish[out_turn_q] = active_q[out_turn_q] && b_known_q[out_turn_q] && picked.count != '0 &&
-        left_q[out_turn_q] == RecW'(picked.count);
+    finish[out_turn_q] = active_q[out_turn_q] && b_known_q[out_turn_q] &&
+        pair_picks[out_turn_q] != '0 && left_q[out_turn_q] == RecW'(pair_picks[out_turn_q]);
   end
 
   // ---------------------------------------------------------------------------
@@ -317,7 +327,7 @@ module qae_rungen_level
   logic [1:0][SpaceW-1:0] room;
   logic arrive_q;
   logic arrive_side_q;
-  logic arrive_node_q;
+  logic arrive_pair_q;
   logic arrive_last_q;
   logic arrive_second_q;
 
@@ -330,7 +340,7 @@ module qae_rungen_level
 
     qae_fifo #(
         .T    (logic),
-        .Depth(Nodes)
+        .Depth(Pairs)
     ) u_owner (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -359,9 +369,9 @@ module qae_rungen_level
       assign desc_pop[s] = read[s] && is_last[s];
     end
 
-    assign arriving = (arrive_q && arrive_side_q == 1'(s) && arrive_node_q == owner[s]) ?
+    assign arriving = (arrive_q && arrive_side_q == 1'(s)) ?
         (arrive_second_q ? SpaceW'(2) : SpaceW'(1)) : '0;
-    assign room[s] = node_space[owner[s]][s] - arriving;
+    assign room[s] = node_space[s] - arriving;
     assign ready_side[s] = owner_valid[s] && count_q[s] != '0 && room[s] >= SpaceW'(2);
     assign first_side[s] = ready_side[s] && owner[s] == out_turn_q;
 
@@ -403,14 +413,14 @@ module qae_rungen_level
   always_ff @(posedge clk_i) begin
     if (read != '0) begin
       arrive_side_q   <= read_side;
-      arrive_node_q   <= owner[read_side];
+      arrive_pair_q   <= owner[read_side];
       arrive_last_q   <= is_last[read_side];
       arrive_second_q <= !(is_last[read_side] && odd[read_side]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Merge nodes, each cleared when it starts a pair
+  // Merge node, open across pairs
   // ---------------------------------------------------------------------------
 
   sort_rec_t   [1:0] read_rec;
@@ -419,70 +429,83 @@ module qae_rungen_level
   assign read_rec = rdata;
 
   // The reserved word of a sort record is always zero here, so it stays out of
-  // the node
+  // the node. The run tag carries the parity of the record's pair.
   always_comb begin
     for (int unsigned i = 0; i < 2; i++) begin
       read_cand[i].key     = read_rec[i].key_bytes;
       read_cand[i].row_id  = read_rec[i].row_id;
       read_cand[i].payload = read_rec[i].payload;
-      read_cand[i].run     = '0;
+      read_cand[i].run     = qae_merge_pkg::RunTagW'(arrive_pair_q);
     end
   end
 
-  for (genvar u = 0; u < Nodes; u++) begin : g_node
-    for (genvar s = 0; s < 2; s++) begin : g_in
-      always_comb begin
-        node_in[u][s].cand  = read_cand;
-        node_in[u][s].count = '0;
-        node_in[u][s].last  = 1'b0;
-        if (arrive_q && arrive_side_q == 1'(s) && arrive_node_q == 1'(u)) begin
-          node_in[u][s].count = arrive_second_q ? 2'd2 : 2'd1;
-          node_in[u][s].last  = arrive_last_q;
-        end
-        if (s == SideB && lone_end_q[u]) begin
-          node_in[u][s].last = 1'b1;
-        end
+  // A lone pair's B is empty. Its end goes to the node once every earlier B
+  // word has arrived, because the node counts the ends of each side in order.
+  assign lone_end = lone_wait_q && !owner_valid[SideB] && !(arrive_q && arrive_side_q == 1'(SideB));
+
+  for (genvar s = 0; s < 2; s++) begin : g_in
+    always_comb begin
+      node_in[s].cand  = read_cand;
+      node_in[s].count = '0;
+      node_in[s].last  = 1'b0;
+      if (arrive_q && arrive_side_q == 1'(s)) begin
+        node_in[s].count = arrive_second_q ? 2'd2 : 2'd1;
+        node_in[s].last  = arrive_last_q;
+      end
+      if (s == SideB && lone_end) begin
+        node_in[s].last = 1'b1;
       end
     end
+  end
 
-    // A level's reader feeds one side per cycle, and its word arrives two
-    // cycles after the choice, so the node keeps eight records of room per
-    // side beyond the look-ahead, where the merge tree's nodes keep four.
-    // With four the look-ahead ran short whenever the draw swung from one
-    // input to the other.
-    qae_merge_node #(
-        .Picks       (2),
-        .Room        (4),
-        .CompareRow  (1'b1),
-        .CarryPayload(1'b1)
-    ) u_node (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (clear_i || start[u]),
-        .in_i       (node_in[u]),
-        .space_o    (node_space[u]),
-        .out_o      (node_out[u]),
-        .out_space_i(out_space[u])
-    );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lone_wait_q <= 1'b0;
+    end else if (clear_i) begin
+      lone_wait_q <= 1'b0;
+    end else begin
+      lone_wait_q <= (lone_wait_q && !lone_end) || (start != '0 && lone);
+    end
+  end
 
+  // A level's reader feeds one side per cycle, and its word arrives two
+  // cycles after the choice, so the node keeps eight records of room per
+  // side beyond the look-ahead, where the merge tree's nodes keep four.
+  // With four the look-ahead ran short whenever the draw swung from one
+  // input to the other.
+  qae_merge_node #(
+      .Picks       (2),
+      .Room        (4),
+      .CompareRow  (1'b1),
+      .CarryPayload(1'b1),
+      .TagBits     (1),
+      .Stream      (1'b1)
+  ) u_node (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_i       (node_in),
+      .space_o    (node_space),
+      .out_o      (picked),
+      .out_space_i(out_space)
+  );
+
+  for (genvar u = 0; u < Pairs; u++) begin : g_pair
     logic b_done;
     assign b_done = desc_pop[SideB] && owner[SideB] == 1'(u);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        active_q[u]   <= 1'b0;
-        lone_end_q[u] <= 1'b0;
-        run_end_q[u]  <= 1'b0;
-        job_end_q[u]  <= 1'b0;
-        b_known_q[u]  <= 1'b0;
+        active_q[u]  <= 1'b0;
+        run_end_q[u] <= 1'b0;
+        job_end_q[u] <= 1'b0;
+        b_known_q[u] <= 1'b0;
       end else if (clear_i) begin
-        active_q[u]   <= 1'b0;
-        lone_end_q[u] <= 1'b0;
-        run_end_q[u]  <= 1'b0;
-        job_end_q[u]  <= 1'b0;
-        b_known_q[u]  <= 1'b0;
+        active_q[u]  <= 1'b0;
+        run_end_q[u] <= 1'b0;
+        job_end_q[u] <= 1'b0;
+        b_known_q[u] <= 1'b0;
       end else begin
-        lone_end_q[u] <= start[u] && lone;
         if (start[u]) begin
           active_q[u]  <= 1'b1;
           run_end_q[u] <= desc[SideA].run_end;
@@ -503,7 +526,7 @@ module qae_rungen_level
     // count may wrap below zero before that, which the add undoes.
     always_ff @(posedge clk_i) begin
       left_q[u] <= (start[u] ? desc_records[SideA] : left_q[u]) +
-          (b_done ? desc_records[SideB] : '0) - (u == 32'(out_turn_q) ? RecW'(picked.count) : '0);
+          (b_done ? desc_records[SideB] : '0) - RecW'(pair_picks[u]);
     end
 
     always_ff @(posedge clk_i) begin
@@ -544,6 +567,9 @@ module qae_rungen_level
   logic pair_end;
   logic turn_known;
   logic [RecW-1:0] turn_left;
+  logic next_single;
+  logic [1:0] cur_have;
+  logic [1:0] next_picks;
   run_word_t packed_word;
   run_word_t queued_word;
 
@@ -560,35 +586,39 @@ module qae_rungen_level
 
   assign pair_end = finish != '0;
   assign have = 2'(held_q) + picked.count;
-  assign push = have >= 2'd2 || (pair_end && have != '0);
+  assign cur_have = 2'(held_q) + pair_picks[out_turn_q];
+  assign next_picks = pair_picks[!out_turn_q];
+  assign push = pair_end || have >= 2'd2;
   assign turn_known = b_known_q[out_turn_q];
   assign turn_left = left_q[out_turn_q];
+  assign next_single = active_q[!out_turn_q] && b_known_q[!out_turn_q] &&
+      left_q[!out_turn_q] == RecW'(1);
 
-  // A word per cycle at most: with a record held, an odd pair's last two
-  // records are taken one at a time
+  // A word per cycle at most: with a record held, a pair's last two records
+  // are taken one at a time, and so are the end of a pair and a next pair of
+  // a single record
   always_comb begin
-    for (int unsigned u = 0; u < Nodes; u++) begin
-      out_space[u] = '0;
-    end
+    out_space = '0;
     if (queue_ready) begin
-      out_space[out_turn_q] = (held_q && turn_known && turn_left == RecW'(2)) ?
-          SpaceW'(1) : SpaceW'(2);
+      out_space = (turn_known && ((held_q && turn_left == RecW'(2)) ||
+                                  (turn_left == RecW'(1) && next_single))) ? SpaceW'(1) : SpaceW'(2);
     end else if (!held_q && !(turn_known && turn_left == RecW'(1))) begin
-      out_space[out_turn_q] = SpaceW'(1);
+      out_space = SpaceW'(1);
     end
   end
 
+  // A word never holds records of two pairs
   always_comb begin
     packed_word.rec[0]  = held_q ? hold_q : picked_rec[0];
     packed_word.rec[1]  = held_q ? picked_rec[0] : picked_rec[1];
-    packed_word.second  = have >= 2'd2;
+    packed_word.second  = (pair_end ? cur_have : have) >= 2'd2;
     packed_word.last    = pair_end;
     packed_word.run_end = pair_end && run_end_q[out_turn_q];
     packed_word.job_end = pair_end && job_end_q[out_turn_q];
   end
 
   always_ff @(posedge clk_i) begin
-    if (have == 2'd3) begin
+    if (pair_end ? next_picks != '0 : have == 2'd3) begin
       hold_q <= picked_rec[1];
     end else if (!push && have == 2'd1 && !held_q) begin
       hold_q <= picked_rec[0];
@@ -600,6 +630,8 @@ module qae_rungen_level
       held_q <= 1'b0;
     end else if (clear_i) begin
       held_q <= 1'b0;
+    end else if (pair_end) begin
+      held_q <= next_picks != '0;
     end else begin
       held_q <= have == 2'd3 || (!push && have == 2'd1);
     end
@@ -633,9 +665,12 @@ module qae_rungen_level
   `QAE_ASSERT(OutHeld, (out_valid_o && !out_ready_i && !clear_i) |=> (out_valid_o && $stable(out_o)
                        ))
   `QAE_ASSERT(PushFits, push |-> queue_ready)
-  `QAE_ASSERT(PickWithinPair,
-              (picked.count != '0 && turn_known) |-> turn_left >= RecW'(picked.count))
-  `QAE_ASSERT(OtherNodeSilent, node_out[!out_turn_q].count == '0 && !node_out[!out_turn_q].last)
+  `QAE_ASSERT(
+      PickWithinPair,
+      (pair_picks[out_turn_q] != '0 && turn_known) |-> turn_left >= RecW'(pair_picks[out_turn_q]))
+  `QAE_ASSERT(NextAfterEnd, next_picks != '0 |-> (pair_end && next_picks == 2'd1))
+  `QAE_ASSERT(OneWordPerCycle, !(pair_end && cur_have == 2'd3))
+  `QAE_ASSERT(NoNodeEnd, !picked.last)
   `QAE_ASSERT(PickOnlyWhenActive, picked.count != '0 |-> active_q[out_turn_q])
   `QAE_ASSERT(ReadHasOwner, read[SideB] |-> active_q[owner[SideB]])
   `QAE_ASSERT(ReadHasPage, read != '0 |-> page_valid[read_side])
@@ -645,7 +680,8 @@ module qae_rungen_level
   `QAE_ASSERT(SequenceFits, take |-> 32'(seq_words_q) < Depth)
   `QAE_ASSERT(BypassIdle, bypass_i |-> (active_q == '0 && !held_q && !queue_valid))
   `QAE_COVER(LonePair, start != '0 && lone)
-  `QAE_COVER(BothNodesBusy, active_q == '1)
+  `QAE_COVER(BothPairsOpen, active_q == '1)
+  `QAE_COVER(PickAcrossPairs, pair_end && next_picks != '0)
   `QAE_COVER(PagesExhausted, free_q == '0)
 
 endmodule
