@@ -703,6 +703,11 @@ and every odd read follows the even read of its row. A row at the head of a
 write queue may still be written in the clear cycle, which changes nothing
 that is read later.
 
+The merge node of every level is cleared with the level. Its window counts,
+ring of diagonals, current parity and end counts return to zero, and so do
+the level's pair contexts, so nothing of an aborted job's two open pairs
+reaches the first pairs of the next job. A reset does the same.
+
 End of a job, flush and abort
 -----------------------------
 
@@ -737,7 +742,17 @@ Assertions
        is queued only into room, and the head of the queue waits at most two
        cycles for its bank.
    * - ``OutOrdered``, ``PairOrdered`` (node)
-     - The output of every merge node is ordered.
+     - The output of every merge node is ordered within each pair.
+   * - ``ArrivalParity``, ``EndsBounded``, ``NoEarlyDry`` (node)
+     - A side sends records of the current pair until it has sent that
+       pair's end and records of the next pair after it, no side has more
+       than two open ends, and every pick takes a record that is in its
+       window. A record of a third pair would arrive with the current parity
+       and fail ``ArrivalParity``.
+   * - ``NextAfterEnd``, ``OneWordPerCycle``, ``NoNodeEnd`` (level)
+     - A record of the next pair is picked only in the cycle in which the
+       current pair ends, and then alone, and the packer never makes two
+       words in one cycle.
    * - ``OutHeld``, ``ReqHeld``, ``DataHeld``
      - An offered word, request or line stays unchanged until taken, unless
        the unit is cleared.
@@ -802,6 +817,12 @@ come in random order.
    * - ``rungen_stop``
      - A flush, an abort or a reset at a random time in mid-job, six times.
        Nothing may be offered afterwards, and a clean job follows each one.
+   * - ``perf_rungen_sorted``
+     - Four runs of 8,192 records in ascending order (equal keys, rising row
+       IDs) and four in descending key order, each at two records per cycle
+       with write ready high. Every merge then takes all of one side first,
+       so each pair ends on one side while the other already holds records
+       of the next pair.
    * - ``perf_rungen``
      - Four runs of 8,192 random records with write ready high, checked as
        above. Prints ``PERF perf_rungen``, the pairs, input stalls, output

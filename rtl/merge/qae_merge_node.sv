@@ -578,6 +578,13 @@ module qae_merge_node
     `QAE_ASSERT(InCountLegal, in_i[s].count <= 2'(InPicks))
     if (Stream) begin : g_stream_ends
       `QAE_ASSERT(EndsBounded, !clear_i |-> 3'(ends_q[s]) + 3'(in_i[s].last) - 3'(close) <= 3'd2)
+      // A side sends records of the current pair until it has sent that
+      // pair's end, and records of the next pair after it
+      `QAE_ASSERT(ArrivalParity,
+                  (!clear_i && in_i[s].count != '0) |->
+                                 ((in_i[s].cand[0].run[0] == cur_q) == (ends_q[s] == '0) &&
+                                  (in_i[s].count == 2'd1 ||
+                                   in_i[s].cand[1].run[0] == in_i[s].cand[0].run[0])))
     end else begin : g_single_end
       `QAE_ASSERT(NothingAfterLast,
                   (!clear_i && end_q[s]) |-> (in_i[s].count == '0 && !in_i[s].last))

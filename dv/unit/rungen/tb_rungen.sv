@@ -131,6 +131,7 @@ module tb_rungen;
         0: o[159:32] = {$urandom(), $urandom(), $urandom(), $urandom()};
         1: o[159:32] = few[$urandom_range(2)];
         2: o[159:32] = {few[0][127:32], 32'($urandom_range(3))};
+        4: o[159:32] = {few[0][127:32], 32'(n - i)};
         default: o[159:32] = few[0];
       endcase
       o[31:0] = ids[i];
@@ -545,6 +546,27 @@ module tb_rungen;
     if (rate < 2.0) fail($sformatf("run generation at %0.3f records per cycle, below 2", rate));
   endtask
 
+  // Sorted input makes every merge take all of A before any of B, so every
+  // pair ends on B while A already holds the next pair
+  task automatic test_perf_sorted();
+    real rate;
+    full_beats = 1'b1;
+    gap_pct = 0;
+    ready_pct = 100;
+    for (int unsigned kind = 3; kind <= 4; kind++) begin
+      run_job(4 * RunRecords, RunRecords, 1'b0, 0, kind, 1'b0);
+      rate = real'(input_data.size()) / real'(last_take_cycle + 1 - start_cycle);
+      $display("PERF perf_rungen_%s %0.3f target >= 2", kind == 3 ? "ascending" : "descending",
+               rate);
+      if (rate < 2.0)
+        fail($sformatf(
+             "run generation of %s keys at %0.3f records per cycle, below 2",
+             kind == 3 ? "ascending" : "descending",
+             rate
+             ));
+    end
+  endtask
+
   initial begin
     string test;
     int unsigned seed;
@@ -579,6 +601,7 @@ module tb_rungen;
       "rungen_gaps": test_gaps();
       "rungen_stop": test_stop();
       "perf_rungen": test_perf();
+      "perf_rungen_sorted": test_perf_sorted();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (checks == 0) fail("no checks ran");
