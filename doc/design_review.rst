@@ -750,3 +750,79 @@ flush in mid-probe.
 
 Row 7 was found by measurement after the review, not by the reader.
 
+
+Review of the run generator with one node per level
+---------------------------------------------------
+
+Each merge level of qae_rungen now has one merge node that stays open across
+pairs, where it had two nodes that took pairs in turn. Records carry the
+parity of their pair, and a record of the next pair ranks above every record
+of the current one. A reader who had no part in the note got the
+requirements, the architecture document and the note, and worked through a
+pair that ends on one side while the other holds the next pair, an abort
+with two pairs open, a third pair, lone and one-record pairs, and the
+budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - Pair 4 ends on B. B's window holds only its last record of pair 4,
+       both sides have sent the end of pair 4, A holds records of pair 5
+       and B's first word of pair 5 has not arrived. If the diagonal of
+       that last record waited for B's next head, every boundary of sorted
+       input would lose cycles.
+     - medium
+     - No change. A diagonal launched at depth k decides only its lanes 0 to
+       k, because the others are never picked from. The diagonal of B's last
+       record (depth 0) has one lane, which is decided, so the record is
+       picked at once. Only the first pick of pair 5 waits for B's head,
+       which any merge needs. Sorted input is now measured as well.
+       Ascending keys run at 2.000 records per cycle. Descending keys run at
+       1.986, the same as on the two-node levels, so that test is on the
+       known list.
+     - ``perf_rungen_sorted`` (ascending and descending keys), ``perf_rungen``
+   * - 2
+     - An abort or a reset while a level holds two open pairs, then a new
+       sort. The note did not say what clears the node.
+     - low
+     - The note now says it. A clear and a reset return the node's window
+       counts, ring, current parity and end counts and the level's pair
+       contexts to zero. The RTL already did.
+     - ``rungen_stop`` (flush, abort and reset in mid-job, each followed by
+       a checked job), ``sys_run_err``
+   * - 3
+     - The level counts pair 4 done and starts pair 6, whose parity is that
+       of pair 4, while the node still has pair 4 as its current pair.
+     - medium
+     - No change. The level and the node close a pair in the same cycle,
+       the one that picks its last record, and a read of pair 6 reaches the
+       node two cycles after the start at the earliest. A record of a third
+       pair would arrive with the current parity after its side had sent
+       the current end, which the new assertion ``ArrivalParity`` rejects.
+     - ``ArrivalParity`` in every rungen and sort test
+   * - 4
+     - A lone pair or a pair of one record right after another pair, for
+       example 257 records in runs of 256.
+     - low
+     - No change. Only a short last run has an odd number of sequences at a
+       level, so a level has at most one lone pair per job, and it is the
+       job's last. A next pair of one record is picked alone, as the note
+       says.
+     - ``rungen_small`` (17 and 33 records), ``rungen_short_last``
+       (3 x 128 + 1 records), ``rungen_random``
+   * - 5
+     - The unit stays over its budget of 600,000 cells, and the estimate
+       rests on a count scaled from one node.
+     - high
+     - Open. The whole unit was synthesized after the change and maps to
+       1,079,249 standard cells, of which the nine nodes are 517,783
+       against an estimate of about 495,000. The run generator note gives
+       the cells by part and what is left.
+     - ``make synth SYNTH_TOP=qae_rungen``

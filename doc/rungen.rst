@@ -653,43 +653,60 @@ Area
 ----
 
 The plan's budget for the unit is 600,000 cells at full size as ``make
-synth`` maps them, macros excluded. ``make synth SYNTH_TOP=qae_rungen``
-maps the unit to 1,862,030 cells, of which 108 are macros, so 1,861,922
-standard cells, against 1,944,013 before these changes. The table gives
-where they sit.
+synth`` maps them, macros excluded. With one node per level the unit maps
+to 1,079,357 cells, of which 108 are macros, so 1,079,249 standard cells.
+The same run on the two-node levels with the node of one compare stage gave
+1,593,340, and the release started at 1,944,013. The unit is still over its
+budget. The table gives where the cells sit (``make synth-one
+SYNTH_TOP=qae_rungen``, see the timing note).
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Part
      - Cells
+     - Two nodes per level
      - Estimate
-   * - 36 node windows and 18 merge nodes of the levels
-     - 1,290,455
-     - about 1,080,000, unchanged
+   * - Nine merge nodes with their windows (43,648 of the 57,531 cells of a
+       node are its two windows)
+     - 517,783
+     - 1,021,868
+     - about 495,000
    * - Nine level buffers, of which 141,179 in the write queues
      - 262,278
-     - about 115,000
+     - 262,278
+     - unchanged
    * - Level logic (lists, readers, packers, output queues)
-     - 160,480
-     -
+     - 150,489
+     - 160,495
+     - about 140,000
    * - Bitonic network with its commutators and queues
-     - 97,862
-     - about 49,000
+     - 97,863
+     - 97,863
+     - unchanged
    * - Intake, writer and the rest
-     - 50,847
-     -
+     - 50,836
+     - 50,836
+     - unchanged
 
-The network is a quarter of its old size, but the level buffers cost more
-than twice their estimate, because every flop of the write queue and the
-gather and pair registers maps to about five cells, and the 18 nodes were
-never part of this change. To reach the budget the levels need a smaller
-node, for example without the payload in its windows or one node per level,
-and a cheaper buffer. A buffer without the write queue, whose rows are
-written at once while the reader holds off an even read of that bank, saves
-the 141,179 cells of the queues but lets ``perf_rungen`` fall to 1.982
-records per cycle (152 input stalls at level 0), so it was not taken.
+The nodes came within 5% of the estimate. What is left over the budget is
+479,249 cells, and no single part covers it. A window maps to about eight
+cells per bit (21,824 cells for 12 entries of 225 bits), so the windows
+alone are 392,832 cells. The next cuts are a window whose entries do not
+move, or a level that needs less look-ahead room, and a write path for
+the buffers without the row queues. We tried two smaller changes on this
+design and kept neither:
+
+* Windows with four records of room per side (``Room`` 2) dropped
+  ``perf_rungen`` to 1.939 records per cycle (523 input stalls at level 0).
+* Write queues of two rows dropped it to 1.998 (25 input stalls at level 0).
+
+A buffer of one-word lanes (word w in lane w mod 4, four lanes per level,
+no gather or pair registers and a queue of words that writes up to two
+per cycle) passed ``rungen_random`` but stalled level 0 570 times in
+``perf_rungen`` with a queue of five words, for a reason we did not find,
+so it is not in the unit.
 
 Flush, abort and reset in mid-sort
 ----------------------------------
@@ -830,9 +847,18 @@ come in random order.
        start-to-done rate of the same job with write ready low 10% of the
        time, for comparison only.
 
-All nine tests pass on this RTL at full size through the test runner
+The first nine tests pass on this RTL at full size through the test runner
 (``scripts/run_tests.py --filter rungen``), with ``perf_rungen`` at 2.000
-and no input stall at any level. The reduced size passes lint, and it is
+and no input stall at any level. ``perf_rungen_sorted`` measures 2.000 with
+ascending keys and 1.986 with descending keys (124 input stalls at level
+0), so it is on the known list. The two-node levels before this change gave
+exactly the same figures on the same test.
+
+The bounded proofs ``merge_rungen_order`` and ``merge_rungen_cover`` of
+``make formal`` still take the level's node with ``Stream`` off, one pair
+per job, and pass. The streaming form, with pairs back to back, is checked
+only in simulation, by the node's and the level's assertions in every
+rungen and sort test. The reduced size passes lint, and it is
 simulated only inside the engine, by the sort tests of the reduced build
 (``sort_random``, ``sort_formats``, ``sort_topk``, ``sort_topk_runs``,
 ``sort_f64``, ``sort_nulls``, ``sort_pred`` and ``sort_runs``), which pass
@@ -852,24 +878,28 @@ Known limits
 
    * - Limit
      - Reason
-   * - The unit is over its budget of 600,000 cells with 1,861,922 standard
-       cells (see Area). It meets the clock whole with 636.4 ps of slack
-       (see Timing).
-     - The 18 merge nodes of the levels are unchanged, and the level
-       buffers cost more than estimated.
+   * - The unit is over its budget of 600,000 cells with 1,079,249 standard
+       cells (see Area), after two attempts. It meets the clock whole with
+       506.2 ps of slack before placement.
+     - The nine node windows map to about eight cells per bit, and the
+       level buffers keep their row queues, because the cheaper write paths
+       tried so far stall the input.
    * - The macros of the level buffers take about 199,000 µm², against about
        88,000 µm² in register files before.
      - Rows of two words in one-port macros with at most four macros on an
        address net. The small levels fill only part of their 64-row macros.
-   * - The node windows (113 Kbit) and the comparators of 18 merge nodes
+   * - The node windows (48.6 Kbit) and the comparators of nine merge nodes
        are flops, and the windows are deeper and wider than in the merge
-       tree. A node with its two windows maps to about 72,000 cells in the
-       unit run.
-     - Windows with four records of room lost about one cycle in 30 at every
-       level. The row ID and payload stay in the windows for the reasons
-       given under Structure.
+       tree. A node with its two windows maps to 57,531 cells in the unit
+       run.
+     - Windows with four records of room per side cost 523 input stalls at
+       level 0 in ``perf_rungen``. The row ID and payload stay in the
+       windows for the reasons given under Structure.
    * - The scratchpad is 2.37 Mbit, above the plan's 2 Mbit.
      - One sequence per level plus four spare pages, which cover the partly
        read and written pages.
    * - ``perf_rungen`` has no margin, and one cycle of input stall fails it.
      - The intake takes exactly two records per cycle.
+   * - Descending keys are taken at 1.986 records per cycle
+       (``perf_rungen_sorted``, known), with input stalls at levels 0 to 3.
+     - Not measured further. The two-node levels gave the same figure.

@@ -689,6 +689,53 @@ their runs did not finish:
   The worst path runs in level 8 from the map of free pages through the
   search for the lowest free page into the page list of side A (73 cells).
 
+  The levels then moved to one merge node each, kept open across pairs
+  (see the run generator design note). The unit was synthesized twice more,
+  both times mapped and timed whole with ``make synth-one
+  SYNTH_TOP=qae_rungen``, which is what ``make synth`` runs for a unit
+  without parts. The first run was on the two-node levels with the merge
+  node of one compare stage, as the unit stood before the change, and the
+  second after it. The table gives both beside the budget.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 22 22 22
+
+     * - Figure
+       - One node per level
+       - Two nodes per level
+       - Budget
+     * - Cells, macros included
+       - 1,079,357
+       - 1,593,448
+       -
+     * - Standard cells
+       - 1,079,249
+       - 1,593,340
+       - 600,000
+     * - Standard-cell area (µm²)
+       - 134,510.0 after the repair (130,461.6 as mapped)
+       - 194,270.1 after the repair (190,221.8 as mapped)
+       -
+     * - Flops
+       - 138,128
+       - 187,277
+       -
+     * - Macros
+       - 40 ``fakeram7_256x256``, 56 ``fakeram7_64x256``, 12
+         ``fakeregfile_32x46`` (199,850.6 µm²)
+       - the same
+       -
+     * - Worst slack (ps)
+       - 506.2, no negative slack
+       - 636.4, no negative slack
+       - 0
+
+  With one node the worst path runs in level 7 from the pair whose output
+  is due (``out_turn_q``) through the room offered to the node, its picks
+  and the pair end into the packer's held record (53 cells). The nine
+  nodes are 517,783 cells, and the unit stays over its budget by 479,249.
+
 Both units are made of the merge node, which was synthesized alone in each
 of its three forms. The leaf node is ``make synth SYNTH_TOP=qae_merge_node``,
 and the other two were run with the same target on a one-line wrapper that

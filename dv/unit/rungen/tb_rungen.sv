@@ -550,19 +550,29 @@ module tb_rungen;
   // pair ends on B while A already holds the next pair
   task automatic test_perf_sorted();
     real rate;
+    string order;
+    longint unsigned stall_before[Levels];
+    longint unsigned gap_before[Levels];
     full_beats = 1'b1;
     gap_pct = 0;
     ready_pct = 100;
     for (int unsigned kind = 3; kind <= 4; kind++) begin
+      order = kind == 3 ? "ascending" : "descending";
+      stall_before = level_stall;
+      gap_before = level_gap;
       run_job(4 * RunRecords, RunRecords, 1'b0, 0, kind, 1'b0);
       rate = real'(input_data.size()) / real'(last_take_cycle + 1 - start_cycle);
-      $display("PERF perf_rungen_%s %0.3f target >= 2", kind == 3 ? "ascending" : "descending",
-               rate);
+      for (int l = 0; l < Levels; l++)
+      $display(
+          "%s level %0d: %0d input stalls, %0d output gaps",
+          order,
+          l,
+          level_stall[l] - stall_before[l],
+          level_gap[l] - gap_before[l]
+      );
+      $display("PERF perf_rungen_%s %0.3f target >= 2", order, rate);
       if (rate < 2.0)
-        fail($sformatf(
-             "run generation of %s keys at %0.3f records per cycle, below 2",
-             kind == 3 ? "ascending" : "descending",
-             rate
+        fail($sformatf("run generation of %s keys at %0.3f records per cycle, below 2", order, rate
              ));
     end
   endtask
