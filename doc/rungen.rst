@@ -43,8 +43,8 @@ Structure
      - The commutator that pairs records j apart in one word, and puts them
        back.
    * - ``qae_rungen_level``
-     - One merge level, with the page and sequence lists, one reader, two
-       merge nodes that take pairs in turn, and the output packer.
+     - One merge level, with the page and sequence lists, one reader, one
+       merge node that stays open across pairs, and the output packer.
    * - ``qae_rungen_buffer``
      - The pages of a level in banks of one-port RAM with rows of two words,
        the gather register, the write queue and the pair registers.
@@ -287,37 +287,61 @@ the level takes in one word per cycle and sends out one, so what it holds
 stays close to one sequence however the draw goes. Each buffer therefore
 holds one sequence of the level and four spare pages.
 
-A pair starts once A holds a whole sequence, on the node whose turn it is.
-Its A descriptor is taken at the start, and B is merged while it streams in,
-so a level never waits for the whole of B. A sequence that ends a run is
-merged with an empty B and comes out unchanged. The buffer has one read port, and
-each cycle the reader reads one word for the pair that owns the side, only
-into room the node has left after the word arriving in this cycle. The pair
-whose output is due goes first, and of two candidates the side with more room
-is read.
+A pair starts once A holds a whole sequence and fewer than two pairs are
+open. Its A descriptor is taken at the start, and B is merged while it
+streams in, so a level never waits for the whole of B. A sequence that ends
+a run is merged with an empty B and comes out unchanged. The buffer has one
+read port, and each cycle the reader reads one word of either side, only into
+room the node has left after the word arriving in this cycle. A side reads
+its sequences in order, so a word of the next pair may follow the last word
+of the current one on the same side. The pair whose output is due goes
+first, and of two candidates the side with more room is read.
 
-The node is ``qae_merge_node`` with two picks per cycle, ``Room`` set to 4,
-and the row ID compared and the payload carried. Its three slices (key bytes
-0 to 7, key bytes 8 to 15 and the row ID) are compared side by side and
-combined a cycle later, so it compares six candidates ahead on each input.
-Its windows hold 14 records per side, eight more than the look-ahead, and
-those eight sit in a ring behind the front stage (see the sort merge design
-note). The reader feeds one side per cycle and its word reaches the node two
-cycles after the choice. With four records of room the look-ahead ran short
-whenever the draw swung from one input to the other, and the level lost
-about one cycle in 30. A node starts empty for every pair and needs about six
-cycles after its first words before the first pick. Two nodes take pairs in
-turn, so while one finishes a pair, the other fills its windows and launches
-its comparisons.
+Each level has one node, ``qae_merge_node`` with two picks per cycle,
+``Room`` set to 4, the row ID compared, the payload carried and ``Stream``
+set. Its three slices (key bytes 0 to 7, key bytes 8 to 15 and the row ID)
+are compared side by side and combined in the pick, so it compares four
+candidates ahead on each input. Its windows hold 12 records per side, eight
+more than the look-ahead, and those eight sit in a ring behind the front
+stage (see the sort merge design note). The reader feeds one side per cycle
+and its word reaches the node two cycles after the choice.
 
-The level counts the records left in the pair whose output is due. It knows
-the length of A at the start and adds that of B once the reader has read B's
-last word. The pair ends with the pick of its last record, so the other node may
-send in the very next cycle. The packer turns picks into words, holding back
-one record between words, and queues them two deep. When a record is held
-and an odd pair has two records left, they are taken one at a time, so no
-cycle makes more than one word. The last word of a pair carries ``last``
-with the pair's end-of-run and end-of-job flags.
+The node is never cleared between pairs. Two pairs can be open at once, the
+one whose output is due (the current pair) and the next one, and every
+record carries the parity of its pair in the node's run tag. A comparison
+ranks both records before it compares their keys. A record of the current
+pair has rank 0 and a record of the next pair rank 1, so the next pair only
+starts to come out once the current one is empty, and no cycle is lost at
+the boundary. For example, with A holding the last two records of pair 4 and
+two records of pair 5, and B holding three records of pair 5, the next three
+picks are the two of pair 4 and then whichever of A and B holds the smaller
+first record of pair 5.
+
+A side whose window is empty may still owe records of the current pair, so
+every side counts the ends of sequences it has received for open pairs (0
+to 2). A missing candidate ranks at least as high as that count. A diagonal
+is only launched when every one of its lanes is decided, either by two
+candidates that are both in the windows or by a missing one whose lowest
+rank lies above the other's. For example, if B's window is empty and B has
+sent the end of its current sequence, a record of the current pair on A
+wins, but a record of the next pair waits for B's first record of the next
+pair. The lane of the first pick of a new pair therefore waits for both
+heads, which a merge needs in any case. The current pair closes once both
+sides have sent its end and neither window starts with one of its records,
+and the node then moves its current parity on and takes one end off each
+count. A lone pair sends the end of its empty B once every earlier B word
+has reached the node.
+
+The level counts the records left in the current pair. It knows the length
+of A at the start and adds that of B once the reader has read B's last word.
+A cycle may pick the last record of one pair and the first of the next, and
+the extra pick is taken off the next pair's count. The packer turns picks
+into words, holding back one record between words, and queues them two
+deep. A word never holds records of two pairs. When a record is held and a
+pair has two records left, or when the next pair has a single record, only
+one record is picked in that cycle, so no cycle makes more than one word.
+The last word of a pair carries ``last`` with the pair's end-of-run and
+end-of-job flags.
 
 Levels above the run size pass words straight through, so a job with runs of
 16 records goes from the network to the writer directly. The last level's
@@ -534,12 +558,12 @@ bit per page.
    * - Intake stage, six records
      - 1.5 Kbit
      - 8 Kbit ring of 32 records
-   * - Node windows, 18 nodes of 2 x 14 entries of 224 bits (key, row ID,
-       payload)
-     - 113 Kbit
+   * - Node windows, 9 nodes of 2 x 12 entries of 225 bits (key, row ID,
+       payload, pair parity)
+     - 48.6 Kbit
      - 129 Kbit with 16 entries per side
-   * - Slice results of the node comparators, 18 nodes of 12 lanes
-     - 1.3 Kbit
+   * - Slice results of the node comparators, 9 nodes of 4 slots of 4 lanes
+     - 0.4 Kbit
      - 75 Kbit with the operands carried from slice to slice
    * - Page lists and free maps, levels 0 to 8
      - about 4 Kbit
@@ -549,47 +573,140 @@ bit per page.
      - about 33 Kbit
      - 4.7 Kbit of registered writes
 
+Cut for the budget
+------------------
+
+The unit run gave 1,861,922 cells with two nodes per level, and the nodes
+were 1,290,455 of them. We cut where the cells are. Each level now has one
+node instead of two, kept open across pairs as described under Merge
+levels, so nine nodes remain.
+
+The node's cells come from its windows, its lanes and its selects. The
+estimate counts widths times stages. A field in the window is 225 bits (key
+128, row ID 32, payload 64 and the pair parity), and a compared candidate is
+160 bits. We count a flop of the front at five cells (the flop and a
+four-way select), a flop of the ring at three (the flop, its enable and the
+shared write bus) and a compared bit at three. The same count gives about
+40,300 cells for the node of the last unit run, which mapped to about 71,700
+there, so the figures in the last column are scaled by 1.8.
+
+.. list-table:: Cell estimate of one level node
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Block
+     - Flops
+     - Count
+     - Scaled
+   * - Front stage, 2 sides x 4 entries x 225 bits
+     - 1,800
+     - 9,000
+     - 16,200
+   * - Ring, 2 sides x 8 entries x 225 bits, and its two bank reads per side
+     - 3,600
+     - 13,500
+     - 24,300
+   * - Comparators, 2 diagonals x 4 lanes x 160 bits, and the ranks
+     -
+     - 3,900
+     - 7,000
+   * - B selects, 2 diagonals x (3 + 2 + 1) x 161 bits
+     -
+     - 1,900
+     - 3,500
+   * - Pick selects, 2 picks x 225 bits from four entries
+     -
+     - 1,400
+     - 2,500
+   * - Slice ring, counts, end counts, lane decisions
+     - 100
+     - 1,000
+     - 1,800
+   * - Total
+     - 5,500
+     - 30,700
+     - about 55,000
+
+Nine nodes come to about 495,000 cells. With the write queues (141,179),
+the other buffer logic (121,099), the level logic (160,480, of which about
+20,000 go with the second node), the network (97,862) and the rest (50,847),
+the unit comes to about 1,046,000 cells, still over the budget of 600,000.
+We weighed three more cuts.
+
+* A ring of four records per side (``Room`` 2) takes 1,800 flops and about
+  13,600 scaled cells off a node, about 122,000 in nine nodes, but the last
+  node with four records of room lost about one cycle in 30. It is tried
+  and kept only if ``perf_rungen`` stays at 2.000.
+* Taking the payload out of the windows into an in-order queue per side
+  keeps the same 768 bits per side in flops, and the queue's write decode
+  and two read selects of twelve entries cost about as much as the front
+  and ring selects they replace, so it saves nothing worth its control.
+* Writing a row at once when its bank is free and keeping only one queued
+  row would save about two thirds of the write queues (about 94,000
+  cells). A queue of two rows already stalled level 0 209 times, so this
+  needs a reader that yields to writes, which was not designed here.
+
+The budget therefore stays open after this cut, and what remains is listed
+under Area.
+
 Area
 ----
 
 The plan's budget for the unit is 600,000 cells at full size as ``make
-synth`` maps them, macros excluded. ``make synth SYNTH_TOP=qae_rungen``
-maps the unit to 1,862,030 cells, of which 108 are macros, so 1,861,922
-standard cells, against 1,944,013 before these changes. The table gives
-where they sit.
+synth`` maps them, macros excluded. With one node per level the unit maps
+to 1,079,357 cells, of which 108 are macros, so 1,079,249 standard cells.
+The same run on the two-node levels with the node of one compare stage gave
+1,593,340, and the release started at 1,944,013. The unit is still over its
+budget. The table gives where the cells sit (``make synth-one
+SYNTH_TOP=qae_rungen``, see the timing note).
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Part
      - Cells
+     - Two nodes per level
      - Estimate
-   * - 36 node windows and 18 merge nodes of the levels
-     - 1,290,455
-     - about 1,080,000, unchanged
+   * - Nine merge nodes with their windows (43,648 of the 57,531 cells of a
+       node are its two windows)
+     - 517,783
+     - 1,021,868
+     - about 495,000
    * - Nine level buffers, of which 141,179 in the write queues
      - 262,278
-     - about 115,000
+     - 262,278
+     - unchanged
    * - Level logic (lists, readers, packers, output queues)
-     - 160,480
-     -
+     - 150,489
+     - 160,495
+     - about 140,000
    * - Bitonic network with its commutators and queues
-     - 97,862
-     - about 49,000
+     - 97,863
+     - 97,863
+     - unchanged
    * - Intake, writer and the rest
-     - 50,847
-     -
+     - 50,836
+     - 50,836
+     - unchanged
 
-The network is a quarter of its old size, but the level buffers cost more
-than twice their estimate, because every flop of the write queue and the
-gather and pair registers maps to about five cells, and the 18 nodes were
-never part of this change. To reach the budget the levels need a smaller
-node, for example without the payload in its windows or one node per level,
-and a cheaper buffer. A buffer without the write queue, whose rows are
-written at once while the reader holds off an even read of that bank, saves
-the 141,179 cells of the queues but lets ``perf_rungen`` fall to 1.982
-records per cycle (152 input stalls at level 0), so it was not taken.
+The nodes came within 5% of the estimate. What is left over the budget is
+479,249 cells, and no single part covers it. A window maps to about eight
+cells per bit (21,824 cells for 12 entries of 225 bits), so the windows
+alone are 392,832 cells. The next cuts are a window whose entries do not
+move, or a level that needs less look-ahead room, and a write path for
+the buffers without the row queues. We tried two smaller changes on this
+design and kept neither:
+
+* Windows with four records of room per side (``Room`` 2) dropped
+  ``perf_rungen`` to 1.939 records per cycle (523 input stalls at level 0).
+* Write queues of two rows dropped it to 1.998 (25 input stalls at level 0).
+
+A buffer of one-word lanes (word w in lane w mod 4, four lanes per level,
+no gather or pair registers and a queue of words that writes up to two
+per cycle) passed ``rungen_random`` but stalled level 0 570 times in
+``perf_rungen`` with a queue of five words, for a reason we did not find,
+so it is not in the unit.
 
 Flush, abort and reset in mid-sort
 ----------------------------------
@@ -602,6 +719,11 @@ every sequence starts with an even word, which fills the gather register,
 and every odd read follows the even read of its row. A row at the head of a
 write queue may still be written in the clear cycle, which changes nothing
 that is read later.
+
+The merge node of every level is cleared with the level. Its window counts,
+ring of diagonals, current parity and end counts return to zero, and so do
+the level's pair contexts, so nothing of an aborted job's two open pairs
+reaches the first pairs of the next job. A reset does the same.
 
 End of a job, flush and abort
 -----------------------------
@@ -637,7 +759,17 @@ Assertions
        is queued only into room, and the head of the queue waits at most two
        cycles for its bank.
    * - ``OutOrdered``, ``PairOrdered`` (node)
-     - The output of every merge node is ordered.
+     - The output of every merge node is ordered within each pair.
+   * - ``ArrivalParity``, ``EndsBounded``, ``NoEarlyDry`` (node)
+     - A side sends records of the current pair until it has sent that
+       pair's end and records of the next pair after it, no side has more
+       than two open ends, and every pick takes a record that is in its
+       window. A record of a third pair would arrive with the current parity
+       and fail ``ArrivalParity``.
+   * - ``NextAfterEnd``, ``OneWordPerCycle``, ``NoNodeEnd`` (level)
+     - A record of the next pair is picked only in the cycle in which the
+       current pair ends, and then alone, and the packer never makes two
+       words in one cycle.
    * - ``OutHeld``, ``ReqHeld``, ``DataHeld``
      - An offered word, request or line stays unchanged until taken, unless
        the unit is cleared.
@@ -702,6 +834,12 @@ come in random order.
    * - ``rungen_stop``
      - A flush, an abort or a reset at a random time in mid-job, six times.
        Nothing may be offered afterwards, and a clean job follows each one.
+   * - ``perf_rungen_sorted``
+     - Four runs of 8,192 records in ascending order (equal keys, rising row
+       IDs) and four in descending key order, each at two records per cycle
+       with write ready high. Every merge then takes all of one side first,
+       so each pair ends on one side while the other already holds records
+       of the next pair.
    * - ``perf_rungen``
      - Four runs of 8,192 random records with write ready high, checked as
        above. Prints ``PERF perf_rungen``, the pairs, input stalls, output
@@ -709,9 +847,18 @@ come in random order.
        start-to-done rate of the same job with write ready low 10% of the
        time, for comparison only.
 
-All nine tests pass on this RTL at full size through the test runner
+The first nine tests pass on this RTL at full size through the test runner
 (``scripts/run_tests.py --filter rungen``), with ``perf_rungen`` at 2.000
-and no input stall at any level. The reduced size passes lint, and it is
+and no input stall at any level. ``perf_rungen_sorted`` measures 2.000 with
+ascending keys and 1.986 with descending keys (124 input stalls at level
+0), so it is on the known list. The two-node levels before this change gave
+exactly the same figures on the same test.
+
+The bounded proofs ``merge_rungen_order`` and ``merge_rungen_cover`` of
+``make formal`` still take the level's node with ``Stream`` off, one pair
+per job, and pass. The streaming form, with pairs back to back, is checked
+only in simulation, by the node's and the level's assertions in every
+rungen and sort test. The reduced size passes lint, and it is
 simulated only inside the engine, by the sort tests of the reduced build
 (``sort_random``, ``sort_formats``, ``sort_topk``, ``sort_topk_runs``,
 ``sort_f64``, ``sort_nulls``, ``sort_pred`` and ``sort_runs``), which pass
@@ -731,24 +878,28 @@ Known limits
 
    * - Limit
      - Reason
-   * - The unit is over its budget of 600,000 cells with 1,861,922 standard
-       cells (see Area). It meets the clock whole with 636.4 ps of slack
-       (see Timing).
-     - The 18 merge nodes of the levels are unchanged, and the level
-       buffers cost more than estimated.
+   * - The unit is over its budget of 600,000 cells with 1,079,249 standard
+       cells (see Area), after two attempts. It meets the clock whole with
+       506.2 ps of slack before placement.
+     - The nine node windows map to about eight cells per bit, and the
+       level buffers keep their row queues, because the cheaper write paths
+       tried so far stall the input.
    * - The macros of the level buffers take about 199,000 µm², against about
        88,000 µm² in register files before.
      - Rows of two words in one-port macros with at most four macros on an
        address net. The small levels fill only part of their 64-row macros.
-   * - The node windows (113 Kbit) and the comparators of 18 merge nodes
+   * - The node windows (48.6 Kbit) and the comparators of nine merge nodes
        are flops, and the windows are deeper and wider than in the merge
-       tree. A node with its two windows maps to about 72,000 cells in the
-       unit run.
-     - Windows with four records of room lost about one cycle in 30 at every
-       level. The row ID and payload stay in the windows for the reasons
-       given under Structure.
+       tree. A node with its two windows maps to 57,531 cells in the unit
+       run.
+     - Windows with four records of room per side cost 523 input stalls at
+       level 0 in ``perf_rungen``. The row ID and payload stay in the
+       windows for the reasons given under Structure.
    * - The scratchpad is 2.37 Mbit, above the plan's 2 Mbit.
      - One sequence per level plus four spare pages, which cover the partly
        read and written pages.
    * - ``perf_rungen`` has no margin, and one cycle of input stall fails it.
      - The intake takes exactly two records per cycle.
+   * - Descending keys are taken at 1.986 records per cycle
+       (``perf_rungen_sorted``, known), with input stalls at levels 0 to 3.
+     - Not measured further. The two-node levels gave the same figure.
