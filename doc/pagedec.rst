@@ -158,9 +158,9 @@ the issue stage with the Rice taps.
    * - line FIFO
      - Eight payload lines in flops, read only at the head.
    * - window
-     - 1,160 bits with a fill count. The head line is appended at the fill
-       position when the window keeps at most 648 bits after this cycle's
-       shift.
+     - 19 words (1,216 bits) with a word count and a bit offset ``off``.
+       The head line is appended behind the kept words when at most 11
+       words are kept after this cycle's shift.
    * - issue stage
      - The issued block's state (values left, bits left ``rest``, pending
        quotient bits ``pend``, the fixed shift of the next group) and four
@@ -175,6 +175,17 @@ without payload lines is passed in one cycle.
 Groups of fewer than 512 bits leave the FIFO waiting while the window is
 full, and groups of four 128-bit values take one line per cycle, which is
 what the parser can push.
+
+Payload words enter the window whole and the window only ever moves by
+whole words, so its fill is a word count. The bits in use start ``off``
+bits (0 to 63) into the first word. A shift by ``a`` bits drops
+``(off + a) / 64`` words and leaves ``(off + a) mod 64`` as the new
+``off``, and every read of the window (the tap spans and the group view)
+adds ``off`` to its position. For example, with ``off`` = 40 a group of
+four 30-bit values drops two words and leaves ``off`` = 32. At a block's
+end ``off`` returns to zero, because payloads end on word boundaries. The
+window holds one word more than 648 + 512 bits, since the bits a Rice group
+needs may start 63 bits into it.
 
 **Issue.** Bit 0 of the window is the start of the current group less
 ``pend``. The window shifts once per cycle by an amount that comes from
@@ -195,9 +206,10 @@ short block never waits for lines it does not have. A last group whose
 ``rest`` is above 648 bits can only belong to a block whose payload is too
 long, because a legal block has at most 575 bits left at its last group. It issues as soon as the window holds what the group needs, so that
 the payload check below reports it instead of the lane waiting for lines
-that do not fit. The shift is then clamped to 2,047 bits, the fill count
-saturates at zero, and the block's remaining lines are taken from the FIFO
-and dropped.
+that do not fit. The shift is then clamped to 1,023 bits, and a shift past
+the fill or, with ``off``, past 1,023 bits empties the window. The block's
+remaining lines are taken from the FIFO and dropped. Legal groups shift by
+at most 711 bits with ``off``, so the word drop needs only four steps.
 
 Bits past a block's end are the next block's payload, not zeros, so a
 malformed Rice block can find a terminating one bit there. That is caught
@@ -216,7 +228,9 @@ the same cycle:
 
 * after a group that is not the block's last, at ``pend`` plus the fixed
   part plus j(k + 1), 64 bits wider than the tap, and the final one-hot sum
-  selects the tap out of that span;
+  selects the tap out of that span in two steps, first by its multiple of
+  eight (nine ways) and then by the rest (eight ways), each step selected by
+  an OR of the one-hot sum bits;
 * after a block's last group, at ``rest`` plus the first-group offsets of
   the next block, when the next descriptor is there and its first 257 bits
   (or all of its payload) are in the window;
@@ -239,9 +253,9 @@ pending.
 
 The 648 bits are the worst case of 64 pending bits, 256 fixed bits and 64
 quotient bits of a group and 257 bits for the next group's taps, 641 bits
-rounded up. With 648 + 512 bits the window takes a line whenever it falls
-below that mark, so a Rice block issues a group every cycle while lines
-arrive. After a block's last group the span read for the next taps ends at
+rounded up. A line goes in whenever at most 11 words are kept, and a
+window that keeps 12 words holds at least 705 bits whatever ``off`` is, so
+a Rice block issues a group every cycle while lines arrive. After a block's last group the span read for the next taps ends at
 most 64 + 383 + 257 = 704 bits into the window.
 
 Stalls and errors. A stall of the quad output (``wr_ready_i`` low) holds
@@ -258,93 +272,81 @@ rest.
 ``qae_pagedec_recon`` then extracts the four fields with their quotients,
 inverts the zigzag mapping of signed bit-packed values and of Rice
 differences, forms the prefix sums of the four differences in two stages and
-adds the running value of the context in a third. Every group takes the same
-number of cycles, so quads of one lane leave in issue order. A lane stalls
+adds the running value of the context in a third. The quad is written
+turned by the descriptor's ``rot``, the column's value count before the
+block modulo 4, which the parser keeps per column (zero in the spill reload
+decoder). Every group takes the same number of cycles, so quads of one lane
+leave in issue order. A lane stalls
 only when the other lane writes the same value store in the same cycle.
 
 Area of a lane
 ~~~~~~~~~~~~~~
 
-Estimated from widths and stages, counting a two-input multiplexer, a flop
-or a two-input gate as one cell:
+The lane of the last release mapped to 194,572 standard cells with line
+FIFOs of four lines. Most of it was shifting at bit granularity: the window
+moved by any number of bits every cycle, each line was placed at any bit
+position, and each Rice tap was picked out of its span by a 65-way select.
+The lane now keeps its behaviour in every cycle and does less of that work:
+
+* The window moves by whole words, and the bit offset ``off`` is added to
+  the positions of its readers (Decode lanes above).
+* The head line is placed behind the kept words at one of 12 word positions
+  (four steps) instead of one of 649 bit positions (eleven steps), and the
+  end of a block's last line is cut by a word mask.
+* A tap is picked out of its span in two steps of nine and eight ways.
+* Field 0 of a group starts at most 17 bits into the group and field 1 at
+  most 161 bits, so their cuts take five and eight steps instead of nine.
+* The field masks are ones shifted by the length, without a subtract.
+* The turn of a quad to its head ring position moved from the nine value
+  stores into the two lanes.
+
+We count a two-input multiplexer, or an AND term of a select, as one unit:
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 46 20
-
-   * - Block
-     - Widths times stages
-     - Cells
-   * - line FIFO
-     - 4,096 flops, their write select, an 8:1 head read of 512 bits
-     - 11,000
-   * - window
-     - 1,160 flops with clear, head shift 1,160 x 10, insert shift about
-       800 x 10, start shift 512 x 3, end mask, hold select and OR
-     - 25,000
-   * - group view
-     - 512 bits shifted by ``pend``, 512 x 7
-     - 3,600
-   * - tap spans
-     - (81 + 97 + 113 + 129) x 11 and the span offset adders
-     - 4,800
-   * - tap select
-     - 164 outputs of a 65-term AND-OR
-     - 7,000
-   * - Rice steps
-     - 100 lowest-one searches of 17 bits, planes of 147 outputs
-     - 7,000
-   * - queue, taps, second stage, control
-     - 320 + 164 + 850 flops and their logic
-     - 4,000
-   * - ``qae_pagedec_recon``
-     - 2,600 flops, field cut 4 x 128 x 9, nine 64-bit adders, zigzag
-     - 12,000
-   * - lane
-     -
-     - about 69,000
-
-The lane of before held two windows with 20 shifters of 1,160 bits, the
-one-hot selects of two contexts' taps and an 8-line FIFO read at two
-positions, and mapped to about 430,000 cells with its Rice steps and
-reconstruction.
-
-The estimate was low by a factor of almost three. ``make synth
-SYNTH_TOP=qae_pagedec`` maps a two-input multiplexer to two or three cells,
-and its fanout buffers add more. The first run also built every shift
-operator from the smallest step up, so a shift with a narrow result kept
-nearly the whole input width in all but its last stage. The four tap spans,
-the group view and the field cut are therefore written as
-``qae_pagedec_shift``, which takes the largest step first. The mapped lane
-of the second run:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
+   :widths: 28 36 36
 
    * - Part
-     - Estimate
-     - Mapped
-   * - window, line FIFO, tap select, queue, second stage, control
-     - 41,600
-     - 114,961
-   * - tap spans and group view
-     - 8,400
-     - 29,996
-   * - Rice steps
-     - 7,000
-     - 4,676
-   * - ``qae_pagedec_recon`` with its field cut
-     - 12,000
-     - 44,939
-   * - lane
-     - 69,000
-     - 194,572
+     - Before
+     - Now
+   * - window shift
+     - 1,160 x 10 = 11,600
+     - 1,216 x 4 = 4,864
+   * - line placement
+     - eleven steps from 513 to 1,160 bits, about 7,900
+     - 576 + 704 + 960 + 1,216 = 3,456
+   * - tap select
+     - 164 x 65 = 10,660
+     - (24 + 40 + 56 + 72) x 9 + 164 x 8 = 3,040
+   * - field cut
+     - 4 x 1,654 = 6,616
+     - 666 + 1,271 + 2 x 1,654 = 5,245
+   * - quad turn
+     - none
+     - 512 x 3 = 1,536
+   * - line and field masks
+     - a 512-bit and four 128-bit decrements
+     - eight word enables, four shifted masks
+   * - these parts
+     - about 36,800
+     - about 18,100
 
-With the lanes of the second run the unit had 756,417 standard cells against
-its budget of 250,000. It now has 702,686 with the value stores and null
-expanders described below, and the rest of the unit alone is about 313,000
-(Timing document, qae_pagedec).
+The flow maps one such unit to about 2.3 cells, so a lane should lose about
+40,000 cells, and each value store the 512 x 3 of its turn, about 3,500
+cells. That takes the unit from about 712,000 cells (702,686 with four-line
+FIFOs and 4,096 flops more with eight) to about 600,000. The figures
+measured are in the Timing document.
+
+This does not reach the budget of 250,000 cells. What is left is spread
+over the whole unit: two lanes of about 165,000 cells each, nine value
+stores of about 12,000 (a head ring of 1,024 flops and four 8:1 row reads
+of 128 bits), nine null expanders of about 3,900, the parser (45,000), the
+fetch with the bitmap refetch (46,000), the row assembler (24,000) and the
+checker, null rings and glue (25,000). The next cuts need other
+structures, not narrower ones: a row assembler that gathers two or three
+columns per cycle from shared reads, so that nine stores do not each carry
+four 128-bit row reads, and a line FIFO in a RAM behind the wrapper with a
+prefetched head.
 
 Value stores and nulls
 ----------------------
@@ -354,9 +356,11 @@ dispatch, a lane never waits for space, and blocks of one column may be
 decoded out of order by the two lanes. Quads are read back in order into a
 head ring of eight values.
 
-The head ring is written in place. A quad read from the RAM is turned by the
-low two bits of the ring's write pointer and lands at the next free entries,
-and values never move after that. Row r of a beat reads the ring at the read
+The head ring is written in place. A quad read from the RAM arrives already
+turned by its lane, so slot i of the quad lands in entry i or i + 4, at the
+next free entries, and values never move after that. For example, after a
+page of 10 values the next block starts with ``rot`` = 2, and its first
+value goes to slot 2 of its first quad. Row r of a beat reads the ring at the read
 pointer plus the number of non-null rows before it, so each row has one 8:1
 select and the assembler only gates the value with the row's null bit. The
 read pointer then steps by the values the beat took.
