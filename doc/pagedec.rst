@@ -156,7 +156,9 @@ the issue stage with the Rice taps.
        and the block being issued. An entry is freed after its last group
        issues.
    * - line FIFO
-     - Eight payload lines in flops, read only at the head.
+     - Sixteen payload lines in a RAM behind the wrapper and two staged
+       lines in flops in front of it. The append reads only the first
+       staged line.
    * - window
      - 19 words (1,216 bits) with a word count and a bit offset ``off``.
        The head line is appended behind the kept words when at most 11
@@ -170,8 +172,16 @@ the issue stage with the Rice taps.
 shifted down by ``start`` words and the last one is cut at the block's end
 (``payload_words`` times 64 bits), so the next block's first line lands
 exactly behind it. That relies on the parser, which pushes a line that ends
-one block and starts the next once for each of the two blocks. A block
-without payload lines is passed in one cycle.
+one block and starts the next for each of the two blocks. When both go to
+one lane in one cycle (``line_push2_i``), the line is kept once and marked
+to be taken twice. A block without payload lines is passed in one cycle.
+
+The RAM has one cycle of read latency, so a line is read only when the two
+stages can hold it next to the line still arriving, counting the line taken
+in this cycle. That keeps one line per cycle moving. A push goes straight
+to the first free stage when the RAM is empty and no read is on its way,
+so a line can be used in the cycle after its push, as with the flop FIFO
+of before.
 Groups of fewer than 512 bits leave the FIFO waiting while the window is
 full, and groups of four 128-bit values take one line per cycle, which is
 what the parser can push.
@@ -183,9 +193,10 @@ bits (0 to 63) into the first word. A shift by ``a`` bits drops
 ``off``, and every read of the window (the tap spans and the group view)
 adds ``off`` to its position. For example, with ``off`` = 40 a group of
 four 30-bit values drops two words and leaves ``off`` = 32. At a block's
-end ``off`` returns to zero, because payloads end on word boundaries. The
-window holds one word more than 648 + 512 bits, since the bits a Rice group
-needs may start 63 bits into it.
+end ``off`` returns to zero, because payloads end on word boundaries.
+Reset, ``clear_i`` and the emptied window of a too long block (below) also
+set ``off`` and the word count to zero. The window has 19 words because a
+line goes in whenever at most 11 words are kept (see the 648 bits below).
 
 **Issue.** Bit 0 of the window is the start of the current group less
 ``pend``. The window shifts once per cycle by an amount that comes from
@@ -292,13 +303,19 @@ The lane now keeps its behaviour in every cycle and does less of that work:
   the positions of its readers (Decode lanes above).
 * The head line is placed behind the kept words at one of 12 word positions
   (four steps) instead of one of 649 bit positions (eleven steps), and the
-  end of a block's last line is cut by a word mask.
+  end of a block's last line is cut by a word mask. The first line of a
+  block is still shifted down by ``start`` words before that (512 x 3, the
+  same as before, so it is not in the table).
 * A tap is picked out of its span in two steps of nine and eight ways.
 * Field 0 of a group starts at most 17 bits into the group and field 1 at
   most 161 bits, so their cuts take five and eight steps instead of nine.
 * The field masks are ones shifted by the length, without a subtract.
 * The turn of a quad to its head ring position moved from the nine value
   stores into the two lanes.
+* The line FIFO is a RAM of 16 lines behind the wrapper (twelve
+  ``fakeregfile_32x46`` macros, the same as for nine lines) with two staged
+  lines in front. Its eight lines in flops were 4,096 flops with their
+  write selects and an 8:1 read of 512 bits.
 
 We count a two-input multiplexer, or an AND term of a select, as one unit:
 
@@ -324,6 +341,9 @@ We count a two-input multiplexer, or an AND term of a select, as one unit:
    * - quad turn
      - none
      - 512 x 3 = 1,536
+   * - line FIFO
+     - 4,096 flops and their write selects, 512 x 7 read
+     - 1,024 flops, 512 x 5 stage selects
    * - line and field masks
      - a 512-bit and four 128-bit decrements
      - eight word enables, four shifted masks
@@ -533,8 +553,9 @@ Sizes
      - 40.5 Kbit
      - 576 x 72, one read and one write port
    * - lane line FIFOs
-     - 8 Kbit flops
-     - 2 x 8 lines
+     - 16 Kbit
+     - 2 x (16 x 512), one read and one write port, and 2 x 2 staged
+       lines in flops
    * - lane windows and Rice taps
      - about 2.6 Kbit flops
      - 2 lanes x (1,160 + 164)
