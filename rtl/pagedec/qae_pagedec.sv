@@ -351,12 +351,14 @@ module qae_pagedec
   for (genvar c = 0; c < MaxCols; c++) begin : g_col
     logic wr0, wr1;
     logic [QuadW-1:0]             wr_quad;
+    logic [      1:0]             wr_rot;
     logic [      2:0]             wr_count;
     logic [Lanes-1:0][ValueW-1:0] wr_value;
 
     assign wr0      = lane_wr_valid[0] && lane_wr_ready[0] && (lane_wr[0].slot == slot_t'(c));
     assign wr1      = lane_wr_valid[1] && lane_wr_ready[1] && (lane_wr[1].slot == slot_t'(c));
     assign wr_quad  = wr1 ? lane_wr[1].quad : lane_wr[0].quad;
+    assign wr_rot   = wr1 ? lane_wr[1].rot : lane_wr[0].rot;
     assign wr_count = wr1 ? lane_wr[1].count : lane_wr[0].count;
     assign wr_value = wr1 ? lane_wr[1].value : lane_wr[0].value;
 
@@ -370,6 +372,7 @@ module qae_pagedec
         .space_o     (store_space[c]),
         .wr_i        (wr0 || wr1),
         .wr_quad_i   (wr_quad),
+        .wr_rot_i    (wr_rot),
         .wr_count_i  (wr_count),
         .wr_value_i  (wr_value),
         .null_bits_i (null_bits[c]),

@@ -40,7 +40,15 @@ module qae_pagedec_lane
   // Room for a whole line above that keeps the window from running dry.
   localparam int unsigned RiceNeed = 648;
   localparam int unsigned FirstTapsNeed = 257;
-  localparam int unsigned WindowW = RiceNeed + LineW;
+  localparam int unsigned WordW = 64;
+  localparam int unsigned LineWords = LineW / WordW;
+  // The window moves by whole words and its bits in use start up to 63 bits
+  // into the first one. A line goes in while at most 11 words are kept,
+  // because 12 words hold at least 705 bits at any offset.
+  localparam int unsigned KeepWords = (RiceNeed + 2 * WordW - 2) / WordW - 1;
+  localparam int unsigned WindowWords = KeepWords + LineWords;
+  localparam int unsigned WindowW = WindowWords * WordW;
+  localparam int unsigned WordsW = $clog2(WindowWords + 1);
   localparam int unsigned FillW = $clog2(WindowW + 1);
   localparam int unsigned RestW = 12;
   localparam int unsigned StepW = 10;
@@ -52,6 +60,7 @@ module qae_pagedec_lane
   typedef logic [LinePtrW-1:0] lptr_t;
   typedef logic [DescPtrW-1:0] dptr_t;
   typedef logic [WindowW-1:0] window_t;
+  typedef logic [WordsW-1:0] words_t;
   typedef logic [AmountW-1:0] amount_t;
 
   // Block being issued
@@ -95,37 +104,137 @@ module qae_pagedec_lane
   lane_desc_t [LaneDescs-1:0] desc_q;
   dptr_t dwr_q, dapp_q, dapp_d, diss_q, diss_d;
 
-  line_t [LaneLines-1:0] line_q;
-  lptr_t lwr_q, lrd_q, lrd_d;
   logic drop_q;
 
   assign stall = wr_valid_o && !wr_ready_i;
   assign en = !stall;
 
   // A block whose rest of lines is dropped keeps its entry until the drop ends
-  assign desc_space_o  = ((dwr_q - diss_q) < dptr_t'(LaneDescs)) &&
-                         (!drop_q || (dwr_q - dapp_q) < dptr_t'(LaneDescs));
-  // The same line may go in twice when it ends one block and starts the next
-  assign line_space_o = (lwr_q - lrd_q) < lptr_t'(LaneLines);
-  assign line_space2_o = (lwr_q - lrd_q) < lptr_t'(LaneLines - 1);
+  assign desc_space_o = ((dwr_q - diss_q) < dptr_t'(LaneDescs)) &&
+                        (!drop_q || (dwr_q - dapp_q) < dptr_t'(LaneDescs));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dwr_q <= '0;
-      lwr_q <= '0;
     end else if (clear_i) begin
       dwr_q <= '0;
-      lwr_q <= '0;
-    end else begin
-      if (desc_push_i) dwr_q <= dwr_q + 1'b1;
-      if (line_push_i) lwr_q <= lwr_q + (line_push2_i ? lptr_t'(2) : lptr_t'(1));
+    end else if (desc_push_i) begin
+      dwr_q <= dwr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (desc_push_i) desc_q[dwr_q[DescPtrW-2:0]] <= desc_i;
-    if (line_push_i) line_q[lwr_q[LinePtrW-2:0]] <= line_i;
-    if (line_push_i && line_push2_i) line_q[lwr_q[LinePtrW-2:0]+1'b1] <= line_i;
+  end
+
+  // Lines wait in a RAM and move to two staged lines in front of it, and the
+  // append reads only the first staged line. A push finds the first free
+  // stage directly when the RAM is empty and no read is on its way, so a
+  // line is usable in the cycle after its push. A line that ends one block
+  // and starts the next is kept once and marked to be taken twice.
+  lptr_t                 lwr_q;
+  lptr_t                 lrd_q;
+  logic  [LaneLines-1:0] twice_q;
+  logic                  ram_we;
+  logic                  ram_re;
+  line_t                 ram_rdata;
+  logic                  inflight_q;
+  logic                  inflight_twice_q;
+  line_t [          1:0] stage_q;
+  logic  [          1:0] stage_twice_q;
+  logic  [          1:0] stage_cnt_q;
+  logic                  take;
+  logic                  pop;
+  logic                  has_line;
+  line_t                 head;
+
+  assign line_space_o  = (lwr_q - lrd_q) < lptr_t'(LaneLines);
+  assign line_space2_o = line_space_o;
+  assign has_line      = stage_cnt_q != '0;
+  assign head          = stage_q[0];
+  assign pop           = en && take && !stage_twice_q[0];
+
+  always_comb begin
+    logic [1:0] kept;
+    logic       direct;
+    kept   = stage_cnt_q - 2'(pop) + 2'(inflight_q);
+    direct = (lwr_q == lrd_q) && !inflight_q && kept < 2'd2;
+    ram_we = line_push_i && !direct;
+    ram_re = (lwr_q != lrd_q) && kept < 2'd2;
+  end
+
+  qae_ram_1r1w #(
+      .Width(LineW),
+      .Depth(LaneLines)
+  ) u_lines (
+      .clk_i  (clk_i),
+      .re_i   (ram_re),
+      .raddr_i(lrd_q[LinePtrW-2:0]),
+      .rdata_o(ram_rdata),
+      .we_i   (ram_we),
+      .waddr_i(lwr_q[LinePtrW-2:0]),
+      .wdata_i(line_i)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lwr_q            <= '0;
+      lrd_q            <= '0;
+      twice_q          <= '0;
+      inflight_q       <= 1'b0;
+      inflight_twice_q <= 1'b0;
+      stage_twice_q    <= '0;
+      stage_cnt_q      <= '0;
+    end else if (clear_i) begin
+      lwr_q            <= '0;
+      lrd_q            <= '0;
+      twice_q          <= '0;
+      inflight_q       <= 1'b0;
+      inflight_twice_q <= 1'b0;
+      stage_twice_q    <= '0;
+      stage_cnt_q      <= '0;
+    end else begin
+      logic [1:0] cnt;
+      logic [1:0] twice;
+      cnt   = stage_cnt_q;
+      twice = stage_twice_q;
+      if (ram_we) begin
+        lwr_q <= lwr_q + 1'b1;
+        twice_q[lwr_q[LinePtrW-2:0]] <= line_push2_i;
+      end
+      if (ram_re) lrd_q <= lrd_q + 1'b1;
+      inflight_q       <= ram_re;
+      inflight_twice_q <= twice_q[lrd_q[LinePtrW-2:0]];
+
+      // First use of a line taken twice
+      if (en && take && twice[0]) twice[0] = 1'b0;
+      if (pop) begin
+        twice = {1'b0, twice[1]};
+        cnt   = cnt - 1'b1;
+      end
+      if (inflight_q) begin
+        twice[stage_at] = inflight_twice_q;
+        cnt = cnt + 1'b1;
+      end else if (line_push_i && !ram_we) begin
+        twice[stage_at] = line_push2_i;
+        cnt = cnt + 1'b1;
+      end
+      stage_twice_q <= twice;
+      stage_cnt_q   <= cnt;
+    end
+  end
+
+  // The line that arrives goes behind the staged lines kept this cycle
+  logic stage_at;
+  assign stage_at = stage_cnt_q[1] || (stage_cnt_q[0] && !pop);
+
+  always_ff @(posedge clk_i) begin
+    if (pop) stage_q[0] <= stage_q[1];
+    if (inflight_q) begin
+      stage_q[stage_at] <= ram_rdata;
+    end else if (line_push_i && !ram_we) begin
+      stage_q[stage_at] <= line_i;
+    end
   end
 
   // A block is in the window once the append side has passed it
@@ -154,8 +263,14 @@ module qae_pagedec_lane
   // Issue decision
   // ---------------------------------------------------------------------------
 
+  // The window holds whole stream words from bit 0, and the bits in use start
+  // at off_q, so the logical fill is the word count less that offset
   window_t             win_q;
-  logic    [FillW-1:0] fill_q;
+  words_t              words_q;
+  logic    [      5:0] off_q;
+  logic    [FillW-1:0] fill;
+
+  assign fill = {words_q, 6'd0} - FillW'(off_q);
   issue_t cur_q, cur_d;
   rice_taps_t taps_q, taps_d;
 
@@ -192,9 +307,9 @@ module qae_pagedec_lane
       default: need = {cur_q.bits, 2'b00};
     endcase
     unique case (cur_q.desc.mode)
-      BlkRice:   enough = fill_q >= FillW'(RiceNeed);
-      BlkPacked: enough = fill_q >= FillW'(need);
-      default:   enough = fill_q >= FillW'(cur_q.desc.width);
+      BlkRice:   enough = fill >= FillW'(RiceNeed);
+      BlkPacked: enough = fill >= FillW'(need);
+      default:   enough = fill >= FillW'(cur_q.desc.width);
     endcase
     if (last) issue_ready = cur_in || (too_long && enough);
     else issue_ready = cur_in || enough;
@@ -280,15 +395,18 @@ module qae_pagedec_lane
 
   amount_t [Lanes-1:0] at;
 
+  // Positions are counted from the window's first bit in use, off_q
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
+      logic [RestW:0] pos;
       if (issue_ready && !last) begin
-        at[j] = cur_q.next_now[j] + amount_t'(cur_q.pend);
+        pos = (RestW + 1)'(cur_q.next_now[j]) + (RestW + 1)'(cur_q.pend);
       end else if (issue_ready) begin
-        at[j] = clamp((RestW + 1)'(cur_q.rest) + (RestW + 1)'(fresh_offs[j]));
+        pos = (RestW + 1)'(cur_q.rest) + (RestW + 1)'(fresh_offs[j]);
       end else begin
-        at[j] = amount_t'(cur_q.offs_first[j]);
+        pos = (RestW + 1)'(cur_q.offs_first[j]);
       end
+      at[j] = clamp(pos + (RestW + 1)'(off_q));
     end
   end
 
@@ -334,15 +452,47 @@ module qae_pagedec_lane
 
   assign next_taps_ok = nxt_valid && (appended(
       dapp_q, nxt_ptr
-  ) || ((RestW + 1)'(fill_q) >= (RestW + 1)'(cur_q.rest) + (RestW + 1)'(FirstTapsNeed)));
+  ) || ((RestW + 1)'(fill) >= (RestW + 1)'(cur_q.rest) + (RestW + 1)'(FirstTapsNeed)));
+
+  // The quotient sum picks each tap out of its span in two steps, first by
+  // its multiple of eight and then by the rest, which needs about a third of
+  // the terms of one 65-way select.
+  logic [SelW/8:0] coarse;
+  logic [     7:0] fine;
+
+  always_comb begin
+    coarse = '0;
+    fine   = '0;
+    for (int q = 0; q < SelW; q++) begin
+      coarse[q/8] = coarse[q/8] | sums.s3[q];
+      fine[q%8]   = fine[q%8] | sums.s3[q];
+    end
+  end
 
   always_comb begin
     rice_taps_t sel;
-    sel = '0;
-    for (int b = 0; b < 17; b++) sel.t0[b] = |(sums.s3 & span0[b+:SelW]);
-    for (int b = 0; b < 33; b++) sel.t1[b] = |(sums.s3 & span1[b+:SelW]);
-    for (int b = 0; b < 49; b++) sel.t2[b] = |(sums.s3 & span2[b+:SelW]);
-    for (int b = 0; b < 65; b++) sel.t3[b] = |(sums.s3 & span3[b+:SelW]);
+    logic [Lanes-1:0][SpanW+16*(Lanes-1)+SelW-2+7:0] spans;
+    logic [Lanes-1:0][SpanW+16*(Lanes-1)+6:0] near;
+    logic [Lanes-1:0][SpanW+16*(Lanes-1)-1:0] tap;
+    spans = '0;
+    spans[0] = $bits(spans[0])'(span0);
+    spans[1] = $bits(spans[1])'(span1);
+    spans[2] = $bits(spans[2])'(span2);
+    spans[3] = $bits(spans[3])'(span3);
+    near = '0;
+    tap = '0;
+    for (int j = 0; j < Lanes; j++) begin
+      for (int b = 0; b < SpanW + 16 * j + 7; b++) begin
+        for (int c = 0; c <= SelW / 8; c++) near[j][b] = near[j][b] | (coarse[c] & spans[j][b+8*c]);
+      end
+      for (int b = 0; b < SpanW + 16 * j; b++) begin
+        for (int f = 0; f < 8; f++) tap[j][b] = tap[j][b] | (fine[f] & near[j][b+f]);
+      end
+    end
+    sel.t0 = tap[0][16:0];
+    sel.t1 = tap[1][32:0];
+    sel.t2 = tap[2][48:0];
+    sel.t3 = tap[3][64:0];
 
     taps_d = taps_q;
     if (fire && !last) begin
@@ -427,7 +577,7 @@ module qae_pagedec_lane
     end else if (!cur_q.active && nxt_valid) begin
       cur_d = fresh;
     end else if (cur_q.active && !cur_q.taps_ok) begin
-      cur_d.taps_ok = cur_in || (fill_q >= FillW'(FirstTapsNeed));
+      cur_d.taps_ok = cur_in || (fill >= FillW'(FirstTapsNeed));
     end
   end
 
@@ -435,77 +585,108 @@ module qae_pagedec_lane
   // Window and append
   // ---------------------------------------------------------------------------
 
-  // The head line goes in behind the bits kept after this cycle's shift. A
+  // The head line goes in behind the words kept after this cycle's shift. A
   // block's first line is shifted down to its first payload word and its last
   // line is cut at the payload end, so the next block follows without a gap.
   // The append side reads only the payload geometry of its block
   /* verilator lint_off UNUSEDSIGNAL */
-  lane_desc_t             app_desc;
+  lane_desc_t       app_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   app_valid;
-  logic                   take;
-  logic                   drop_now;
-  logic                   block_end;
-  logic       [RestW-1:0] count;
-  logic       [      2:0] app_line_q;
-  logic       [      2:0] app_line_d;
-  logic       [RestW-1:0] app_bits_q;
-  logic       [RestW-1:0] app_bits_d;
-  window_t                win_d;
-  logic       [FillW-1:0] fill_d;
+  logic             app_valid;
+  logic             drop_now;
+  logic             block_end;
+  logic       [3:0] count;
+  logic       [2:0] app_line_q;
+  logic       [2:0] app_line_d;
+  logic       [5:0] app_words_q;
+  logic       [5:0] app_words_d;
+  window_t          win_d;
+  words_t           words_d;
+  logic       [5:0] off_d;
 
   assign app_valid = dapp_q != dwr_q;
   assign app_desc  = desc_q[dapp_q[DescPtrW-2:0]];
 
-  always_comb begin
-    logic [FillW-1:0] kept;
-    logic [8:0] skip;
-    logic [RestW-1:0] left_bits;
-    logic [RestW-1:0] room;
-    logic has_line;
-    line_t piece;
-    line_t mask;
+  // Shifts by whole words, largest step first
+  function automatic window_t drop_words(window_t data, logic [3:0] words);
+    window_t stage;
+    stage = data;
+    for (int k = 3; k >= 0; k--) begin
+      if (words[k]) stage = stage >> (WordW << k);
+    end
+    return stage;
+  endfunction
 
-    kept  = fill_q;
+  function automatic window_t place_words(line_t data, logic [3:0] words);
+    window_t stage;
+    stage = window_t'(data);
+    for (int k = 0; k < 4; k++) begin
+      if (words[k]) stage = stage << (WordW << k);
+    end
+    return stage;
+  endfunction
+
+  always_comb begin
+    logic [FillW-1:0] total;
+    words_t kept;
+    logic [3:0] skip;
+    logic [5:0] left_words;
+    line_t piece;
+
+    // The drop is in whole words and the rest of the shift moves the offset.
+    // A shift past the fill or past 1,023 bits empties the window. Legal
+    // groups shift by at most 711 bits with the offset, so both happen only
+    // in a block whose payload is too long, and its error is reported anyway.
+    total = FillW'(amount) + FillW'(off_q);
+    kept  = words_q;
+    off_d = off_q;
     win_d = win_q;
     if (fire) begin
-      kept  = ({1'b0, amount} >= (AmountW + 1)'(fill_q)) ? '0 : fill_q - FillW'(amount);
-      win_d = win_q >> amount;
+      win_d = drop_words(win_q, total[9:6]);
+      if (total >= {words_q, 6'd0} || total[10]) begin
+        win_d = '0;
+        kept  = '0;
+        off_d = '0;
+      end else begin
+        kept  = words_q - WordsW'(total[10:6]);
+        off_d = total[5:0];
+      end
     end
 
-    skip = (app_line_q == '0) ? {app_desc.start, 6'd0} : 9'd0;
-    left_bits = {app_desc.words, 6'd0} - app_bits_q;
-    room = RestW'(LineW) - RestW'(skip);
-    count = (left_bits < room) ? left_bits : room;
-    has_line = lrd_q != lwr_q;
+    skip = (app_line_q == '0) ? {1'b0, app_desc.start} : 4'd0;
+    left_words = app_desc.words - app_words_q;
+    count = (left_words < 6'(LineWords - skip)) ? 4'(left_words) : 4'(LineWords) - skip;
     block_end = app_line_q + 1'b1 == app_desc.lines;
 
     dapp_d = dapp_q;
-    lrd_d = lrd_q;
     app_line_d = app_line_q;
-    app_bits_d = app_bits_q;
+    app_words_d = app_words_q;
     take = 1'b0;
 
     if (app_valid && app_desc.lines == '0) begin
       dapp_d = dapp_q + 1'b1;
-    end else if (app_valid && has_line && (drop_now || kept <= FillW'(WindowW - LineW))) begin
+    end else if (app_valid && has_line && (drop_now || kept <= WordsW'(KeepWords))) begin
       take = 1'b1;
-      lrd_d = lrd_q + 1'b1;
       app_line_d = app_line_q + 1'b1;
-      app_bits_d = app_bits_q + count;
+      app_words_d = app_words_q + 6'(count);
       if (block_end) begin
         dapp_d = dapp_q + 1'b1;
         app_line_d = '0;
-        app_bits_d = '0;
+        app_words_d = '0;
       end
     end
 
-    mask   = (count >= RestW'(LineW)) ? '1 : ((line_t'(1) << count) - 1'b1);
-    piece  = (line_q[lrd_q[LinePtrW-2:0]] >> skip) & mask;
-    fill_d = kept;
+    piece = head;
+    for (int k = 2; k >= 0; k--) begin
+      if (skip[k]) piece = piece >> (WordW << k);
+    end
+    for (int w = 0; w < LineWords; w++) begin
+      if (4'(w) >= count) piece[w*WordW+:WordW] = '0;
+    end
+    words_d = kept;
     if (take && !drop_now) begin
-      win_d  = win_d | (window_t'(piece) << kept);
-      fill_d = kept + FillW'(count);
+      win_d   = win_d | place_words(piece, kept[3:0]);
+      words_d = kept + WordsW'(count);
     end
   end
 
@@ -519,7 +700,10 @@ module qae_pagedec_lane
   // ---------------------------------------------------------------------------
 
   // Group bits from the group start, for the field cut
-  line_t group_win;
+  line_t                group_win;
+  logic  [QuotSumW-1:0] group_at;
+
+  assign group_at = QuotSumW'(off_q) + cur_q.pend;
 
   qae_pagedec_shift #(
       .InW (WindowW),
@@ -527,7 +711,7 @@ module qae_pagedec_lane
       .AmtW(QuotSumW)
   ) u_group (
       .data_i  (win_q),
-      .amount_i(cur_q.pend),
+      .amount_i(group_at),
       .data_o  (group_win)
   );
 
@@ -549,6 +733,7 @@ module qae_pagedec_lane
     l2_d.offs = cur_q.first ? cur_q.offs_first : cur_q.offs_rest;
     l2_d.sums = sums;
     l2_d.grp.ctx = 1'b0;
+    l2_d.grp.rot = cur_q.desc.rot;
     l2_d.grp.mode = cur_q.desc.mode;
     l2_d.grp.first = cur_q.first;
     l2_d.grp.count = cnt;
@@ -570,41 +755,41 @@ module qae_pagedec_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_q      <= '0;
-      diss_q     <= '0;
-      dapp_q     <= '0;
-      lrd_q      <= '0;
-      app_line_q <= '0;
-      app_bits_q <= '0;
-      drop_q     <= 1'b0;
-      fill_q     <= '0;
-      win_q      <= '0;
-      l2_q       <= '0;
-      used_q     <= '0;
+      cur_q       <= '0;
+      diss_q      <= '0;
+      dapp_q      <= '0;
+      app_line_q  <= '0;
+      app_words_q <= '0;
+      drop_q      <= 1'b0;
+      words_q     <= '0;
+      off_q       <= '0;
+      win_q       <= '0;
+      l2_q        <= '0;
+      used_q      <= '0;
     end else if (clear_i) begin
-      cur_q      <= '0;
-      diss_q     <= '0;
-      dapp_q     <= '0;
-      lrd_q      <= '0;
-      app_line_q <= '0;
-      app_bits_q <= '0;
-      drop_q     <= 1'b0;
-      fill_q     <= '0;
-      win_q      <= '0;
-      l2_q       <= '0;
-      used_q     <= '0;
+      cur_q       <= '0;
+      diss_q      <= '0;
+      dapp_q      <= '0;
+      app_line_q  <= '0;
+      app_words_q <= '0;
+      drop_q      <= 1'b0;
+      words_q     <= '0;
+      off_q       <= '0;
+      win_q       <= '0;
+      l2_q        <= '0;
+      used_q      <= '0;
     end else if (en) begin
-      cur_q      <= cur_d;
-      diss_q     <= diss_d;
-      dapp_q     <= dapp_d;
-      lrd_q      <= lrd_d;
-      app_line_q <= app_line_d;
-      app_bits_q <= app_bits_d;
-      drop_q     <= drop_next;
-      fill_q     <= fill_d;
-      win_q      <= win_d;
-      l2_q       <= l2_d;
-      used_q     <= used_d;
+      cur_q       <= cur_d;
+      diss_q      <= diss_d;
+      dapp_q      <= dapp_d;
+      app_line_q  <= app_line_d;
+      app_words_q <= app_words_d;
+      drop_q      <= drop_next;
+      words_q     <= words_d;
+      off_q       <= off_d;
+      win_q       <= win_d;
+      l2_q        <= l2_d;
+      used_q      <= used_d;
     end
   end
 
@@ -722,18 +907,22 @@ module qae_pagedec_lane
 
   // Checks
   `QAE_ASSERT(line_fifo_bound_a, (lwr_q - lrd_q) <= lptr_t'(LaneLines))
+  `QAE_ASSERT(line_stage_bound_a, (stage_cnt_q + 2'(inflight_q)) <= 2'd2)
+  `QAE_ASSERT(line_stage_order_a, (line_push_i && !ram_we) |-> (lwr_q == lrd_q && !inflight_q))
+  `QAE_ASSERT(line_take_staged_a, take |-> has_line)
   `QAE_ASSERT(desc_queue_bound_a, (dwr_q - diss_q) <= dptr_t'(LaneDescs))
   `QAE_ASSERT(line_push_space_a, line_push_i |-> (line_push2_i ? line_space2_o : line_space_o))
   `QAE_ASSERT(desc_push_space_a, desc_push_i |-> desc_space_o)
-  `QAE_ASSERT(fill_bound_a, fill_q <= FillW'(WindowW))
-  `QAE_ASSERT(window_clean_a, (win_q >> fill_q) == '0)
+  `QAE_ASSERT(fill_bound_a, words_q <= WordsW'(WindowWords))
+  `QAE_ASSERT(offset_in_word_a, (words_q == '0) |-> (off_q == '0))
+  `QAE_ASSERT(window_clean_a, (win_q >> {words_q, 6'd0}) == '0)
   `QAE_ASSERT(issue_has_desc_a, cur_q.active |-> (dwr_q != diss_q))
   `QAE_ASSERT(append_ahead_a,
               (drop_q || err_q || l2_err) || ((dapp_q - diss_q) <= (dwr_q - diss_q)))
   `QAE_ASSERT(block_bits_a,
-              (take && !drop_now && block_end) |-> (app_bits_q + count == {app_desc.words, 6'd0}))
+              (take && !drop_now && block_end) |-> (app_words_q + 6'(count) == app_desc.words))
   `QAE_ASSERT(last_rest_in_a,
-              (fire && last && cur_in && !(err_q || l2_err)) |-> (RestW'(fill_q) >= cur_q.rest))
+              (fire && last && cur_in && !(err_q || l2_err)) |-> (RestW'(fill) >= cur_q.rest))
   `QAE_ASSERT(packed_no_pend_a, (cur_q.active && cur_q.desc.mode != BlkRice) |-> (cur_q.pend == '0))
   `QAE_ASSERT_HANDSHAKE(wr_hs, wr_valid_o, wr_ready_i, wr_o, clk_i, (rst_ni && !clear_i))
   `QAE_COVER(block_switch_gapless_c, fire && last && nxt_valid && next_taps_ok)

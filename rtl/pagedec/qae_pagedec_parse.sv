@@ -72,6 +72,7 @@ module qae_pagedec_parse
     logic [31:0]          rows_left;
     logic [31:0]          next_row;
     logic [15:0]          values_left;
+    logic [1:0]           value_mod;
     logic [15:0]          bm_rows;
     logic                 bm_skip;
     logic [NullFreeW-1:0] bm_pushed;
@@ -425,6 +426,7 @@ module qae_pagedec_parse
           end else begin
             desc_push_o[lane_pick] = 1'b1;
             desc_o.slot = act_q;
+            desc_o.rot = wc.value_mod;
             desc_o.mode = blk_mode_e'(bh.mode);
             desc_o.param = bh.param;
             desc_o.count = count;
@@ -443,6 +445,7 @@ module qae_pagedec_parse
             bhdr_end_d = wc.page_end;
             bhdr_left_d = wc.values_left;
             nctx.values_left = wc.values_left - 16'(count);
+            nctx.value_mod = wc.value_mod + 2'(count);
             if (in_line) begin
               if (words != '0) begin
                 line_push_o[lane_pick]  = 1'b1;

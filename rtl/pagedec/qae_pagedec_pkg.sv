@@ -12,9 +12,10 @@ package qae_pagedec_pkg;
 
   // Decode lanes and value stores
   localparam int unsigned NumLanes = 2;
-  // Eight lines per lane, because with four the grace scatter of a two-column
-  // build side fell to 0.82 of the write port in the engine
-  localparam int unsigned LaneLines = 8;
+  // Payload lines of a lane in a RAM. Four lines in flops were too few for the
+  // grace scatter of a two-column build side (0.82 of the write port), and a
+  // RAM of 16 takes the same macros as one of 9.
+  localparam int unsigned LaneLines = 16;
   localparam int unsigned LaneDescs = 4;
   localparam int unsigned MaxPayloadWords = 32;
   localparam int unsigned StoreQuads = 16;
@@ -47,9 +48,12 @@ package qae_pagedec_pkg;
   typedef logic [LineW-1:0] line_t;
   typedef logic [ValueW-1:0] value_t;
 
-  // One block handed to a decode lane
+  // One block handed to a decode lane. A quad of the block is written turned
+  // by rot, the column's value count before the block mod 4, so that the
+  // value store's head ring takes slot i at ring positions i and i + 4.
   typedef struct packed {
     slot_t            slot;
+    logic [1:0]       rot;
     blk_mode_e        mode;
     logic [7:0]       param;
     logic [4:0]       count;
@@ -82,6 +86,7 @@ package qae_pagedec_pkg;
   typedef struct packed {
     slot_t                        slot;
     logic [QuadW-1:0]             quad;
+    logic [1:0]                   rot;
     logic [2:0]                   count;
     logic [Lanes-1:0][ValueW-1:0] value;
   } quad_wr_t;
@@ -89,6 +94,7 @@ package qae_pagedec_pkg;
   // One group of up to four values located in a lane window
   typedef struct packed {
     logic                  ctx;
+    logic [1:0]            rot;
     blk_mode_e             mode;
     logic                  first;
     logic [2:0]            count;

@@ -22,6 +22,7 @@ module qae_pagedec_recon
   typedef struct packed {
     logic             valid;
     logic             ctx;
+    logic [1:0]       rot;
     blk_mode_e        mode;
     logic             first;
     logic [2:0]       count;
@@ -67,6 +68,7 @@ module qae_pagedec_recon
     tag_t t;
     t.valid = valid;
     t.ctx = g.ctx;
+    t.rot = g.rot;
     t.mode = g.mode;
     t.first = g.first;
     t.count = g.count;
@@ -81,14 +83,18 @@ module qae_pagedec_recon
   logic [Lanes-1:0][ValueW-1:0] field;
   logic [Lanes-1:0][ValueW-1:0] raw;
 
+  // Field 0 starts at most 17 bits in and field 1 at most 161 bits in, so
+  // their cuts take fewer steps
   for (genvar j = 0; j < Lanes; j++) begin : g_field
+    localparam int unsigned CutW = (j == 0) ? 5 : (j == 1) ? 8 : 9;
+
     qae_pagedec_shift #(
         .InW (LineW),
         .OutW(ValueW),
-        .AmtW(9)
+        .AmtW(CutW)
     ) u_cut (
         .data_i  (in_i.win),
-        .amount_i(in_i.shift[j]),
+        .amount_i(in_i.shift[j][CutW-1:0]),
         .data_o  (raw[j])
     );
   end
@@ -97,7 +103,7 @@ module qae_pagedec_recon
     for (int j = 0; j < Lanes; j++) begin
       logic [ValueW-1:0] mask;
       logic [ValueW-1:0] quot;
-      mask = (in_i.len[j] >= 8'd128) ? '1 : ((ValueW'(1) << in_i.len[j]) - 1'b1);
+      mask = (in_i.len[j] >= 8'd128) ? '1 : ~({ValueW{1'b1}} << in_i.len[j]);
       quot = ValueW'(in_i.quot[j]) << in_i.k;
       field[j] = (raw[j] & mask) | quot;
     end
@@ -199,8 +205,9 @@ module qae_pagedec_recon
       a_val_q <= p_val;
       out_q.slot <= a_tag_q.slot;
       out_q.quad <= a_tag_q.quad;
+      out_q.rot <= a_tag_q.rot;
       out_q.count <= a_tag_q.count;
-      out_q.value <= a_val;
+      for (int j = 0; j < Lanes; j++) out_q.value[j] <= a_val[2'(j)-a_tag_q.rot];
     end
   end
 
@@ -208,6 +215,7 @@ module qae_pagedec_recon
   assign wr_o       = out_q;
 
   // Checks
+  `QAE_ASSERT(cut_range_a, !in_valid_i || (in_i.shift[0] < 9'd32 && in_i.shift[1] < 9'd256))
   `QAE_ASSERT(count_range_a, out_valid_q |-> (out_q.count != 3'd0 && out_q.count <= 3'd4))
   `QAE_ASSERT_KNOWN(out_valid_known_a, out_valid_q)
 

@@ -1,9 +1,11 @@
 // Value store of one column: reserved quads in a RAM and a head buffer.
 // The parser reserves the quads of a block when it dispatches it, so a lane
 // never waits for space and blocks of one column may finish out of order.
-// Quads are read back in order into an eight-value head ring. Each row of a
-// beat reads the ring at its own offset, which the null bits of the rows
-// before it give, so values never move once they are written.
+// Quads are read back in order into an eight-value head ring. A lane writes
+// each quad already turned to its ring position, so slot i of a quad only ever
+// lands in entry i or i + 4. Each row of a beat reads the ring at its own
+// offset, which the null bits of the rows before it give, so values never move
+// once they are written.
 `include "qae_assert.svh"
 
 module qae_pagedec_store
@@ -21,6 +23,10 @@ module qae_pagedec_store
     // Quad writes from the lanes
     input  logic                           wr_i,
     input  logic   [QuadW-1:0]             wr_quad_i,
+    // Turn of the quad, only checked against the ring position
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic   [      1:0]             wr_rot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic   [      2:0]             wr_count_i,
     input  logic   [Lanes-1:0][ValueW-1:0] wr_value_i,
     // Head ring
@@ -45,7 +51,6 @@ module qae_pagedec_store
 
   value_t [HeadValues-1:0]      head_q;
   value_t [     Lanes-1:0]      quad;
-  value_t [     Lanes-1:0]      rotated;
   logic   [HeadValues-1:0]      head_we;
   logic [HeadW-1:0] head_rd_q, head_wr_q;
   logic [     3:0] hcnt_q;
@@ -118,14 +123,9 @@ module qae_pagedec_store
 
   assign quad = rdata;
 
-  // Ring write: turn the quad read last cycle to the tail position
+  // Ring write of the quad read last cycle
   always_comb begin
     logic [HeadW-1:0] offset;
-    logic [      1:0] lane;
-    for (int k = 0; k < Lanes; k++) begin
-      lane = 2'(k) - head_wr_q[1:0];
-      rotated[k] = quad[lane];
-    end
     for (int i = 0; i < HeadValues; i++) begin
       offset = HeadW'(i) - head_wr_q;
       head_we[i] = inflight_q && (3'(offset) < in_count_q);
@@ -134,7 +134,7 @@ module qae_pagedec_store
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < HeadValues; i++) begin
-      if (head_we[i]) head_q[i] <= rotated[i%Lanes];
+      if (head_we[i]) head_q[i] <= quad[i%Lanes];
     end
   end
 
@@ -151,6 +151,18 @@ module qae_pagedec_store
   assign head_count_o = hcnt_q;
 
   // Checks
+`ifndef SYNTHESIS
+  // A quad must arrive turned to the ring position it is written at
+  logic [StoreQuads-1:0][1:0] rot_q;
+  logic                       in_rot_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    if (wr_i) rot_q[wr_quad_i] <= wr_rot_i;
+    in_rot_ok_q <= rot_q[rd_q[QuadW-1:0]] == head_wr_q[1:0] + 2'(incoming);
+  end
+
+  `QAE_ASSERT(quad_turn_a, inflight_q |-> in_rot_ok_q)
+`endif
   `QAE_ASSERT(pop_bound_a, 4'(pop_i) <= hcnt_q)
   `QAE_ASSERT(head_bound_a, hcnt_q <= 4'(HeadValues))
   `QAE_ASSERT(resv_bound_a, used <= PtrW'(StoreQuads))
