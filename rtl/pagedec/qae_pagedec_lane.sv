@@ -154,6 +154,10 @@ module qae_pagedec_lane
   assign head          = stage_q[0];
   assign pop           = en && take && !stage_twice_q[0];
 
+  // The line that arrives goes behind the staged lines kept this cycle
+  logic stage_at;
+  assign stage_at = stage_cnt_q[1] || (stage_cnt_q[0] && !pop);
+
   always_comb begin
     logic [1:0] kept;
     logic       direct;
@@ -223,10 +227,6 @@ module qae_pagedec_lane
       stage_cnt_q   <= cnt;
     end
   end
-
-  // The line that arrives goes behind the staged lines kept this cycle
-  logic stage_at;
-  assign stage_at = stage_cnt_q[1] || (stage_cnt_q[0] && !pop);
 
   always_ff @(posedge clk_i) begin
     if (pop) stage_q[0] <= stage_q[1];
