@@ -431,6 +431,72 @@ reset in the middle of a block.
      - The note says so again in the lane section.
      - every qae_pagedec and qae_spill unit test
 
+Review of the word window and the quad turn
+-------------------------------------------
+
+The decode lane was cut for area without changing its behaviour in any
+cycle (Area of a lane in the page decoder design note): the window moves by
+whole words with a bit offset, a Rice tap is picked in two steps, and the
+lanes write each quad already turned to its head ring position. A reader
+who had no part in it got the requirements, the architecture document and
+the note, and worked through passes over one table, a flush in the middle
+of a Rice block, block starts inside a line and the window size. The line
+FIFO in a RAM was added to the note after this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A column of 4n + 2 values is read again in a later pass, or by a
+       second table. If the parser's value count restarted while the head
+       ring's write pointer ran on, the first quad of the second read would
+       land two entries off.
+     - low
+     - No change to the design. Every pass over a table is a new start of
+       qae_pagedec, and the start clears the parser's contexts and the
+       rings together. An assertion in every value store (``quad_turn_a``)
+       now checks that each quad arrives turned to the ring position it is
+       written at.
+     - ``quad_turn_a`` in every qae_pagedec and engine test,
+       ``join_grace_2x``, ``join_nulls``
+   * - 2
+     - A flush or reset in the middle of a Rice block with ``off`` = 40
+       would leave the next job reading 40 bits off.
+     - low
+     - Already in the lane: reset, the clear and the emptied window of a
+       too long block set ``off`` and the word count to zero. The note now
+       says so.
+     - ``pagedec_flush_restart``, ``pagedec_reset_restart``,
+       ``spill_flush``, ``spill_reset``, ``sys_abort``
+   * - 3
+     - The note did not say where the leading words of a block's first line
+       are dropped.
+     - low
+     - The line is still shifted down by ``start`` words (512 x 3) before it
+       is placed. The note now says so, and the part is left out of the
+       table because it did not change.
+     - ``pagedec_small_pages``, ``join_pages``, ``join_page_codes``
+   * - 4
+     - 648 + 512 bits at an offset of 63 need 1,223 bits, more than the
+       1,216 of 19 words.
+     - low
+     - The sizing argument in the note is now the rule that a line goes in
+       while at most 11 words are kept, and 12 kept words hold at least 705
+       bits at any offset.
+     - ``perf_pagedec_rice1``
+   * - 5
+     - The estimated figures of the lane and the unit do not add up exactly.
+     - low
+     - Replaced by the figures measured after the change, in the Timing
+       document.
+     - ``make synth SYNTH_TOP=qae_pagedec``
+
 Review of the spill packer
 --------------------------
 

@@ -341,15 +341,15 @@ We count a two-input multiplexer, or an AND term of a select, as one unit:
    * - quad turn
      - none
      - 512 x 3 = 1,536
-   * - line FIFO
-     - 4,096 flops and their write selects, 512 x 7 read
-     - 1,024 flops, 512 x 5 stage selects
    * - line and field masks
      - a 512-bit and four 128-bit decrements
      - eight word enables, four shifted masks
-   * - these parts
+   * - shifts and selects
      - about 36,800
      - about 18,100
+   * - line FIFO
+     - 4,096 flops and their write selects, 512 x 7 read
+     - 1,024 flops, 512 x 5 stage selects
 
 The flow maps one such unit to about 2.3 cells, so a lane should lose about
 40,000 cells, and each value store the 512 x 3 of its turn, about 3,500
