@@ -351,22 +351,51 @@ We count a two-input multiplexer, or an AND term of a select, as one unit:
      - 4,096 flops and their write selects, 512 x 7 read
      - 1,024 flops, 512 x 5 stage selects
 
-The flow maps one such unit to about 2.3 cells, so a lane should lose about
-40,000 cells, and each value store the 512 x 3 of its turn, about 3,500
-cells. That takes the unit from about 712,000 cells (702,686 with four-line
-FIFOs and 4,096 flops more with eight) to about 600,000. The figures
-measured are in the Timing document.
+The flow maps one such unit to about 2.3 cells, so the shifts and selects
+should lose about 43,000 cells per lane. The eight flop lines of the line
+FIFO mapped to about 48,000 cells per lane (the lane grew by 24,126 cells
+from four lines to eight), and the RAM with its staged lines leaves a few
+thousand of them. Each value store should lose about 3,500 cells with its
+turn.
 
-This does not reach the budget of 250,000 cells. What is left is spread
-over the whole unit: two lanes of about 165,000 cells each, nine value
-stores of about 12,000 (a head ring of 1,024 flops and four 8:1 row reads
-of 128 bits), nine null expanders of about 3,900, the parser (45,000), the
-fetch with the bitmap refetch (46,000), the row assembler (24,000) and the
-checker, null rings and glue (25,000). The next cuts need other
-structures, not narrower ones: a row assembler that gathers two or three
-columns per cycle from shared reads, so that nine stores do not each carry
-four 128-bit row reads, and a line FIFO in a RAM behind the wrapper with a
-prefetched head.
+``make synth SYNTH_TOP=qae_pagedec`` gives, by part (Timing document):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Part
+     - Eight flop lines
+     - Now
+   * - lane without spans, group view, Rice steps and reconstruction
+     - 139,087
+     - 54,397
+   * - reconstruction with the field cut
+     - 44,935
+     - 36,711
+   * - tap spans, group view, Rice steps
+     - 34,672
+     - 34,697
+   * - lane
+     - 218,694
+     - 125,805
+   * - value store
+     - 15,312
+     - 13,146
+   * - qae_pagedec
+     - 750,951
+     - 545,468
+
+The unit is still more than twice its budget of 250,000 cells. The two
+lanes are 251,615 cells and the rest of the unit is 293,853: nine value
+stores of 13,146 (a head ring of 1,024 flops and four 8:1 row reads of 128
+bits each), nine null expanders of 3,910, the parser (45,442), the fetch
+with the bitmap refetch and its line FIFO (46,193), the row assembler
+(23,382) and the checker, null rings and glue (25,122). The next cuts need
+other structures, not narrower ones. A row assembler that gathers two or
+three columns per cycle from value RAMs banked by value position would
+replace the nine heads and their 36 row reads, and a lane that cuts its
+tap spans from the group view would drop most of the four span shifters.
 
 Value stores and nulls
 ----------------------
@@ -557,8 +586,8 @@ Sizes
      - 2 x (16 x 512), one read and one write port, and 2 x 2 staged
        lines in flops
    * - lane windows and Rice taps
-     - about 2.6 Kbit flops
-     - 2 lanes x (1,160 + 164)
+     - about 2.7 Kbit flops
+     - 2 lanes x (1,216 + 164)
    * - refetch lines
      - 1 Kbit flops
      - 2 lines
@@ -583,11 +612,11 @@ cycle and no other backpressure, on 40,000 rows in pages of 1,024 rows.
      - Target
    * - ``perf_pagedec_1col``
      - one ``u64`` column, bit-packed, 64-bit values
-     - 3.913
+     - 3.915
      - 3.6
    * - ``perf_pagedec_2col``
      - two ``u64`` columns, bit-packed, 32-bit values
-     - 3.754
+     - 3.760
      - 3.6
    * - ``perf_pagedec_rice1``
      - one ``u64`` column, every block DPCM plus Rice, a random walk
@@ -596,25 +625,27 @@ cycle and no other backpressure, on 40,000 rows in pages of 1,024 rows.
 
 The figures come from ``make perf`` (or ``make test``). With two columns the
 parser switches column about every two blocks, and the window refill after
-each switch is what keeps the rate below 4. The head ring and the 68-bit null
-expander give the same three figures as the shifting head buffer and the
-128-bit expander of before.
+each switch is what keeps the rate below 4. The word-granular window gives
+the same figures as the bit-level one, and the line FIFOs in RAM raise the
+two-column figure from 3.755 to 3.760. In the engine, the grace scatter of
+``perf_part_write`` reaches 0.935 of the write port with them (0.937 with
+eight lines in flops).
 
 Timing
 ------
 
 The unit meets 2,780 ps at the ASAP7 slow corner after synthesis alone at
-the full size (``make synth SYNTH_TOP=qae_pagedec``), with 131.3 ps of slack
+the full size (``make synth SYNTH_TOP=qae_pagedec``), with 22.4 ps of slack
 before placement. The worst path runs from ``free_slot_o[0]`` of the parser
-to the write pointer of the null bitmap buffer, and most of its delay is a
-chain of 26 buffers on the fanout of that flop. The worst path that starts
-in a lane has 438.2 ps (448.1 ps with the lane of two contexts). The figures
-and the history of the lane's Rice issue loop are in the Unit results
-section of the Timing document.
+to the write pointer of the null bitmap buffer, and most of its delay is the
+chain of buffers that ABC builds on the fanout of that flop. The worst path
+that starts in a lane has 453.8 ps, and the lane alone has 454.4 ps on its
+Rice issue loop. The figures are in the Unit results section of the Timing
+document.
 
 The Rice issue loop runs from the taps through the four one-hot steps (a
 lowest-one search of 17 bits, then three AND-OR planes of up to 17 terms) to
-the one-hot select of the next taps. The data of that select (the window
+the two-step select of the next taps. The data of that select (the window
 shifted by the pending bits, the fixed group length and the tap offset, one
 shifter per tap) comes from registers and is ready before the sum. The
 window and fill updates depend only on registers and on the issue decision.

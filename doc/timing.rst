@@ -106,14 +106,13 @@ paths that end at an output port.
      - ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``, 8 cells
      - ``make synth SYNTH_TOP=qae_axi``
    * - ``qae_pagedec``
-     - -315.2
-     - 131.3
-     - 131.3
-     - ``u_parse/free_slot_o[0]`` to ``u_nullbuf/wr_q[13]``, 43 cells, of
-       which 26 are the buffer chain that ABC built for the loads of
-       ``free_slot_o[0]``. The repair resized 142 cells and added no buffer.
-       With the single-window lanes and the head rings of the value stores
-       (702,820 instances, see below).
+     - -481.6
+     - 22.4
+     - 22.4
+     - ``u_parse/free_slot_o[0]`` to ``u_nullbuf/wr_q[13]``, 44 cells, most
+       of them the buffer chain that ABC built for the loads of
+       ``free_slot_o[0]``. With the word-granular lane windows and the line
+       FIFOs in RAM (545,626 instances, see below).
      - ``make synth SYNTH_TOP=qae_pagedec``
    * - ``qae_filter``
      - 561.7
@@ -356,8 +355,8 @@ All four runs had line FIFOs of four lines per lane. The FIFOs went back to
 eight lines after these runs, because with four the grace scatter of
 ``perf_part_write`` fell to 0.820 of the write port in the engine, and with
 eight it gave 0.937. That adds 2,048 flops to each lane of qae_pagedec and
-of the spill reload decoder, and qae_pagedec has not been synthesized again
-with them.
+of the spill reload decoder, and the first run of the next release, below,
+maps them.
 
 In the last run the head buffer of each value store became a ring that is
 written in place and read once per row, and the null expanders hold 68 bits
@@ -412,6 +411,130 @@ through a store, a null expander or the assembler is among the 5,000 worst
 endpoints, which end at 542.0 ps. The rest of the unit alone is about
 313,000 cells, so the budget cannot be met by the lanes. The miss is listed
 as a known issue.
+
+This release started from the eight-line FIFOs, which no run had mapped
+yet, and then cut the lanes and the value stores without changing the
+behaviour of either in any cycle (Area of a lane in the page decoder design
+note). Both runs are ``make synth SYNTH_TOP=qae_pagedec``, counted as
+above:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 10 8 12 18
+
+   * - qae_pagedec
+     - Standard cells
+     - Area (µm²)
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Worst endpoint from a lane (ps)
+   * - budget
+     - 250,000
+     -
+     -
+     -
+     - 0
+     -
+   * - eight-line FIFOs
+     - 750,951
+     - 82,363.4
+     - 43,852
+     - 134
+     - 131.3
+     - 379.1
+   * - word window, line FIFOs in RAM, quad turn in the lanes
+     - 545,468
+     - 61,208.9
+     - 37,914
+     - 158
+     - 22.4
+     - 453.8
+
+The macros are those of before and the twelve ``fakeregfile_32x46`` of
+each lane's line RAM (20,786.3 µm² in all), which the area leaves out. The
+worst path is still the parser path from ``free_slot_o[0]`` to the write
+pointer of the null rings, whose buffer chain ABC built one buffer longer
+this time (-481.6 ps as mapped, +22.4 ps after the repair). The worst
+endpoint that starts in a lane runs from the read pointer of a lane's line
+RAM through the parser's line space to the stream buffer read address
+(453.8 ps).
+
+By module (counts as the flow lists them, macros excluded):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Part
+     - Eight-line FIFOs
+     - Now
+     - Main contents now
+   * - two decode lanes
+     - 437,388
+     - 251,615
+     - per lane 54,397 of window, staged lines, tap select, second
+       stage and control, 21,248 of tap spans, 8,748 of group view, 36,711
+       of reconstruction with its field cut and 4,701 of Rice steps
+   * - nine value stores
+     - 137,807
+     - 118,314
+     - per store 1,024 ring flops with their hold select and four 8:1 row
+       reads of 128 bits
+   * - nine null expanders
+     - 35,190
+     - 35,190
+     -
+   * - parser
+     - 45,283
+     - 45,442
+     - three-line window, nine contexts of 232 bits
+   * - row assembler
+     - 23,861
+     - 23,382
+     - the beat register and the null gating
+   * - fetch, bitmap refetch and its line FIFO
+     - 46,196
+     - 46,193
+     -
+   * - unit glue, checker, null rings
+     - 25,038
+     - 25,122
+     - the write select of every store (nine 2:1 of 512 bits)
+
+The lanes lost 185,773 cells and the stores 19,493. The unit is still
+545,468 cells against 250,000, and no single part closes the gap: the
+lanes alone are 251,615 cells and the rest of the unit is 293,853. What is
+left in the lanes is the reconstruction with its four stages of four
+128-bit values, and the four tap spans and the group view, cut from the
+window by shifters of seven to ten steps. Outside them the nine stores each read four 128-bit rows out of
+an eight-value ring, and the parser, fetch and refetch keep per-column
+state for nine columns. The next cuts are structural (Area of a lane in the
+page decoder design note), and the miss stays a known issue.
+
+The lane alone, as the spill reload decoder holds it four times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 10 8 24
+
+   * - ``make synth SYNTH_TOP=qae_pagedec_lane SYNTH_ABC_FAST=qae_pagedec_lane``
+     - Standard cells
+     - Area (µm²)
+     - Flops
+     - Macros
+     - Worst slack (ps)
+   * - word window, line FIFO in RAM
+     - 125,834
+     - 13,854.7
+     - 6,227
+     - 12
+     - 454.4, ``cur_q`` to ``taps_q`` (the Rice issue loop)
+
+The twelve macros are the ``fakeregfile_32x46`` of the line RAM (1,225.7
+µm², left out of the area). The Rice issue loop is now the worst path of
+the lane, because the two-step tap select adds an OR of the sum bits and a
+second select to it, and it keeps 454.4 ps.
 
 The engine
 ----------
@@ -986,10 +1109,13 @@ about four fifths of it. The reasons are in the RTL:
    * - Module
      - What makes it large
    * - ``qae_pagedec_lane``
-     - Two 1,160-bit bit windows per lane, each shifted by a variable
-       amount every cycle (16 right and 4 left shifters of 1,160 bits), the
-       164 AND-OR planes of the Rice tap select and a 4,096-bit line FIFO in
-       flops that is read at two contexts' positions. There are six lanes,
+     - Before the lane changes of the last two releases, two 1,160-bit bit
+       windows per lane, each shifted by a variable amount every cycle (16
+       right and 4 left shifters of 1,160 bits), the 164 AND-OR planes of
+       the Rice tap select and a 4,096-bit line FIFO in flops read at two
+       contexts' positions. Now one window of 19 words that moves by whole
+       words, four tap spans and a group view cut from it, and the
+       reconstruction stages (125,834 cells alone). There are six lanes,
        two in qae_pagedec and four in the reload decoder of qae_spill, and
        every one is mapped separately because the front end gives each
        instance its own module.
