@@ -182,6 +182,7 @@ in this cycle. That keeps one line per cycle moving. A push goes straight
 to the first free stage when the RAM is empty and no read is on its way,
 so a line can be used in the cycle after its push, as with the flop FIFO
 of before.
+
 Groups of fewer than 512 bits leave the FIFO waiting while the window is
 full, and groups of four 128-bit values take one line per cycle, which is
 what the parser can push.
@@ -266,8 +267,9 @@ The 648 bits are the worst case of 64 pending bits, 256 fixed bits and 64
 quotient bits of a group and 257 bits for the next group's taps, 641 bits
 rounded up. A line goes in whenever at most 11 words are kept, and a
 window that keeps 12 words holds at least 705 bits whatever ``off`` is, so
-a Rice block issues a group every cycle while lines arrive. After a block's last group the span read for the next taps ends at
-most 64 + 383 + 257 = 704 bits into the window.
+a Rice block issues a group every cycle while lines arrive. After a block's
+last group the span read for the next taps ends at most 64 + 383 + 257 =
+704 bits into the window.
 
 Stalls and errors. A stall of the quad output (``wr_ready_i`` low) holds
 every register of the lane, and the line FIFO and descriptor queue still
@@ -287,8 +289,8 @@ adds the running value of the context in a third. The quad is written
 turned by the descriptor's ``rot``, the column's value count before the
 block modulo 4, which the parser keeps per column (zero in the spill reload
 decoder). Every group takes the same number of cycles, so quads of one lane
-leave in issue order. A lane stalls
-only when the other lane writes the same value store in the same cycle.
+leave in issue order. A lane stalls only when the other lane writes the
+same value store in the same cycle.
 
 Area of a lane
 ~~~~~~~~~~~~~~
@@ -409,10 +411,10 @@ The head ring is written in place. A quad read from the RAM arrives already
 turned by its lane, so slot i of the quad lands in entry i or i + 4, at the
 next free entries, and values never move after that. For example, after a
 page of 10 values the next block starts with ``rot`` = 2, and its first
-value goes to slot 2 of its first quad. Row r of a beat reads the ring at the read
-pointer plus the number of non-null rows before it, so each row has one 8:1
-select and the assembler only gates the value with the row's null bit. The
-read pointer then steps by the values the beat took.
+value goes to slot 2 of its first quad. Row r of a beat reads the ring at
+the read pointer plus the number of non-null rows before it, so each row
+has one 8:1 select and the assembler only gates the value with the row's
+null bit. The read pointer then steps by the values the beat took.
 
 Eight entries are the least that keeps four values a cycle. A quad is read
 when the values left after this cycle's beat, the quad already in flight and
