@@ -31,7 +31,7 @@ Structure
                                                       four word queues, group info v
                                                                              qae_spill_pack --> spill_out_beat_t
 
-   rd_req/rd_data <--> qae_spill_fetch --> qae_spill_parse --> qae_pagedec_lane x 4
+   rd_req/rd_data <--> qae_spill_fetch --> qae_spill_parse --> qae_pagedec_lane x 3
                        (256 x 512 lines)    (headers, lines)        |
                                                                     v
                                               value stores (16 quads) --> CRC x 4 --> key_beat_t
@@ -50,8 +50,8 @@ Structure
    * - ``qae_spill_beat_queue``
      - The beat RAM with its read pointer and the two-beat output FIFO.
    * - ``qae_spill_cost``
-     - Running quotient sums of one field, the payload length of every
-       option and the minimum tree.
+     - Column counts of one field, the costs of the eight candidate options
+       and their minimum.
    * - ``qae_spill_code``
      - Differences, code words, compaction of four code words into one chunk
        and the held bits of each field.
@@ -59,7 +59,7 @@ Structure
      - Field queues, group queue, beat planner, beat assembly, tail RAM and
        output register.
    * - ``qae_spill_dec``
-     - Decoder top: reader, parser, the four lanes, value stores, beat
+     - Decoder top: reader, parser, the three lanes, value stores, beat
        assembly and hashing.
    * - ``qae_spill_fetch``
      - Read requests, the 256-line buffer and the line FIFO.
@@ -152,28 +152,45 @@ chosen at the same time. The options are those of the page coding:
 bit-packed (0), constant (1) and Rice with k from 0 to W - 1 (2 + k), which
 is 66 options for a 64-bit field and 34 for the row ID.
 
+Only six Rice parameters can win, and which six depends on the group. Let D
+be the bit depth of the OR of the group's mapped differences. For k below
+D - 5 the largest difference has a quotient of at least 32, so the option is
+illegal. For k at or above D every quotient is zero and the cost
+W + (n - 1)(k + 1) grows with k, so k = D beats every larger k. Between
+them, from D - 4 up, every quotient is below 16 and the option is legal,
+and only k = D - 5 can have a quotient above 16. The pipeline therefore
+costs bit-packed, constant and Rice with k from D - 5 to D (those in 0 to
+W - 1), in option order, and takes the cheapest with ties to the lowest
+option number. That is the same choice as over all 66 options, because
+every option left out is either illegal or dearer than one kept.
+
+The quotient sum of the group at parameter k is the sum over bit columns
+j >= k of c_j 2^(j-k), where c_j counts the differences with bit j set. For
+the six candidates only the five columns below D contribute, so the sums
+are c_(D-5) + 2 c_(D-4) + ... + 16 c_(D-1) and its shorter tails.
+
 #. The input register splits the beat into fields, and the first stage forms
    the four differences (lane 0 of a later beat uses lane 3 of the beat
    before) and maps them with ``zz``.
-#. For every k the second stage takes the five quotient bits ``m[k+4:k]`` of
-   each difference, marks the option illegal when a higher bit is set or the
-   quotient exceeds 16, adds the four quotients and adds the result to the
-   group's running sum. It also ORs the values for the bit depth and notes
-   any nonzero difference. A first beat restarts the sums.
-#. On the group's last beat the sums are turned into payload lengths: n * D
+#. The second stage adds the beat's bits of every column into the group's
+   64 column counts (4 bits each, at most 15 differences), ORs the mapped
+   differences and the raw values, and sets the quotient flag of every k at
+   which a difference has a quotient above 16. A first beat restarts them.
+#. On the group's last beat, D is found from the OR, the five counts below D
+   and the quotient flag of D - 5 are selected, and the depth of the raw
+   values gives the bit-packed width.
+#. The next stage forms the six sums by Horner's rule and the costs: n * B
    for bit-packed, W for constant when every difference is zero, and
-   W + sum + (n - 1)(k + 1) for Rice. An illegal option gets the all-ones
-   cost.
-#. Four stages of four-way minimum pick the option. The earlier candidate
-   wins a tie, and candidates are in option order, so the lowest option
-   number wins.
+   W + sum + (n - 1)(k + 1) for Rice.
+#. Two stages of four-way minimum pick the option among the eight
+   candidates, the earlier candidate winning a tie.
 
-Because each beat only adds four 5-bit numbers per option, no adder in the
-choice is wider than 11 bits, and a group can start every cycle. The header
-of a group is ready eight cycles after its last beat. Until then the beats
-wait in the beat queue, whose 16 entries cover the pipeline at full rate.
-The header FIFO never fills, because each header in it still has a beat in
-the beat queue.
+The header of a group is ready five cycles after its last beat. Until then
+the beats wait in the beat queue, whose 16 entries cover the pipeline at
+full rate. The header FIFO never fills, because each header in it still has
+a beat in the beat queue. The pipeline of before kept a running sum for
+every k and a minimum tree over all 66 options, which is 38,713 cells for a
+64-bit field.
 
 A queued beat is 908 bits (the four records, lane valid bits, partition,
 first and last), so 16 of them are too large for flops and sit in a
@@ -334,19 +351,34 @@ Decoder
 The reader issues requests of up to four lines while the line buffer has
 room for them, counting lines in flight, so 256 lines cover the 200-cycle
 latency at one line per cycle. The parser works on one line per cycle. At a
-group header it checks the header, hands one descriptor to each lane,
-reserves the group's quads in the value stores and pushes the line to the
-lanes whose blocks overlap it. The following lines of the group go to the
-lanes they overlap. A line that ends one group and starts the next is
-handled once for each, which costs a cycle per group.
+group header it checks the header, hands a descriptor for each coded block
+to a lane, reserves the group's quads in the value stores and pushes the
+line to the lanes whose blocks overlap it. The following lines of the group
+go to the lanes they overlap. A line that ends one group and starts the next
+is handled once for each, which costs a cycle per group.
+
+A block of zero payload words (bit-packed at depth zero) needs no lane. The
+parser marks its quads filled with zeros when it reserves them. Every other
+block goes to one of three lanes in turn. The turn runs on across groups,
+so with three coded blocks per group each field stays on its lane, and with
+two or four the fields rotate. A lane takes its blocks in order. When a
+group has four coded blocks, one lane gets two of them, and because a lane
+takes one descriptor per cycle the header then takes two cycles. When a
+line overlaps both of one lane's blocks, it is pushed to that lane twice in
+the same cycle.
 
 The lanes are the page decoder's, with two block contexts each, so a Rice
-block and the next one alternate and keep four values per cycle. A lane may
-finish quads out of order, so each field writes its quads into its own
-16-quad store at the reserved index. When all four stores hold the next
-quad, it becomes a beat. The hashes are computed in two stages from the key
-on its way into the first output register, so they leave with the record.
-The eos beat is the one whose records reach the region's record count.
+block and the next one alternate and keep four values per cycle. A lane
+writes each quad into the store of its field, named by the descriptor's slot
+field, at the reserved index. Two lanes can hold blocks of one field when
+the fields rotate, and a store takes one write per cycle, so the lower lane
+wins and the other stalls for that cycle. The winner's block is older or
+younger, which does not matter, because quads are reserved and a stalled
+lane only waits for the store. When all four stores hold the next quad, it
+becomes a beat. The record count of every quad is written by the parser at
+reservation. The hashes are computed in two stages from the key on its way
+into the first output register, so they leave with the record. The eos beat
+is the one whose records reach the region's record count.
 
 When the reader or the parser finds an error, or a lane reports one, the next
 beat carries eos at once with no further records, and ``err_o`` is set. The
@@ -410,10 +442,10 @@ one cycle, which a RAM port cannot do. Sizes are in bits.
      - ``qae_spill_dec``
      - 4 of 16 x 256
      - flops, each at the 4,096-bit limit (the row ID store uses 2,048 of
-       them), written by its lane at any quad and read by quad for every beat
-   * - fill bits and quad counts
+       them), written by one lane at any quad and read by quad for every beat
+   * - fill bits, zero bits and quad counts
      - ``qae_spill_dec``
-     - 64 and 16 x 3
+     - 64, 64 and 16 x 3
      - flops, all read every cycle
    * - region queues
      - ``qae_spill_fetch``, ``qae_spill_parse``
@@ -424,7 +456,7 @@ one cycle, which a RAM port cannot do. Sizes are in bits.
      - 3 x 512
      - flops, holds the RAM output
    * - lane line FIFOs
-     - ``qae_pagedec_lane`` (four)
+     - ``qae_pagedec_lane`` (three)
      - 8 x 512 each
      - flops, at the limit and read at two contexts' positions (see the page
        decoder note)
@@ -478,61 +510,167 @@ after the build side ended, so the window took in that gap and the probe
 side's beats. The test's probe side is now 16,384 rows, whose histogram pass
 alone outlasts the gap limit, so the window ends with the build side.
 
-Area and reload lanes
+Reload rate and lanes
 ---------------------
 
-The unit has a budget of 600,000 cells at full size, encoder and decoder
-together. The encoder figures come from one run of the whole encoder,
-which reports the cells of every module, and the decoder figure is the
-older one of Timing, qae_spill by module.
+A reload feeds qae_hash, which inserts two records per cycle in the build
+phase of a batch and probes four per cycle in its probe phase. The read port
+brings one 64-byte line per cycle. A spilled record of the common case, one
+key column of 8 bytes and no payload, codes to about 9 bytes (8 for the key
+and about one for the DPCM row ID), so the port could carry about seven such
+records per cycle and the probe rate is the limit. The decoder must
+therefore deliver four records per cycle, or 64 / b records per cycle for
+records that code to b bytes when b is above 16. ``perf_spill_reload``
+checks at least 3.6, the probe target of the requirements.
+
+A lane decodes four values of one block per cycle, so what a lane count
+gives depends on how many fields of a record carry bits. The key sits
+left-aligned, so a key of up to 8 bytes leaves the low key word zero, and a
+side without payload leaves the payload zero. Such a field codes as a
+bit-packed block of depth zero with no payload words, and the parser fills
+it without a lane.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 44
+   :widths: 30 10 12 12 10 12 14
+
+   * - Record
+     - Coded bytes
+     - Port limit (records per cycle)
+     - Needed (records per cycle)
+     - Coded fields
+     - Values per cycle
+     - Lanes
+   * - 8-byte key
+     - 9
+     - 7.1
+     - 4
+     - 2
+     - 8
+     - 2
+   * - 8-byte key, 16-bit payload (``perf_spill_reload``)
+     - 11
+     - 5.8
+     - 4
+     - 3
+     - 12
+     - 3
+   * - 8-byte key, 8-byte payload
+     - 17
+     - 3.8
+     - 3.8
+     - 3
+     - 11.3
+     - 3
+   * - 16-byte key, 8-byte payload
+     - 25
+     - 2.6
+     - 2.6
+     - 4
+     - 10.2
+     - 3
+
+Three lanes are enough for every row. With four coded fields they give three
+records per cycle, so a fourth lane would only help records with four coded
+fields that code to less than 21 bytes, which needs a key longer than 8
+bytes with a very short payload. The build phase alone would need two lanes.
+
+Area
+----
+
+The unit has a budget of 600,000 cells at full size, encoder and decoder
+together. Before this change the encoder was 414,514 cells by one run of the
+whole encoder (``make synth-one SYNTH_TOP=qae_spill_enc``), of which the
+packer 121,479, the code stage 138,483, the four cost pipelines 135,733 and
+the beat queue, header FIFO and glue 18,834. Four lanes of today's page
+decoder lane (194,572 cells) alone are 778,288, so the unit was far over
+even before the decoder's own logic is counted.
+
+The cut removes one lane and narrows the cost pipelines. The estimate below
+is from widths and stages, counting a flop with its hold multiplexer as
+three cells, a two-input multiplexer as two and any other gate as one. The
+flow has mapped our earlier estimates up to twice as large, mostly in
+buffers.
+
+.. list-table:: Cost pipeline of a 64-bit field
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Block
+     - Widths and stages
+     - Cells
+   * - differences
+     - four 64-bit subtractors and zigzag maps, 390 flops
+     - 3,400
+   * - column counts
+     - 64 x (popcount of 4, 4-bit add, restart), 256 flops
+     - 3,500
+   * - quotient flags
+     - 64 k x 4 lanes x (q > 16 and the bits above), 64 flops
+     - 1,900
+   * - ORs of differences and values
+     - 2 x 64 flops with restart
+     - 600
+   * - end of group
+     - two 64-bit depth encoders, five 4-bit 64:1 selects, one flag select
+     - 3,200
+   * - costs
+     - Horner sums, (n - 1)(k + 1) for six k, n x B, eight 18-bit
+       candidates
+     - 1,900
+   * - minimum
+     - three four-way nodes of 11-bit compares over two stages
+     - 800
+   * - pipeline
+     -
+     - about 15,300
+
+The row ID pipeline is about half of that, so the four take about 54,000
+cells against 135,733.
+
+The code stage keeps only the value it will code (the raw value for
+bit-packed blocks and the first value, the mapped difference for Rice) from
+its first stage on, which removes 2,048 flops of the second stage, and it
+compacts the four code words and appends them to the held bits in one
+stage, which removes the 1,280 flops of the chunk register. That is about
+10,000 cells.
+
+In the decoder, the zero fill, the quad counts written by the parser and the
+three-way write select in front of every value store add about 5,000 cells.
+
+.. list-table:: The unit after the cut
+   :header-rows: 1
+   :widths: 44 28 28
 
    * - Part
-     - Cells
-     - Note
+     - Before
+     - Estimate after
    * - ``qae_spill_pack``
-     - 121,464
-     - 7 of them the tail RAM macros
+     - 121,479
+     - 121,479
    * - ``qae_spill_code``
      - 138,483
-     -
+     - 128,500
    * - ``qae_spill_cost``, four instances
      - 135,733
-     - 38,707 to 38,713 for each 64-bit field, 19,594 for the row ID
-   * - beat queue, header FIFO and the rest of ``qae_spill_enc``
+     - 54,000
+   * - rest of ``qae_spill_enc``
      - 18,834
-     - 20 of them the beat queue macros
-   * - encoder (``qae_spill_enc``)
-     - 414,514
-     - ``make synth-one SYNTH_TOP=qae_spill_enc``, 27 macros
-   * - decoder (``qae_spill_dec``)
-     - 1,835,311
-     - with four lanes as they were before the page decoder's lane rework
+     - 18,834
+   * - decoder lanes
+     - 4 x 194,572
+     - 3 x 194,572
+   * - rest of ``qae_spill_dec``
+     - about 100,000 (value stores 72,000, hashes 8,000, output registers
+       6,000, reader and parser 14,000, all estimated)
+     - 105,000
 
-What the reload must feed decides the decoder. A reload goes to qae_hash,
-which inserts two records per cycle in the build phase of a batch and probes
-four per cycle in its probe phase. We hold the probe phase of a grace join
-to the probe rate of the requirements, 3.6 probes per cycle, so the decoder
-must deliver 3.6 records per cycle. The memory does not stop it earlier:
-one 64-byte line per cycle holds 3.66 records of 8-byte keys with 8-byte
-payloads (35 words per group of 16), and more of narrower records. Each
-record is four fields, so 3.6 records per cycle are 14.4 values per cycle. A
-lane decodes four values of one field per cycle, so four lanes (16 values)
-are needed, and three lanes would give at most 12 values, or 3.0 records per
-cycle. The decoder therefore keeps four lanes, and ``perf_spill_reload``
-(3.893 records per cycle, at least 3.6) checks the rate. The build phase
-alone would need only two lanes.
-
-The encoder takes 414,514 cells of the budget, which leaves 185,486 for the
-reader, the parser, the value stores, the hashes and four lanes, or less
-than 46,400 for each lane. The lane alone is far larger today (353,346 cells
-of its own logic before the rework), so qae_spill misses its budget. The
-miss is in the known issues. Within the encoder, the code stage and the
-cost pipelines are now larger than the packer, and neither has been
-reworked.
+With today's lane the unit still comes to about 1,010,000 cells. The budget
+closes only if the lane comes down to about 57,000 cells, which is near the
+69,000 that the page decoder note estimated for it. The next cut of our own
+is the value stores, which could move into RAM behind the wrapper at 32
+quads per field and take about 70,000 cells out of the count, at the price of
+a read stage in front of the beat assembly.
 
 Verification
 ------------
