@@ -1,9 +1,9 @@
 // Exact option choice for one field of a spill group.
-// Every beat adds the quotients of its four mapped differences to one running
-// sum per Rice parameter, and ORs the values for the bit-packed depth. At the
-// group's last beat the sums become the payload lengths of every option, and
-// a pipelined four-way minimum tree takes the cheapest, ties to the lowest
-// option number. A new group can enter every cycle, and the latency is fixed.
+// Every beat adds its mapped differences into per-column bit counts and ORs
+// them together. Only Rice parameters D - 5 to D can win, where D is the
+// depth of that OR, so at the group's last beat the five column counts below
+// D give the quotient sums of those six options, and the cheapest of eight
+// candidates is taken with ties to the lowest option number.
 `include "qae_assert.svh"
 
 module qae_spill_cost
@@ -26,8 +26,11 @@ module qae_spill_cost
 );
 
   localparam int unsigned NumOptions = OptRice + Width;
-  localparam int unsigned TreeInputs = 256;
+  localparam int unsigned RiceCands = 6;
+  localparam int unsigned Cands = OptRice + RiceCands;
+  localparam int unsigned ColumnW = 4;
   localparam int unsigned SumW = 9;
+  localparam int unsigned DepthW = 7;
 
   typedef struct packed {
     logic [CostW-1:0]   cost;
@@ -89,145 +92,178 @@ module qae_spill_cost
   end
 
   // ---------------------------------------------------------------------------
-  // Quotient sums per Rice parameter, accumulated over the group
+  // Column counts and ORs, accumulated over the group
   // ---------------------------------------------------------------------------
 
-  logic [Width-1:0][SumW-1:0] sum_q, sum_d;
-  logic [Width-1:0] bad_q, bad_d;
+  logic [Width-1:0][ColumnW-1:0] column_q, column_d;
+  logic [Width-1:0] over_q, over_d;
+  logic [Width-1:0] mapped_or_q, mapped_or_d;
   logic [MaxFieldW-1:0] or_q, or_d;
-  logic nonzero_q, nonzero_d;
   logic [GroupCountW-1:0] count_q, count_d;
-
-  logic c_valid_q;
-  logic [Width-1:0][SumW-1:0] c_sum_q;
-  logic [Width-1:0] c_bad_q;
-  logic [MaxFieldW-1:0] c_or_q;
-  logic c_nonzero_q;
-  logic [GroupCountW-1:0] c_count_q;
+  logic [DepthW-1:0] depth;
 
   always_comb begin
     logic [MaxFieldW+4:0] wide;
-    logic [4:0] quotient;
-    logic [SumW-1:0] beat_sum;
-    logic beat_bad;
 
-    for (int k = 0; k < Width; k++) begin
-      beat_sum = '0;
-      beat_bad = 1'b0;
-      for (int l = 0; l < Lanes; l++) begin
-        wide = (MaxFieldW + 5)'(a_mapped_q[l]);
-        quotient = 5'(wide >> k);
-        if (a_diff_q[l]) begin
-          beat_sum = beat_sum + SumW'(quotient);
-          if ((wide >> (k + 5)) != '0 || quotient > 5'(RiceMaxQuotient)) beat_bad = 1'b1;
+    for (int j = 0; j < Width; j++) begin
+      column_d[j] = a_first_q ? '0 : column_q[j];
+      over_d[j]   = a_first_q ? 1'b0 : over_q[j];
+    end
+    mapped_or_d = a_first_q ? '0 : mapped_or_q;
+
+    for (int l = 0; l < Lanes; l++) begin
+      wide = (MaxFieldW + 5)'(a_mapped_q[l]);
+      if (a_diff_q[l]) begin
+        mapped_or_d = mapped_or_d | Width'(a_mapped_q[l]);
+        for (int j = 0; j < Width; j++) begin
+          column_d[j] = column_d[j] + ColumnW'(a_mapped_q[l][j]);
+          // Quotient above 16 at k = j, where the bits above j + 4 are zero
+          if (wide[j+4] && wide[j+:4] != '0) over_d[j] = 1'b1;
         end
       end
-      sum_d[k] = (a_first_q ? '0 : sum_q[k]) + beat_sum;
-      bad_d[k] = (a_first_q ? 1'b0 : bad_q[k]) || beat_bad;
     end
 
     or_d = (a_first_q ? '0 : or_q) | a_or_q;
-    nonzero_d = a_first_q ? 1'b0 : nonzero_q;
-    for (int l = 0; l < Lanes; l++) begin
-      if (a_diff_q[l] && a_mapped_q[l] != '0) nonzero_d = 1'b1;
-    end
     count_d = (a_first_q ? '0 : count_q) + GroupCountW'(a_count_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_valid_q <= 1'b0;
-    end else if (flush_i) begin
-      c_valid_q <= 1'b0;
-    end else begin
-      c_valid_q <= a_valid_q && a_last_q;
-    end
+    depth = bit_depth(64'(mapped_or_d));
   end
 
   always_ff @(posedge clk_i) begin
     if (a_valid_q) begin
-      sum_q     <= sum_d;
-      bad_q     <= bad_d;
-      or_q      <= or_d;
-      nonzero_q <= nonzero_d;
-      count_q   <= count_d;
+      column_q    <= column_d;
+      over_q      <= over_d;
+      mapped_or_q <= mapped_or_d;
+      or_q        <= or_d;
+      count_q     <= count_d;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // End of group: the five columns below the depth
+  // ---------------------------------------------------------------------------
+
+  logic e_valid_q;
+  logic [4:0][ColumnW-1:0] e_column_q;
+  logic e_over_q;
+  logic e_nonzero_q;
+  logic [DepthW-1:0] e_depth_q;
+  logic [DepthW-1:0] e_packed_q;
+  logic [GroupCountW-1:0] e_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      e_valid_q <= 1'b0;
+    end else begin
+      e_valid_q <= a_valid_q && a_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (a_valid_q && a_last_q) begin
-      c_sum_q     <= sum_d;
-      c_bad_q     <= bad_d;
-      c_or_q      <= or_d;
-      c_nonzero_q <= nonzero_d;
-      c_count_q   <= count_d;
+      logic [4:0][ColumnW-1:0] column;
+      logic over;
+      column = '0;
+      over   = 1'b0;
+      for (int d = 0; d <= Width; d++) begin
+        if (depth == DepthW'(d)) begin
+          for (int i = 0; i < 5; i++) begin
+            if (d - 5 + i >= 0) column[i] = column_d[d-5+i];
+          end
+          if (d >= 5) over = over_d[d-5];
+        end
+      end
+      e_column_q  <= column;
+      e_over_q    <= over;
+      e_nonzero_q <= mapped_or_d != '0;
+      e_depth_q   <= depth;
+      e_packed_q  <= bit_depth(or_d);
+      e_count_q   <= count_d;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Payload length of every option
+  // Costs of the eight candidates, in option order
   // ---------------------------------------------------------------------------
 
-  logic d_valid_q;
-  cand_t [TreeInputs-1:0] d_cand_q;
-  logic [6:0] d_depth_q;
-  logic [GroupCountW-1:0] d_count_q;
+  logic f_valid_q;
+  cand_t [Cands-1:0] f_cand_q;
+  logic [DepthW-1:0] f_packed_q;
+  logic [GroupCountW-1:0] f_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q <= 1'b0;
+      f_valid_q <= 1'b0;
     end else if (flush_i) begin
-      d_valid_q <= 1'b0;
+      f_valid_q <= 1'b0;
     end else begin
-      d_valid_q <= c_valid_q;
+      f_valid_q <= e_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (c_valid_q) begin
-      logic [6:0] depth;
+    if (e_valid_q) begin
+      logic [RiceCands-1:0][SumW-1:0] sum;
       logic [CostW-1:0] codes;
-      depth = bit_depth(c_or_q);
-      for (int o = 0; o < TreeInputs; o++) begin
-        d_cand_q[o] <= '{cost: CostInvalid, option: OptionW'(o)};
+      int k;
+
+      // Quotient sums by Horner's rule, sum[5] is k = D with all quotients zero
+      sum[5] = '0;
+      for (int j = 4; j >= 0; j--) sum[j] = SumW'(e_column_q[j]) + (sum[j+1] << 1);
+
+      f_cand_q[OptPacked] <= '{
+          cost: CostW'(e_count_q) * CostW'(e_packed_q),
+          option: OptionW'(OptPacked)
+      };
+      f_cand_q[OptConst] <= '{
+          cost: e_nonzero_q ? CostInvalid : CostW'(Width),
+          option: OptionW'(OptConst)
+      };
+      for (int j = 0; j < RiceCands; j++) begin
+        k = int'(e_depth_q) - 5 + j;
+        codes = CostW'(e_count_q - GroupCountW'(1)) * CostW'(k + 1);
+        f_cand_q[OptRice+j].option <= OptionW'(OptRice + k);
+        if (k < 0 || k >= int'(Width) || (j == 0 && e_over_q)) begin
+          f_cand_q[OptRice+j].cost <= CostInvalid;
+        end else begin
+          f_cand_q[OptRice+j].cost <= CostW'(Width) + CostW'(sum[j]) + codes;
+        end
       end
-      d_cand_q[OptPacked].cost <= CostW'(c_count_q) * CostW'(depth);
-      if (!c_nonzero_q) d_cand_q[OptConst].cost <= CostW'(Width);
-      for (int k = 0; k < Width; k++) begin
-        codes = CostW'(c_count_q - GroupCountW'(1)) * CostW'(k + 1);
-        if (!c_bad_q[k]) d_cand_q[OptRice+k].cost <= CostW'(Width) + CostW'(c_sum_q[k]) + codes;
-      end
-      d_depth_q <= depth;
-      d_count_q <= c_count_q;
+      f_packed_q <= e_packed_q;
+      f_count_q  <= e_count_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Minimum tree, four candidates per node and one level per stage
+  // Minimum of the eight
   // ---------------------------------------------------------------------------
 
-  logic [3:0] tree_valid_q;
-  cand_t [63:0] level1_q;
-  cand_t [15:0] level2_q;
-  cand_t [3:0] level3_q;
-  cand_t level4_q;
-  logic [3:0][6:0] depth_q;
-  logic [3:0][GroupCountW-1:0] tree_count_q;
+  logic g_valid_q;
+  cand_t g_best_q;
+  logic [DepthW-1:0] g_packed_q;
+  logic [GroupCountW-1:0] g_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tree_valid_q <= '0;
+      g_valid_q <= 1'b0;
     end else if (flush_i) begin
-      tree_valid_q <= '0;
+      g_valid_q <= 1'b0;
     end else begin
-      tree_valid_q <= {tree_valid_q[2:0], d_valid_q};
+      g_valid_q <= f_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int n = 0; n < 64; n++) level1_q[n] <= min4(d_cand_q[4*n+:4]);
-    for (int n = 0; n < 16; n++) level2_q[n] <= min4(level1_q[4*n+:4]);
-    for (int n = 0; n < 4; n++) level3_q[n] <= min4(level2_q[4*n+:4]);
-    level4_q <= min4(level3_q);
-    depth_q <= {depth_q[2:0], d_depth_q};
-    tree_count_q <= {tree_count_q[2:0], d_count_q};
+    if (f_valid_q) begin
+      cand_t low;
+      cand_t high;
+      low  = min4(f_cand_q[3:0]);
+      high = min4(f_cand_q[7:4]);
+      g_best_q   <= (high.cost < low.cost) ? high : low;
+      g_packed_q <= f_packed_q;
+      g_count_q  <= f_count_q;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -236,26 +272,26 @@ module qae_spill_cost
 
   always_comb begin
     blk_o = '0;
-    blk_o.words = BlockWordsW'((level4_q.cost + CostW'(63)) >> 6);
-    if (level4_q.option == OptionW'(OptPacked)) begin
+    blk_o.words = BlockWordsW'((g_best_q.cost + CostW'(63)) >> 6);
+    if (g_best_q.option == OptionW'(OptPacked)) begin
       blk_o.mode  = BlkPacked;
-      blk_o.param = depth_q[3];
-    end else if (level4_q.option == OptionW'(OptConst)) begin
+      blk_o.param = g_packed_q;
+    end else if (g_best_q.option == OptionW'(OptConst)) begin
       blk_o.mode = BlkConst;
     end else begin
       blk_o.mode  = BlkRice;
-      blk_o.param = 7'(level4_q.option - OptionW'(OptRice));
+      blk_o.param = 7'(g_best_q.option - OptionW'(OptRice));
     end
   end
 
-  assign blk_valid_o = tree_valid_q[3];
-  assign count_o = tree_count_q[3];
+  assign blk_valid_o = g_valid_q;
+  assign count_o = g_count_q;
 
   // Assertions
   `QAE_ASSERT_KNOWN(ValidKnown, valid_i)
-  `QAE_ASSERT(ChoiceValid, blk_valid_o |-> level4_q.cost != CostInvalid)
-  `QAE_ASSERT(ChoiceInRange, blk_valid_o |-> level4_q.option < OptionW'(NumOptions))
-  `QAE_ASSERT(NoExpansion, blk_valid_o |-> level4_q.cost <= CostW'(count_o) * CostW'(Width))
+  `QAE_ASSERT(ChoiceValid, blk_valid_o |-> g_best_q.cost != CostInvalid)
+  `QAE_ASSERT(ChoiceInRange, blk_valid_o |-> g_best_q.option < OptionW'(NumOptions))
+  `QAE_ASSERT(NoExpansion, blk_valid_o |-> g_best_q.cost <= CostW'(count_o) * CostW'(Width))
   `QAE_ASSERT(CountInRange, blk_valid_o |-> (count_o != '0 && count_o <= GroupCountW'(SpillGroup)))
   `QAE_COVER(ChoseConst, blk_valid_o && blk_o.mode == BlkConst)
   `QAE_COVER(ChoseRice, blk_valid_o && blk_o.mode == BlkRice)
