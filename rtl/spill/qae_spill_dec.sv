@@ -3,9 +3,10 @@
 // runs. Their records form one stream whose eos follows the region that came
 // without more_i.
 // The reader streams the region's lines, the parser splits each group into
-// its four blocks, and four page decoder lanes decode the blocks side by side
-// into value stores indexed by quad. A beat is formed when all four fields of
-// the next quad are in, and the two hashes are computed again on the way out.
+// its four blocks and hands those with payload words to three page decoder
+// lanes in turn, which decode them into value stores indexed by quad. A beat
+// is formed when all four fields of the next quad are in, and the two hashes
+// are computed again on the way out.
 `include "qae_assert.svh"
 
 module qae_spill_dec
@@ -80,90 +81,123 @@ module qae_spill_dec
       .idle_o         (fetch_idle)
   );
 
-  logic desc_push;
-  lane_desc_t [SpillFields-1:0] desc;
-  logic [SpillFields-1:0] desc_space;
-  logic [SpillFields-1:0] line_push;
-  logic [SpillFields-1:0] line_space;
+  logic [DecodeLanes-1:0] desc_push;
+  lane_desc_t [DecodeLanes-1:0] desc;
+  logic [DecodeLanes-1:0] desc_space;
+  logic [DecodeLanes-1:0] line_push;
+  logic [DecodeLanes-1:0] line_push2;
+  logic [DecodeLanes-1:0] line_space;
+  logic [DecodeLanes-1:0] line_space2;
   logic [QuadW:0] quad_room;
   logic [QuadW-1:0] quad_wr_q;
   logic [QuadW:0] quad_used_q;
   logic [2:0] quad_alloc;
+  logic [GroupCountW-1:0] quad_count;
+  logic [SpillFields-1:0] quad_zero;
   logic parse_err;
   logic parse_idle;
 
   qae_spill_parse u_parse (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .start_i     (start_i),
-      .add_i       (add_i),
-      .add_ready_o (parse_add_ready),
-      .records_i   (src_i.records),
-      .lines_i     (src_i.lines),
-      .line_valid_i(line_valid),
-      .line_ready_o(line_ready),
-      .line_i      (line),
-      .desc_push_o (desc_push),
-      .desc_o      (desc),
-      .desc_space_i(desc_space),
-      .line_push_o (line_push),
-      .line_space_i(line_space),
-      .quad_room_i (quad_room),
-      .quad_base_i (quad_wr_q),
-      .quad_alloc_o(quad_alloc),
-      .err_o       (parse_err),
-      .idle_o      (parse_idle)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .start_i      (start_i),
+      .add_i        (add_i),
+      .add_ready_o  (parse_add_ready),
+      .records_i    (src_i.records),
+      .lines_i      (src_i.lines),
+      .line_valid_i (line_valid),
+      .line_ready_o (line_ready),
+      .line_i       (line),
+      .desc_push_o  (desc_push),
+      .desc_o       (desc),
+      .desc_space_i (desc_space),
+      .line_push_o  (line_push),
+      .line_push2_o (line_push2),
+      .line_space_i (line_space),
+      .line_space2_i(line_space2),
+      .quad_room_i  (quad_room),
+      .quad_base_i  (quad_wr_q),
+      .quad_alloc_o (quad_alloc),
+      .quad_count_o (quad_count),
+      .quad_zero_o  (quad_zero),
+      .err_o        (parse_err),
+      .idle_o       (parse_idle)
   );
 
   // ---------------------------------------------------------------------------
-  // Field lanes and value stores
+  // Decode lanes and value stores
   // ---------------------------------------------------------------------------
 
-  logic [SpillFields-1:0] lane_err;
-  logic [SpillFields-1:0] wr_valid;
-  quad_wr_t [SpillFields-1:0] wr;
+  logic [DecodeLanes-1:0] lane_err;
+  logic [DecodeLanes-1:0] wr_valid;
+  logic [DecodeLanes-1:0] wr_ready;
+  quad_wr_t [DecodeLanes-1:0] wr;
 
   logic [SpillFields-1:0][StoreQuads-1:0][Lanes-1:0][MaxFieldW-1:0] store_q;
   logic [SpillFields-1:0][StoreQuads-1:0] filled_q;
+  logic [SpillFields-1:0][StoreQuads-1:0] zero_q;
   logic [StoreQuads-1:0][2:0] store_count_q;
 
-  for (genvar f = 0; f < SpillFields; f++) begin : g_lane
+  for (genvar n = 0; n < DecodeLanes; n++) begin : g_lane
     qae_pagedec_lane u_lane (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .clear_i      (clear),
         .run_i        (1'b1),
-        .desc_push_i  (desc_push),
-        .desc_i       (desc[f]),
-        .desc_space_o (desc_space[f]),
-        .line_push_i  (line_push[f]),
-        .line_push2_i (1'b0),
+        .desc_push_i  (desc_push[n]),
+        .desc_i       (desc[n]),
+        .desc_space_o (desc_space[n]),
+        .line_push_i  (line_push[n]),
+        .line_push2_i (line_push2[n]),
         .line_i       (line),
-        .line_space_o (line_space[f]),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .line_space2_o(),
-        /* verilator lint_on PINCONNECTEMPTY */
-        .wr_valid_o   (wr_valid[f]),
-        .wr_o         (wr[f]),
-        .wr_ready_i   (1'b1),
-        .err_o        (lane_err[f]),
+        .line_space_o (line_space[n]),
+        .line_space2_o(line_space2[n]),
+        .wr_valid_o   (wr_valid[n]),
+        .wr_o         (wr[n]),
+        .wr_ready_i   (wr_ready[n]),
+        .err_o        (lane_err[n]),
         /* verilator lint_off PINCONNECTEMPTY */
         .err_loc_o    ()
         /* verilator lint_on PINCONNECTEMPTY */
     );
+  end
 
+  // A store takes one quad per cycle, and the lowest lane that has one wins
+  logic [SpillFields-1:0] store_wr;
+  logic [SpillFields-1:0][DecodeLaneW-1:0] store_lane;
+
+  always_comb begin
+    store_wr   = '0;
+    store_lane = '0;
+    wr_ready   = '0;
+    for (int n = 0; n < DecodeLanes; n++) begin
+      if (wr_valid[n] && !store_wr[wr[n].slot[1:0]]) begin
+        store_wr[wr[n].slot[1:0]]   = 1'b1;
+        store_lane[wr[n].slot[1:0]] = DecodeLaneW'(n);
+        wr_ready[n]                 = 1'b1;
+      end
+    end
+  end
+
+  for (genvar f = 0; f < SpillFields; f++) begin : g_store
     always_ff @(posedge clk_i) begin
-      if (wr_valid[f]) begin
+      if (store_wr[f]) begin
         for (int l = 0; l < Lanes; l++) begin
-          store_q[f][wr[f].quad][l] <= MaxFieldW'(wr[f].value[l]);
+          store_q[f][wr[store_lane[f]].quad][l] <= MaxFieldW'(wr[store_lane[f]].value[l]);
         end
       end
     end
   end
 
+  // Quad counts of a group, written as it is reserved
   always_ff @(posedge clk_i) begin
-    if (wr_valid[0]) store_count_q[wr[0].quad] <= wr[0].count;
+    for (int i = 0; i < SpillGroup / Lanes; i++) begin
+      if (3'(i) < quad_alloc) begin
+        store_count_q[quad_wr_q+QuadW'(i)] <=
+            (quad_count > GroupCountW'(Lanes * (i + 1))) ? 3'(Lanes) : 3'(quad_count - GroupCountW'(Lanes * i));
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -194,14 +228,18 @@ module qae_spill_dec
     end
   end
 
+  function automatic logic [MaxFieldW-1:0] field_value(int unsigned f, int unsigned l);
+    return zero_q[f][quad_rd_q] ? '0 : store_q[f][quad_rd_q][l];
+  endfunction
+
   always_comb begin
     logic [2:0] count;
     count = store_count_q[quad_rd_q];
     a_d   = '0;
     for (int l = 0; l < Lanes; l++) begin
-      a_d.rec[l].key = {store_q[FieldKeyHigh][quad_rd_q][l], store_q[FieldKeyLow][quad_rd_q][l]};
-      a_d.rec[l].row_id = row_id_t'(store_q[FieldRowId][quad_rd_q][l]);
-      a_d.rec[l].payload = store_q[FieldPayload][quad_rd_q][l];
+      a_d.rec[l].key = {field_value(FieldKeyHigh, l), field_value(FieldKeyLow, l)};
+      a_d.rec[l].row_id = row_id_t'(field_value(FieldRowId, l));
+      a_d.rec[l].payload = field_value(FieldPayload, l);
       a_d.valid[l] = 3'(l) < count;
     end
     if (failed || !quad_ready) a_d.valid = '0;
@@ -217,6 +255,7 @@ module qae_spill_dec
       quad_rd_q   <= '0;
       quad_used_q <= '0;
       filled_q    <= '0;
+      zero_q      <= '0;
       records_q   <= '0;
       more_q      <= 1'b0;
       emitted_q   <= '0;
@@ -243,7 +282,13 @@ module qae_spill_dec
       quad_used_q <= quad_used_q + (QuadW + 1)'(quad_alloc) - (QuadW + 1)'(take_quad);
       for (int f = 0; f < SpillFields; f++) begin
         for (int q = 0; q < StoreQuads; q++) begin
-          if (wr_valid[f] && wr[f].quad == QuadW'(q)) filled_q[f][q] <= 1'b1;
+          logic reserved;
+          reserved = QuadW'(q - int'(quad_wr_q)) < QuadW'(quad_alloc);
+          if (reserved) begin
+            filled_q[f][q] <= quad_zero[f];
+            zero_q[f][q]   <= quad_zero[f];
+          end
+          if (store_wr[f] && wr[store_lane[f]].quad == QuadW'(q)) filled_q[f][q] <= 1'b1;
           if (take_quad && quad_rd_q == QuadW'(q)) filled_q[f][q] <= 1'b0;
         end
       end
@@ -309,12 +354,12 @@ module qae_spill_dec
   `QAE_ASSERT(LanesPacked, out_valid_o |-> ((out_o.valid + 1'b1) & out_o.valid) == '0)
   `QAE_ASSERT(StartWhenIdle, start_i |-> !busy_o)
   `QAE_ASSERT(AddWhenReady, add_i |-> add_ready_o)
-  for (genvar f = 0; f < SpillFields; f++) begin : g_checks
-    `QAE_ASSERT(StoreFree, wr_valid[f] |-> !filled_q[f][wr[f].quad])
-    `QAE_ASSERT(
-        FieldsAgree,
-        (wr_valid[f] && wr_valid[0] && wr[f].quad == wr[0].quad) |-> wr[f].count == wr[0].count)
+  for (genvar n = 0; n < DecodeLanes; n++) begin : g_checks
+    `QAE_ASSERT(FieldInRange, wr_valid[n] |-> 32'(wr[n].slot) < SpillFields)
+    `QAE_ASSERT(StoreFree, wr_valid[n] |-> !filled_q[wr[n].slot[1:0]][wr[n].quad])
+    `QAE_ASSERT(QuadCountAgrees, wr_valid[n] |-> wr[n].count == store_count_q[wr[n].quad])
   end
+  `QAE_COVER(StoreWriteStalled, wr_valid != (wr_valid & wr_ready))
   `QAE_COVER(FullStores, quad_used_q == (QuadW + 1)'(StoreQuads))
 
 endmodule

@@ -1,10 +1,10 @@
-// Reload parser: group headers and the dispatch of blocks to the field lanes.
-// A group header hands one descriptor to each of the four lanes and reserves
-// the group's quads in the value stores. Every line the group touches is then
-// pushed, one line per cycle, to the lanes whose blocks overlap it. A line
-// that ends one group and starts the next is handled once for each group.
-// Regions added while a reload runs are parsed one after the other, each
-// from its first line.
+// Reload parser: group headers and the dispatch of blocks to the decode lanes.
+// A group header hands each block with payload words to the next lane in turn
+// and reserves the group's quads in the value stores, where blocks without
+// payload are filled with zeros. Every line the group touches is then pushed,
+// one line per cycle, to the lanes whose blocks overlap it. A line that ends
+// one group and starts the next is handled once for each group. Regions added
+// while a reload runs are parsed one after the other, each from its first line.
 `include "qae_assert.svh"
 
 module qae_spill_parse
@@ -24,16 +24,20 @@ module qae_spill_parse
     input  logic                         line_valid_i,
     output logic                         line_ready_o,
     input  logic       [   AxiDataW-1:0] line_i,
-    // Field lanes
-    output logic                         desc_push_o,
-    output lane_desc_t [SpillFields-1:0] desc_o,
-    input  logic       [SpillFields-1:0] desc_space_i,
-    output logic       [SpillFields-1:0] line_push_o,
-    input  logic       [SpillFields-1:0] line_space_i,
+    // Decode lanes
+    output logic       [DecodeLanes-1:0] desc_push_o,
+    output lane_desc_t [DecodeLanes-1:0] desc_o,
+    input  logic       [DecodeLanes-1:0] desc_space_i,
+    output logic       [DecodeLanes-1:0] line_push_o,
+    output logic       [DecodeLanes-1:0] line_push2_o,
+    input  logic       [DecodeLanes-1:0] line_space_i,
+    input  logic       [DecodeLanes-1:0] line_space2_i,
     // Value store quads
     input  logic       [        QuadW:0] quad_room_i,
     input  logic       [      QuadW-1:0] quad_base_i,
     output logic       [            2:0] quad_alloc_o,
+    output logic       [GroupCountW-1:0] quad_count_o,
+    output logic       [SpillFields-1:0] quad_zero_o,
     output logic                         err_o,
     output logic                         idle_o
 );
@@ -52,6 +56,9 @@ module qae_spill_parse
   rel_t [SpillFields-1:0] hi_q;
   rel_t end_q;
   logic err_q;
+  logic split_q;
+  logic [DecodeLaneW-1:0] turn_q;
+  logic [SpillFields-1:0][DecodeLaneW-1:0] lane_q;
 
   // ---------------------------------------------------------------------------
   // Regions waiting for the parser
@@ -128,6 +135,37 @@ module qae_spill_parse
     if (32'(rel_t'(group_end - rel_t'(1)) >> 3) >= lines_left_q) bad_hdr = 1'b1;
   end
 
+  // Lanes of the coded blocks, in turn from turn_q
+  logic [SpillFields-1:0] coded;
+  logic [SpillFields-1:0][2:0] rank;
+  logic [SpillFields-1:0][DecodeLaneW-1:0] lane_of;
+  logic [2:0] coded_count;
+  logic [DecodeLaneW-1:0] turn_next;
+  logic need_split;
+
+  function automatic logic [DecodeLaneW-1:0] lane_after(logic [DecodeLaneW-1:0] turn,
+                                                        logic [2:0] step);
+    logic [3:0] sum;
+    sum = 4'(turn) + 4'(step);
+    if (sum >= 4'(2 * DecodeLanes)) sum = sum - 4'(2 * DecodeLanes);
+    else if (sum >= 4'(DecodeLanes)) sum = sum - 4'(DecodeLanes);
+    return DecodeLaneW'(sum);
+  endfunction
+
+  always_comb begin
+    logic [2:0] seen;
+    seen = '0;
+    for (int f = 0; f < SpillFields; f++) begin
+      coded[f] = hdr.blk[f].words != '0;
+      rank[f] = seen;
+      lane_of[f] = lane_after(turn_q, seen);
+      if (coded[f]) seen = seen + 3'd1;
+    end
+    coded_count = seen;
+    turn_next   = lane_after(turn_q, seen);
+    need_split  = coded_count > 3'(DecodeLanes);
+  end
+
   // ---------------------------------------------------------------------------
   // One line per cycle
   // ---------------------------------------------------------------------------
@@ -161,30 +199,79 @@ module qae_spill_parse
     end
   end
 
-  assign room = (overlap & ~line_space_i) == '0 &&
-                (!header_cycle || (desc_space_i == '1 && quad_room_i >= (QuadW + 1)'(quads)));
+  // A header whose group has more coded blocks than lanes first hands out one
+  // descriptor per lane and waits a cycle, because a lane takes one per cycle.
+  logic split_cycle;
+  logic [SpillFields-1:0] desc_now;
+  logic [DecodeLanes-1:0] desc_lanes;
+  logic [SpillFields-1:0][DecodeLaneW-1:0] cur_lane;
+  logic [DecodeLanes-1:0][1:0] lane_lines;
+  logic lines_fit;
+
+  assign split_cycle = header_cycle && need_split && !split_q;
+  assign cur_lane = in_group_q ? lane_q : lane_of;
+
+  always_comb begin
+    desc_lanes = '0;
+    lane_lines = '0;
+    for (int f = 0; f < SpillFields; f++) begin
+      desc_now[f] = header_cycle && coded[f] &&
+                    (split_cycle ? rank[f] < 3'(DecodeLanes) : (!split_q || rank[f] >= 3'(DecodeLanes)));
+      if (desc_now[f]) desc_lanes[lane_of[f]] = 1'b1;
+      if (overlap[f]) lane_lines[cur_lane[f]] = lane_lines[cur_lane[f]] + 2'd1;
+    end
+    lines_fit = 1'b1;
+    for (int n = 0; n < DecodeLanes; n++) begin
+      if (lane_lines[n] == 2'd1 && !line_space_i[n]) lines_fit = 1'b0;
+      if (lane_lines[n] == 2'd2 && !line_space2_i[n]) lines_fit = 1'b0;
+    end
+  end
+
+  assign room = (desc_lanes & ~desc_space_i) == '0 &&
+                (split_cycle || (lines_fit && (!header_cycle || quad_room_i >= (QuadW + 1)'(quads))));
   assign active = line_valid_i && lines_left_q != '0;
-  assign fire = active && !draining && room && !(header_cycle && bad_hdr);
+  assign fire = active && !draining && room && !(header_cycle && bad_hdr) && !split_cycle;
   assign group_over = cur_end <= line_base + rel_t'(8);
   assign line_done = !group_over || cur_end == line_base + rel_t'(8);
 
+  logic split_fire;
+  logic reserve;
+
+  assign split_fire = active && !draining && room && !bad_hdr && split_cycle;
+  assign reserve = fire && header_cycle;
+
   assign line_ready_o = (active && draining) || (fire && line_done);
-  assign desc_push_o = fire && header_cycle;
-  assign line_push_o = fire ? overlap : '0;
-  assign quad_alloc_o = desc_push_o ? quads : '0;
+  assign quad_alloc_o = reserve ? quads : '0;
+  assign quad_count_o = count;
+  assign quad_zero_o = ~coded;
 
   always_comb begin
+    desc_push_o  = '0;
+    line_push_o  = '0;
+    line_push2_o = '0;
     for (int f = 0; f < SpillFields; f++) begin
-      desc_o[f] = '0;
-      desc_o[f].mode = hdr.blk[f].mode;
-      desc_o[f].param = 8'(hdr.blk[f].param);
-      desc_o[f].count = 5'(count);
-      desc_o[f].words = 6'(hdr.blk[f].words);
-      desc_o[f].start = lo[f][2:0];
-      desc_o[f].lines = (hdr.blk[f].words == '0) ? 3'd0 :
-                        3'((6'(lo[f][2:0]) + 6'(hdr.blk[f].words) + 6'd7) >> 3);
-      desc_o[f].width = 8'(FieldWidths[f]);
-      desc_o[f].quad = quad_base_i;
+      if ((fire || split_fire) && desc_now[f]) desc_push_o[lane_of[f]] = 1'b1;
+    end
+    for (int n = 0; n < DecodeLanes; n++) begin
+      line_push_o[n]  = fire && lane_lines[n] != '0;
+      line_push2_o[n] = fire && lane_lines[n] == 2'd2;
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < DecodeLanes; n++) desc_o[n] = '0;
+    for (int f = 0; f < SpillFields; f++) begin
+      if (desc_now[f]) begin
+        desc_o[lane_of[f]].slot  = slot_t'(f);
+        desc_o[lane_of[f]].mode  = hdr.blk[f].mode;
+        desc_o[lane_of[f]].param = 8'(hdr.blk[f].param);
+        desc_o[lane_of[f]].count = 5'(count);
+        desc_o[lane_of[f]].words = 6'(hdr.blk[f].words);
+        desc_o[lane_of[f]].start = lo[f][2:0];
+        desc_o[lane_of[f]].lines = 3'((6'(lo[f][2:0]) + 6'(hdr.blk[f].words) + 6'd7) >> 3);
+        desc_o[lane_of[f]].width = 8'(FieldWidths[f]);
+        desc_o[lane_of[f]].quad  = quad_base_i;
+      end
     end
   end
 
@@ -199,18 +286,25 @@ module qae_spill_parse
       hi_q           <= '0;
       end_q          <= '0;
       err_q          <= 1'b0;
+      split_q        <= 1'b0;
+      turn_q         <= '0;
+      lane_q         <= '0;
     end else if (flush_i) begin
       records_left_q <= '0;
       lines_left_q   <= '0;
       in_group_q     <= 1'b0;
       word_q         <= '0;
       err_q          <= 1'b0;
+      split_q        <= 1'b0;
+      turn_q         <= '0;
     end else if (start_i) begin
       records_left_q <= records_i;
       lines_left_q   <= lines_i;
       in_group_q     <= 1'b0;
       word_q         <= '0;
       err_q          <= 1'b0;
+      split_q        <= 1'b0;
+      turn_q         <= '0;
     end else if (queue_pop) begin
       records_left_q <= queue_head.records;
       lines_left_q   <= queue_head.lines;
@@ -220,11 +314,15 @@ module qae_spill_parse
       if (line_ready_o) lines_left_q <= lines_left_q - 32'd1;
       if (active && header_cycle && bad_hdr) err_q <= 1'b1;
       if (!in_group_q && records_left_q != '0 && lines_left_q == '0) err_q <= 1'b1;
-      if (desc_push_o) begin
+      if (split_fire) split_q <= 1'b1;
+      if (reserve) begin
         records_left_q <= records_left_q - 32'(count);
         lo_q <= lo;
         hi_q <= hi;
         end_q <= group_end;
+        lane_q <= lane_of;
+        split_q <= 1'b0;
+        turn_q <= turn_next;
       end
       if (fire) begin
         in_group_q <= !group_over;
@@ -239,11 +337,16 @@ module qae_spill_parse
 
   // Assertions
   `QAE_ASSERT_KNOWN(LineValidKnown, line_valid_i)
-  `QAE_ASSERT(DescWithSpace, desc_push_o |-> desc_space_i == '1)
+  `QAE_ASSERT(DescWithSpace, (desc_push_o & ~desc_space_i) == '0)
   `QAE_ASSERT(LineWithSpace, (line_push_o & ~line_space_i) == '0)
+  `QAE_ASSERT(LineTwiceWithSpace, (line_push2_o & ~line_space2_i) == '0)
+  `QAE_ASSERT(SplitHoldsHeader, split_q |-> (!in_group_q && line_valid_i && need_split))
   `QAE_ASSERT(GroupInRegion, (in_group_q && line_valid_i) |-> lines_left_q != '0)
   `QAE_ASSERT(HeaderWordFirst, (fire && header_cycle && group_over) |-> cur_end > rel_t'(word_q))
   `QAE_COVER(TwoGroupsInLine, fire && header_cycle && group_over && !line_done)
   `QAE_COVER(BadHeader, active && header_cycle && bad_hdr)
+  `QAE_COVER(SplitHeader, split_fire)
+  `QAE_COVER(LineTwiceToLane, line_push2_o != '0)
+  `QAE_COVER(NoCodedBlock, reserve && coded == '0)
 
 endmodule

@@ -9,6 +9,10 @@ package qae_spill_pkg;
   localparam int unsigned FieldPayload = 3;
 
   localparam int unsigned MaxFieldW = 64;
+
+  // Reload lanes, shared by the fields whose blocks carry payload words
+  localparam int unsigned DecodeLanes = 3;
+  localparam int unsigned DecodeLaneW = $clog2(DecodeLanes);
   localparam int unsigned FieldWidths[SpillFields] = '{64, 64, 32, 64};
 
   // Options are bit-packed 0, constant 1 and Rice with parameter k as 2 + k
