@@ -207,14 +207,16 @@ Code stage and packer
 
 The code stage takes a beat when the header of its group is at the head of
 the header FIFO. It forms the differences again rather than storing them,
-which halves the beat queue. Each lane gets its code word (the value itself
-for bit-packed and for the first value, q zero bits, a one and k bits of m
-for Rice) and its length, at most 80 bits. The four code words of a field
-are then shifted to their running offsets and ORed into one chunk of up to
-320 bits, which is the compaction of sparse valid bits into a dense stream.
-Each field keeps up to 63 held bits, appends the chunk, and writes the whole
-words, at most six per cycle, into its own 32-word queue. The last beat of a
-group pads the held bits to a word.
+which halves the beat queue, and it keeps only the value that each lane will
+code: the raw value for bit-packed and constant blocks and for the first
+value of a group, the mapped difference m for Rice. The next stage gives
+each lane its code word (the value itself, or q zero bits, a one and k bits
+of m for Rice) and its length, at most 80 bits. In the third stage the four
+code words of a field are shifted to their running offsets and ORed into one
+chunk of up to 320 bits, which is the compaction of sparse valid bits into a
+dense stream, and the chunk is appended to the field's held bits (up to 63)
+at once. The whole words, at most six per cycle, go into the field's own
+queue in the packer. The last beat of a group pads the held bits to a word.
 
 Packer
 ------

@@ -1,7 +1,7 @@
 // Code word generation and per-field bit packing of spill groups.
 // A beat waits here until the option of its group is known, then each field
 // forms four code words, compacts them into one dense chunk at the running
-// offsets, and appends the chunk to its held bits. Whole 64-bit words go to
+// offsets, and appends the chunk to its held bits in the same stage. Whole 64-bit words go to
 // the field's word queue in the packer, and the last beat of a group pads the
 // held bits to a whole word. The whole pipeline stalls together on stall_i.
 `include "qae_assert.svh"
@@ -45,14 +45,15 @@ module qae_spill_code
   assign hdr_ready_o = take && beat_i.last;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: beat with its group header
+  // Stage 1: the value each lane codes
   // ---------------------------------------------------------------------------
 
+  // Bit-packed blocks and the first value of a group code the raw value, Rice
+  // codes the mapped difference, so only one of the two is kept
   logic s1_valid_q;
   tag_t s1_tag_q;
   logic [Lanes-1:0] s1_lane_q;
-  field_vals_t [SpillFields-1:0] s1_value_q;
-  logic [SpillFields-1:0][MaxFieldW-1:0] s1_prev_q;
+  field_vals_t [SpillFields-1:0] s1_source_q;
   logic [SpillFields-1:0][MaxFieldW-1:0] prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -67,23 +68,33 @@ module qae_spill_code
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      s1_tag_q   <= '{part: beat_i.part, first: beat_i.first, last: beat_i.last, hdr: hdr_i};
-      s1_lane_q  <= beat_i.valid;
-      s1_value_q <= beat_i.value;
-      s1_prev_q  <= prev_q;
-      for (int f = 0; f < SpillFields; f++) prev_q[f] <= beat_i.value[f][Lanes-1];
+      s1_tag_q  <= '{part: beat_i.part, first: beat_i.first, last: beat_i.last, hdr: hdr_i};
+      s1_lane_q <= beat_i.valid;
+      for (int f = 0; f < SpillFields; f++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          logic [MaxFieldW-1:0] pred;
+          logic head;
+          pred = (l == 0) ? prev_q[f] : beat_i.value[f][l-1];
+          head = beat_i.first && l == 0;
+          if (hdr_i.blk[f].mode == BlkRice && !head) begin
+            s1_source_q[f][l] <= zigzag(beat_i.value[f][l] - pred, FieldWidths[f]);
+          end else begin
+            s1_source_q[f][l] <= beat_i.value[f][l];
+          end
+        end
+        prev_q[f] <= beat_i.value[f][Lanes-1];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: mapped differences
+  // Stage 2: code words and their lengths
   // ---------------------------------------------------------------------------
 
   logic s2_valid_q;
   tag_t s2_tag_q;
-  logic [Lanes-1:0] s2_lane_q;
-  field_vals_t [SpillFields-1:0] s2_value_q;
-  field_vals_t [SpillFields-1:0] s2_mapped_q;
+  logic [SpillFields-1:0][Lanes-1:0][CodeW-1:0] s2_code_q;
+  logic [SpillFields-1:0][Lanes-1:0][CodeLenW-1:0] s2_len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,116 +108,66 @@ module qae_spill_code
 
   always_ff @(posedge clk_i) begin
     if (en && s1_valid_q) begin
-      s2_tag_q   <= s1_tag_q;
-      s2_lane_q  <= s1_lane_q;
-      s2_value_q <= s1_value_q;
-      for (int f = 0; f < SpillFields; f++) begin
-        for (int l = 0; l < Lanes; l++) begin
-          s2_mapped_q[f][l] <= zigzag(
-              s1_value_q[f][l] - ((l == 0) ? s1_prev_q[f] : s1_value_q[f][l-1]), FieldWidths[f]);
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 3: code words and their lengths
-  // ---------------------------------------------------------------------------
-
-  logic s3_valid_q;
-  tag_t s3_tag_q;
-  logic [SpillFields-1:0][Lanes-1:0][CodeW-1:0] s3_code_q;
-  logic [SpillFields-1:0][Lanes-1:0][CodeLenW-1:0] s3_len_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else if (flush_i) begin
-      s3_valid_q <= 1'b0;
-    end else if (en) begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (en && s2_valid_q) begin
-      s3_tag_q <= s2_tag_q;
+      s2_tag_q <= s1_tag_q;
       for (int f = 0; f < SpillFields; f++) begin
         for (int l = 0; l < Lanes; l++) begin
           logic [CodeW-1:0] code;
           logic [CodeLenW-1:0] len;
-          logic [MaxFieldW-1:0] mapped;
+          logic [MaxFieldW-1:0] source;
           logic [4:0] quotient;
           logic [MaxFieldW:0] tail;
           logic [5:0] k;
           logic head;
 
-          head = s2_tag_q.first && l == 0;
-          mapped = s2_mapped_q[f][l];
-          k = s2_tag_q.hdr.blk[f].param[5:0];
-          code = CodeW'(s2_value_q[f][l]);
+          head = s1_tag_q.first && l == 0;
+          source = s1_source_q[f][l];
+          k = s1_tag_q.hdr.blk[f].param[5:0];
+          code = CodeW'(source);
           len = '0;
-          unique case (s2_tag_q.hdr.blk[f].mode)
-            BlkPacked: len = CodeLenW'(s2_tag_q.hdr.blk[f].param);
+          unique case (s1_tag_q.hdr.blk[f].mode)
+            BlkPacked: len = CodeLenW'(s1_tag_q.hdr.blk[f].param);
             BlkConst:  len = head ? CodeLenW'(FieldWidths[f]) : '0;
             default: begin
               if (head) begin
                 len = CodeLenW'(FieldWidths[f]);
               end else begin
-                quotient = 5'(mapped >> k);
-                tail = {mapped & ((MaxFieldW'(1) << k) - MaxFieldW'(1)), 1'b1};
+                quotient = 5'(source >> k);
+                tail = {source & ((MaxFieldW'(1) << k) - MaxFieldW'(1)), 1'b1};
                 code = CodeW'(tail) << quotient;
                 len = CodeLenW'(quotient) + CodeLenW'(k) + CodeLenW'(1);
               end
             end
           endcase
-          if (!s2_lane_q[l]) len = '0;
-          s3_code_q[f][l] <= code & ((CodeW'(1) << len) - CodeW'(1));
-          s3_len_q[f][l]  <= len;
+          if (!s1_lane_q[l]) len = '0;
+          s2_code_q[f][l] <= code & ((CodeW'(1) << len) - CodeW'(1));
+          s2_len_q[f][l]  <= len;
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: four code words compacted into one chunk per field
+  // Four code words compacted into one chunk per field
   // ---------------------------------------------------------------------------
 
-  logic s4_valid_q;
-  tag_t s4_tag_q;
-  logic [SpillFields-1:0][ChunkW-1:0] s4_chunk_q;
-  logic [SpillFields-1:0][ChunkLenW-1:0] s4_bits_q;
+  logic [SpillFields-1:0][ChunkW-1:0] chunk;
+  logic [SpillFields-1:0][ChunkLenW-1:0] chunk_bits;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_valid_q <= 1'b0;
-    end else if (flush_i) begin
-      s4_valid_q <= 1'b0;
-    end else if (en) begin
-      s4_valid_q <= s3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (en && s3_valid_q) begin
-      s4_tag_q <= s3_tag_q;
-      for (int f = 0; f < SpillFields; f++) begin
-        logic [ChunkW-1:0] chunk;
-        logic [ChunkLenW-1:0] offset;
-        chunk  = '0;
-        offset = '0;
-        for (int l = 0; l < Lanes; l++) begin
-          chunk  = chunk | (ChunkW'(s3_code_q[f][l]) << offset);
-          offset = offset + ChunkLenW'(s3_len_q[f][l]);
-        end
-        s4_chunk_q[f] <= chunk;
-        s4_bits_q[f]  <= offset;
+  always_comb begin
+    for (int f = 0; f < SpillFields; f++) begin
+      logic [ChunkLenW-1:0] offset;
+      chunk[f] = '0;
+      offset   = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        chunk[f] = chunk[f] | (ChunkW'(s2_code_q[f][l]) << offset);
+        offset   = offset + ChunkLenW'(s2_len_q[f][l]);
       end
+      chunk_bits[f] = offset;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: held bits and whole words per field
+  // Stage 3: held bits and whole words per field
   // ---------------------------------------------------------------------------
 
   localparam int unsigned JoinW = 64 * FieldPushWords;
@@ -224,11 +185,11 @@ module qae_spill_code
       logic [JoinW-1:0] joined;
       logic [ChunkLenW:0] total;
       logic [FieldPushW-1:0] full;
-      joined = JoinW'(held_q[f]) | (JoinW'(s4_chunk_q[f]) << held_len_q[f]);
-      total = (ChunkLenW + 1)'(held_len_q[f]) + (ChunkLenW + 1)'(s4_bits_q[f]);
+      joined = JoinW'(held_q[f]) | (JoinW'(chunk[f]) << held_len_q[f]);
+      total = (ChunkLenW + 1)'(held_len_q[f]) + (ChunkLenW + 1)'(chunk_bits[f]);
       full = FieldPushW'(total >> 6);
       push_word_d[f] = joined;
-      if (s4_tag_q.last) begin
+      if (s2_tag_q.last) begin
         push_count_d[f] = FieldPushW'((total + (ChunkLenW + 1)'(63)) >> 6);
         held_d[f] = '0;
         held_len_d[f] = '0;
@@ -240,9 +201,9 @@ module qae_spill_code
     end
 
     info_d = '0;
-    info_d.hdr = s4_tag_q.hdr;
-    info_d.part = s4_tag_q.part;
-    for (int f = 0; f < SpillFields; f++) info_d.words[f] = s4_tag_q.hdr.blk[f].words;
+    info_d.hdr = s2_tag_q.hdr;
+    info_d.part = s2_tag_q.part;
+    for (int f = 0; f < SpillFields; f++) info_d.words[f] = s2_tag_q.hdr.blk[f].words;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,9 +218,9 @@ module qae_spill_code
       push_valid_q <= 1'b0;
       info_valid_q <= 1'b0;
     end else begin
-      push_valid_q <= en && s4_valid_q;
-      info_valid_q <= en && s4_valid_q && s4_tag_q.first;
-      if (en && s4_valid_q) begin
+      push_valid_q <= en && s2_valid_q;
+      info_valid_q <= en && s2_valid_q && s2_tag_q.first;
+      if (en && s2_valid_q) begin
         held_q     <= held_d;
         held_len_q <= held_len_d;
       end
@@ -267,15 +228,14 @@ module qae_spill_code
   end
 
   always_ff @(posedge clk_i) begin
-    if (en && s4_valid_q) begin
+    if (en && s2_valid_q) begin
       push_count_q <= push_count_d;
       push_word_q  <= push_word_d;
       info_q       <= info_d;
     end
   end
 
-  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q || push_valid_q ||
-                  held_len_q != '0;
+  assign busy_o = s1_valid_q || s2_valid_q || push_valid_q || held_len_q != '0;
   assign info_valid_o = info_valid_q;
   assign info_o = info_q;
   for (genvar f = 0; f < SpillFields; f++) begin : g_push
@@ -290,7 +250,7 @@ module qae_spill_code
   logic [SpillFields-1:0][BlockWordsW-1:0] info_words_q;
 
   always_ff @(posedge clk_i) begin
-    if (en && s4_valid_q) info_words_q <= info_d.words;
+    if (en && s2_valid_q) info_words_q <= info_d.words;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -301,7 +261,7 @@ module qae_spill_code
       group_words_q <= '0;
       push_last_q   <= 1'b0;
     end else begin
-      if (en && s4_valid_q) push_last_q <= s4_tag_q.last;
+      if (en && s2_valid_q) push_last_q <= s2_tag_q.last;
       if (push_valid_q) begin
         for (int f = 0; f < SpillFields; f++) begin
           group_words_q[f] <= push_last_q ? '0 : group_words_q[f] + (BlockWordsW + 1)'(push_count_q[f]);
