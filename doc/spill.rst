@@ -159,8 +159,7 @@ illegal. For k at or above D every quotient is zero and the cost
 W + (n - 1)(k + 1) grows with k, so k = D beats every larger k. Between
 them, from D - 4 up, every quotient is below 16 and the option is legal,
 and only k = D - 5 can have a quotient above 16. The pipeline therefore
-costs bit-packed, constant and Rice with k from D - 5 to D (those in 0 to
-W - 1), in option order, and takes the cheapest with ties to the lowest
+costs bit-packed, constant and Rice with k from D - 5 to D, in option order, and takes the cheapest with ties to the lowest
 option number. That is the same choice as over all 66 options, because
 every option left out is either illegal or dearer than one kept.
 
@@ -359,15 +358,18 @@ line to the lanes whose blocks overlap it. The following lines of the group
 go to the lanes they overlap. A line that ends one group and starts the next
 is handled once for each, which costs a cycle per group.
 
-A block of zero payload words (bit-packed at depth zero) needs no lane. The
+A bit-packed block of depth zero has no payload words and needs no lane. The
 parser marks its quads filled with zeros when it reserves them. Every other
-block goes to one of three lanes in turn. The turn runs on across groups,
+block goes to one of three lanes in turn, including a malformed Rice block
+without payload words, whose lane reports it. Zero words in any other
+bit-packed or constant block fail the header checks. The turn runs on across groups,
 so with three coded blocks per group each field stays on its lane, and with
 two or four the fields rotate. A lane takes its blocks in order. When a
 group has four coded blocks, one lane gets two of them, and because a lane
 takes one descriptor per cycle the header then takes two cycles. When a
 line overlaps both of one lane's blocks, it is pushed to that lane twice in
-the same cycle.
+the same cycle through the lane's second push input, which the page decoder
+uses for the same case, and the parser checks room for two lines.
 
 The lanes are the page decoder's, with two block contexts each, so a Rice
 block and the next one alternate and keep four values per cycle. A lane
@@ -385,6 +387,11 @@ is the one whose records reach the region's record count.
 When the reader or the parser finds an error, or a lane reports one, the next
 beat carries eos at once with no further records, and ``err_o`` is set. The
 sequencer then flushes the unit as for any job error.
+
+A flush, a reset and every start clear the fill bits, the zero bits and the
+lane turn, so no quad of the next reload counts as filled. The quad counts
+are written before they are read. Regions added to a running reload keep the
+turn, because any lane will do.
 
 Storage
 -------
@@ -572,10 +579,24 @@ it without a lane.
      - 10.2
      - 3
 
-Three lanes are enough for every row. With four coded fields they give three
-records per cycle, so a fourth lane would only help records with four coded
-fields that code to less than 21 bytes, which needs a key longer than 8
-bytes with a very short payload. The build phase alone would need two lanes.
+The probe phase, which needs four records per cycle, reloads probe
+records, and those carry no payload (a result takes the build row's
+payload), so they have at most three coded fields and three lanes give them
+four records per cycle. A build record can have four coded fields, for
+example a 10-byte key of a u64 and a u16 column with a u16 payload, whose
+low key word packs at depth 64 because the u16 sits in its top bits. Three
+lanes then give three records per cycle, more than the two inserts per cycle
+that the build phase takes. A scatter of a build partition one level deeper
+is bounded by the write port first. Four lanes are therefore never needed,
+and two would do for the build phase alone. ``perf_spill_reload_key`` (one
+8-byte key column, at least 3.6) and ``perf_spill_reload_wide`` (16-byte
+keys with 8-byte payloads, four coded fields, at least 2) check both ends.
+
+The parser, not the lanes, limits records that code to more than about 14
+bytes. It takes a line per cycle and spends one more cycle on the line where
+a group ends and the next begins, so a group of 16-byte keys without payload
+(about 34 words, five cycles) reloads at about three records per cycle,
+below the 3.9 that the port would carry. This was not measured.
 
 Area
 ----
@@ -632,10 +653,15 @@ cells against 135,733.
 
 The code stage keeps only the value it will code (the raw value for
 bit-packed blocks and the first value, the mapped difference for Rice) from
-its first stage on, which removes 2,048 flops of the second stage, and it
+its first stage on, which removes the second stage and 2,304 flops (the raw
+lane-3 value of every field stays in a register for the next beat, as
+before), and it
 compacts the four code words and appends them to the held bits in one
 stage, which removes the 1,280 flops of the chunk register. That is about
-10,000 cells.
+10,800 cells. The merged stage runs from the code words through the running
+offsets (two 9-bit adds), the three placement shifts of the compaction
+(eight levels) and the append shift (six levels) into the word registers,
+about twenty levels of logic, where a cycle holds some forty.
 
 In the decoder, the zero fill, the quad counts written by the parser and the
 three-way write select in front of every value store add about 5,000 cells.
@@ -652,7 +678,7 @@ three-way write select in front of every value store add about 5,000 cells.
      - 121,479
    * - ``qae_spill_code``
      - 138,483
-     - 128,500
+     - 127,700
    * - ``qae_spill_cost``, four instances
      - 135,733
      - 54,000
@@ -668,7 +694,7 @@ three-way write select in front of every value store add about 5,000 cells.
      - 105,000
 
 With today's lane the unit still comes to about 1,010,000 cells. The budget
-closes only if the lane comes down to about 57,000 cells, which is near the
+closes only if the lane comes down to about 58,000 cells, which is near the
 69,000 that the page decoder note estimated for it. The next cut of our own
 is the value stores, which could move into RAM behind the wrapper at 32
 quads per field and take about 70,000 cells out of the count, at the price of

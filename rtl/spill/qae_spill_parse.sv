@@ -1,5 +1,5 @@
 // Reload parser: group headers and the dispatch of blocks to the decode lanes.
-// A group header hands each block with payload words to the next lane in turn
+// A group header hands each block with payload words to a decode lane
 // and reserves the group's quads in the value stores, where blocks without
 // payload are filled with zeros. Every line the group touches is then pushed,
 // one line per cycle, to the lanes whose blocks overlap it. A line that ends
@@ -57,8 +57,10 @@ module qae_spill_parse
   rel_t end_q;
   logic err_q;
   logic split_q;
-  logic [DecodeLaneW-1:0] turn_q;
+  logic [DecodeLaneW-1:0] extra_q;
   logic [SpillFields-1:0][DecodeLaneW-1:0] lane_q;
+  logic late_q;
+  lane_desc_t late_desc_q;
 
   // ---------------------------------------------------------------------------
   // Regions waiting for the parser
@@ -135,35 +137,32 @@ module qae_spill_parse
     if (32'(rel_t'(group_end - rel_t'(1)) >> 3) >= lines_left_q) bad_hdr = 1'b1;
   end
 
-  // Lanes of the coded blocks, in turn from turn_q
+  // Lanes of the coded blocks: the n-th coded block of a group goes to lane n,
+  // so a field keeps its lane from group to group and each store has one
+  // writer. A fourth block goes to extra_q, which moves on with every such
+  // group so that the three lanes share the extra work.
   logic [SpillFields-1:0] coded;
   logic [SpillFields-1:0][2:0] rank;
   logic [SpillFields-1:0][DecodeLaneW-1:0] lane_of;
   logic [2:0] coded_count;
-  logic [DecodeLaneW-1:0] turn_next;
-  logic need_split;
-
-  function automatic logic [DecodeLaneW-1:0] lane_after(logic [DecodeLaneW-1:0] turn,
-                                                        logic [2:0] step);
-    logic [3:0] sum;
-    sum = 4'(turn) + 4'(step);
-    if (sum >= 4'(2 * DecodeLanes)) sum = sum - 4'(2 * DecodeLanes);
-    else if (sum >= 4'(DecodeLanes)) sum = sum - 4'(DecodeLanes);
-    return DecodeLaneW'(sum);
-  endfunction
+  logic has_extra;
+  logic extra_in_header;
 
   always_comb begin
     logic [2:0] seen;
     seen = '0;
     for (int f = 0; f < SpillFields; f++) begin
-      coded[f] = hdr.blk[f].words != '0;
+      // Only bit-packed at depth zero skips the lanes. A Rice block with no
+      // payload words still goes to a lane, whose payload check reports it.
+      coded[f] = !(hdr.blk[f].mode == BlkPacked && hdr.blk[f].param == '0);
       rank[f] = seen;
-      lane_of[f] = lane_after(turn_q, seen);
+      lane_of[f] = (seen < 3'(DecodeLanes)) ? DecodeLaneW'(seen) : extra_q;
       if (coded[f]) seen = seen + 3'd1;
     end
     coded_count = seen;
-    turn_next   = lane_after(turn_q, seen);
-    need_split  = coded_count > 3'(DecodeLanes);
+    has_extra = coded_count > 3'(DecodeLanes);
+    // Only the last field can be a fourth coded block
+    extra_in_header = lo[SpillFields-1] < rel_t'(8);
   end
 
   // ---------------------------------------------------------------------------
@@ -199,27 +198,34 @@ module qae_spill_parse
     end
   end
 
-  // A header whose group has more coded blocks than lanes first hands out one
-  // descriptor per lane and waits a cycle, because a lane takes one per cycle.
+  // A lane takes one descriptor per cycle, so the fourth coded block of a
+  // group, whose lane already has one, is handed over with the group's next
+  // line. When that block starts in the header line itself, the header takes
+  // a second cycle instead, because the lane must see a block's descriptor no
+  // later than its first line.
   logic split_cycle;
+  logic defer;
   logic [SpillFields-1:0] desc_now;
   logic [DecodeLanes-1:0] desc_lanes;
   logic [SpillFields-1:0][DecodeLaneW-1:0] cur_lane;
   logic [DecodeLanes-1:0][1:0] lane_lines;
   logic lines_fit;
 
-  assign split_cycle = header_cycle && need_split && !split_q;
+  assign split_cycle = header_cycle && has_extra && extra_in_header && !split_q;
+  assign defer = header_cycle && has_extra && !extra_in_header;
   assign cur_lane = in_group_q ? lane_q : lane_of;
 
   always_comb begin
     desc_lanes = '0;
     lane_lines = '0;
     for (int f = 0; f < SpillFields; f++) begin
-      desc_now[f] = header_cycle && coded[f] &&
-                    (split_cycle ? rank[f] < 3'(DecodeLanes) : (!split_q || rank[f] >= 3'(DecodeLanes)));
+      if (split_cycle || defer) desc_now[f] = header_cycle && coded[f] && rank[f] < 3'(DecodeLanes);
+      else if (split_q) desc_now[f] = header_cycle && coded[f] && rank[f] >= 3'(DecodeLanes);
+      else desc_now[f] = header_cycle && coded[f];
       if (desc_now[f]) desc_lanes[lane_of[f]] = 1'b1;
       if (overlap[f]) lane_lines[cur_lane[f]] = lane_lines[cur_lane[f]] + 2'd1;
     end
+    if (in_group_q && late_q) desc_lanes[lane_q[SpillFields-1]] = 1'b1;
     lines_fit = 1'b1;
     for (int n = 0; n < DecodeLanes; n++) begin
       if (lane_lines[n] == 2'd1 && !line_space_i[n]) lines_fit = 1'b0;
@@ -252,26 +258,36 @@ module qae_spill_parse
     for (int f = 0; f < SpillFields; f++) begin
       if ((fire || split_fire) && desc_now[f]) desc_push_o[lane_of[f]] = 1'b1;
     end
+    if (fire && in_group_q && late_q) desc_push_o[lane_q[SpillFields-1]] = 1'b1;
     for (int n = 0; n < DecodeLanes; n++) begin
       line_push_o[n]  = fire && lane_lines[n] != '0;
       line_push2_o[n] = fire && lane_lines[n] == 2'd2;
     end
   end
 
+  lane_desc_t [SpillFields-1:0] field_desc;
+
+  always_comb begin
+    for (int f = 0; f < SpillFields; f++) begin
+      field_desc[f] = '0;
+      field_desc[f].slot = slot_t'(f);
+      field_desc[f].mode = hdr.blk[f].mode;
+      field_desc[f].param = 8'(hdr.blk[f].param);
+      field_desc[f].count = 5'(count);
+      field_desc[f].words = 6'(hdr.blk[f].words);
+      field_desc[f].start = lo[f][2:0];
+      field_desc[f].lines = (hdr.blk[f].words == '0) ? 3'd0 :
+          3'((6'(lo[f][2:0]) + 6'(hdr.blk[f].words) + 6'd7) >> 3);
+      field_desc[f].width = 8'(FieldWidths[f]);
+      field_desc[f].quad = quad_base_i;
+    end
+  end
+
   always_comb begin
     for (int n = 0; n < DecodeLanes; n++) desc_o[n] = '0;
+    if (in_group_q && late_q) desc_o[lane_q[SpillFields-1]] = late_desc_q;
     for (int f = 0; f < SpillFields; f++) begin
-      if (desc_now[f]) begin
-        desc_o[lane_of[f]].slot  = slot_t'(f);
-        desc_o[lane_of[f]].mode  = hdr.blk[f].mode;
-        desc_o[lane_of[f]].param = 8'(hdr.blk[f].param);
-        desc_o[lane_of[f]].count = 5'(count);
-        desc_o[lane_of[f]].words = 6'(hdr.blk[f].words);
-        desc_o[lane_of[f]].start = lo[f][2:0];
-        desc_o[lane_of[f]].lines = 3'((6'(lo[f][2:0]) + 6'(hdr.blk[f].words) + 6'd7) >> 3);
-        desc_o[lane_of[f]].width = 8'(FieldWidths[f]);
-        desc_o[lane_of[f]].quad  = quad_base_i;
-      end
+      if (desc_now[f]) desc_o[lane_of[f]] = field_desc[f];
     end
   end
 
@@ -287,8 +303,9 @@ module qae_spill_parse
       end_q          <= '0;
       err_q          <= 1'b0;
       split_q        <= 1'b0;
-      turn_q         <= '0;
+      extra_q        <= '0;
       lane_q         <= '0;
+      late_q         <= 1'b0;
     end else if (flush_i) begin
       records_left_q <= '0;
       lines_left_q   <= '0;
@@ -296,7 +313,8 @@ module qae_spill_parse
       word_q         <= '0;
       err_q          <= 1'b0;
       split_q        <= 1'b0;
-      turn_q         <= '0;
+      extra_q        <= '0;
+      late_q         <= 1'b0;
     end else if (start_i) begin
       records_left_q <= records_i;
       lines_left_q   <= lines_i;
@@ -304,7 +322,8 @@ module qae_spill_parse
       word_q         <= '0;
       err_q          <= 1'b0;
       split_q        <= 1'b0;
-      turn_q         <= '0;
+      extra_q        <= '0;
+      late_q         <= 1'b0;
     end else if (queue_pop) begin
       records_left_q <= queue_head.records;
       lines_left_q   <= queue_head.lines;
@@ -315,6 +334,7 @@ module qae_spill_parse
       if (active && header_cycle && bad_hdr) err_q <= 1'b1;
       if (!in_group_q && records_left_q != '0 && lines_left_q == '0) err_q <= 1'b1;
       if (split_fire) split_q <= 1'b1;
+      if (fire && in_group_q) late_q <= 1'b0;
       if (reserve) begin
         records_left_q <= records_left_q - 32'(count);
         lo_q <= lo;
@@ -322,7 +342,8 @@ module qae_spill_parse
         end_q <= group_end;
         lane_q <= lane_of;
         split_q <= 1'b0;
-        turn_q <= turn_next;
+        late_q <= defer;
+        if (has_extra) extra_q <= (extra_q == DecodeLaneW'(DecodeLanes - 1)) ? '0 : extra_q + 1'b1;
       end
       if (fire) begin
         in_group_q <= !group_over;
@@ -330,6 +351,10 @@ module qae_spill_parse
         if (group_over) word_q <= cur_end[2:0];
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reserve && defer) late_desc_q <= field_desc[SpillFields-1];
   end
 
   assign err_o  = err_q;
@@ -340,12 +365,14 @@ module qae_spill_parse
   `QAE_ASSERT(DescWithSpace, (desc_push_o & ~desc_space_i) == '0)
   `QAE_ASSERT(LineWithSpace, (line_push_o & ~line_space_i) == '0)
   `QAE_ASSERT(LineTwiceWithSpace, (line_push2_o & ~line_space2_i) == '0)
-  `QAE_ASSERT(SplitHoldsHeader, split_q |-> (!in_group_q && line_valid_i && need_split))
+  `QAE_ASSERT(SplitHoldsHeader, split_q |-> (!in_group_q && line_valid_i && has_extra))
+  `QAE_ASSERT(LateBlockLast, reserve && defer |-> rank[SpillFields-1] == 3'(DecodeLanes))
   `QAE_ASSERT(GroupInRegion, (in_group_q && line_valid_i) |-> lines_left_q != '0)
   `QAE_ASSERT(HeaderWordFirst, (fire && header_cycle && group_over) |-> cur_end > rel_t'(word_q))
   `QAE_COVER(TwoGroupsInLine, fire && header_cycle && group_over && !line_done)
   `QAE_COVER(BadHeader, active && header_cycle && bad_hdr)
   `QAE_COVER(SplitHeader, split_fire)
+  `QAE_COVER(LateDescriptor, fire && in_group_q && late_q)
   `QAE_COVER(LineTwiceToLane, line_push2_o != '0)
   `QAE_COVER(NoCodedBlock, reserve && coded == '0)
 

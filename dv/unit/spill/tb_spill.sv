@@ -966,7 +966,28 @@ module tb_spill;
     if (rate < 3.6) fail($sformatf("packer rate %0.3f records per cycle", rate));
   endtask
 
-  task automatic perf_reload();
+  // Record shapes of the reload rate tests
+  typedef enum int {
+    ShapeSmallPayload,
+    ShapeKeyOnly,
+    ShapeWide
+  } shape_e;
+
+  function automatic rec_q_t shaped_group(shape_e shape, int n, int row);
+    rec_q_t recs;
+    if (shape == ShapeSmallPayload) return wide_group(n, row, 1'b1);
+    for (int i = 0; i < n; i++) begin
+      mrec_t r;
+      r.field[0] = rand64();
+      r.field[1] = (shape == ShapeWide) ? rand64() : 0;
+      r.field[2] = 64'(row + i);
+      r.field[3] = (shape == ShapeWide) ? rand64() : 0;
+      recs.push_back(r);
+    end
+    return recs;
+  endfunction
+
+  task automatic perf_reload(shape_e shape, real target);
     word_q_t words;
     rec_q_t recs;
     int lines;
@@ -976,7 +997,7 @@ module tb_spill;
       choice_t choice[NumFields];
       word_q_t group;
       rec_q_t  grp;
-      grp   = wide_group(16, 16 * g, 1'b1);
+      grp   = shaped_group(shape, 16, 16 * g);
       group = code_group(grp, choice);
       foreach (group[i]) words.push_back(group[i]);
       foreach (grp[i]) recs.push_back(grp[i]);
@@ -986,8 +1007,53 @@ module tb_spill;
     reload(RegionBase, lines, recs);
     rate = real'(recs.size()) / real'(cycle - begin_cycle);
     $display("reload of %0d records in %0d lines", recs.size(), lines);
-    $display("PERF perf_spill_reload %0.3f target >= 3.6", rate);
-    if (rate < 3.6) fail($sformatf("reload rate %0.3f records per cycle", rate));
+    $display("PERF %s %0.3f target >= %0.1f", test_name, rate, target);
+    if (rate < target) fail($sformatf("reload rate %0.3f records per cycle", rate));
+  endtask
+
+  // Headers with no payload words for a block that needs some
+  task automatic test_dec_bad_zero();
+    for (int variant = 0; variant < 3; variant++) begin
+      word_q_t words;
+      rec_q_t recs;
+      int lines;
+      for (int g = 0; g < 8; g++) begin
+        choice_t choice[NumFields];
+        word_q_t group;
+        rec_q_t  grp;
+        grp   = random_group(16);
+        group = code_group(grp, choice);
+        // Field 1: bit-packed at width 5, constant, or Rice with k = 3
+        if (g == 5) begin
+          unique case (variant)
+            0: group[0][18+:14] = {5'd0, 7'd5, 2'd0};
+            1: group[0][18+:14] = {5'd0, 7'd0, 2'd1};
+            default: group[0][18+:14] = {5'd0, 7'd3, 2'd2};
+          endcase
+        end
+        words = {words, group};
+        recs  = {recs, grp};
+      end
+      keys_out = 0;
+      lines = store_region(RegionBase, words);
+      reload(RegionBase, lines, recs, 1'b1);
+      if (!err) fail($sformatf("no error for a block of zero words, variant %0d", variant));
+      if (keys_out > 5 * 16) fail($sformatf("%0d records passed a bad header", keys_out));
+      keys_out = 0;
+      words.delete();
+      recs.delete();
+      for (int g = 0; g < 8; g++) begin
+        choice_t choice[NumFields];
+        word_q_t group;
+        rec_q_t  grp;
+        grp   = random_group(random_size());
+        group = code_group(grp, choice);
+        words = {words, group};
+        recs  = {recs, grp};
+      end
+      lines = store_region(RegionBase + RegionStride, words);
+      reload(RegionBase + RegionStride, lines, recs);
+    end
   endtask
 
   initial begin
@@ -1062,12 +1128,15 @@ module tb_spill;
         code_ready_pct = 100;
         perf_pack(1);
       end
-      "perf_spill_reload": begin
+      "spill_dec_bad_zero": test_dec_bad_zero();
+      "perf_spill_reload", "perf_spill_reload_key", "perf_spill_reload_wide": begin
         key_ready_pct = 100;
         data_gap_pct = 0;
         lat_min = 200;
         lat_max = 200;
-        perf_reload();
+        if (test_name == "perf_spill_reload_key") perf_reload(ShapeKeyOnly, 3.6);
+        else if (test_name == "perf_spill_reload_wide") perf_reload(ShapeWide, 2.0);
+        else perf_reload(ShapeSmallPayload, 3.6);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
