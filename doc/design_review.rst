@@ -508,6 +508,99 @@ output, drains of the held tails and a flush or reset in mid-group.
        ``FlushBetweenPlanAndPlace``, hit in the coverage run of the
        qae_spill tests
 
+Review of the spill cut
+-----------------------
+
+The reload decoder of qae_spill went from four lanes to three shared by the
+coded blocks, with blocks of depth zero filled without a lane, and the cost
+pipelines now cost eight candidate options (see the qae_spill design note,
+Exact option choice, Decoder and Reload rate and lanes). A reader who had no
+part in it got the requirements, the architecture document and the note,
+and worked through record shapes against the consumers, malformed headers,
+flush and reset in mid-reload, a line shared by two blocks of one lane, the
+code stage timing and small and full difference depths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - A build record of a u64 and u16 key with a u16 payload has four
+       coded fields and codes to about 19.5 bytes, so the port carries 3.3
+       records per cycle while three lanes give 3.0. The lane count was
+       argued from the port, not from the consumers.
+     - medium
+     - The note now argues from the consumers. Probe records carry no
+       payload, so they have at most three coded fields and get four
+       records per cycle. A build record with four coded fields needs two
+       per cycle for the inserts and gets three. The plan's four records
+       each way now holds for records of up to three coded fields.
+     - ``perf_spill_reload_key`` (3.893), ``perf_spill_reload`` (3.893),
+       ``perf_spill_reload_wide`` (2.174, at least 2)
+   * - 2
+     - A malformed header gives a block zero words with a mode that needs
+       payload (bit-packed at width 5, constant, or Rice). A bypass on zero
+       words would fill it with zeros and report nothing.
+     - medium
+     - Only bit-packed at depth zero skips the lanes. The other two
+       bit-packed and constant cases fail the header checks, and a Rice
+       block without payload goes to its lane, whose payload check reports
+       it.
+     - ``spill_dec_bad_zero``
+   * - 3
+     - A flush or reset in mid-reload leaves zero and fill bits set, and the
+       next reload takes a quad as filled.
+     - medium
+     - No change to the design. Fill bits, zero bits and the lane of the
+       next fourth block are cleared by a flush, a reset and every start,
+       and quad counts are written before they are read. The note says so.
+     - ``spill_flush``, ``spill_reset``, ``sys_spill_reset``
+   * - 4
+     - A line overlaps both blocks of the lane that holds two of one group,
+       and a FIFO with one write port cannot take it twice.
+     - low
+     - No change. The page decoder lane has a second push input and a room
+       check of two lines for this case. The note says so.
+     - cover point ``LineTwiceToLane`` and assertion
+       ``LineTwiceWithSpace``, in the qae_spill tests
+   * - 5
+     - The merged code stage compacts and appends in one cycle, and no path
+       estimate was given.
+     - low
+     - The note gives the levels of the path. The whole unit was
+       synthesized after the change (Timing, qae_spill).
+     - ``make synth SYNTH_TOP=qae_spill``
+   * - 6
+     - Lane 0 of a later beat needs the raw lane-3 value of the beat before,
+       which the narrowed code stage might drop.
+     - low
+     - No change. That value stays in its own register, as before, and the
+       2,304 flops saved are net of it. The note says so.
+     - ``spill_enc_random``, ``spill_cover_options``
+   * - 7
+     - With D below 5 a select at D - 5 wraps around, and with D = W the
+       candidate k = W does not exist.
+     - low
+     - The selects give zero below column 0 and drop the candidates with k
+       below zero or at W, as the note now says.
+     - ``spill_enc_options`` and ``spill_cover_options``, which reach every
+       Rice k from 0 to W - 2 and depth W in every field against the
+       model's choice over all options
+   * - 8
+     - Blocks took the lanes in a turn that ran on across groups, so with
+       two coded fields consecutive groups wrote one store from two lanes.
+     - medium
+     - The n-th coded block of a group takes lane n, and only a fourth
+       block moves between lanes.
+     - ``perf_spill_reload_key`` (2.782 before, 3.893 after)
+
+Row 8 was found by measurement after the review, not by the reader.
+
 Review of the run generator network and level buffers
 -----------------------------------------------------
 

@@ -360,29 +360,44 @@ is handled once for each, which costs a cycle per group.
 
 A bit-packed block of depth zero has no payload words and needs no lane. The
 parser marks its quads filled with zeros when it reserves them. Every other
-block goes to one of three lanes in turn, including a malformed Rice block
-without payload words, whose lane reports it. Zero words in any other
-bit-packed or constant block fail the header checks. The turn runs on across groups,
-so with three coded blocks per group each field stays on its lane, and with
-two or four the fields rotate. A lane takes its blocks in order. When a
-group has four coded blocks, one lane gets two of them, and because a lane
-takes one descriptor per cycle the header then takes two cycles. When a
-line overlaps both of one lane's blocks, it is pushed to that lane twice in
-the same cycle through the lane's second push input, which the page decoder
-uses for the same case, and the parser checks room for two lines.
+block goes to a lane, including a malformed Rice block without payload
+words, whose lane reports it. Zero words in any other bit-packed or constant
+block fail the header checks.
 
-The lanes are the page decoder's, with two block contexts each, so a Rice
-block and the next one alternate and keep four values per cycle. A lane
-writes each quad into the store of its field, named by the descriptor's slot
-field, at the reserved index. Two lanes can hold blocks of one field when
-the fields rotate, and a store takes one write per cycle, so the lower lane
-wins and the other stalls for that cycle. The winner's block is older or
-younger, which does not matter, because quads are reserved and a stalled
-lane only waits for the store. When all four stores hold the next quad, it
+The n-th coded block of a group goes to lane n, so a field keeps its lane
+from group to group and each value store has one writer in steady state. A
+group has a fourth coded block only when every field is coded, and that
+block, the payload, goes to a lane that moves on by one with every such
+group, so the three lanes share the extra work. The lane then already has a
+descriptor from this header and takes one per cycle, so the payload's
+descriptor is handed over with the group's next line. Only when the payload
+starts in the header line itself does the header take a second cycle,
+because a lane must have a block's descriptor no later than its first line.
+When a line overlaps two blocks of one lane, it is pushed to that lane twice
+in the same cycle through the lane's second push input, which the page
+decoder uses for the same case, and the parser checks room for two lines.
+
+For example, a group of 16-byte keys with 8-byte payloads has key high
+(words 1 to 16), key low (17 to 32), row ID (33) and payload (34 to 49). Its
+header gives key high to lane 0, key low to lane 1 and the row ID to lane 2,
+and the payload goes to lane 0 with the line of words 8 to 15. The next such
+group sends its payload to lane 1.
+
+A lane writes each quad into the store of its field, named by the
+descriptor's slot field, at the reserved index. The payload store can see
+two lanes at once when consecutive groups put their payloads on different
+lanes, and a store takes one write per cycle, so the lower lane wins and the
+other waits a cycle. Quads are reserved, so a waiting lane never needs a
+store slot that another holds. When all four stores hold the next quad, it
 becomes a beat. The record count of every quad is written by the parser at
 reservation. The hashes are computed in two stages from the key on its way
 into the first output register, so they leave with the record. The eos beat
 is the one whose records reach the region's record count.
+
+We first let the blocks take the lanes in a turn that ran on across groups.
+With two coded fields the fields then moved between lanes, two lanes often
+wrote one store, and the reload of one 8-byte key column fell to 2.782
+records per cycle, against 3.893 with fixed lanes.
 
 When the reader or the parser finds an error, or a lane reports one, the next
 beat carries eos at once with no further records, and ``err_o`` is set. The
@@ -501,6 +516,15 @@ Measured rates
      - 2,000 groups of random 8-byte keys, consecutive row IDs and 16-bit
        payloads, 200-cycle memory latency, 10% of read request readies
        deasserted, output always ready
+   * - ``perf_spill_reload_key``
+     - 3.893 records per cycle
+     - at least 3.6
+     - as above, with no payload (two coded fields)
+   * - ``perf_spill_reload_wide``
+     - 2.174 records per cycle
+     - at least 2
+     - as above, with random 16-byte keys and 8-byte payloads (four coded
+       fields)
 
 Such a group of random keys and payloads codes to 35 words, so at eight words
 per cycle it cannot go faster than 3.66 records per cycle. Before the tails
@@ -751,6 +775,9 @@ latency, and every ready the testbench drives is randomly deasserted.
    * - ``spill_dec_bad``
      - a header with mode 3 gives ``err_o`` and an early eos, and the next
        reload is correct
+   * - ``spill_dec_bad_zero``
+     - the same for a block of zero words that is bit-packed at width 5,
+       constant, or Rice
    * - ``spill_reset``
      - a reset of the unit in mid-traffic of either side, then a round trip
        that starts in the first cycle after the reset
