@@ -626,12 +626,13 @@ Area
 ----
 
 The unit has a budget of 600,000 cells at full size, encoder and decoder
-together. Before this change the encoder was 414,514 cells by one run of the
-whole encoder (``make synth-one SYNTH_TOP=qae_spill_enc``), of which the
-packer 121,479, the code stage 138,483, the four cost pipelines 135,733 and
-the beat queue, header FIFO and glue 18,834. Four lanes of today's page
-decoder lane (194,572 cells) alone are 778,288, so the unit was far over
-even before the decoder's own logic is counted.
+together. Before this change the whole unit mapped to 1,415,335 cells, 43 of
+them RAM macros (``make synth SYNTH_TOP=qae_spill``, the first run of the
+whole unit to finish). The encoder took 414,515 of them: the packer 121,471,
+the code stage 138,483, the four cost pipelines 135,728 and the beat queue,
+header FIFO and glue 18,833. Each of the four decode lanes took 218,749 with
+its reconstruction, Rice steps and shifters, and the rest of the decoder
+(reader, parser, value stores, hashes and output registers) 125,824.
 
 The cut removes one lane and narrows the cost pipelines. The estimate below
 is from widths and stages, counting a flop with its hold multiplexer as
@@ -698,31 +699,32 @@ three-way write select in front of every value store add about 5,000 cells.
      - Before
      - Estimate after
    * - ``qae_spill_pack``
-     - 121,479
-     - 121,479
+     - 121,471
+     - 121,471
    * - ``qae_spill_code``
      - 138,483
      - 127,700
    * - ``qae_spill_cost``, four instances
-     - 135,733
+     - 135,728
      - 54,000
    * - rest of ``qae_spill_enc``
-     - 18,834
-     - 18,834
+     - 18,833
+     - 18,833
    * - decoder lanes
-     - 4 x 194,572
-     - 3 x 194,572
+     - 4 x 218,749
+     - 3 x 218,749
    * - rest of ``qae_spill_dec``
-     - about 100,000 (value stores 72,000, hashes 8,000, output registers
-       6,000, reader and parser 14,000, all estimated)
-     - 105,000
+     - 125,824
+     - 130,800
+   * - unit
+     - 1,415,335
+     - about 1,110,000
 
-With today's lane the unit still comes to about 1,010,000 cells. The budget
-closes only if the lane comes down to about 58,000 cells, which is near the
-69,000 that the page decoder note estimated for it. The next cut of our own
+With today's lane the unit stays near twice its budget. The budget closes
+only if the lane comes down to about 49,000 cells. The next cut of our own
 is the value stores, which could move into RAM behind the wrapper at 32
-quads per field and take about 70,000 cells out of the count, at the price of
-a read stage in front of the beat assembly.
+quads per field and take most of the rest of the decoder out of the count,
+at the price of a read stage in front of the beat assembly.
 
 Verification
 ------------
