@@ -806,6 +806,6 @@ falling edges, where ``add_ready_o`` has settled, and seed 14 passes.
 
 The qae_spill tests alone with coverage counters
 (``scripts/run_tests.py --coverage --filter '^(spill_|perf_spill).*'``)
-reach 100.0% of the 633 lines and 99.4% of the 328 branches of the unit,
-and every cover point of the packer is hit. SLVERR on reload reads and
+reach 100.0% of the 669 lines and 99.5% of the 398 branches of the unit,
+and every cover point of the packer, the parser and the decoder is hit. SLVERR on reload reads and
 formal proofs were not run on this unit.
