@@ -620,19 +620,17 @@ their runs did not finish:
   row in the unit results above.
 * qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``,
   before the packer held tails) ended on signal 9 after 69 minutes and
-  3.6 GB, while ABC mapped the third of its four decode lanes, so the
-  unit has never been timed whole. It was not run again with the new
-  packer, because the decoder alone took hours and its lanes are being
-  reworked. The encoder was timed whole and its modules alone (see
-  below). The decoder alone (``make synth SYNTH_TOP=qae_spill_dec
-  SYNTH_FLIST=rtl/spill/spill_unit.f SYNTH_ABC_FAST=qae_spill_dec``, with
-  a limit of 8 GB) mapped in 1 hour 24 minutes at a peak of 3.6 GB, beside
-  other jobs: 1,835,311 cells in 190,592.9 µm², of which 63,440 flops and
-  16 ``fakeregfile_128x64`` macros. The own logic of each of its four
-  lanes, without the Rice steps and the reconstruction, is 353,346 to
-  353,357 cells. Its timing step had not ended when this was written, so
-  no slack is claimed for it. No result of the second run of the whole
-  unit, which had then just started, is recorded.
+  3.6 GB, while ABC mapped the third of its four decode lanes. The decoder
+  alone then mapped to 1,835,311 cells with the lanes of before. The first
+  run of the whole unit to finish its mapping was made on the unit with the
+  new packer, four of today's lanes and the cost pipelines and code stage of
+  before, in about 50 minutes on a loaded machine: 1,415,335 cells, of
+  which 43 macros (16 ``fakeregfile_128x64``, 20 ``fakeregfile_32x46`` and
+  7 ``fakeregfile_64x64``, 7,656.5 µm²), 92,131 flops and 159,916.2 µm² of
+  standard cells as mapped. Its timing step was stopped in the repair of
+  slew and load at 6.4 GB to leave memory for other runs, so no slack was
+  measured. The figures of the reworked unit are in qae_spill by module
+  below.
 * qae_rungen. A run of the whole unit (``make synth SYNTH_TOP=qae_rungen``)
   was made on the run generator as it was before the level change below and
   before the merge node kept one window per input. Its mapping took 1 hour
@@ -989,8 +987,8 @@ about four fifths of it. The reasons are in the RTL:
      - Two 1,160-bit bit windows per lane, each shifted by a variable
        amount every cycle (16 right and 4 left shifters of 1,160 bits), the
        164 AND-OR planes of the Rice tap select and a 4,096-bit line FIFO in
-       flops that is read at two contexts' positions. There are six lanes,
-       two in qae_pagedec and four in the reload decoder of qae_spill, and
+       flops that is read at two contexts' positions. There are five lanes,
+       two in qae_pagedec and three in the reload decoder of qae_spill, and
        every one is mapped separately because the front end gives each
        instance its own module.
    * - ``qae_merge_node``
@@ -1016,9 +1014,12 @@ about four fifths of it. The reasons are in the RTL:
    * - ``qae_hash_ins``
      - The 64-entry insert window in flops (about 29 Kbit) and its compare
        network of 129 comparators of 128 bits.
-   * - ``qae_spill_cost`` and ``qae_spill_pack``
-     - The exact option choice keeps per-option cost sums in flops (about
-       31 Kbit over four instances), and the packer shifts 4,544-bit beats.
+   * - ``qae_spill_code`` and ``qae_spill_pack``
+     - The code stage forms 16 code words of up to 80 bits per beat and
+       places them through three shifts of up to 320 bits and an append
+       shift per field, and the packer keeps four field queues of 40 words
+       in flops. The cost pipelines no longer keep a sum per option (see the
+       qae_spill design note).
    * - ``qae_filter_pack``
      - Row-wide compaction multiplexers and three carried rows of a full
        row each (about 13 Kbit of flops).
