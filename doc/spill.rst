@@ -159,14 +159,18 @@ illegal. For k at or above D every quotient is zero and the cost
 W + (n - 1)(k + 1) grows with k, so k = D beats every larger k. Between
 them, from D - 4 up, every quotient is below 16 and the option is legal,
 and only k = D - 5 can have a quotient above 16. The pipeline therefore
-costs bit-packed, constant and Rice with k from D - 5 to D, in option order, and takes the cheapest with ties to the lowest
-option number. That is the same choice as over all 66 options, because
+costs bit-packed, constant and Rice with k from D - 5 to D, in option
+order, and takes the cheapest with ties to the lowest option number. That is the same choice as over all 66 options, because
 every option left out is either illegal or dearer than one kept.
 
 The quotient sum of the group at parameter k is the sum over bit columns
 j >= k of c_j 2^(j-k), where c_j counts the differences with bit j set. For
 the six candidates only the five columns below D contribute, so the sums
-are c_(D-5) + 2 c_(D-4) + ... + 16 c_(D-1) and its shorter tails.
+are c_(D-5) + 2 c_(D-4) + ... + 16 c_(D-1) and its shorter tails. When D is
+below 5, the columns below zero count as zero and the candidates with k
+below zero are dropped, and when D = W the candidate k = W is dropped. The
+quotient flag of a column j tests only bits j to j + 4, because at k = D - 5
+no difference has a bit above D - 1.
 
 #. The input register splits the beat into fields, and the first stage forms
    the four differences (lane 0 of a later beat uses lane 3 of the beat
@@ -181,8 +185,8 @@ are c_(D-5) + 2 c_(D-4) + ... + 16 c_(D-1) and its shorter tails.
 #. The next stage forms the six sums by Horner's rule and the costs: n * B
    for bit-packed, W for constant when every difference is zero, and
    W + sum + (n - 1)(k + 1) for Rice.
-#. Two stages of four-way minimum pick the option among the eight
-   candidates, the earlier candidate winning a tie.
+#. The last stage takes the minimum of the eight candidates with two
+   four-way minimums and one compare, the earlier candidate winning a tie.
 
 The header of a group is ready five cycles after its last beat. Until then
 the beats wait in the beat queue, whose 16 entries cover the pipeline at
@@ -667,7 +671,7 @@ buffers.
        candidates
      - 1,900
    * - minimum
-     - three four-way nodes of 11-bit compares over two stages
+     - two four-way nodes of 11-bit compares and one compare, one stage
      - 800
    * - pipeline
      -
