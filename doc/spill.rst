@@ -620,7 +620,7 @@ and two would do for the build phase alone. ``perf_spill_reload_key`` (one
 8-byte key column, at least 3.6) and ``perf_spill_reload_wide`` (16-byte
 keys with 8-byte payloads, four coded fields, at least 2) check both ends.
 
-The parser, not the lanes, limits records that code to more than about 14
+The parser, not the lanes, limits records that code to more than about 12
 bytes. It takes a line per cycle and spends one more cycle on the line where
 a group ends and the next begins, so a group of 16-byte keys without payload
 (about 34 words, five cycles) reloads at about three records per cycle,
@@ -658,7 +658,7 @@ buffers.
      - 64 x (popcount of 4, 4-bit add, restart), 256 flops
      - 3,500
    * - quotient flags
-     - 64 k x 4 lanes x (q > 16 and the bits above), 64 flops
+     - 64 k x 4 lanes x (5-bit quotient above 16), 64 flops
      - 1,900
    * - ORs of differences and values
      - 2 x 64 flops with restart
@@ -678,15 +678,14 @@ buffers.
      - about 15,300
 
 The row ID pipeline is about half of that, so the four take about 54,000
-cells against 135,733.
+cells against 135,728.
 
 The code stage keeps only the value it will code (the raw value for
 bit-packed blocks and the first value, the mapped difference for Rice) from
 its first stage on, which removes the second stage and 2,304 flops (the raw
 lane-3 value of every field stays in a register for the next beat, as
-before), and it
-compacts the four code words and appends them to the held bits in one
-stage, which removes the 1,280 flops of the chunk register. That is about
+before), and it compacts the four code words and appends them to the held
+bits in one stage, which removes the 1,280 flops of the chunk register. That is about
 10,800 cells. The merged stage runs from the code words through the running
 offsets (two 9-bit adds), the three placement shifts of the compaction
 (eight levels) and the append shift (six levels) into the word registers,
