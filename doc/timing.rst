@@ -115,6 +115,13 @@ paths that end at an output port.
        With the single-window lanes and the head rings of the value stores
        (702,820 instances, see below).
      - ``make synth SYNTH_TOP=qae_pagedec``
+   * - ``qae_spill``
+     - 121.1
+     - 121.1
+     - 121.1
+     - ``u_enc/u_pack/group_head_q`` to ``u_enc/u_pack/forward_q``, 68
+       cells. With three decode lanes (1,133,877 cells, see below).
+     - ``make synth SYNTH_TOP=qae_spill``
    * - ``qae_filter``
      - 561.7
      - 561.7
@@ -629,8 +636,50 @@ their runs did not finish:
   7 ``fakeregfile_64x64``, 7,656.5 µm²), 92,131 flops and 159,916.2 µm² of
   standard cells as mapped. Its timing step was stopped in the repair of
   slew and load at 6.4 GB to leave memory for other runs, so no slack was
-  measured. The figures of the reworked unit are in qae_spill by module
-  below.
+  measured. The reworked unit (three decode lanes, the cost pipelines over
+  eight candidates and the narrowed code stage) then mapped in 16 minutes at
+  2.4 GB and was timed whole for the first time, in 6 minutes at 6.0 GB.
+  The table gives its figures beside the budget and the run before.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 22 22 22
+
+     * - Figure
+       - Now
+       - Before
+       - Budget
+     * - Cells, macros included
+       - 1,133,877
+       - 1,415,335
+       -
+     * - Standard cells
+       - 1,133,834
+       - 1,415,292
+       - 600,000
+     * - Standard-cell area (µm²)
+       - 128,674.1 after the repair (128,153.8 as mapped)
+       - 159,916.2 as mapped
+       -
+     * - Flops
+       - 73,084
+       - 92,131
+       -
+     * - Macros
+       - 16 ``fakeregfile_128x64``, 20 ``fakeregfile_32x46``, 7
+         ``fakeregfile_64x64`` (7,656.5 µm²)
+       - the same
+       -
+     * - Worst slack (ps)
+       - 121.1, no negative slack
+       - not timed
+       - 0
+
+  The worst path is the one of the packer alone (``u_pack/group_head_q``
+  to ``u_pack/forward_q``, 68 cells). The worst endpoint in a cost
+  pipeline has 407.9 ps (``a_first_q`` to ``e_column_q``, 103 cells), the
+  worst in a decode lane 601.2 ps, and no endpoint of the code stage is
+  among the 5,000 worst, which end at 852.1 ps.
 * qae_rungen. A run of the whole unit (``make synth SYNTH_TOP=qae_rungen``)
   was made on the run generator as it was before the level change below and
   before the merge node kept one window per input. Its mapping took 1 hour
@@ -740,7 +789,7 @@ qae_merge end at black boxes and are not.
 qae_spill by module
 -------------------
 
-Because the whole unit did not finish, we synthesized the encoder of
+Before a run of the whole unit finished, we synthesized the encoder of
 qae_spill and its modules alone, each from the unit's file list and mapped
 without ABC's choices, for example:
 
@@ -756,9 +805,48 @@ keeps the old netlist whatever changed in the module.
 
 The unit's budget is 600,000 cells, encoder and decoder together, and the
 unit was about 2.7 million before the packer was rebuilt (the decoder alone
-1,835,311). The encoder with the new packer takes 414,514 of the budget.
-In both tables the cell count includes the macros, and the area is the
-standard-cell area.
+1,835,311). The encoder with the new packer took 414,514 of the budget. In
+both tables the cell count includes the macros, and the area is the
+standard-cell area. The modules of the reworked unit were not run alone.
+Their cells in the run of the whole unit (``make synth SYNTH_TOP=qae_spill``)
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Part
+     - Now
+     - Before
+     - Estimate
+   * - ``qae_spill_pack``
+     - 121,413
+     - 121,471
+     - 121,471
+   * - ``qae_spill_code``
+     - 136,562
+     - 138,483
+     - 127,700
+   * - ``qae_spill_cost``, four instances
+     - 69,498 (19,329 for each 64-bit field, 11,511 for the row ID)
+     - 135,728
+     - 54,000
+   * - rest of ``qae_spill_enc``
+     - 18,833
+     - 18,833
+     - 18,833
+   * - decoder lanes with their submodules
+     - 3 x 218,792
+     - 4 x 218,749
+     - 3 x 218,749
+   * - rest of ``qae_spill_dec``
+     - 131,195
+     - 125,824
+     - 130,800
+   * - unit
+     - 1,133,877
+     - 1,415,335
+     - about 1,110,000
 
 .. list-table::
    :header-rows: 1
