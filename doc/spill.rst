@@ -727,11 +727,12 @@ The unit as built maps to 1,133,877 cells (``make synth
 SYNTH_TOP=qae_spill``, worst slack 121.1 ps, Timing, qae_spill). The cost
 pipelines came to 69,498 cells, above the estimate, and the code stage to
 136,562, so the narrowing of the code stage saved only 1,921 cells against
-the 10,800 estimated. Its flops went, but the merged stage was mapped with
-more logic. With today's lane the unit stays near twice its budget. The encoder and the
-rest of the decoder now take 477,501 cells, so the budget closes only if a
-lane comes down to about 41,000 cells. The next cut of our own
-is the value stores, which could move into RAM behind the wrapper at 32
+the 10,800 estimated. Its flops went from 8,004 to 4,682 as planned, so the
+merged stage must have mapped to more logic than the two stages before,
+which we have not broken down. With today's lane the unit stays near twice
+its budget. The encoder and the rest of the decoder now take 477,501 cells,
+so the budget closes only if a lane comes down to about 41,000 cells. The
+next cut of our own is the value stores, which could move into RAM behind the wrapper at 32
 quads per field and take most of the rest of the decoder out of the count,
 at the price of a read stage in front of the beat assembly.
 
