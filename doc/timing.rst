@@ -114,6 +114,13 @@ paths that end at an output port.
        ``free_slot_o[0]``. With the word-granular lane windows and the line
        FIFOs in RAM (545,626 instances, see below).
      - ``make synth SYNTH_TOP=qae_pagedec``
+   * - ``qae_spill``
+     - 121.1
+     - 121.1
+     - 121.1
+     - ``u_enc/u_pack/group_head_q`` to ``u_enc/u_pack/forward_q``, 68
+       cells. With three decode lanes (1,133,877 cells, see below).
+     - ``make synth SYNTH_TOP=qae_spill``
    * - ``qae_filter``
      - 561.7
      - 561.7
@@ -743,19 +750,59 @@ their runs did not finish:
   row in the unit results above.
 * qae_spill. A run of the whole unit (``make synth SYNTH_TOP=qae_spill``,
   before the packer held tails) ended on signal 9 after 69 minutes and
-  3.6 GB, while ABC mapped the third of its four decode lanes, so the
-  unit has never been timed whole. It was not run again with the new
-  packer, because the decoder alone took hours and its lanes are being
-  reworked. The encoder was timed whole and its modules alone (see
-  below). The decoder alone (``make synth SYNTH_TOP=qae_spill_dec
-  SYNTH_FLIST=rtl/spill/spill_unit.f SYNTH_ABC_FAST=qae_spill_dec``, with
-  a limit of 8 GB) mapped in 1 hour 24 minutes at a peak of 3.6 GB, beside
-  other jobs: 1,835,311 cells in 190,592.9 µm², of which 63,440 flops and
-  16 ``fakeregfile_128x64`` macros. The own logic of each of its four
-  lanes, without the Rice steps and the reconstruction, is 353,346 to
-  353,357 cells. Its timing step had not ended when this was written, so
-  no slack is claimed for it. No result of the second run of the whole
-  unit, which had then just started, is recorded.
+  3.6 GB, while ABC mapped the third of its four decode lanes. The decoder
+  alone then mapped to 1,835,311 cells with the lanes of before. The first
+  run of the whole unit to finish its mapping was made on the unit with the
+  new packer, four of today's lanes and the cost pipelines and code stage of
+  before, in about 50 minutes on a loaded machine: 1,415,335 cells, of
+  which 43 macros (16 ``fakeregfile_128x64``, 20 ``fakeregfile_32x46`` and
+  7 ``fakeregfile_64x64``, 7,656.5 µm²), 92,131 flops and 159,916.2 µm² of
+  standard cells as mapped. Its timing step was stopped in the repair of
+  slew and load at 6.4 GB to leave memory for other runs, so no slack was
+  measured. The reworked unit (three decode lanes, the cost pipelines over
+  eight candidates and the narrowed code stage) then mapped in 16 minutes at
+  2.4 GB and was timed whole for the first time, in 6 minutes at 6.0 GB.
+  The table gives its figures beside the budget and the run before.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 22 22 22
+
+     * - Figure
+       - Now
+       - Before
+       - Budget
+     * - Cells, macros included
+       - 1,133,877
+       - 1,415,335
+       -
+     * - Standard cells
+       - 1,133,834
+       - 1,415,292
+       - 600,000
+     * - Standard-cell area (µm²)
+       - 128,674.1 after the repair (128,153.8 as mapped)
+       - 159,916.2 as mapped
+       -
+     * - Flops
+       - 73,084
+       - 92,131
+       -
+     * - Macros
+       - 16 ``fakeregfile_128x64``, 20 ``fakeregfile_32x46``, 7
+         ``fakeregfile_64x64`` (7,656.5 µm²)
+       - the same
+       -
+     * - Worst slack (ps)
+       - 121.1, no negative slack
+       - not timed
+       - 0
+
+  The worst path is the one of the packer alone (``u_pack/group_head_q``
+  to ``u_pack/forward_q``, 68 cells). The worst endpoint in a cost
+  pipeline has 407.9 ps (``a_first_q`` to ``e_column_q``, 103 cells), the
+  worst in a decode lane 601.2 ps, and no endpoint of the code stage is
+  among the 5,000 worst, which end at 852.1 ps.
 * qae_rungen. A run of the whole unit (``make synth SYNTH_TOP=qae_rungen``)
   was made on the run generator as it was before the level change below and
   before the merge node kept one window per input. Its mapping took 1 hour
@@ -912,7 +959,7 @@ qae_merge end at black boxes and are not.
 qae_spill by module
 -------------------
 
-Because the whole unit did not finish, we synthesized the encoder of
+Before a run of the whole unit finished, we synthesized the encoder of
 qae_spill and its modules alone, each from the unit's file list and mapped
 without ABC's choices, for example:
 
@@ -928,9 +975,48 @@ keeps the old netlist whatever changed in the module.
 
 The unit's budget is 600,000 cells, encoder and decoder together, and the
 unit was about 2.7 million before the packer was rebuilt (the decoder alone
-1,835,311). The encoder with the new packer takes 414,514 of the budget.
-In both tables the cell count includes the macros, and the area is the
-standard-cell area.
+1,835,311). The encoder with the new packer took 414,514 of the budget. In
+both tables the cell count includes the macros, and the area is the
+standard-cell area. The modules of the reworked unit were not run alone.
+Their cells in the run of the whole unit (``make synth SYNTH_TOP=qae_spill``)
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Part
+     - Now
+     - Before
+     - Estimate
+   * - ``qae_spill_pack``
+     - 121,413
+     - 121,471
+     - 121,471
+   * - ``qae_spill_code``
+     - 136,562
+     - 138,483
+     - 127,700
+   * - ``qae_spill_cost``, four instances
+     - 69,498 (19,329 for each 64-bit field, 11,511 for the row ID)
+     - 135,728
+     - 54,000
+   * - rest of ``qae_spill_enc``
+     - 18,833
+     - 18,833
+     - 18,833
+   * - decoder lanes with their submodules
+     - 3 x 218,792
+     - 4 x 218,749
+     - 3 x 218,749
+   * - rest of ``qae_spill_dec``
+     - 131,195
+     - 125,824
+     - 130,800
+   * - unit
+     - 1,133,877
+     - 1,415,335
+     - about 1,110,000
 
 .. list-table::
    :header-rows: 1
@@ -1162,8 +1248,8 @@ about four fifths of it. The reasons are in the RTL:
        the Rice tap select and a 4,096-bit line FIFO in flops read at two
        contexts' positions. Now one window of 19 words that moves by whole
        words, four tap spans and a group view cut from it, and the
-       reconstruction stages (125,834 cells alone). There are six lanes,
-       two in qae_pagedec and four in the reload decoder of qae_spill, and
+       reconstruction stages (125,834 cells alone). There are five lanes,
+       two in qae_pagedec and three in the reload decoder of qae_spill, and
        every one is mapped separately because the front end gives each
        instance its own module.
    * - ``qae_merge_node``
@@ -1189,9 +1275,12 @@ about four fifths of it. The reasons are in the RTL:
    * - ``qae_hash_ins``
      - The 64-entry insert window in flops (about 29 Kbit) and its compare
        network of 129 comparators of 128 bits.
-   * - ``qae_spill_cost`` and ``qae_spill_pack``
-     - The exact option choice keeps per-option cost sums in flops (about
-       31 Kbit over four instances), and the packer shifts 4,544-bit beats.
+   * - ``qae_spill_code`` and ``qae_spill_pack``
+     - The code stage forms 16 code words of up to 80 bits per beat and
+       places them through three shifts of up to 320 bits and an append
+       shift per field, and the packer keeps four field queues of 40 words
+       in flops. The cost pipelines no longer keep a sum per option (see the
+       qae_spill design note).
    * - ``qae_filter_pack``
      - Row-wide compaction multiplexers and three carried rows of a full
        row each (about 13 Kbit of flops).

@@ -1,10 +1,10 @@
-// Reload parser: group headers and the dispatch of blocks to the field lanes.
-// A group header hands one descriptor to each of the four lanes and reserves
-// the group's quads in the value stores. Every line the group touches is then
-// pushed, one line per cycle, to the lanes whose blocks overlap it. A line
-// that ends one group and starts the next is handled once for each group.
-// Regions added while a reload runs are parsed one after the other, each
-// from its first line.
+// Reload parser: group headers and the dispatch of blocks to the decode lanes.
+// A group header hands each block with payload words to a decode lane
+// and reserves the group's quads in the value stores, where blocks without
+// payload are filled with zeros. Every line the group touches is then pushed,
+// one line per cycle, to the lanes whose blocks overlap it. A line that ends
+// one group and starts the next is handled once for each group. Regions added
+// while a reload runs are parsed one after the other, each from its first line.
 `include "qae_assert.svh"
 
 module qae_spill_parse
@@ -24,16 +24,20 @@ module qae_spill_parse
     input  logic                         line_valid_i,
     output logic                         line_ready_o,
     input  logic       [   AxiDataW-1:0] line_i,
-    // Field lanes
-    output logic                         desc_push_o,
-    output lane_desc_t [SpillFields-1:0] desc_o,
-    input  logic       [SpillFields-1:0] desc_space_i,
-    output logic       [SpillFields-1:0] line_push_o,
-    input  logic       [SpillFields-1:0] line_space_i,
+    // Decode lanes
+    output logic       [DecodeLanes-1:0] desc_push_o,
+    output lane_desc_t [DecodeLanes-1:0] desc_o,
+    input  logic       [DecodeLanes-1:0] desc_space_i,
+    output logic       [DecodeLanes-1:0] line_push_o,
+    output logic       [DecodeLanes-1:0] line_push2_o,
+    input  logic       [DecodeLanes-1:0] line_space_i,
+    input  logic       [DecodeLanes-1:0] line_space2_i,
     // Value store quads
     input  logic       [        QuadW:0] quad_room_i,
     input  logic       [      QuadW-1:0] quad_base_i,
     output logic       [            2:0] quad_alloc_o,
+    output logic       [GroupCountW-1:0] quad_count_o,
+    output logic       [SpillFields-1:0] quad_zero_o,
     output logic                         err_o,
     output logic                         idle_o
 );
@@ -52,6 +56,11 @@ module qae_spill_parse
   rel_t [SpillFields-1:0] hi_q;
   rel_t end_q;
   logic err_q;
+  logic split_q;
+  logic [DecodeLaneW-1:0] extra_q;
+  logic [SpillFields-1:0][DecodeLaneW-1:0] lane_q;
+  logic late_q;
+  lane_desc_t late_desc_q;
 
   // ---------------------------------------------------------------------------
   // Regions waiting for the parser
@@ -128,6 +137,34 @@ module qae_spill_parse
     if (32'(rel_t'(group_end - rel_t'(1)) >> 3) >= lines_left_q) bad_hdr = 1'b1;
   end
 
+  // Lanes of the coded blocks: the n-th coded block of a group goes to lane n,
+  // so a field keeps its lane from group to group and each store has one
+  // writer. A fourth block goes to extra_q, which moves on with every such
+  // group so that the three lanes share the extra work.
+  logic [SpillFields-1:0] coded;
+  logic [SpillFields-1:0][2:0] rank;
+  logic [SpillFields-1:0][DecodeLaneW-1:0] lane_of;
+  logic [2:0] coded_count;
+  logic has_extra;
+  logic extra_in_header;
+
+  always_comb begin
+    logic [2:0] seen;
+    seen = '0;
+    for (int f = 0; f < SpillFields; f++) begin
+      // Only bit-packed at depth zero skips the lanes. A Rice block with no
+      // payload words still goes to a lane, whose payload check reports it.
+      coded[f] = !(hdr.blk[f].mode == BlkPacked && hdr.blk[f].param == '0);
+      rank[f] = seen;
+      lane_of[f] = (seen < 3'(DecodeLanes)) ? DecodeLaneW'(seen) : extra_q;
+      if (coded[f]) seen = seen + 3'd1;
+    end
+    coded_count = seen;
+    has_extra = coded_count > 3'(DecodeLanes);
+    // Only the last field can be a fourth coded block
+    extra_in_header = lo[SpillFields-1] < rel_t'(8);
+  end
+
   // ---------------------------------------------------------------------------
   // One line per cycle
   // ---------------------------------------------------------------------------
@@ -161,30 +198,96 @@ module qae_spill_parse
     end
   end
 
-  assign room = (overlap & ~line_space_i) == '0 &&
-                (!header_cycle || (desc_space_i == '1 && quad_room_i >= (QuadW + 1)'(quads)));
+  // A lane takes one descriptor per cycle, so the fourth coded block of a
+  // group, whose lane already has one, is handed over with the group's next
+  // line. When that block starts in the header line itself, the header takes
+  // a second cycle instead, because the lane must see a block's descriptor no
+  // later than its first line.
+  logic split_cycle;
+  logic defer;
+  logic [SpillFields-1:0] desc_now;
+  logic [DecodeLanes-1:0] desc_lanes;
+  logic [SpillFields-1:0][DecodeLaneW-1:0] cur_lane;
+  logic [DecodeLanes-1:0][1:0] lane_lines;
+  logic lines_fit;
+
+  assign split_cycle = header_cycle && has_extra && extra_in_header && !split_q;
+  assign defer = header_cycle && has_extra && !extra_in_header;
+  assign cur_lane = in_group_q ? lane_q : lane_of;
+
+  always_comb begin
+    desc_lanes = '0;
+    lane_lines = '0;
+    for (int f = 0; f < SpillFields; f++) begin
+      if (split_cycle || defer) desc_now[f] = header_cycle && coded[f] && rank[f] < 3'(DecodeLanes);
+      else if (split_q) desc_now[f] = header_cycle && coded[f] && rank[f] >= 3'(DecodeLanes);
+      else desc_now[f] = header_cycle && coded[f];
+      if (desc_now[f]) desc_lanes[lane_of[f]] = 1'b1;
+      if (overlap[f]) lane_lines[cur_lane[f]] = lane_lines[cur_lane[f]] + 2'd1;
+    end
+    if (in_group_q && late_q) desc_lanes[lane_q[SpillFields-1]] = 1'b1;
+    lines_fit = 1'b1;
+    for (int n = 0; n < DecodeLanes; n++) begin
+      if (lane_lines[n] == 2'd1 && !line_space_i[n]) lines_fit = 1'b0;
+      if (lane_lines[n] == 2'd2 && !line_space2_i[n]) lines_fit = 1'b0;
+    end
+  end
+
+  assign room = (desc_lanes & ~desc_space_i) == '0 &&
+                (split_cycle || (lines_fit && (!header_cycle || quad_room_i >= (QuadW + 1)'(quads))));
   assign active = line_valid_i && lines_left_q != '0;
-  assign fire = active && !draining && room && !(header_cycle && bad_hdr);
+  assign fire = active && !draining && room && !(header_cycle && bad_hdr) && !split_cycle;
   assign group_over = cur_end <= line_base + rel_t'(8);
   assign line_done = !group_over || cur_end == line_base + rel_t'(8);
 
+  logic split_fire;
+  logic reserve;
+
+  assign split_fire = active && !draining && room && !bad_hdr && split_cycle;
+  assign reserve = fire && header_cycle;
+
   assign line_ready_o = (active && draining) || (fire && line_done);
-  assign desc_push_o = fire && header_cycle;
-  assign line_push_o = fire ? overlap : '0;
-  assign quad_alloc_o = desc_push_o ? quads : '0;
+  assign quad_alloc_o = reserve ? quads : '0;
+  assign quad_count_o = count;
+  assign quad_zero_o = ~coded;
+
+  always_comb begin
+    desc_push_o  = '0;
+    line_push_o  = '0;
+    line_push2_o = '0;
+    for (int f = 0; f < SpillFields; f++) begin
+      if ((fire || split_fire) && desc_now[f]) desc_push_o[lane_of[f]] = 1'b1;
+    end
+    if (fire && in_group_q && late_q) desc_push_o[lane_q[SpillFields-1]] = 1'b1;
+    for (int n = 0; n < DecodeLanes; n++) begin
+      line_push_o[n]  = fire && lane_lines[n] != '0;
+      line_push2_o[n] = fire && lane_lines[n] == 2'd2;
+    end
+  end
+
+  lane_desc_t [SpillFields-1:0] field_desc;
 
   always_comb begin
     for (int f = 0; f < SpillFields; f++) begin
-      desc_o[f] = '0;
-      desc_o[f].mode = hdr.blk[f].mode;
-      desc_o[f].param = 8'(hdr.blk[f].param);
-      desc_o[f].count = 5'(count);
-      desc_o[f].words = 6'(hdr.blk[f].words);
-      desc_o[f].start = lo[f][2:0];
-      desc_o[f].lines = (hdr.blk[f].words == '0) ? 3'd0 :
-                        3'((6'(lo[f][2:0]) + 6'(hdr.blk[f].words) + 6'd7) >> 3);
-      desc_o[f].width = 8'(FieldWidths[f]);
-      desc_o[f].quad = quad_base_i;
+      field_desc[f] = '0;
+      field_desc[f].slot = slot_t'(f);
+      field_desc[f].mode = hdr.blk[f].mode;
+      field_desc[f].param = 8'(hdr.blk[f].param);
+      field_desc[f].count = 5'(count);
+      field_desc[f].words = 6'(hdr.blk[f].words);
+      field_desc[f].start = lo[f][2:0];
+      field_desc[f].lines = (hdr.blk[f].words == '0) ? 3'd0 :
+          3'((6'(lo[f][2:0]) + 6'(hdr.blk[f].words) + 6'd7) >> 3);
+      field_desc[f].width = 8'(FieldWidths[f]);
+      field_desc[f].quad = quad_base_i;
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < DecodeLanes; n++) desc_o[n] = '0;
+    if (in_group_q && late_q) desc_o[lane_q[SpillFields-1]] = late_desc_q;
+    for (int f = 0; f < SpillFields; f++) begin
+      if (desc_now[f]) desc_o[lane_of[f]] = field_desc[f];
     end
   end
 
@@ -199,18 +302,28 @@ module qae_spill_parse
       hi_q           <= '0;
       end_q          <= '0;
       err_q          <= 1'b0;
+      split_q        <= 1'b0;
+      extra_q        <= '0;
+      lane_q         <= '0;
+      late_q         <= 1'b0;
     end else if (flush_i) begin
       records_left_q <= '0;
       lines_left_q   <= '0;
       in_group_q     <= 1'b0;
       word_q         <= '0;
       err_q          <= 1'b0;
+      split_q        <= 1'b0;
+      extra_q        <= '0;
+      late_q         <= 1'b0;
     end else if (start_i) begin
       records_left_q <= records_i;
       lines_left_q   <= lines_i;
       in_group_q     <= 1'b0;
       word_q         <= '0;
       err_q          <= 1'b0;
+      split_q        <= 1'b0;
+      extra_q        <= '0;
+      late_q         <= 1'b0;
     end else if (queue_pop) begin
       records_left_q <= queue_head.records;
       lines_left_q   <= queue_head.lines;
@@ -220,11 +333,17 @@ module qae_spill_parse
       if (line_ready_o) lines_left_q <= lines_left_q - 32'd1;
       if (active && header_cycle && bad_hdr) err_q <= 1'b1;
       if (!in_group_q && records_left_q != '0 && lines_left_q == '0) err_q <= 1'b1;
-      if (desc_push_o) begin
+      if (split_fire) split_q <= 1'b1;
+      if (fire && in_group_q) late_q <= 1'b0;
+      if (reserve) begin
         records_left_q <= records_left_q - 32'(count);
         lo_q <= lo;
         hi_q <= hi;
         end_q <= group_end;
+        lane_q <= lane_of;
+        split_q <= 1'b0;
+        late_q <= defer;
+        if (has_extra) extra_q <= (extra_q == DecodeLaneW'(DecodeLanes - 1)) ? '0 : extra_q + 1'b1;
       end
       if (fire) begin
         in_group_q <= !group_over;
@@ -234,16 +353,27 @@ module qae_spill_parse
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (reserve && defer) late_desc_q <= field_desc[SpillFields-1];
+  end
+
   assign err_o  = err_q;
   assign idle_o = lines_left_q == '0 && !in_group_q && !queue_valid;
 
   // Assertions
   `QAE_ASSERT_KNOWN(LineValidKnown, line_valid_i)
-  `QAE_ASSERT(DescWithSpace, desc_push_o |-> desc_space_i == '1)
+  `QAE_ASSERT(DescWithSpace, (desc_push_o & ~desc_space_i) == '0)
   `QAE_ASSERT(LineWithSpace, (line_push_o & ~line_space_i) == '0)
+  `QAE_ASSERT(LineTwiceWithSpace, (line_push2_o & ~line_space2_i) == '0)
+  `QAE_ASSERT(SplitHoldsHeader, split_q |-> (!in_group_q && line_valid_i && has_extra))
+  `QAE_ASSERT(LateBlockLast, reserve && defer |-> rank[SpillFields-1] == 3'(DecodeLanes))
   `QAE_ASSERT(GroupInRegion, (in_group_q && line_valid_i) |-> lines_left_q != '0)
   `QAE_ASSERT(HeaderWordFirst, (fire && header_cycle && group_over) |-> cur_end > rel_t'(word_q))
   `QAE_COVER(TwoGroupsInLine, fire && header_cycle && group_over && !line_done)
   `QAE_COVER(BadHeader, active && header_cycle && bad_hdr)
+  `QAE_COVER(SplitHeader, split_fire)
+  `QAE_COVER(LateDescriptor, fire && in_group_q && late_q)
+  `QAE_COVER(LineTwiceToLane, line_push2_o != '0)
+  `QAE_COVER(NoCodedBlock, reserve && coded == '0)
 
 endmodule
