@@ -132,109 +132,69 @@ tree as well.
 Prefetch
 --------
 
-Each run owns a ring of 16 lines (1 KB). Every line that arrives is split.
-Its two keys go to one of two ``qae_ram_1r1w`` key banks, even runs in one
-and odd runs in the other (512 x 256 bits each at full size), and the rest of
-its two records (row ID, reserved word and payload, 256 bits) goes to both
-copies of the tail RAM (1,024 x 256 bits each). The ring is cut into four
-blocks of four lines, and every block holds one burst. Per run we keep the
-next line address, the lines still to request, whether the run's count is
-odd, the next block to request, the next line to read and the head, the
-place of the next record the root will take. Per block we keep a busy flag, a
-loaded flag, the burst length and the number of lines that have arrived.
+The prefetch keeps 1,024 lines (1 KB per run on average) in a pool that is
+handed out to the runs that need it. A fixed ring per run gave every run the
+same 32 records per memory round trip, so when one run supplied the output
+for a long stretch it ran dry every round trip while the other rings sat
+full. ``merge_skew`` measured 0.14 records per cycle on 64 runs lying one
+above the other with the rings.
 
-A run may request when its next block is free. The burst is four lines, or
-fewer at the end of the run or of a 4 KB page, so qae_axi never has to split
-it. A round-robin arbiter over the runs loads one request per cycle into the
-request register, and runs with two free blocks go ahead of runs with one,
-so that a run the tree drains quickly gets its data back first. The tag of
-the request holds the run in its low bits and the block above them.
+Every line that arrives is split. Its two keys go to one of two
+``qae_ram_1r1w`` key banks (512 x 256 bits each at full size), and the rest
+of its two records (row ID, reserved word and payload, 256 bits) goes to
+both copies of the tail RAM (1,024 x 256 bits each). The pool is cut into
+256 blocks of four lines, and a block holds one burst. Block b keeps its
+keys in key bank b[0] at line 4 x b[7:1] + l and its tails at line 4b + l of
+both tail copies. The read tag is the block number (eight bits).
 
-Only one run issues per cycle, so one adder serves them all. The issuing
-run's address and line count are registered with the burst, and in the next
-cycle the sum and the difference are written back to that run, which may not
-issue in that cycle. Before this change every run had its own 42-bit address
-adder and two 32-bit counters. The feeder no longer counts records either.
-The last line of a run is the last line of its newest block once every line
-has been requested, and it holds one record when the run's count is odd. A
-record count kept for the checks alone backs this in the ``FeedTakesRest``
-assertion.
+Even runs only take even blocks and odd runs odd ones, so the pool is two
+halves of 128 blocks, one per key bank. Each bank then serves the leaves of
+its own runs, as with the rings, and no leaf needs a multiplexer between the
+banks. A single run can still use most of its half.
 
-qae_axi returns the bursts of RdMerge whole, in the order they complete,
-which is not the request order. Every beat is written at its block, at the
-block's arrival count, and that count rises in the same edge, so a line can be
-read in the next cycle. The feeder reads a run's lines in ring order and only
-when the line it needs has arrived. A block is loaded from its request until
-its last line has gone to the feeder, and busy from its request until the
-root has taken its last record, and only a block that is not busy can be
-requested again. The two flags are needed because the feeder runs ahead of
-the root. With a single flag the feeder could find a block that the root has
-not yet freed and read its old lines a second time.
+Each run keeps its blocks as a linked list. Per block we keep the next block
+of its run, its last line, a done flag and the run that owns it. Per run we
+keep the head block and record (for the root), the read block and line (for
+the feeder), the tail block (for the next link), the next line address, the
+lines left to request, the number of blocks it holds, the number of its
+bursts in flight and its forecast key.
 
-With 16 lines per run a run can have up to four bursts in flight. The rings
-drain at two records, one line, per cycle in total, and 200 cycles of latency
-need about 200 lines in flight, which is about three lines per run when all
-64 runs are busy. Because a line now stays in the ring until the root has
-taken its records, the records of a run that sit in the tree also use its
-ring. On random keys that is about ten records, five lines, per run (a full
-leaf window and a share of every window above it), and a run that wins
-often can hold its whole ring in the tree.
-
-This cannot deadlock. A node with at least one candidate on each input, or
-an ended input, can always launch a comparison and pick, given room above it.
-So if the tree stops while the output is taken, we can walk down from the
-root along empty inputs that have not ended, and the walk ends at the leaf
-window of some run r. Every window that can hold a record of run r lies on
-that walk, on the side we walked, so it is empty. Every record of r that was
-fed has therefore been taken by the root, every block of r that was fed whole
-has been freed, and r either has lines waiting or in flight, or a free block
-to request, or it has no lines left and its leaf has seen its end. Each of
-these contradicts the stop. The test ``merge_skew`` runs the skewed cases at
-the memory latency of the performance test.
-
-Each bank has a feeder that picks, in round robin, a run with a waiting line
-and room in its leaf window for that line and for every line of the run
-already in the feeder pipeline. The keys are read in the next cycle,
-registered and pushed into the leaf window as one or two candidates, with the
-end of the run on its last line. Reading a line frees one line of credit. The two banks
-can feed four records per cycle, twice the rate of the root, so a feeder is
-rarely the bottleneck. A run has at most two lines on their way to its
-five-entry window.
-
-Prefetch pool
--------------
-
-The rings above give every run the same 1 KB, which is about 32 records per
-memory round trip. When one run supplies the output for a long stretch, it
-runs dry every round trip while the other rings sit full, and ``merge_skew``
-measured 0.14 records per cycle for 64 runs lying one above the other. The
-pool is the replacement we are building. It keeps the same 1,024 lines and the
-same RAMs, but hands them out to the runs that need them. It is not yet in
-the RTL, and everything under Prefetch above still describes the unit.
-
-The pool is cut into 256 blocks of four lines, one burst each. Block b keeps
-its keys in key bank b[0] and its tails at line 4b + l of both tail RAMs, so
-the RAMs keep their shapes. The read tag carries the block number (eight
-bits). Each run keeps its blocks as a linked list. Per block we keep the next
-block of its run, its last line and its fill count, and per run the head block
-(for the root), the read block and line (for the feeder), the tail block (for
-the next link), the next line address, the lines left to request, the number
-of blocks it holds and its forecast key.
-
-**Free blocks.** Free blocks come from a counter that hands out blocks 0 to
-255 in order after a start, and then from a free FIFO of 256 entries that the
-root's releases refill, up to two per cycle. A start therefore needs no
-initialization pass, and an abort leaves the counter and the FIFO to be reset
-at the next start.
+**Free blocks.** Each half hands out blocks 0 to 127 from a counter after a
+start, and then from a free FIFO of 128 entries that the root's releases
+refill, up to two per cycle. A start therefore needs no initialization pass,
+and an abort leaves the counter and the FIFO to be reset at the next start.
 
 **Guaranteed share.** A run that holds no block and has lines left to request
-may always take a free block. Any other run may take one only while the free
-count is larger than the number of such empty runs. So there is always a
-block for a run that holds none, and the deadlock argument under Prefetch
-still holds. If the tree stops, the walk down from the root ends at the leaf
-of a run r whose fed records have all left through the root, so r holds no
-fed block, and it either has a burst in flight, a complete block to feed, or
-no block at all, in which case the share gives it one.
+may always take a free block of its half. Any other run may take one only
+while the free count of the half is larger than the number of such empty
+runs in it. The load of a request checks this on the current counts, so the
+free count of a half never falls below its number of empty runs.
+
+**Who gets the next burst.** Among the runs allowed to request, a run that
+holds fewer than two blocks goes first. Among the others, the next burst
+goes to the run whose last fetched key is smallest, because the merge takes
+records in key order and that run will run dry first. The forecast key of a
+run is the upper 64-bit slice of the second key of the newest line that has
+arrived, and a run with nothing fetched yet has the smallest forecast. A
+pipelined minimum tree over the 64 runs (six levels, two registered stages)
+compares the short-run bit, the forecast and the blocks held, so equal
+forecasts go to the run that holds fewer blocks and then to the lower run.
+The second tie-break matters when the upper slices of the keys agree across
+runs (a constant first key column, or a nullable one that is mostly null),
+because otherwise run 0 would win every tie while another run drains down
+to its share. The winner is rechecked against the current state when its
+request is loaded, because the tree is two cycles old.
+
+A run whose bursts are in flight keeps its old forecast, so it keeps winning
+while it is the one being drained. That is what the ordered case needs,
+because the draining run must have about 100 lines in flight to cover the
+memory latency. A run stops winning once it has no lines left, and the next
+run is then already the smallest. The same rule lets a run whose next keys
+lie far ahead (the end of a streak) keep fetching until its data returns, so
+a run may have at most 32 bursts (128 lines) in flight. That covers one
+record per cycle, which is all a lone run gets through the one-pick nodes.
+The two blocks of the first rule keep 16 records ready in every run, which
+is what random runs need while another run is being filled.
 
 **Blocks held by the tree.** A block stays held while any of its records sits
 in a node window. The windows hold at most 32 x 2 x 4 + 28 x 2 x 3 + 3 x 2 x 8
@@ -242,69 +202,79 @@ in a node window. The windows hold at most 32 x 2 x 4 + 28 x 2 x 3 + 3 x 2 x 8
 partly taken block at each end of every run. About 130 of the 256 blocks, 520
 lines, are therefore left for prefetch in the worst case. One run drained at
 one record per cycle needs 0.5 lines per cycle over 200 cycles, 100 lines (25
-blocks) in flight, and at two records per cycle 50 blocks, so the ordered case
-fits with room to spare.
+blocks) in flight, which fits in its half.
 
-**Forecast.** Among the runs allowed to request, the next burst goes to the
-run whose last fetched key is smallest, because the merge takes records in
-key order and that run will run dry first. The forecast key of a run is the
-upper 64-bit slice of the last key of its newest line that has arrived, and a
-run with nothing fetched yet has the smallest forecast. A pipelined minimum
-tree over the 64 forecasts (six levels, two registered stages) names the run.
-Equal forecasts go to the run with fewer lines held or in flight, and then to
-the lower run. The first tie-break matters when the upper slices of the keys
-agree across runs (a constant first key column, or a nullable one that is
-mostly null), because otherwise run 0 would win every tie while another run
-drains down to its guaranteed share. A
-run whose bursts are in flight keeps its old forecast, so it keeps winning
-while it is the one being drained. That is what the ordered case needs,
-because the draining run must have about 100 lines in flight to cover the
-memory latency. A run stops winning once it has no lines left, and the next
-run is then already the smallest.
+**Writing.** qae_axi returns the bursts of RdMerge whole and back to back, in
+the order they complete, so a single beat counter gives the line of every
+beat within its burst. A beat is registered with its block, line and data,
+and the RAMs are written from that register in the next cycle. Every write
+address and write enable of the macros therefore comes straight from a
+register. The last beat of a burst sets the block's done flag in the same
+edge as its write.
 
 **Feeding.** A block is fed only once all its lines have arrived. Each run has
-a ready flag that says its read block is complete. The flag is set when a
-block completes and is its run's read block, and it is reloaded from the
-block's complete bit when the feeder moves the run to its next block, with
-the completing block forwarded in the same cycle. This keeps the feeder's
-choice to 64 flags, without reading the block array at 64 places.
+a ready flag that says its read block is done. The flag is set when a block
+is done and is its run's read block, and it is reloaded from the block's done
+flag when the feeder moves the run to its next block, with a block finishing
+in the same cycle forwarded. This keeps the feeder's choice to 64 flags,
+without reading the block array at 64 places. Each bank has a feeder that
+picks, in round robin, a run with a ready block and room in its leaf window
+for that line and for every line of the run already in the feeder pipeline.
+The chosen line's address is registered, the keys are read in the next cycle
+and go from the RAM output straight into the leaf window as one or two
+candidates, with the end of the run on its last line. The two banks can feed
+four records per cycle, twice the rate of the root.
 
 **Release.** A block is freed when the root takes its last record. A run with
 an odd count ends in a line with one record, so its last block is freed when
 the root takes the first half of that block's last line. The block knows it
-is the run's last one (no next block, and the run has no lines left to
-request), and the run's odd-length flag says the second half is empty. The
-feeder uses the same flag for the last line, so there is a single source for
-the end of a run. The cases are a run of one record and runs of odd counts
-ending in the first half of a line.
+is the run's last one because it is the tail and the run has no lines left
+to request, and the run's odd-length flag says the second half is empty. The
+feeder uses the same two facts for the last line, so there is a single source
+for the end of a run. A block holding a single record is always a run's last,
+so the root can take two records of a run across at most one block boundary
+per cycle.
+
+This cannot deadlock. A node with at least one candidate on each input, or
+an ended input, can always launch a comparison and pick, given room above it.
+So if the tree stops while the output is taken, we can walk down from the
+root along empty inputs that have not ended, and the walk ends at the leaf
+window of some run r. Every window that can hold a record of r lies on that
+walk, on the side we walked, so it is empty. Every record of r that was fed
+has therefore been taken by the root, and every block of r that was fed whole
+has been freed. So r either has a burst in flight, a done block to feed, or
+no block at all, in which case the share gives it one.
 
 Cases that the testbench must cover:
 
 * Every run waiting with the pool empty. With 64 runs of 100 records and
   every block handed out, each empty run still gets its share.
-* A run that ends inside a burst, on the first half of its last line.
+* A run that ends inside a burst, on the first half of its last line, and a
+  run of one record.
 * Top-K stopping mid-pass with blocks held and bursts in flight. No block is
   released after the cut, busy falls when the reads have returned, and the
   next start resets the pool.
 * Equal keys across runs, where the forecasts tie and the lower run wins.
 * Abort and reset with bursts in flight. Beats of an aborted job are still
   written into their blocks until the reads have returned, and ``busy_o``
-  stays high until then, as it does today. The job sequencer starts the next
-  job only after the unit is idle, so no late beat can land in a block of the
-  next job. A flush drops the reads in qae_axi at once. The test is an abort
-  followed at once by a new sort while reads are in flight.
+  stays high until then. The job sequencer starts the next job only after
+  the unit is idle, so no late beat can land in a block of the next job. A
+  flush drops the reads in qae_axi at once. The test is an abort followed at
+  once by a new job while reads are in flight.
 
-Estimate, at the same 1.6 per counted cell. Per run 42 + 32 + 64 + 8 x 3 + 3 +
-2 + 9 + 1 = 177 flops, 11,300 over 64 runs, with one shared address adder and
-counter instead of 64 (today every run has its own). Per block 8 + 2 + 3 + 1 =
-14 bits, 3,600 flops, written at one block per cycle and read at four (the
-beat, two feeders and the root). The free FIFO is 256 x 8 bits (2,048 flops). The minimum
-tree is 63 comparators of 64 bits and two stages of registers (8,200 + 2,000
-cells). The four block reads are 8 x 255 x 4 multiplexer cells. In all about
-11,300 + 3,600 + 2,000 + 8,200 + 10,200 + 3,000 = 38,300 counted cells, or
-61,000 mapped, plus the feeders and tail reads of today. We have not measured
-how much of today's 190,648 prefetch cells the per-run state takes, so this
-estimate is checked only when the pool is synthesized.
+Estimate, at the same 1.6 per counted cell. Per run 42 + 32 + 64 + 8 + 6 +
+12 + 13 + 7 + 1 = 185 flops, 11,800 over 64 runs, with one shared address
+adder and counter. Per block 7 + 2 + 1 + 5 = 15 bits, 3,800 flops, written at
+one block per cycle and read at five places (the beat, two feeders and two
+root lanes). The free FIFOs are 2 x 128 x 7 bits (1,800 flops) with two write
+ports each. The minimum tree is 63 comparators of 73 bits and two stages of
+registers (about 14,500 cells). The lookups of the feeders and the root lanes
+and the owner read of the beat are about 8,500 multiplexer cells, and the
+writes into the block array about 5,800. In all about 46,000 counted cells,
+or 74,000 mapped, against about 25,000 counted for the per-run block state of
+the rings, so the prefetch grows by about 30,000 mapped cells. The forecast
+keys (4,096 flops) are read at every run by the tree, so they cannot be a
+RAM.
 
 Merge nodes
 -----------
