@@ -2,10 +2,10 @@
 
 // Sort merge: up to Ways sorted runs of 32-byte records in scratch memory
 // become one sorted stream of two records per cycle. A start loads one run
-// per cycle into the prefetch, which then keeps every run's 1 KB buffer full
-// through the RdMerge client. A tree of two-way nodes merges the keys and
+// per cycle into the prefetch, which then keeps a shared pool of 1,024 lines
+// filled through the RdMerge client. A tree of two-way nodes merges the keys and
 // builds up the run index of every record, and the root's picks fetch the rest
-// of each record from its run's buffer. Equal keys leave in run order. Top-K
+// of each record from the pool. Equal keys leave in run order. Top-K
 // cuts the stream after K records, and an abort or a read error stops the
 // requests and waits for the outstanding reads without further output.
 module qae_merge
@@ -201,9 +201,10 @@ module qae_merge
   end
 
   // ---------------------------------------------------------------------------
-  // Top-K, record fetch and output queue. The root's picks are registered, read
-  // their tails from the prefetch in the next cycle, and reach the queue one
-  // cycle later. The root only picks into room that those two stages leave.
+  // Top-K, record fetch and output queue. The root's picks are registered, the
+  // prefetch registers their tail addresses and reads them in the next cycle,
+  // and the beat reaches the queue a cycle after that. The root only picks
+  // into room that those three stages leave.
   // ---------------------------------------------------------------------------
 
   merge_link_t root;
@@ -215,6 +216,11 @@ module qae_merge
   logic [OutCountW-1:0] out_count;
   logic [1:0] ahead;
 
+  logic read_q;
+  logic [MaxPicks-1:0] read_valid_q;
+  logic [MaxPicks-1:0][RunTagW-1:0] read_run_q;
+  logic [MaxPicks-1:0][KeyW-1:0] read_key_q;
+  logic read_eos_q;
   logic [MaxPicks-1:0] fill_valid_q;
   logic [MaxPicks-1:0][RunTagW-1:0] fill_run_q;
   logic [MaxPicks-1:0][KeyW-1:0] fill_key_q;
@@ -223,7 +229,7 @@ module qae_merge
   sort_beat_t beat;
 
   assign root = link[1];
-  assign ahead = 2'(take_valid_q) + 2'(fill_q);
+  assign ahead = 2'(take_valid_q) + 2'(read_q) + 2'(fill_q);
   assign open = state_q == MergeRun && !halt && (OutCountW + 1)'(out_count) + (OutCountW + 1)'(ahead)
       < (OutCountW + 1)'(OutDepth);
   assign space[1] = open ? SpaceW'(MaxPicks) : '0;
@@ -238,11 +244,13 @@ module qae_merge
       topk_left_q  <= '0;
       take_valid_q <= 1'b0;
       take_q       <= '0;
+      read_q       <= 1'b0;
       fill_q       <= 1'b0;
     end else if (clear) begin
       topk_left_q  <= (start_i && !flush_i) ? cfg_i.topk : '0;
       take_valid_q <= 1'b0;
       take_q       <= '0;
+      read_q       <= 1'b0;
       fill_q       <= 1'b0;
     end else begin
       if (push) begin
@@ -250,7 +258,8 @@ module qae_merge
       end
       take_valid_q <= push;
       take_q       <= push ? ((kept == 2'd2) ? 2'b11 : (kept == 2'd1) ? 2'b01 : 2'b00) : '0;
-      fill_q       <= take_valid_q;
+      read_q       <= take_valid_q;
+      fill_q       <= read_q;
     end
   end
 
@@ -263,10 +272,16 @@ module qae_merge
       end
     end
     if (take_valid_q) begin
-      fill_valid_q <= take_q;
-      fill_run_q   <= take_run_q;
-      fill_key_q   <= take_key_q;
-      fill_eos_q   <= take_eos_q;
+      read_valid_q <= take_q;
+      read_run_q   <= take_run_q;
+      read_key_q   <= take_key_q;
+      read_eos_q   <= take_eos_q;
+    end
+    if (read_q) begin
+      fill_valid_q <= read_valid_q;
+      fill_run_q   <= read_run_q;
+      fill_key_q   <= read_key_q;
+      fill_eos_q   <= read_eos_q;
     end
   end
 
@@ -297,7 +312,7 @@ module qae_merge
       .count_o    (out_count)
   );
 
-  assign busy_o = state_q != MergeIdle || take_valid_q || fill_q || out_valid_o;
+  assign busy_o = state_q != MergeIdle || take_valid_q || read_q || fill_q || out_valid_o;
   assign err_o  = fetch_err;
 
   // ---------------------------------------------------------------------------

@@ -1,13 +1,12 @@
 `include "qae_assert.svh"
 
-// Run prefetch of the merge. Every run owns a 1 KB ring of four four-line
-// blocks and requests a burst of up to four lines, cut at 4 KB, whenever its
-// next block is free. The tag names the run and the block, so bursts may
-// return in any order. Keys go to two banks (even and odd runs), and each bank
-// reads one line per cycle for a leaf window that has room for it. The rest of
-// every record waits in two copies of a tail RAM until the root takes it, so
-// the root can fetch any two records in a cycle. A block is free again once
-// the root has taken its last record.
+// Run prefetch of the merge. A pool of four-line blocks, one burst each, is
+// shared by the runs, and every run keeps its blocks as a linked list from the
+// root's head to its newest burst. A run that holds fewer than two blocks gets
+// the next burst first, and otherwise the run whose fetched keys, stretched by
+// its bursts in flight, reach least far. Even runs take even blocks, whose keys
+// sit in one bank, and odd runs odd ones, and the rest of every record waits in
+// two copies of a tail RAM until the root takes it.
 module qae_merge_fetch
   import qae_pkg::*;
   import qae_merge_pkg::*;
@@ -29,16 +28,12 @@ module qae_merge_fetch
     output rd_req_t                                     rd_req_o,
     input  logic                                        rd_data_valid_i,
     output logic                                        rd_data_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The tag names the run and the block, and every block counts its own
-    // lines, so last is not needed
     input  rd_data_t                                    rd_data_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Leaf windows
     output merge_link_t                                 leaf_o         [Ways],
     input  logic        [      SpaceW-1:0]              leaf_space_i   [Ways],
-    // Records taken at the root, lane 1 only with lane 0. Tails follow a
-    // cycle later.
+    // Records taken at the root, lane 1 only with lane 0. Tails follow two
+    // cycles later.
     input  logic        [    MaxPicks-1:0]              take_i,
     input  logic        [    MaxPicks-1:0][RunTagW-1:0] take_run_i,
     output merge_tail_t [    MaxPicks-1:0]              tail_o,
@@ -49,30 +44,49 @@ module qae_merge_fetch
   localparam int unsigned RunW = $clog2(Ways);
   localparam int unsigned Half = Ways / 2;
   localparam int unsigned HalfW = $clog2(Half);
-  localparam int unsigned BankDepth = Half * BufLines;
-  localparam int unsigned BurstW = $clog2(BurstLines + 1);
-  localparam int unsigned OutstandingW = $clog2(RdSlots * BurstLines + 1) + 1;
-  localparam int unsigned Blocks = BufLines / BurstLines;
+  localparam int unsigned EmptyW = $clog2(Half + 1);
+  localparam int unsigned Blocks = Ways * BufLines / BurstLines;
   localparam int unsigned BlockW = $clog2(Blocks);
+  localparam int unsigned HalfBlocks = Blocks / 2;
+  localparam int unsigned IdxW = BlockW - 1;
+  localparam int unsigned HeldW = $clog2(HalfBlocks + 1);
   localparam int unsigned LineW = $clog2(BurstLines);
+  localparam int unsigned BurstW = $clog2(BurstLines + 1);
+  localparam int unsigned FlightMax = HalfBlocks / 4;
+  localparam int unsigned FlightW = $clog2(FlightMax + 1);
+  localparam int unsigned ShortBlocks = 2;
+  localparam int unsigned StepW = $clog2(SliceW);
+  localparam int unsigned PickW = 1 + SliceW + HeldW;
+  localparam int unsigned BankDepth = HalfBlocks * BurstLines;
+  localparam int unsigned TailDepth = Blocks * BurstLines;
+  localparam int unsigned OutstandingW = $clog2(RdSlots * BurstLines + 1) + 1;
   localparam int unsigned PageLines = 4096 / AxiStrbW;
   localparam int unsigned PageLineW = $clog2(PageLines);
   localparam int unsigned KeyLineW = 2 * KeyW;
   localparam int unsigned TailLineW = 2 * $bits(merge_tail_t);
 
-  // Place of a record in its run's ring
+  // Place of a record in its run's half of the pool
   typedef struct packed {
-    logic [BlockW-1:0] blk;
-    logic [LineW-1:0]  line;
-    logic              half;
-  } ring_pos_t;
+    logic [IdxW-1:0]  idx;
+    logic [LineW-1:0] line;
+    logic             half;
+  } pos_t;
 
   if (Ways < 4 || (1 << RunW) != Ways) begin : g_bad_ways
     $error("qae_merge_fetch needs a power of two of at least four runs");
   end
-  if (RunW + BlockW > RdTagW) begin : g_bad_tag
-    $error("qae_merge_fetch needs the run and block in the read tag");
+  if (BlockW > RdTagW) begin : g_bad_tag
+    $error("qae_merge_fetch needs the block number in the read tag");
   end
+
+  // Upper 64-bit slice of a key, as the merge orders it
+  function automatic logic [SliceW-1:0] upper_slice(logic [KeyW-1:0] key_bytes);
+    logic [SliceW-1:0] value;
+    for (int unsigned b = 0; b < SliceW / 8; b++) begin
+      value[SliceW-1-8*b-:8] = key_bytes[8*b+:8];
+    end
+    return value;
+  endfunction
 
   logic alive_q;
 
@@ -85,42 +99,51 @@ module qae_merge_fetch
   end
 
   // ---------------------------------------------------------------------------
-  // Per-run state
+  // State
   // ---------------------------------------------------------------------------
 
-  // Every block holds one burst. A block is busy from its request until the
-  // root has taken its last record, loaded until its last line has gone to the
-  // feeder, and counts its lines as they arrive.
+  // Per run: request state, the list from head to tail, the feeder's read
+  // block and the forecast. A run's blocks all lie in the half of its parity.
   logic [LineAddrW-1:0] line_q[Ways];
   logic [31:0] lines_q[Ways];
   logic [Ways-1:0] odd_q;
-  logic [Ways-1:0] end_line;
-  logic [Blocks-1:0] blk_busy_q[Ways];
-  logic [Blocks-1:0] blk_loaded_q[Ways];
-  ring_pos_t head_q[Ways];
-  ring_pos_t head_next[Ways];
-  logic [Ways-1:0][1:0] taken;
-  logic [LineW-1:0] blk_last_q[Ways][Blocks];
-  logic [LineW:0] blk_fill_q[Ways][Blocks];
-  logic [BlockW-1:0] wblk_q[Ways];
-  logic [BlockW-1:0] rblk_q[Ways];
-  logic [LineW-1:0] rline_q[Ways];
-  logic [Ways-1:0] eligible;
-  logic [Ways-1:0] hungry;
-  logic [Ways-1:0] waiting;
+  logic [HeldW-1:0] held_q[Ways];
+  logic [FlightW-1:0] flight_q[Ways];
+  pos_t head_q[Ways];
+  logic [LineW-1:0] head_last_q[Ways];
+  logic [IdxW-1:0] tail_idx_q[Ways];
+  logic [IdxW-1:0] rd_idx_q[Ways];
+  logic [LineW-1:0] rd_line_q[Ways];
+  logic [LineW-1:0] rd_last_q[Ways];
+  logic [Ways-1:0] rd_valid_q;
+  logic [Ways-1:0] ready_q;
+  logic [SliceW-1:0] reach_q[Ways];
+  logic [StepW-1:0] step_q[Ways];
+  logic [Ways-1:0] step_on_q;
+  logic [Ways-1:0] known_q;
+  logic [HeldW-1:0] held_left[Ways];
+
+  // Per block: the next block of its run, its last line, whether every line
+  // has arrived, and its run within the half
+  logic [IdxW-1:0] next_q[Blocks];
+  logic [LineW-1:0] last_q[Blocks];
+  logic [Blocks-1:0] done_q;
+  logic [HalfW-1:0] owner_q[Blocks];
 
   // Issue
   logic req_valid_q;
   rd_req_t req_q;
   logic load;
-  logic [Ways-1:0] issue_gnt;
   logic [RunW-1:0] issue_idx;
+  logic issue_side;
+  logic [IdxW-1:0] issue_blk;
   logic [BurstW-1:0] issue_burst;
+  logic [LineW-1:0] issue_last;
   logic [LineAddrW-1:0] issue_line;
   logic [31:0] issue_lines;
 
-  // Address and line count of the run issued in the previous cycle, updated
-  // a cycle late by the one shared adder. The run may not issue meanwhile.
+  // The run issued in the previous cycle gets its address, line count and
+  // reach a cycle late from one shared adder, and may not issue meanwhile
   logic upd_valid_q;
   logic [RunW-1:0] upd_run_q;
   logic [LineAddrW-1:0] upd_line_q;
@@ -128,138 +151,228 @@ module qae_merge_fetch
   logic [BurstW-1:0] upd_burst_q;
   logic [LineAddrW-1:0] upd_line_next;
   logic [31:0] upd_lines_next;
+  logic [SliceW-1:0] upd_reach_next;
 
-  // Data intake
-  logic beat;
-  logic [RunW-1:0] beat_run;
-  logic [BlockW-1:0] beat_blk;
+  // Free blocks of each half
+  logic [1:0] free_take;
+  logic [1:0][IdxW-1:0] free_blk;
+  logic [1:0][HeldW-1:0] free_count;
+  logic [1:0][MaxPicks-1:0] give;
+  logic [1:0][MaxPicks-1:0][IdxW-1:0] give_blk;
+  logic [1:0][EmptyW-1:0] empties;
+
+  // Beats, registered before the RAM writes
+  logic bw_valid_q;
+  logic [BlockW-1:0] bw_blk_q;
+  logic [LineW-1:0] bw_line_q;
+  logic bw_last_q;
+  logic [1:0] key_we_q;
+  logic [IdxW+LineW-1:0] key_waddr_q;
+  logic [KeyLineW-1:0] key_data_q;
+  logic tail_we_q;
+  logic [BlockW+LineW-1:0] tail_waddr_q;
+  logic [TailLineW-1:0] tail_data_q;
+  logic done_event;
+  logic [RunW-1:0] done_run;
+
+  // Forecast updates, a cycle after the last beat of a burst
+  logic fc_valid_q;
+  logic [RunW-1:0] fc_run_q;
+  logic [IdxW-1:0] fc_idx_q;
+  logic [SliceW-1:0] fc_key_q;
+  logic [SliceW-1:0] fc_span_q;
+  logic [SliceW-1:0] first_key_q;
+  logic fc_newest;
+  logic [StepW-1:0] fc_step;
 
   // Feeders
   logic [1:0] feed;
   logic [1:0][RunW-1:0] feed_run;
   logic [1:0][1:0] feed_take;
+  logic [1:0] feed_end;
+  logic [1:0] feed_at_tail;
+  logic [1:0] feed_last;
+  logic [1:0][IdxW-1:0] feed_next;
+  logic [1:0][LineW-1:0] feed_next_last;
+  logic [1:0] feed_next_done;
   logic [Ways-1:0] feed_hit;
 
-  // Next record of a run, and whether it leaves the block behind
-  function automatic ring_pos_t step(ring_pos_t pos, logic [LineW-1:0] last_line);
-    ring_pos_t next;
-    next = pos;
-    if (!pos.half) begin
-      next.half = 1'b1;
-    end else if (pos.line == last_line) begin
-      next = '{blk: pos.blk + BlockW'(1), line: '0, half: 1'b0};
-    end else begin
-      next = '{blk: pos.blk, line: pos.line + LineW'(1), half: 1'b0};
+  // Root lanes
+  logic [MaxPicks-1:0][RunW-1:0] lane_run;
+  pos_t [MaxPicks-1:0] lane_pos;
+  logic [MaxPicks-1:0] lane_final;
+  logic [MaxPicks-1:0] lane_release;
+  logic [IdxW-1:0] first_next;
+  pos_t [MaxPicks-1:0] lane_after;
+  logic [MaxPicks-1:0][LineW-1:0] lane_after_last;
+  logic same_run;
+
+  // ---------------------------------------------------------------------------
+  // Root takes
+  // ---------------------------------------------------------------------------
+
+  // A block with a single record is always the last of its run, so lane 1 of
+  // the same run crosses at most one block boundary and never needs the block
+  // after that one
+  assign lane_run[0] = take_run_i[0][RunW-1:0];
+  assign lane_run[1] = take_run_i[1][RunW-1:0];
+  assign same_run = lane_run[1] == lane_run[0];
+
+  for (genvar l = 0; l < MaxPicks; l++) begin : g_lane
+    logic [RunW-1:0] run;
+    pos_t pos;
+    logic [LineW-1:0] last;
+    logic [IdxW-1:0] next;
+
+    assign run = lane_run[l];
+    if (l == 1) begin : g_second
+      assign pos  = same_run ? lane_after[0] : head_q[run];
+      assign last = same_run ? lane_after_last[0] : head_last_q[run];
+      assign next = same_run ? first_next : next_q[{head_q[run].idx, run[0]}];
+    end else begin : g_first
+      assign pos  = head_q[run];
+      assign last = head_last_q[run];
+      assign next = next_q[{head_q[run].idx, run[0]}];
+      assign first_next = next;
     end
-    return next;
-  endfunction
+
+    assign lane_pos[l] = pos;
+    assign lane_final[l] = pos.idx == tail_idx_q[run] && lines_q[run] == '0;
+    assign lane_release[l] = pos.line == last && (pos.half || (lane_final[l] && odd_q[run]));
+
+    always_comb begin
+      lane_after_last[l] = last;
+      if (lane_release[l]) begin
+        lane_after[l] = '{idx: next, line: '0, half: 1'b0};
+        lane_after_last[l] = last_q[{next, run[0]}];
+      end else if (!pos.half) begin
+        lane_after[l] = '{idx: pos.idx, line: pos.line, half: 1'b1};
+      end else begin
+        lane_after[l] = '{idx: pos.idx, line: pos.line + LineW'(1), half: 1'b0};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned l = 0; l < MaxPicks; l++) begin
+        give[h][l] = take_i[l] && lane_release[l] && lane_run[l][0] == 1'(h);
+        give_blk[h][l] = lane_pos[l].idx;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-run state
+  // ---------------------------------------------------------------------------
 
   for (genvar r = 0; r < Ways; r++) begin : g_run
+    localparam int unsigned Side = r % 2;
     logic setup_hit;
     logic issue_hit;
-    logic write_hit;
-    logic read_end;
-    logic release_blk;
-    logic [LineW-1:0] head_last;
-    ring_pos_t after_one;
-    ring_pos_t after_two;
     logic upd_hit;
-
-    assign upd_hit = upd_valid_q && upd_run_q == RunW'(r);
-    assign eligible[r] = lines_q[r] != '0 && !upd_hit && !blk_busy_q[r][wblk_q[r]];
-    assign hungry[r] = eligible[r] && !blk_busy_q[r][wblk_q[r]+BlockW'(1)];
-    // A fed block keeps its old count, so only a loaded block can be read
-    assign waiting[r] = blk_loaded_q[r][rblk_q[r]] &&
-        (blk_fill_q[r][rblk_q[r]] > {1'b0, rline_q[r]});
-
-    // Root takes. At most one block is left behind per cycle, and it is always
-    // the head's block, because a step from the first half of a line stays on
-    // the line.
-    assign taken[r] = 2'(take_i[0] && take_run_i[0] == RunTagW'(r)) +
-        2'(take_i[1] && take_run_i[1] == RunTagW'(r));
-    assign head_last = blk_last_q[r][head_q[r].blk];
-    assign after_one = step(head_q[r], head_last);
-    assign after_two = step(after_one, head_last);
-    assign head_next[r] = after_one;
-    assign release_blk = (taken[r] != '0 && head_q[r].half && head_q[r].line == head_last) ||
-        (taken[r] == 2'd2 && !head_q[r].half && head_q[r].line == head_last);
+    logic [1:0] taken_here;
+    logic [1:0] released;
+    logic fed_end;
 
     assign setup_hit = setup_valid_i && setup_run_i == RunW'(r);
-    assign issue_hit = load && issue_gnt[r];
-    assign write_hit = beat && beat_run == RunW'(r);
-    assign read_end = rline_q[r] == blk_last_q[r][rblk_q[r]];
-    // The last line of a run is the last line of its newest block once every
-    // line has been requested
-    assign end_line[r] = lines_q[r] == '0 && !upd_hit && rblk_q[r] + BlockW'(1) == wblk_q[r] &&
-        read_end;
+    assign issue_hit = load && issue_idx == RunW'(r);
+    assign upd_hit = upd_valid_q && upd_run_q == RunW'(r);
+    assign taken_here[0] = take_i[0] && lane_run[0] == RunW'(r);
+    assign taken_here[1] = take_i[1] && lane_run[1] == RunW'(r);
+    assign released = 2'(taken_here[0] && lane_release[0]) + 2'(taken_here[1] && lane_release[1]);
+    assign held_left[r] = held_q[r] - HeldW'(released);
+    assign fed_end = feed_hit[r] && feed_end[Side];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        line_q[r]       <= '0;
-        lines_q[r]      <= '0;
-        odd_q[r]        <= 1'b0;
-        blk_busy_q[r]   <= '0;
-        blk_loaded_q[r] <= '0;
-        wblk_q[r]       <= '0;
-        rblk_q[r]       <= '0;
-        rline_q[r]      <= '0;
-        head_q[r]       <= '0;
-        for (int unsigned k = 0; k < Blocks; k++) begin
-          blk_last_q[r][k] <= '0;
-          blk_fill_q[r][k] <= '0;
-        end
+        line_q[r]      <= '0;
+        lines_q[r]     <= '0;
+        odd_q[r]       <= 1'b0;
+        held_q[r]      <= '0;
+        flight_q[r]    <= '0;
+        head_q[r]      <= '0;
+        head_last_q[r] <= '0;
+        tail_idx_q[r]  <= '0;
+        rd_idx_q[r]    <= '0;
+        rd_line_q[r]   <= '0;
+        rd_last_q[r]   <= '0;
+        rd_valid_q[r]  <= 1'b0;
+        ready_q[r]     <= 1'b0;
+        reach_q[r]     <= '0;
+        step_q[r]      <= '0;
+        step_on_q[r]   <= 1'b0;
+        known_q[r]     <= 1'b0;
       end else if (clear_i) begin
-        lines_q[r]      <= '0;
-        blk_busy_q[r]   <= '0;
-        blk_loaded_q[r] <= '0;
-        for (int unsigned k = 0; k < Blocks; k++) blk_fill_q[r][k] <= '0;
+        lines_q[r]    <= '0;
+        held_q[r]     <= '0;
+        flight_q[r]   <= '0;
+        rd_valid_q[r] <= 1'b0;
+        ready_q[r]    <= 1'b0;
+        known_q[r]    <= 1'b0;
       end else if (setup_hit) begin
-        line_q[r]       <= setup_line_i;
-        lines_q[r]      <= (setup_records_i >> 1) + 32'(setup_records_i[0]);
-        odd_q[r]        <= setup_records_i[0];
-        blk_busy_q[r]   <= '0;
-        blk_loaded_q[r] <= '0;
-        wblk_q[r]       <= '0;
-        rblk_q[r]       <= '0;
-        rline_q[r]      <= '0;
-        head_q[r]       <= '0;
-        for (int unsigned k = 0; k < Blocks; k++) blk_fill_q[r][k] <= '0;
+        line_q[r]     <= setup_line_i;
+        lines_q[r]    <= (setup_records_i >> 1) + 32'(setup_records_i[0]);
+        odd_q[r]      <= setup_records_i[0];
+        held_q[r]     <= '0;
+        flight_q[r]   <= '0;
+        rd_valid_q[r] <= 1'b0;
+        ready_q[r]    <= 1'b0;
+        reach_q[r]    <= '0;
+        step_on_q[r]  <= 1'b0;
+        known_q[r]    <= 1'b0;
       end else begin
         if (upd_hit) begin
           line_q[r]  <= upd_line_next;
           lines_q[r] <= upd_lines_next;
+          reach_q[r] <= upd_reach_next;
         end
-        if (issue_hit) begin
-          wblk_q[r] <= wblk_q[r] + BlockW'(1);
-          blk_last_q[r][wblk_q[r]] <= LineW'(issue_burst - BurstW'(1));
-        end
+        held_q[r] <= held_left[r] + HeldW'(issue_hit);
+        flight_q[r] <= flight_q[r] + FlightW'(issue_hit) - FlightW'(done_event && done_run == RunW'(r));
 
-        // A block starts empty at its request and fills as its beats arrive
-        for (int unsigned k = 0; k < Blocks; k++) begin
-          if (issue_hit && wblk_q[r] == BlockW'(k)) begin
-            blk_busy_q[r][k]   <= 1'b1;
-            blk_loaded_q[r][k] <= 1'b1;
-            blk_fill_q[r][k]   <= '0;
-          end else begin
-            if (write_hit && beat_blk == BlockW'(k)) blk_fill_q[r][k] <= blk_fill_q[r][k] + 1'b1;
-            if (feed_hit[r] && read_end && rblk_q[r] == BlockW'(k)) blk_loaded_q[r][k] <= 1'b0;
-            if (release_blk && head_q[r].blk == BlockW'(k)) blk_busy_q[r][k] <= 1'b0;
+        // Head, for the root. A new block becomes the head when the list is
+        // empty after this cycle's releases.
+        if (issue_hit && held_left[r] == '0) begin
+          head_q[r]      <= '{idx: issue_blk, line: '0, half: 1'b0};
+          head_last_q[r] <= issue_last;
+        end else if (taken_here[1]) begin
+          head_q[r]      <= lane_after[1];
+          head_last_q[r] <= lane_after_last[1];
+        end else if (taken_here[0]) begin
+          head_q[r]      <= lane_after[0];
+          head_last_q[r] <= lane_after_last[0];
+        end
+        if (issue_hit) tail_idx_q[r] <= issue_blk;
+
+        // Read block, for the feeder
+        if (fed_end && !feed_at_tail[Side]) begin
+          rd_idx_q[r]  <= feed_next[Side];
+          rd_line_q[r] <= '0;
+          rd_last_q[r] <= feed_next_last[Side];
+          ready_q[r]   <= feed_next_done[Side];
+        end else if (issue_hit && (fed_end || !rd_valid_q[r])) begin
+          rd_idx_q[r]   <= issue_blk;
+          rd_line_q[r]  <= '0;
+          rd_last_q[r]  <= issue_last;
+          rd_valid_q[r] <= 1'b1;
+          ready_q[r]    <= 1'b0;
+        end else if (fed_end) begin
+          rd_valid_q[r] <= 1'b0;
+          ready_q[r]    <= 1'b0;
+        end else begin
+          if (feed_hit[r]) rd_line_q[r] <= rd_line_q[r] + LineW'(1);
+          if (done_event && rd_valid_q[r] && bw_blk_q == {rd_idx_q[r], 1'(Side)}) begin
+            ready_q[r] <= 1'b1;
           end
         end
 
-        if (taken[r] == 2'd1) begin
-          head_q[r] <= after_one;
-        end else if (taken[r] == 2'd2) begin
-          head_q[r] <= after_two;
-        end
-
-        if (feed_hit[r]) begin
-          if (read_end) begin
-            rblk_q[r]  <= rblk_q[r] + BlockW'(1);
-            rline_q[r] <= '0;
-          end else begin
-            rline_q[r] <= rline_q[r] + LineW'(1);
-          end
+        // Forecast. Only the newest burst sets the reach, because the older
+        // ones are already covered by the steps added at their requests.
+        if (fc_valid_q && fc_run_q == RunW'(r)) begin
+          known_q[r]   <= 1'b1;
+          step_q[r]    <= fc_step;
+          step_on_q[r] <= fc_span_q != '0;
+          if (fc_newest && !upd_hit) reach_q[r] <= fc_key_q;
         end
       end
     end
@@ -269,23 +382,70 @@ module qae_merge_fetch
   // Read requests
   // ---------------------------------------------------------------------------
 
-  logic [OutstandingW-1:0] outstanding_q;
+  logic [Ways-1:0] allowed;
+  logic [Ways-1:0] short_run;
+  logic [Ways-1:0] pick_valid;
+  logic [Ways-1:0][PickW-1:0] pick_key;
+  logic win_valid;
+  logic [RunW-1:0] win_idx;
 
-  assign load = alive_q && !clear_i && !stop_i && (!req_valid_q || rd_req_ready_i) &&
-      eligible != '0;
+  // A run that holds no block may always take one. Others leave as many free
+  // blocks in the half as there are such runs, so that none of them waits
+  // on blocks held in the tree.
+  always_comb begin
+    empties = '0;
+    for (int unsigned r = 0; r < Ways; r++) begin
+      if (held_q[r] == '0 && lines_q[r] != '0) empties[r%2] += EmptyW'(1);
+    end
+  end
 
-  // Runs with two free blocks go first, so that a run that is drained fast
-  // gets its data back before its window runs dry
-  qae_rr_arb #(
-      .N(Ways)
-  ) u_issue_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    ((hungry != '0) ? hungry : eligible),
-      .advance_i(load),
-      .gnt_o    (issue_gnt),
-      .gnt_idx_o(issue_idx)
+  for (genvar r = 0; r < Ways; r++) begin : g_pick
+    localparam int unsigned Side = r % 2;
+    logic upd_hit;
+    assign upd_hit = upd_valid_q && upd_run_q == RunW'(r);
+    assign allowed[r] = lines_q[r] != '0 && !upd_hit && flight_q[r] != FlightW'(FlightMax) &&
+        free_count[Side] != '0 && (held_q[r] == '0 || free_count[Side] > HeldW'(empties[Side]));
+    assign short_run[r] = held_q[r] < HeldW'(ShortBlocks);
+    assign pick_valid[r] = allowed[r] && (short_run[r] || known_q[r]);
+    assign pick_key[r] = {!short_run[r], reach_q[r], held_q[r]};
+  end
+
+  qae_merge_pool_pick #(
+      .N(Ways),
+      .W(PickW)
+  ) u_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .valid_i(pick_valid),
+      .key_i  (pick_key),
+      .valid_o(win_valid),
+      .idx_o  (win_idx)
   );
+
+  // The pick is two cycles old, so the winner is checked again
+  assign issue_idx = win_idx;
+  assign issue_side = win_idx[0];
+  assign load = alive_q && !clear_i && !stop_i && (!req_valid_q || rd_req_ready_i) && win_valid &&
+      pick_valid[win_idx];
+  assign issue_blk = free_blk[issue_side];
+
+  for (genvar h = 0; h < 2; h++) begin : g_free
+    assign free_take[h] = load && issue_side == 1'(h);
+
+    qae_merge_pool_free #(
+        .Blocks(HalfBlocks)
+    ) u_free (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (clear_i),
+        .take_i      (free_take[h]),
+        .block_o     (free_blk[h]),
+        .free_o      (free_count[h]),
+        .give_i      (give[h]),
+        .give_block_i(give_blk[h])
+    );
+  end
 
   // Four lines, or the rest of the run or of its 4 KB page. RdMerge is
   // unordered in qae_axi, which never splits its reads.
@@ -301,8 +461,16 @@ module qae_merge_fetch
     if (to_page_end < (PageLineW + 1)'(issue_burst)) issue_burst = BurstW'(to_page_end);
   end
 
-  assign upd_line_next  = upd_line_q + LineAddrW'(upd_burst_q);
+  assign issue_last = LineW'(issue_burst - BurstW'(1));
+
+  // Reach of the issued run moves on by one step, saturating
+  logic [SliceW:0] reach_sum;
+
+  assign upd_line_next = upd_line_q + LineAddrW'(upd_burst_q);
   assign upd_lines_next = upd_lines_q - 32'(upd_burst_q);
+  assign reach_sum = {1'b0, reach_q[upd_run_q]} +
+      (step_on_q[upd_run_q] ? (SliceW + 1)'(1) << step_q[upd_run_q] : '0);
+  assign upd_reach_next = reach_sum[SliceW] ? '1 : reach_sum[SliceW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,53 +507,36 @@ module qae_merge_fetch
     if (load) begin
       req_q.addr <= {issue_line, LineLsb'(0)};
       req_q.len  <= 2'(issue_burst - BurstW'(1));
-      req_q.tag  <= RdTagW'({wblk_q[issue_idx], issue_idx});
+      req_q.tag  <= RdTagW'({issue_blk, issue_side});
     end
   end
 
   assign rd_req_valid_o = req_valid_q && !clear_i;
   assign rd_req_o = req_q;
 
-  // ---------------------------------------------------------------------------
-  // Read data into the prefetch banks
-  // ---------------------------------------------------------------------------
-
-  logic err_q;
-
-  assign rd_data_ready_o = alive_q;
-  assign beat = rd_data_valid_i && rd_data_ready_o && !clear_i;
-  assign beat_run = rd_data_i.tag[RunW-1:0];
-  assign beat_blk = rd_data_i.tag[RunW+:BlockW];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-      err_q         <= 1'b0;
-    end else if (clear_i) begin
-      outstanding_q <= '0;
-      err_q         <= 1'b0;
-    end else begin
-      outstanding_q <= outstanding_q - OutstandingW'(beat) +
-          ((rd_req_valid_o && rd_req_ready_i) ? OutstandingW'(rd_req_o.len) + OutstandingW'(1) : '0);
-      if (beat && rd_data_i.err) begin
-        err_q <= 1'b1;
-      end
+  // Blocks handed out, linked behind the run's tail unless the list is empty
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      last_q[{issue_blk, issue_side}]  <= issue_last;
+      owner_q[{issue_blk, issue_side}] <= issue_idx[RunW-1:1];
+      if (held_left[issue_idx] != '0) next_q[{tail_idx_q[issue_idx], issue_side}] <= issue_blk;
     end
   end
 
-  assign idle_o = outstanding_q == '0 && !req_valid_q;
-  assign err_o  = err_q;
-
   // ---------------------------------------------------------------------------
-  // Tails for the root. Both copies take every line, and lane l of the root
-  // reads copy l, so the two records of a cycle never compete for a port.
+  // Read data into the prefetch RAMs
   // ---------------------------------------------------------------------------
 
+  logic [OutstandingW-1:0] outstanding_q;
+  logic [LineW-1:0] beat_line_q;
+  logic err_q;
+  logic beat;
   sort_rec_t [1:0] beat_recs;
   logic [KeyLineW-1:0] beat_keys;
   merge_tail_t [1:0] beat_tails;
-  logic [MaxPicks-1:0] tail_half_q;
 
+  assign rd_data_ready_o = alive_q;
+  assign beat = rd_data_valid_i && rd_data_ready_o && !clear_i;
   assign beat_recs = rd_data_i.data;
 
   always_comb begin
@@ -397,59 +548,169 @@ module qae_merge_fetch
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      err_q         <= 1'b0;
+      beat_line_q   <= '0;
+    end else if (clear_i) begin
+      outstanding_q <= '0;
+      err_q         <= 1'b0;
+      beat_line_q   <= '0;
+    end else begin
+      outstanding_q <= outstanding_q - OutstandingW'(beat) +
+          ((rd_req_valid_o && rd_req_ready_i) ? OutstandingW'(rd_req_o.len) + OutstandingW'(1) : '0);
+      if (beat && rd_data_i.err) err_q <= 1'b1;
+      if (beat) beat_line_q <= rd_data_i.last ? '0 : beat_line_q + LineW'(1);
+    end
+  end
+
+  // RdMerge bursts come back whole and back to back, so one counter gives the
+  // line of every beat. Every RAM write address and enable is a register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bw_valid_q <= 1'b0;
+      key_we_q   <= '0;
+      tail_we_q  <= 1'b0;
+    end else if (clear_i) begin
+      bw_valid_q <= 1'b0;
+      key_we_q   <= '0;
+      tail_we_q  <= 1'b0;
+    end else begin
+      bw_valid_q  <= beat;
+      key_we_q[0] <= beat && !rd_data_i.tag[0];
+      key_we_q[1] <= beat && rd_data_i.tag[0];
+      tail_we_q   <= beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat) begin
+      bw_blk_q     <= rd_data_i.tag[BlockW-1:0];
+      bw_line_q    <= beat_line_q;
+      bw_last_q    <= rd_data_i.last;
+      key_waddr_q  <= {rd_data_i.tag[BlockW-1:1], beat_line_q};
+      key_data_q   <= beat_keys;
+      tail_waddr_q <= {rd_data_i.tag[BlockW-1:0], beat_line_q};
+      tail_data_q  <= beat_tails;
+    end
+  end
+
+  assign done_event = bw_valid_q && bw_last_q;
+  assign done_run = {owner_q[bw_blk_q], bw_blk_q[0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else begin
+      if (done_event && !clear_i) done_q[bw_blk_q] <= 1'b1;
+      if (load) done_q[{issue_blk, issue_side}] <= 1'b0;
+    end
+  end
+
+  // Span of each burst, from its first key to its last, for the forecast
+  logic [SliceW-1:0] bw_key_first;
+  logic [SliceW-1:0] bw_key_last;
+
+  assign bw_key_first = upper_slice(key_data_q[0+:KeyW]);
+  assign bw_key_last  = upper_slice(key_data_q[KeyW+:KeyW]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fc_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      fc_valid_q <= 1'b0;
+    end else begin
+      fc_valid_q <= done_event;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bw_valid_q && bw_line_q == '0) first_key_q <= bw_key_first;
+    if (done_event) begin
+      fc_run_q  <= done_run;
+      fc_idx_q  <= bw_blk_q[BlockW-1:1];
+      fc_key_q  <= bw_key_last;
+      fc_span_q <= bw_key_last - ((bw_line_q == '0) ? bw_key_first : first_key_q);
+    end
+  end
+
+  assign fc_newest = tail_idx_q[fc_run_q] == fc_idx_q;
+
+  always_comb begin
+    fc_step = '0;
+    for (int unsigned b = 0; b < SliceW; b++) begin
+      if (fc_span_q[b]) fc_step = StepW'(b);
+    end
+  end
+
+  assign idle_o = outstanding_q == '0 && !req_valid_q && !bw_valid_q && !fc_valid_q;
+  assign err_o  = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Tails for the root. Both copies take every line, and lane l of the root
+  // reads copy l, so the two records of a cycle never compete for a port.
+  // ---------------------------------------------------------------------------
+
   for (genvar l = 0; l < MaxPicks; l++) begin : g_tail
-    ring_pos_t pos;
+    logic re_q;
+    logic [BlockW+LineW-1:0] raddr_q;
+    logic half_q;
+    logic out_half_q;
     merge_tail_t [1:0] rdata;
 
-    // Lane 1 is the record after lane 0's when both come from one run
-    if (l == 0) begin : g_first
-      assign pos = head_q[take_run_i[0][RunW-1:0]];
-    end else begin : g_second
-      assign pos = (take_run_i[1] == take_run_i[0]) ? head_next[take_run_i[0][RunW-1:0]] :
-          head_q[take_run_i[1][RunW-1:0]];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        re_q <= 1'b0;
+      end else begin
+        re_q <= take_i[l];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take_i[l]) begin
+        raddr_q <= {lane_pos[l].idx, lane_run[l][0], lane_pos[l].line};
+        half_q  <= lane_pos[l].half;
+      end
+      if (re_q) out_half_q <= half_q;
     end
 
     qae_ram_1r1w #(
         .Width(TailLineW),
-        .Depth(Ways * BufLines)
+        .Depth(TailDepth)
     ) u_tails (
         .clk_i  (clk_i),
-        .re_i   (take_i[l]),
-        .raddr_i({take_run_i[l][RunW-1:0], pos.blk, pos.line}),
+        .re_i   (re_q),
+        .raddr_i(raddr_q),
         .rdata_o(rdata),
-        .we_i   (beat),
-        .waddr_i({beat_run, beat_blk, blk_fill_q[beat_run][beat_blk][LineW-1:0]}),
-        .wdata_i(beat_tails)
+        .we_i   (tail_we_q),
+        .waddr_i(tail_waddr_q),
+        .wdata_i(tail_data_q)
     );
 
-    always_ff @(posedge clk_i) begin
-      if (take_i[l]) begin
-        tail_half_q[l] <= pos.half;
-      end
-    end
-
-    assign tail_o[l] = rdata[tail_half_q[l]];
+    assign tail_o[l] = rdata[out_half_q];
 
     // A record reaches the root only after its line was fed, and its block is
     // freed only after the root has taken it, so the tail is always there
     `QAE_ASSERT(TailPresent,
-                take_i[l] |-> (blk_busy_q[take_run_i[l][RunW-1:0]][pos.blk] &&
-                blk_fill_q[take_run_i[l][RunW-1:0]][pos.blk] > {1'b0, pos.line}))
+                take_i[l] |-> (held_q[lane_run[l]] != '0 && done_q[{lane_pos[l].idx, lane_run[l][0]}]))
   end
 
   // ---------------------------------------------------------------------------
-  // Feeders, one per bank: arbitration, RAM read, output register
+  // Feeders, one per bank: arbitration and address register, RAM read, and the
+  // read data straight into the leaf window
   // ---------------------------------------------------------------------------
 
-  logic [1:0] s1_valid_q;
-  logic [1:0][RunW-1:0] s1_run_q;
-  logic [1:0][1:0] s1_count_q;
-  logic [1:0] s1_last_q;
-  logic [1:0] s2_valid_q;
-  logic [1:0][RunW-1:0] s2_run_q;
-  logic [1:0][1:0] s2_count_q;
-  logic [1:0] s2_last_q;
-  logic [1:0][KeyLineW-1:0] s2_data_q;
+  logic [1:0] f1_valid_q;
+  logic [1:0][RunW-1:0] f1_run_q;
+  logic [1:0][1:0] f1_count_q;
+  logic [1:0] f1_last_q;
+  logic [1:0][IdxW+LineW-1:0] f1_addr_q;
+  logic [1:0] f2_valid_q;
+  logic [1:0][RunW-1:0] f2_run_q;
+  logic [1:0][1:0] f2_count_q;
+  logic [1:0] f2_last_q;
+  logic [1:0][KeyLineW-1:0] f2_data;
 
   always_comb begin
     feed_hit = '0;
@@ -462,15 +723,16 @@ module qae_merge_fetch
     logic [Half-1:0] want;
     logic [Half-1:0] gnt;
     logic [HalfW-1:0] gnt_idx;
-    logic [KeyLineW-1:0] rdata;
+    logic [RunW-1:0] run;
+    logic upd_hit;
 
     // A run may have two lines on their way to its window
     for (genvar i = 0; i < Half; i++) begin : g_want
       localparam int unsigned Run = 2 * i + b;
       logic [SpaceW-1:0] need;
-      assign need = SpaceW'(2) + SpaceW'(2 * (s1_valid_q[b] && s1_run_q[b] == RunW'(Run))) +
-          SpaceW'(2 * (s2_valid_q[b] && s2_run_q[b] == RunW'(Run)));
-      assign want[i] = waiting[Run] && leaf_space_i[Run] >= need;
+      assign need = SpaceW'(2) + SpaceW'(2 * (f1_valid_q[b] && f1_run_q[b] == RunW'(Run))) +
+          SpaceW'(2 * (f2_valid_q[b] && f2_run_q[b] == RunW'(Run)));
+      assign want[i] = ready_q[Run] && leaf_space_i[Run] >= need;
     end
 
     qae_rr_arb #(
@@ -484,64 +746,76 @@ module qae_merge_fetch
         .gnt_idx_o(gnt_idx)
     );
 
+    assign run = {gnt_idx, 1'(b)};
+    assign upd_hit = upd_valid_q && upd_run_q == run;
     assign feed[b] = alive_q && !clear_i && want != '0;
-    assign feed_run[b] = {gnt_idx, 1'(b)};
-    assign feed_take[b] = (end_line[feed_run[b]] && odd_q[feed_run[b]]) ? 2'd1 : 2'd2;
+    assign feed_run[b] = run;
+    assign feed_end[b] = rd_line_q[run] == rd_last_q[run];
+    assign feed_at_tail[b] = rd_idx_q[run] == tail_idx_q[run];
+    // The last line of a run is the last line of its tail block once every
+    // line has been requested
+    assign feed_last[b] = feed_end[b] && feed_at_tail[b] && lines_q[run] == '0 && !upd_hit;
+    assign feed_take[b] = (feed_last[b] && odd_q[run]) ? 2'd1 : 2'd2;
+    assign feed_next[b] = next_q[{rd_idx_q[run], 1'(b)}];
+    assign feed_next_last[b] = last_q[{feed_next[b], 1'(b)}];
+    assign feed_next_done[b] = done_q[{feed_next[b], 1'(b)}] ||
+        (done_event && bw_blk_q == {feed_next[b], 1'(b)});
 
     qae_ram_1r1w #(
         .Width(KeyLineW),
         .Depth(BankDepth)
     ) u_keys (
         .clk_i  (clk_i),
-        .re_i   (feed[b]),
-        .raddr_i({gnt_idx, rblk_q[feed_run[b]], rline_q[feed_run[b]]}),
-        .rdata_o(rdata),
-        .we_i   (beat && beat_run[0] == 1'(b)),
-        .waddr_i({beat_run[RunW-1:1], beat_blk, blk_fill_q[beat_run][beat_blk][LineW-1:0]}),
-        .wdata_i(beat_keys)
+        .re_i   (f1_valid_q[b]),
+        .raddr_i(f1_addr_q[b]),
+        .rdata_o(f2_data[b]),
+        .we_i   (key_we_q[b]),
+        .waddr_i(key_waddr_q),
+        .wdata_i(key_data_q)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        s1_valid_q[b] <= 1'b0;
-        s2_valid_q[b] <= 1'b0;
+        f1_valid_q[b] <= 1'b0;
+        f2_valid_q[b] <= 1'b0;
       end else if (clear_i) begin
-        s1_valid_q[b] <= 1'b0;
-        s2_valid_q[b] <= 1'b0;
+        f1_valid_q[b] <= 1'b0;
+        f2_valid_q[b] <= 1'b0;
       end else begin
-        s1_valid_q[b] <= feed[b];
-        s2_valid_q[b] <= s1_valid_q[b];
+        f1_valid_q[b] <= feed[b];
+        f2_valid_q[b] <= f1_valid_q[b];
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (feed[b]) begin
-        s1_run_q[b]   <= feed_run[b];
-        s1_count_q[b] <= feed_take[b];
-        s1_last_q[b]  <= end_line[feed_run[b]];
+        f1_run_q[b]   <= run;
+        f1_count_q[b] <= feed_take[b];
+        f1_last_q[b]  <= feed_last[b];
+        f1_addr_q[b]  <= {rd_idx_q[run], rd_line_q[run]};
       end
-      if (s1_valid_q[b]) begin
-        s2_run_q[b]   <= s1_run_q[b];
-        s2_count_q[b] <= s1_count_q[b];
-        s2_last_q[b]  <= s1_last_q[b];
-        s2_data_q[b]  <= rdata;
+      if (f1_valid_q[b]) begin
+        f2_run_q[b]   <= f1_run_q[b];
+        f2_count_q[b] <= f1_count_q[b];
+        f2_last_q[b]  <= f1_last_q[b];
       end
     end
 
     `QAE_ASSERT(FeedOneRun, feed[b] |-> $onehot(gnt))
+    `QAE_ASSERT(FeedDone, feed[b] |-> (rd_valid_q[run] && done_q[{rd_idx_q[run], 1'(b)}]))
   end
 
   // Leaf links: keys from the feeders, and the end of an empty run at setup
   always_comb begin
     for (int unsigned r = 0; r < Ways; r++) begin
       logic hit;
-      hit = s2_valid_q[r%2] && s2_run_q[r%2] == RunW'(r);
+      hit = f2_valid_q[r%2] && f2_run_q[r%2] == RunW'(r);
       leaf_o[r].cand = '0;
       for (int unsigned i = 0; i < 2; i++) begin
-        leaf_o[r].cand[i].key = s2_data_q[r%2][KeyW*i+:KeyW];
+        leaf_o[r].cand[i].key = f2_data[r%2][KeyW*i+:KeyW];
       end
-      leaf_o[r].count = hit ? s2_count_q[r%2] : 2'd0;
-      leaf_o[r].last  = (hit && s2_last_q[r%2]) ||
+      leaf_o[r].count = hit ? f2_count_q[r%2] : 2'd0;
+      leaf_o[r].last  = (hit && f2_last_q[r%2]) ||
           (setup_valid_i && setup_run_i == RunW'(r) && setup_records_i == '0);
     end
   end
@@ -554,43 +828,52 @@ module qae_merge_fetch
   `QAE_ASSERT(ReqHeld,
               (rd_req_valid_o && !rd_req_ready_i) |=> (clear_i || (rd_req_valid_o && $stable
               (rd_req_o))))
-  `QAE_ASSERT(BeatTagIsRun, beat |-> (RdTagW + 1)'(rd_data_i.tag) < (RdTagW + 1)'(Ways * Blocks))
+  `QAE_ASSERT(BeatTagIsBlock, beat |-> (RdTagW + 1)'(rd_data_i.tag) < (RdTagW + 1)'(Blocks))
   `QAE_ASSERT(BeatExpected, beat |-> outstanding_q != '0)
-  `QAE_ASSERT(
-      BeatInBlock,
-      beat |-> (blk_loaded_q[beat_run][beat_blk] && blk_fill_q[beat_run][beat_blk] <= {1'b0, blk_last_q[beat_run][beat_blk]}))
+  `QAE_ASSERT(BeatInBlock,
+              beat |-> (!done_q[rd_data_i.tag[BlockW-1:0]] && beat_line_q <= last_q[rd_data_i.tag[BlockW-1:0]] &&
+              rd_data_i.last == (beat_line_q == last_q[rd_data_i.tag[BlockW-1:0]])))
   `QAE_ASSERT(ReqAligned, rd_req_valid_o |-> rd_req_o.addr[LineLsb-1:0] == '0)
   `QAE_ASSERT(
       ReqInPage,
       rd_req_valid_o |-> ((PageLineW + 1)'(rd_req_o.addr[11:LineLsb]) + (PageLineW + 1)'(rd_req_o.len) < (PageLineW + 1)'(PageLines)))
-  for (genvar r = 0; r < Ways; r++) begin : g_run_checks
-    logic [BufCountW-1:0] held;
+  `QAE_ASSERT(TakeLanesPacked, take_i[1] |-> take_i[0])
 
-    // Lines requested and not yet fed, block by block
+  // Every block of a half is either free or held by one of its runs, and
+  // there is always a free block for every run that holds none
+  for (genvar h = 0; h < 2; h++) begin : g_half_checks
+    logic [HeldW+1:0] held_sum;
     always_comb begin
-      held = '0;
-      for (int unsigned k = 0; k < Blocks; k++) begin
-        if (blk_loaded_q[r][k]) begin
-          held += BufCountW'(blk_last_q[r][k]) + BufCountW'(1);
-          if (rblk_q[r] == BlockW'(k)) held -= BufCountW'(rline_q[r]);
-        end
-      end
+      held_sum = '0;
+      for (int unsigned r = h; r < Ways; r += 2) held_sum += (HeldW + 2)'(held_q[r]);
     end
+    `QAE_ASSERT(BlocksAccounted, !clear_i |-> held_sum + (HeldW + 2)'(free_count[h]) == (HeldW + 2)'(HalfBlocks))
+    `QAE_ASSERT(ShareKept, !clear_i |-> free_count[h] >= HeldW'(empties[h]))
+  end
 
-    // Records not yet fed, kept for the checks alone
+  for (genvar r = 0; r < Ways; r++) begin : g_run_checks
+    // Records and lines not yet fed, kept for the checks alone
     logic [31:0] recs_left_q;
+    logic [31:0] unfed_q;
     logic [31:0] pending;
     logic [ 1:0] fed_now;
+    logic issue_hit;
+
+    assign issue_hit = load && issue_idx == RunW'(r);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         recs_left_q <= '0;
+        unfed_q     <= '0;
       end else if (clear_i) begin
         recs_left_q <= '0;
+        unfed_q     <= '0;
       end else if (setup_valid_i && setup_run_i == RunW'(r)) begin
         recs_left_q <= setup_records_i;
-      end else if (feed_hit[r]) begin
-        recs_left_q <= recs_left_q - 32'(fed_now);
+        unfed_q     <= '0;
+      end else begin
+        if (feed_hit[r]) recs_left_q <= recs_left_q - 32'(fed_now);
+        unfed_q <= unfed_q + (issue_hit ? 32'(issue_burst) : '0) - 32'(feed_hit[r]);
       end
     end
 
@@ -598,27 +881,32 @@ module qae_merge_fetch
     assign fed_now = feed_take[r%2];
 
     `QAE_ASSERT(LinesMatchRecords,
-                !clear_i |-> ((recs_left_q + 32'd1) >> 1) == 32'(held) + lines_q[r] - pending)
+                !clear_i |-> ((recs_left_q + 32'd1) >> 1) == unfed_q + lines_q[r] - pending)
     `QAE_ASSERT(FeedTakesRest,
                 feed_hit[r] |-> (fed_now == ((recs_left_q >= 32'd2) ? 2'd2 : 2'd1) &&
-                end_line[r] == (recs_left_q <= 32'd2)))
-    `QAE_ASSERT(BlocksInOrder, blk_loaded_q[r][rblk_q[r]] || (blk_loaded_q[r] == '0))
-    `QAE_ASSERT(FedOnlyWhenHere, feed_hit[r] |-> waiting[r])
-    `QAE_ASSERT(LoadedIsBusy, (blk_loaded_q[r] & ~blk_busy_q[r]) == '0)
+                feed_last[r%2] == (recs_left_q <= 32'd2)))
+    `QAE_ASSERT(ReadyIsDone, ready_q[r] |-> (rd_valid_q[r] && done_q[{rd_idx_q[r], 1'(r % 2)}]))
+    `QAE_ASSERT(FlightBounded, flight_q[r] <= FlightW'(FlightMax) && HeldW'(flight_q[r]) <= held_q[r])
 
     // The root only takes records that the leaf has been given
     logic [5:0] in_tree_q;
+    logic [1:0] taken;
+    assign taken = 2'(take_i[0] && lane_run[0] == RunW'(r)) + 2'(take_i[1] && lane_run[1] == RunW'(r));
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         in_tree_q <= '0;
       end else if (clear_i || (setup_valid_i && setup_run_i == RunW'(r))) begin
         in_tree_q <= '0;
       end else begin
-        in_tree_q <= in_tree_q + 6'(leaf_o[r].count) - 6'(taken[r]);
+        in_tree_q <= in_tree_q + 6'(leaf_o[r].count) - 6'(taken);
       end
     end
-    `QAE_ASSERT(TakeOnlyFed, !clear_i |-> 6'(taken[r]) <= in_tree_q)
+    `QAE_ASSERT(TakeOnlyFed, !clear_i |-> 6'(taken) <= in_tree_q)
   end
-  `QAE_ASSERT(TakeLanesPacked, take_i[1] |-> take_i[0])
+
+  `QAE_COVER(PoolHalfEmpty, free_count[0] == '0 || free_count[1] == '0)
+  `QAE_COVER(SameRunCrossing, take_i[1] && same_run && lane_release[0])
+  `QAE_COVER(LinkOnFeedEnd, load && feed_hit[issue_idx] && feed_end[issue_side] &&
+                            feed_at_tail[issue_side])
 
 endmodule

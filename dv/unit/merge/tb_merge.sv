@@ -165,6 +165,7 @@ module tb_merge;
   rank_t last_rank;
   longint unsigned first_cycle;
   longint unsigned eos_cycle;
+  bit pool_empty_seen;
 
   task automatic write_record(longint unsigned addr, order_t o);
     longint unsigned line;
@@ -221,6 +222,9 @@ module tb_merge;
         end else if (key_kind == 5) begin
           foreach (run_data[r][i])
           run_data[r][i][159:32] = 128'(((longint'(i) / 50) * ways + r) * 50 + i % 50);
+        end else if (key_kind == 6) begin
+          // Stacked runs behind an upper key slice that every run shares
+          foreach (run_data[r][i]) run_data[r][i][159:32] = {upper, 64'((longint'(r) << 20) + i)};
         end
         run_data[r].sort();
       end
@@ -363,6 +367,11 @@ module tb_merge;
       eos_cycle = cycle;
     end
   endtask
+
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_fetch.free_count[0] == 0 || u_dut.u_fetch.free_count[1] == 0))
+      pool_empty_seen = 1'b1;
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -671,14 +680,38 @@ module tb_merge;
         abort <= 1'b0;
       end
       while (busy) @(posedge clk);
-      repeat (4) @(posedge clk);
       if (reads.size() != 0) fail("reads outstanding after busy fell");
       if (got_eos && got != expected.size()) fail("eos after a stop with records missing");
       if (by_error && !err) fail("err_o not held after the read error");
       checks++;
-      // a clean job afterwards
+      // A clean job at once, so the pool is reset while the last beats of the
+      // stopped job are only just in
       test_one_job();
     end
+  endtask
+
+  // Pool cases: every run waiting while a half of the pool is handed out,
+  // runs that end inside a burst, equal keys and equal forecasts
+  task automatic test_pool();
+    int unsigned lengths[$];
+    job_t j;
+    longint unsigned start_cycle;
+    pool_empty_seen = 1'b0;
+    for (int r = 0; r < ways; r++) lengths.push_back(100);
+    run_case(lengths, 0, plain(100));
+    if (!pool_empty_seen) fail("no half of the pool was ever handed out whole");
+    run_case(lengths, 3, plain(100));
+    lengths.delete();
+    for (int r = 0; r < ways; r++) lengths.push_back(r % 4 == 0 ? 1 : 2 * $urandom_range(40) + 1);
+    j = plain(0);
+    j.use_table = 1'b1;
+    run_case(lengths, 1, j);
+    lengths.delete();
+    for (int r = 0; r < ways; r++) lengths.push_back(200);
+    start_cycle = cycle;
+    run_case(lengths, 6, plain(200));
+    $display("stacked runs with a shared upper slice: %0d records in %0d cycles", 200 * ways,
+             cycle - start_cycle);
   endtask
 
   task automatic test_one_job();
@@ -778,6 +811,7 @@ module tb_merge;
       "merge_random": test_random();
       "merge_dup_keys": test_dup_keys();
       "merge_skew": test_skew();
+      "merge_pool": test_pool();
       "merge_one_run": test_one_run();
       "merge_64_runs": test_64_runs();
       "merge_uneven": test_uneven();
