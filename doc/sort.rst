@@ -8,11 +8,12 @@ first. Records with equal keys leave in run order, lower run first, and the
 records of one run keep their order in the run. The reduced size merges
 eight runs.
 
-A job starts with a run setup of one run per cycle. The prefetch then keeps a
-1 KB buffer per run filled through read client ``RdMerge``. Only the keys go
-into the tree of two-way merge nodes. Every node adds its side bit to the
-record, so the root knows which run each of its picks came from, and takes
-the row ID, reserved word and payload from the head of that run's buffer.
+A job starts with a run setup of one run per cycle. The prefetch then fills
+a pool of 1,024 lines shared by the runs through read client ``RdMerge``.
+Only the keys go into the tree of two-way merge nodes. Every node adds its
+side bit to the record, so the root knows which run each of its picks came
+from, and takes the row ID, reserved word and payload from the head of that
+run's blocks in the pool.
 The root and the two nodes below it pick two records per cycle, every other
 node one.
 
@@ -39,8 +40,12 @@ Structure
      - Job state, run setup, the tree, top-K, the record fetch stages, the
        output FIFO and the stream checks.
    * - ``qae_merge_fetch``
-     - Per-run read state, request issue, the two key banks and their
+     - The pool's block lists, request issue, the two key banks and their
        feeders into the leaf windows, the tail RAMs and the run heads.
+   * - ``qae_merge_pool_free``
+     - The free blocks of one half of the pool.
+   * - ``qae_merge_pool_pick``
+     - The pipelined minimum that names the run of the next burst.
    * - ``qae_merge_node``
      - The window control of both inputs, the diagonal ring, the sliced
        comparators and the pick logic of one node.
@@ -172,29 +177,35 @@ free count of a half never falls below its number of empty runs.
 
 **Who gets the next burst.** Among the runs allowed to request, a run that
 holds fewer than two blocks goes first. Among the others, the next burst
-goes to the run whose last fetched key is smallest, because the merge takes
-records in key order and that run will run dry first. The forecast key of a
-run is the upper 64-bit slice of the second key of the newest line that has
-arrived, and a run with nothing fetched yet has the smallest forecast. A
-pipelined minimum tree over the 64 runs (six levels, two registered stages)
-compares the short-run bit, the forecast and the blocks held, so equal
-forecasts go to the run that holds fewer blocks and then to the lower run.
-The second tie-break matters when the upper slices of the keys agree across
-runs (a constant first key column, or a nullable one that is mostly null),
-because otherwise run 0 would win every tie while another run drains down
-to its share. The winner is rechecked against the current state when its
-request is loaded, because the tree is two cycles old.
+goes to the run whose fetched keys reach least far, because the merge takes
+records in key order and that run will run dry first. Each run keeps a reach
+key. When the newest burst of a run arrives, the reach becomes the upper
+64-bit slice of the last key of its last line. Every request adds the span of
+the run's last arrived burst, rounded down to a power of two, because the
+keys in flight are not known yet. A run whose keys come in small steps
+therefore keeps winning while it is drained, and a run whose last burst
+spanned much of the key range falls behind after one request. While every
+upper slice seen in the job is the same, the lower slice is used instead, so
+that keys of up to eight bytes behind a constant first column still have a
+forecast.
 
-A run whose bursts are in flight keeps its old forecast, so it keeps winning
-while it is the one being drained. That is what the ordered case needs,
-because the draining run must have about 100 lines in flight to cover the
-memory latency. A run stops winning once it has no lines left, and the next
-run is then already the smallest. The same rule lets a run whose next keys
-lie far ahead (the end of a streak) keep fetching until its data returns, so
-a run may have at most 32 bursts (128 lines) in flight. That covers one
-record per cycle, which is all a lone run gets through the one-pick nodes.
-The two blocks of the first rule keep 16 records ready in every run, which
-is what random runs need while another run is being filled.
+A run becomes a candidate for more than two blocks only once one of its
+bursts has arrived, so a start hands out two blocks to every run and keeps
+the rest of the pool for the runs that turn out to need it. A pipelined
+minimum tree over the 64 runs (six levels, two registered stages) compares
+the short-run bit, the reach and the blocks held, so equal reaches go to the
+run that holds fewer blocks and then to the lower run. The second tie-break
+matters when the keys of all runs agree in both slices for a while, because
+otherwise run 0 would win every tie while another run drains down to its
+share. The winner is rechecked against the current state when its request
+is loaded, because the tree is two cycles old.
+
+The draining run of an ordered input must have about 100 lines in flight to
+cover the memory latency. A run may have at most 32 bursts (128 lines) in
+flight, which covers one record per cycle, all that a lone run gets through
+the one-pick nodes, and leaves the rest of its half to the runs that come
+next. The two blocks of the first rule keep 16 records ready in every run,
+which is what random runs need while another run is being filled.
 
 **Blocks held by the tree.** A block stays held while any of its records sits
 in a node window. The windows hold at most 32 x 2 x 4 + 28 x 2 x 3 + 3 x 2 x 8
@@ -219,11 +230,22 @@ flag when the feeder moves the run to its next block, with a block finishing
 in the same cycle forwarded. This keeps the feeder's choice to 64 flags,
 without reading the block array at 64 places. Each bank has a feeder that
 picks, in round robin, a run with a ready block and room in its leaf window
-for that line and for every line of the run already in the feeder pipeline.
-The chosen line's address is registered, the keys are read in the next cycle
-and go from the RAM output straight into the leaf window as one or two
-candidates, with the end of the run on its last line. The two banks can feed
-four records per cycle, twice the rate of the root.
+for one more record beside the records of the run already in the feeder
+pipeline. The room counts the record that the leaf node takes in the same
+cycle. The line goes whole when there is room for both records, and
+otherwise as its first record, with the second following later. The chosen
+line's address is registered, the keys are read in the next cycle and go
+from the RAM output straight into the leaf window, with the end of the run
+on its last record. The two banks can feed four records per cycle, twice the
+rate of the root.
+
+A line reaches the leaf window three cycles after the feeder has chosen it,
+and a record can be picked only a cycle after it has entered the window,
+because the node compares ahead. A record therefore holds its room in the
+four-entry leaf window for at least four cycles. With whole lines and room
+counted at the start of the cycle, a lone run was fed at about 0.67 records
+per cycle. With the pick counted and single records, the window allows one
+record per cycle.
 
 **Release.** A block is freed when the root takes its last record. A run with
 an odd count ends in a line with one record, so its last block is freed when
@@ -509,28 +531,33 @@ Record fetch at the root
 
 Every run's records leave the root in their order in the run, so the next
 record the root takes from a run is always the one at the run's head. The
-root's picks (keys, run indexes and lanes) are registered, and in the next
-cycle lane 0 reads copy 0 of the tail RAM at the head of its run and lane 1
-reads copy 1. When both lanes come from one run, lane 1 reads at the record
-after the head, which is the other half of the same line or the first half of
-the next one, possibly in the next block. Two copies cost 256 Kbit of RAM,
-but any two records, of one run or of two runs in the same bank, can be read
-in one cycle without a conflict. Each head then moves on by the records its
-run gave, and a head that leaves a block frees it. In the cycle after the
+root's picks (keys, run indexes and lanes) are registered. In the next cycle
+the prefetch looks up the head of each lane's run and registers the tail
+address, so that the address net of the tail macros starts at a flop, and a
+cycle later lane 0 reads copy 0 of the tail RAM and lane 1 reads copy 1. When
+both lanes come from one run, lane 1 reads at the record after the head,
+which is the other half of the same line or the first half of the next one,
+possibly in the next block. Two copies cost 256 Kbit of RAM, but any two
+records, of one run or of two runs in the same bank, can be read in one cycle
+without a conflict. Each head moves on by the records its run gave in the
+lookup cycle, and a head that leaves a block frees it. In the cycle after the
 read the halves are selected, joined with their keys into sort records and
-pushed into a six-entry output FIFO.
+pushed into the output FIFO.
 
-For example, if run 5's head is the second record of line 3 of block 2, and
-the root picks two records of run 5, lane 0 reads line 3 and lane 1 reads
-the first line of block 3. Block 2 is then free for the next burst of run 5.
+For example, if run 5's head is the second record of line 3 of block 18, and
+the root picks two records of run 5, lane 0 reads line 3 of block 18 and
+lane 1 the first line of the block that follows 18 in run 5's list. Block 18
+goes back to the free FIFO of the odd half in the same cycle. It cannot be
+written again before the read, because its next burst is requested at the
+earliest in the following cycle and takes the memory latency to return.
 
 The tail that a lane reads is always present. A record reaches the root only
-after the feeder has read its line, so the line has arrived, and its block is
-freed only once the root has taken its last record. The ``TailPresent``
-assertion checks that every tail read falls in a busy block, on a line that
-has arrived.
+after the feeder has read its line, which it does only once the whole block
+has arrived, and the block is freed only once the root has taken its last
+record. The ``TailPresent`` assertion checks that every tail read falls in a
+held block whose lines have all arrived.
 
-The root only picks when the FIFO has room for its beat and for the two
+The root only picks when the FIFO has room for its beat and for the three
 beats that may be in the fetch stages. Top-K and the end of the stream are
 decided at the root, as before, and travel with the beat.
 

@@ -152,6 +152,24 @@ module qae_merge
   logic take_valid_q;
   merge_tail_t [MaxPicks-1:0] tails;
 
+  // Room of each leaf window counting the record its node takes from it in
+  // this cycle. The feeder's line reaches the window three cycles after its
+  // choice, so without the pick a lone run could not be fed at one record
+  // per cycle.
+  logic [SpaceW-1:0] leaf_room[Ways];
+
+  for (genvar r = 0; r < Ways; r++) begin : g_leaf_room
+    localparam int unsigned Leaf = (Ways + r) / 2;
+    logic [SpaceW-1:0] picked;
+    always_comb begin
+      picked = '0;
+      for (int unsigned i = 0; i < MaxPicks; i++) begin
+        if (2'(i) < link[Leaf].count && link[Leaf].cand[i].run[0] == 1'(r % 2)) picked += SpaceW'(1);
+      end
+    end
+    assign leaf_room[r] = space[Ways+r] + picked;
+  end
+
   qae_merge_fetch #(
       .Ways(Ways)
   ) u_fetch (
@@ -170,7 +188,7 @@ module qae_merge
       .rd_data_ready_o(rd_data_ready_o),
       .rd_data_i      (rd_data_i),
       .leaf_o         (link[Ways:Nodes-1]),
-      .leaf_space_i   (space[Ways:Nodes-1]),
+      .leaf_space_i   (leaf_room),
       .take_i         (take_q),
       .take_run_i     (take_run_q),
       .tail_o         (tails),

@@ -79,11 +79,11 @@ module qae_merge_fetch
     $error("qae_merge_fetch needs the block number in the read tag");
   end
 
-  // Upper 64-bit slice of a key, as the merge orders it
-  function automatic logic [SliceW-1:0] upper_slice(logic [KeyW-1:0] key_bytes);
+  // One 64-bit slice of a key as a number, memory byte 0 most significant
+  function automatic logic [SliceW-1:0] key_slice(logic [KeyW-1:0] key_bytes, logic lower);
     logic [SliceW-1:0] value;
     for (int unsigned b = 0; b < SliceW / 8; b++) begin
-      value[SliceW-1-8*b-:8] = key_bytes[8*b+:8];
+      value[SliceW-1-8*b-:8] = lower ? key_bytes[SliceW+8*b+:8] : key_bytes[8*b+:8];
     end
     return value;
   endfunction
@@ -115,6 +115,7 @@ module qae_merge_fetch
   logic [IdxW-1:0] rd_idx_q[Ways];
   logic [LineW-1:0] rd_line_q[Ways];
   logic [LineW-1:0] rd_last_q[Ways];
+  logic [Ways-1:0] rd_half_q;
   logic [Ways-1:0] rd_valid_q;
   logic [Ways-1:0] ready_q;
   logic [SliceW-1:0] reach_q[Ways];
@@ -189,6 +190,7 @@ module qae_merge_fetch
   logic [1:0] feed;
   logic [1:0][RunW-1:0] feed_run;
   logic [1:0][1:0] feed_take;
+  logic [1:0] feed_line_done;
   logic [1:0] feed_end;
   logic [1:0] feed_at_tail;
   logic [1:0] feed_last;
@@ -282,7 +284,7 @@ module qae_merge_fetch
     assign taken_here[1] = take_i[1] && lane_run[1] == RunW'(r);
     assign released = 2'(taken_here[0] && lane_release[0]) + 2'(taken_here[1] && lane_release[1]);
     assign held_left[r] = held_q[r] - HeldW'(released);
-    assign fed_end = feed_hit[r] && feed_end[Side];
+    assign fed_end = feed_hit[r] && feed_line_done[Side] && feed_end[Side];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -297,6 +299,7 @@ module qae_merge_fetch
         rd_idx_q[r]    <= '0;
         rd_line_q[r]   <= '0;
         rd_last_q[r]   <= '0;
+        rd_half_q[r]   <= 1'b0;
         rd_valid_q[r]  <= 1'b0;
         ready_q[r]     <= 1'b0;
         reach_q[r]     <= '0;
@@ -307,6 +310,7 @@ module qae_merge_fetch
         lines_q[r]    <= '0;
         held_q[r]     <= '0;
         flight_q[r]   <= '0;
+        rd_half_q[r]  <= 1'b0;
         rd_valid_q[r] <= 1'b0;
         ready_q[r]    <= 1'b0;
         known_q[r]    <= 1'b0;
@@ -316,6 +320,7 @@ module qae_merge_fetch
         odd_q[r]      <= setup_records_i[0];
         held_q[r]     <= '0;
         flight_q[r]   <= '0;
+        rd_half_q[r]  <= 1'b0;
         rd_valid_q[r] <= 1'b0;
         ready_q[r]    <= 1'b0;
         reach_q[r]    <= '0;
@@ -348,19 +353,27 @@ module qae_merge_fetch
         if (fed_end && !feed_at_tail[Side]) begin
           rd_idx_q[r]  <= feed_next[Side];
           rd_line_q[r] <= '0;
+          rd_half_q[r] <= 1'b0;
           rd_last_q[r] <= feed_next_last[Side];
           ready_q[r]   <= feed_next_done[Side];
         end else if (issue_hit && (fed_end || !rd_valid_q[r])) begin
           rd_idx_q[r]   <= issue_blk;
           rd_line_q[r]  <= '0;
+          rd_half_q[r]  <= 1'b0;
           rd_last_q[r]  <= issue_last;
           rd_valid_q[r] <= 1'b1;
           ready_q[r]    <= 1'b0;
         end else if (fed_end) begin
+          rd_half_q[r]  <= 1'b0;
           rd_valid_q[r] <= 1'b0;
           ready_q[r]    <= 1'b0;
         end else begin
-          if (feed_hit[r]) rd_line_q[r] <= rd_line_q[r] + LineW'(1);
+          if (feed_hit[r] && feed_line_done[Side]) begin
+            rd_line_q[r] <= rd_line_q[r] + LineW'(1);
+            rd_half_q[r] <= 1'b0;
+          end else if (feed_hit[r]) begin
+            rd_half_q[r] <= 1'b1;
+          end
           if (done_event && rd_valid_q[r] && bw_blk_q == {rd_idx_q[r], 1'(Side)}) begin
             ready_q[r] <= 1'b1;
           end
@@ -609,11 +622,42 @@ module qae_merge_fetch
   end
 
   // Span of each burst, from its first key to its last, for the forecast
+  // The forecast uses the upper key slice, or the lower one while every
+  // upper slice seen in the job is the same (keys of up to eight bytes
+  // behind a constant or null first column), where the upper slices would
+  // all tie
+  logic lower_mode_q;
+  logic upper_seen_q;
+  logic [SliceW-1:0] upper_first_q;
+  logic [SliceW-1:0] bw_upper_first;
+  logic [SliceW-1:0] bw_upper_last;
   logic [SliceW-1:0] bw_key_first;
   logic [SliceW-1:0] bw_key_last;
 
-  assign bw_key_first = upper_slice(key_data_q[0+:KeyW]);
-  assign bw_key_last  = upper_slice(key_data_q[KeyW+:KeyW]);
+  assign bw_upper_first = key_slice(key_data_q[0+:KeyW], 1'b0);
+  assign bw_upper_last = key_slice(key_data_q[KeyW+:KeyW], 1'b0);
+  assign bw_key_first = key_slice(key_data_q[0+:KeyW], lower_mode_q);
+  assign bw_key_last = key_slice(key_data_q[KeyW+:KeyW], lower_mode_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lower_mode_q <= 1'b1;
+      upper_seen_q <= 1'b0;
+    end else if (clear_i) begin
+      lower_mode_q <= 1'b1;
+      upper_seen_q <= 1'b0;
+    end else if (bw_valid_q) begin
+      upper_seen_q <= 1'b1;
+      if (bw_upper_first != bw_upper_last ||
+          (upper_seen_q && bw_upper_first != upper_first_q)) begin
+        lower_mode_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bw_valid_q && !upper_seen_q) upper_first_q <= bw_upper_first;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -705,11 +749,13 @@ module qae_merge_fetch
   logic [1:0][RunW-1:0] f1_run_q;
   logic [1:0][1:0] f1_count_q;
   logic [1:0] f1_last_q;
+  logic [1:0] f1_half_q;
   logic [1:0][IdxW+LineW-1:0] f1_addr_q;
   logic [1:0] f2_valid_q;
   logic [1:0][RunW-1:0] f2_run_q;
   logic [1:0][1:0] f2_count_q;
   logic [1:0] f2_last_q;
+  logic [1:0] f2_half_q;
   logic [1:0][KeyLineW-1:0] f2_data;
 
   always_comb begin
@@ -725,14 +771,20 @@ module qae_merge_fetch
     logic [HalfW-1:0] gnt_idx;
     logic [RunW-1:0] run;
     logic upd_hit;
+    logic [Half-1:0] room_two;
+    logic final_line;
+    logic [1:0] line_rest;
 
-    // A run may have two lines on their way to its window
+    // Records on their way to the window and the new ones must fit in the
+    // room left after this cycle's pick. A line goes as one record when
+    // there is room for one only, so that a lone run keeps its window fed.
     for (genvar i = 0; i < Half; i++) begin : g_want
       localparam int unsigned Run = 2 * i + b;
-      logic [SpaceW-1:0] need;
-      assign need = SpaceW'(2) + SpaceW'(2 * (f1_valid_q[b] && f1_run_q[b] == RunW'(Run))) +
-          SpaceW'(2 * (f2_valid_q[b] && f2_run_q[b] == RunW'(Run)));
-      assign want[i] = ready_q[Run] && leaf_space_i[Run] >= need;
+      logic [SpaceW-1:0] coming;
+      assign coming = ((f1_valid_q[b] && f1_run_q[b] == RunW'(Run)) ? SpaceW'(f1_count_q[b]) : '0) +
+          ((f2_valid_q[b] && f2_run_q[b] == RunW'(Run)) ? SpaceW'(f2_count_q[b]) : '0);
+      assign want[i] = ready_q[Run] && leaf_space_i[Run] >= coming + SpaceW'(1);
+      assign room_two[i] = leaf_space_i[Run] >= coming + SpaceW'(2);
     end
 
     qae_rr_arb #(
@@ -754,8 +806,11 @@ module qae_merge_fetch
     assign feed_at_tail[b] = rd_idx_q[run] == tail_idx_q[run];
     // The last line of a run is the last line of its tail block once every
     // line has been requested
-    assign feed_last[b] = feed_end[b] && feed_at_tail[b] && lines_q[run] == '0 && !upd_hit;
-    assign feed_take[b] = (feed_last[b] && odd_q[run]) ? 2'd1 : 2'd2;
+    assign final_line = feed_end[b] && feed_at_tail[b] && lines_q[run] == '0 && !upd_hit;
+    assign line_rest = ((final_line && odd_q[run]) ? 2'd1 : 2'd2) - 2'(rd_half_q[run]);
+    assign feed_take[b] = (line_rest == 2'd2 && room_two[gnt_idx]) ? 2'd2 : 2'd1;
+    assign feed_line_done[b] = feed_take[b] == line_rest;
+    assign feed_last[b] = final_line && feed_line_done[b];
     assign feed_next[b] = next_q[{rd_idx_q[run], 1'(b)}];
     assign feed_next_last[b] = last_q[{feed_next[b], 1'(b)}];
     assign feed_next_done[b] = done_q[{feed_next[b], 1'(b)}] ||
@@ -792,12 +847,14 @@ module qae_merge_fetch
         f1_run_q[b]   <= run;
         f1_count_q[b] <= feed_take[b];
         f1_last_q[b]  <= feed_last[b];
+        f1_half_q[b]  <= rd_half_q[run];
         f1_addr_q[b]  <= {rd_idx_q[run], rd_line_q[run]};
       end
       if (f1_valid_q[b]) begin
         f2_run_q[b]   <= f1_run_q[b];
         f2_count_q[b] <= f1_count_q[b];
         f2_last_q[b]  <= f1_last_q[b];
+        f2_half_q[b]  <= f1_half_q[b];
       end
     end
 
@@ -811,9 +868,8 @@ module qae_merge_fetch
       logic hit;
       hit = f2_valid_q[r%2] && f2_run_q[r%2] == RunW'(r);
       leaf_o[r].cand = '0;
-      for (int unsigned i = 0; i < 2; i++) begin
-        leaf_o[r].cand[i].key = f2_data[r%2][KeyW*i+:KeyW];
-      end
+      leaf_o[r].cand[0].key = f2_half_q[r%2] ? f2_data[r%2][KeyW+:KeyW] : f2_data[r%2][0+:KeyW];
+      leaf_o[r].cand[1].key = f2_data[r%2][KeyW+:KeyW];
       leaf_o[r].count = hit ? f2_count_q[r%2] : 2'd0;
       leaf_o[r].last  = (hit && f2_last_q[r%2]) ||
           (setup_valid_i && setup_run_i == RunW'(r) && setup_records_i == '0);
@@ -873,7 +929,8 @@ module qae_merge_fetch
         unfed_q     <= '0;
       end else begin
         if (feed_hit[r]) recs_left_q <= recs_left_q - 32'(fed_now);
-        unfed_q <= unfed_q + (issue_hit ? 32'(issue_burst) : '0) - 32'(feed_hit[r]);
+        unfed_q <= unfed_q + (issue_hit ? 32'(issue_burst) : '0) -
+            32'(feed_hit[r] && feed_line_done[r%2]);
       end
     end
 
@@ -881,10 +938,10 @@ module qae_merge_fetch
     assign fed_now = feed_take[r%2];
 
     `QAE_ASSERT(LinesMatchRecords,
-                !clear_i |-> ((recs_left_q + 32'd1) >> 1) == unfed_q + lines_q[r] - pending)
+                !clear_i |-> ((recs_left_q + 32'(rd_half_q[r]) + 32'd1) >> 1) == unfed_q + lines_q[r] - pending)
     `QAE_ASSERT(FeedTakesRest,
-                feed_hit[r] |-> (fed_now == ((recs_left_q >= 32'd2) ? 2'd2 : 2'd1) &&
-                feed_last[r%2] == (recs_left_q <= 32'd2)))
+                feed_hit[r] |-> (32'(fed_now) <= recs_left_q &&
+                feed_last[r%2] == (recs_left_q == 32'(fed_now))))
     `QAE_ASSERT(ReadyIsDone, ready_q[r] |-> (rd_valid_q[r] && done_q[{rd_idx_q[r], 1'(r % 2)}]))
     `QAE_ASSERT(FlightBounded, flight_q[r] <= FlightW'(FlightMax) && HeldW'(flight_q[r]) <= held_q[r])
 
@@ -907,6 +964,7 @@ module qae_merge_fetch
   `QAE_COVER(PoolHalfEmpty, free_count[0] == '0 || free_count[1] == '0)
   `QAE_COVER(SameRunCrossing, take_i[1] && same_run && lane_release[0])
   `QAE_COVER(LinkOnFeedEnd, load && feed_hit[issue_idx] && feed_end[issue_side] &&
-                            feed_at_tail[issue_side])
+                            feed_line_done[issue_side] && feed_at_tail[issue_side])
+  `QAE_COVER(HalfLineFed, feed[0] && feed_take[0] == 2'd1 && !feed_line_done[0])
 
 endmodule
