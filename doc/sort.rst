@@ -677,24 +677,32 @@ Assertions
    * - ``InFits``, ``NothingAfterLast``, ``NoEarlyDry`` (node)
      - Windows never overflow, nothing arrives after the end, and no pick
        finds an input empty before its end.
-   * - ``LinesMatchRecords``, ``BlocksInOrder``, ``FedOnlyWhenHere`` (prefetch)
+   * - ``LinesMatchRecords``, ``FeedDone``, ``ReadyIsDone`` (prefetch)
      - The lines requested and not yet fed, plus the lines not yet requested,
-       match the records left. Blocks are used in ring order, and a line is
-       fed only once it has arrived.
+       match the records left. A line is fed only from a block whose lines
+       have all arrived, and a run's ready flag says exactly that.
    * - ``FeedTakesRest`` (prefetch)
-     - A fed line carries two records, or the one left, and it is marked as
-       the run's last exactly when at most two records were left.
-   * - ``LoadedIsBusy``, ``TakeOnlyFed``, ``TakeLanesPacked``,
-       ``TailPresent`` (prefetch)
-     - A loaded block is busy, the root never takes more records of a run
-       than the feeder has given its leaf, lane 1 is only used with lane 0,
-       and a tail is only read from a busy block, on an arrived line.
+     - A feed never carries more records than the run has left, and it is
+       marked as the run's last exactly when it carries the last one.
+   * - ``BlocksAccounted``, ``ShareKept``, ``FlightBounded`` (prefetch)
+     - Every block of a half is free or held by one of its runs, the free
+       count of a half is never below its number of runs that hold no block
+       and still have lines to request, and a run never has more than 32
+       bursts in flight.
+   * - ``TakeOnlyFed``, ``TakeLanesPacked``, ``TailPresent`` (prefetch)
+     - The root never takes more records of a run than the feeder has given
+       its leaf, lane 1 is only used with lane 0, and a tail is only read
+       from a held block whose lines have all arrived.
+   * - ``TakeOnlyFree``, ``GiveOnlyTaken`` (free list)
+     - A block is handed out only when one is free, and no more blocks come
+       back than were handed out.
    * - ``RowOrderInBeat``, ``RowOrderAcrossBeats`` (pass sequencer)
      - In every pass of a sort the merge output is ordered by key and then
        row ID, as argued under Order and stability.
-   * - ``BeatTagIsRun``, ``BeatExpected``, ``BeatInBlock``, ``ReqInPage``
-     - Read data names a run and a busy block with room, was requested, and
-       no request crosses 4 KB.
+   * - ``BeatTagIsBlock``, ``BeatExpected``, ``BeatInBlock``, ``ReqInPage``
+     - Read data names a block of the pool that is still filling, its last
+       beat comes on the block's last line, it was requested, and no request
+       crosses 4 KB.
 
 Sort jobs
 ---------
@@ -788,6 +796,12 @@ full job must also have read every line of every run.
        supplies the whole output, two runs of 3,000 that take turns in
        streaks of 50 keys, and 64 runs of 96 that take turns in the same
        way. It prints the cycles of each case.
+   * - ``merge_pool``
+     - 64 runs of 100 random records, which must hand out a whole half of
+       the pool at some point, the same runs with one key for all, runs of
+       one record and of odd counts from a run table, and 64 stacked runs of
+       200 whose keys share their upper slice. It prints the cycles of the
+       last case.
    * - ``merge_one_run``
      - One run of 500 records, one run of one record, one run of two.
    * - ``merge_64_runs``
@@ -804,7 +818,7 @@ full job must also have read every line of every run.
        random run. No read request is taken after it except one already
        offered, what did come out is a prefix of the model's stream, and
        ``busy_o`` falls only after every read has returned. A clean job
-       follows each one.
+       starts in the cycle after ``busy_o`` falls.
    * - ``merge_flush``
      - A flush or a reset at a random time in mid-stream, then a clean job.
        No port is active in reset, and no read data is taken in the first

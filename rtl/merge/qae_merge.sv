@@ -38,7 +38,7 @@ module qae_merge
 
   localparam int unsigned RunW = $clog2(Ways);
   localparam int unsigned Nodes = 2 * Ways;
-  localparam int unsigned OutDepth = 6;
+  localparam int unsigned OutDepth = 7;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   logic clear;

@@ -120,6 +120,7 @@ module qae_merge_fetch
   logic [Ways-1:0] ready_q;
   logic [SliceW-1:0] reach_q[Ways];
   logic [StepW-1:0] step_q[Ways];
+  logic [1:0] step_frac_q[Ways];
   logic [Ways-1:0] step_on_q;
   logic [Ways-1:0] known_q;
   logic [HeldW-1:0] held_left[Ways];
@@ -185,6 +186,7 @@ module qae_merge_fetch
   logic [SliceW-1:0] first_key_q;
   logic fc_newest;
   logic [StepW-1:0] fc_step;
+  logic [1:0] fc_frac;
 
   // Feeders
   logic [1:0] feed;
@@ -304,6 +306,7 @@ module qae_merge_fetch
         ready_q[r]     <= 1'b0;
         reach_q[r]     <= '0;
         step_q[r]      <= '0;
+        step_frac_q[r] <= '0;
         step_on_q[r]   <= 1'b0;
         known_q[r]     <= 1'b0;
       end else if (clear_i) begin
@@ -384,6 +387,7 @@ module qae_merge_fetch
         if (fc_valid_q && fc_run_q == RunW'(r)) begin
           known_q[r]   <= 1'b1;
           step_q[r]    <= fc_step;
+          step_frac_q[r] <= fc_frac;
           step_on_q[r] <= fc_span_q != '0;
           if (fc_newest && !upd_hit) reach_q[r] <= fc_key_q;
         end
@@ -476,13 +480,19 @@ module qae_merge_fetch
 
   assign issue_last = LineW'(issue_burst - BurstW'(1));
 
-  // Reach of the issued run moves on by one step, saturating
+  // Reach of the issued run moves on by one step, saturating. The step is
+  // the span of the run's last burst in three significant bits.
   logic [SliceW:0] reach_sum;
+  // The two bits under the binary point are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SliceW+2:0] step_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign upd_line_next = upd_line_q + LineAddrW'(upd_burst_q);
   assign upd_lines_next = upd_lines_q - 32'(upd_burst_q);
+  assign step_wide = (SliceW + 3)'({1'b1, step_frac_q[upd_run_q]}) << step_q[upd_run_q];
   assign reach_sum = {1'b0, reach_q[upd_run_q]} +
-      (step_on_q[upd_run_q] ? (SliceW + 1)'(1) << step_q[upd_run_q] : '0);
+      (step_on_q[upd_run_q] ? step_wide[SliceW+2:2] : '0);
   assign upd_reach_next = reach_sum[SliceW] ? '1 : reach_sum[SliceW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -687,6 +697,10 @@ module qae_merge_fetch
       if (fc_span_q[b]) fc_step = StepW'(b);
     end
   end
+
+  // The two bits below the leading one
+  assign fc_frac[1] = (fc_step >= StepW'(1)) ? fc_span_q[fc_step-StepW'(1)] : 1'b0;
+  assign fc_frac[0] = (fc_step >= StepW'(2)) ? fc_span_q[fc_step-StepW'(2)] : 1'b0;
 
   assign idle_o = outstanding_q == '0 && !req_valid_q && !bw_valid_q && !fc_valid_q;
   assign err_o  = err_q;
