@@ -589,8 +589,8 @@ The prefetch pool is planned to replace the fixed 1 KB rings. A reader who
 had no part in either got the requirements, the architecture document and
 the two notes in the sort note, and worked through a pool with every run
 waiting, a run that ends inside a burst, top-K stopping mid-pass, equal keys
-across runs, and abort and reset mid-merge. The pool is not built yet, so its
-rows give the change to its note and the test that must cover it when it is.
+across runs, and abort and reset mid-merge. The pool has since been built,
+and its rows name the tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -627,14 +627,16 @@ rows give the change to its note and the test that must cover it when it is.
      - The pool note counts it. The windows pin at most 123 blocks, which
        leaves about 130, against the 25 to 50 that one drained run needs in
        flight.
-     - not built (``perf_merge_ordered``)
+     - ``perf_merge_ordered``, ``merge_skew``
    * - 4
      - With equal upper key slices across runs, every forecast ties, run 0
        wins every tie and the run that drains starves down to its share.
      - medium
-     - Ties go first to the run with fewer lines held or in flight, then to
-       the lower run.
-     - not built (a sort with a constant first key column)
+     - Ties go first to the run with fewer blocks held, then to the lower
+       run. While every upper key slice of the job is the same, the forecast
+       uses the lower slice.
+     - ``merge_pool`` (stacked runs behind a shared upper slice, and one key
+       for all runs)
    * - 5
      - The look-ahead rule of the plan is met only because the slice bits
        are combined in the pick. The argument and the timing of the
@@ -649,18 +651,19 @@ rows give the change to its note and the test that must cover it when it is.
        job was just given.
      - medium
      - ``busy_o`` stays high until every read has returned, and the job
-       sequencer starts the next job only after that, as it does with the
-       rings today.
-     - ``merge_abort`` today, and an abort followed at once by a sort when
-       the pool is built
+       sequencer starts the next job only after that, as it did with the
+       rings.
+     - ``merge_abort`` and ``merge_read_err`` (a new job in the cycle after
+       ``busy_o`` falls), ``sys_merge_abort``
    * - 7
      - The pool note took the end of a run from two sources, the root's
        record count and the feeder's odd-length flag.
      - low
-     - One source: the run's odd-length flag and the block's last line. The
-       prefetch of today already ends a run this way, with a check-only
-       record count behind the ``FeedTakesRest`` assertion.
-     - ``FeedTakesRest`` in every merge test, ``merge_one_run``
+     - One source: the run's odd-length flag and its tail block with no
+       lines left to request, for the feeder and the root alike, with a
+       check-only record count behind the ``FeedTakesRest`` assertion.
+     - ``FeedTakesRest`` in every merge test, ``merge_one_run``, and the
+       runs of one record and odd counts in ``merge_pool``
 
 Review of the hash area rework
 ------------------------------

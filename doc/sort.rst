@@ -172,8 +172,10 @@ and an abort leaves the counter and the FIFO to be reset at the next start.
 **Guaranteed share.** A run that holds no block and has lines left to request
 may always take a free block of its half. Any other run may take one only
 while the free count of the half is larger than the number of such empty
-runs in it. The load of a request checks this on the current counts, so the
-free count of a half never falls below its number of empty runs.
+runs in it plus two. The count of empty runs is registered, so it can be a
+cycle old, and in that cycle at most two runs (one per root lane) can have
+given back their last block, each adding a free block. The free count of a
+half therefore never falls below its number of empty runs.
 
 **Who gets the next burst.** Among the runs allowed to request, a run that
 holds fewer than two blocks goes first. Among the others, the next burst
@@ -228,7 +230,10 @@ a ready flag that says its read block is done. The flag is set when a block
 is done and is its run's read block, and it is reloaded from the block's done
 flag when the feeder moves the run to its next block, with a block finishing
 in the same cycle forwarded. This keeps the feeder's choice to 64 flags,
-without reading the block array at 64 places. Each bank has a feeder that
+without reading the block array at 64 places. The move happens in the cycle
+after the block's last line was fed, from registers, so the lookup of the
+next block is not in the same cycle as the feeder's choice, and the run is
+not ready in between. Each bank has a feeder that
 picks, in round robin, a run with a ready block and room in its leaf window
 for one more record beside the records of the run already in the feeder
 pipeline. The room counts the record that the leaf node takes in the same

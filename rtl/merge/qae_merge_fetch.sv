@@ -162,6 +162,7 @@ module qae_merge_fetch
   logic [1:0][MaxPicks-1:0] give;
   logic [1:0][MaxPicks-1:0][IdxW-1:0] give_blk;
   logic [1:0][EmptyW-1:0] empties;
+  logic [1:0][EmptyW-1:0] empties_q;
 
   // Beats, registered before the RAM writes
   logic bw_valid_q;
@@ -196,9 +197,12 @@ module qae_merge_fetch
   logic [1:0] feed_end;
   logic [1:0] feed_at_tail;
   logic [1:0] feed_last;
-  logic [1:0][IdxW-1:0] feed_next;
-  logic [1:0][LineW-1:0] feed_next_last;
-  logic [1:0] feed_next_done;
+  logic [1:0] move_q;
+  logic [1:0][RunW-1:0] move_run_q;
+  logic [1:0] move_at_tail;
+  logic [1:0][IdxW-1:0] move_next;
+  logic [1:0][LineW-1:0] move_next_last;
+  logic [1:0] move_next_done;
   logic [Ways-1:0] feed_hit;
 
   // Root lanes
@@ -278,6 +282,7 @@ module qae_merge_fetch
     logic [1:0] taken_here;
     logic [1:0] released;
     logic fed_end;
+    logic moving;
 
     assign setup_hit = setup_valid_i && setup_run_i == RunW'(r);
     assign issue_hit = load && issue_idx == RunW'(r);
@@ -287,6 +292,7 @@ module qae_merge_fetch
     assign released = 2'(taken_here[0] && lane_release[0]) + 2'(taken_here[1] && lane_release[1]);
     assign held_left[r] = held_q[r] - HeldW'(released);
     assign fed_end = feed_hit[r] && feed_line_done[Side] && feed_end[Side];
+    assign moving = move_q[Side] && move_run_q[Side] == RunW'(r);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -352,32 +358,37 @@ module qae_merge_fetch
         end
         if (issue_hit) tail_idx_q[r] <= issue_blk;
 
-        // Read block, for the feeder
-        if (fed_end && !feed_at_tail[Side]) begin
-          rd_idx_q[r]  <= feed_next[Side];
+        // Read block, for the feeder. A run whose block has been fed whole
+        // moves to its next block in the following cycle, and is not ready
+        // meanwhile.
+        if (moving && !move_at_tail[Side]) begin
+          rd_idx_q[r]  <= move_next[Side];
           rd_line_q[r] <= '0;
           rd_half_q[r] <= 1'b0;
-          rd_last_q[r] <= feed_next_last[Side];
-          ready_q[r]   <= feed_next_done[Side];
-        end else if (issue_hit && (fed_end || !rd_valid_q[r])) begin
+          rd_last_q[r] <= move_next_last[Side];
+          ready_q[r]   <= move_next_done[Side];
+        end else if (issue_hit && (moving || !rd_valid_q[r])) begin
           rd_idx_q[r]   <= issue_blk;
           rd_line_q[r]  <= '0;
           rd_half_q[r]  <= 1'b0;
           rd_last_q[r]  <= issue_last;
           rd_valid_q[r] <= 1'b1;
           ready_q[r]    <= 1'b0;
-        end else if (fed_end) begin
+        end else if (moving) begin
           rd_half_q[r]  <= 1'b0;
           rd_valid_q[r] <= 1'b0;
           ready_q[r]    <= 1'b0;
         end else begin
-          if (feed_hit[r] && feed_line_done[Side]) begin
+          if (fed_end) begin
+            rd_half_q[r] <= 1'b0;
+            ready_q[r]   <= 1'b0;
+          end else if (feed_hit[r] && feed_line_done[Side]) begin
             rd_line_q[r] <= rd_line_q[r] + LineW'(1);
             rd_half_q[r] <= 1'b0;
           end else if (feed_hit[r]) begin
             rd_half_q[r] <= 1'b1;
           end
-          if (done_event && rd_valid_q[r] && bw_blk_q == {rd_idx_q[r], 1'(Side)}) begin
+          if (done_event && rd_valid_q[r] && !fed_end && bw_blk_q == {rd_idx_q[r], 1'(Side)}) begin
             ready_q[r] <= 1'b1;
           end
         end
@@ -416,12 +427,24 @@ module qae_merge_fetch
     end
   end
 
+  // The count is a cycle old. In that cycle at most two runs, one per root
+  // lane, can have given back their last block, each with a free block, so
+  // two blocks more are kept back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empties_q <= '0;
+    end else begin
+      empties_q <= empties;
+    end
+  end
+
   for (genvar r = 0; r < Ways; r++) begin : g_pick
     localparam int unsigned Side = r % 2;
     logic upd_hit;
     assign upd_hit = upd_valid_q && upd_run_q == RunW'(r);
     assign allowed[r] = lines_q[r] != '0 && !upd_hit && flight_q[r] != FlightW'(FlightMax) &&
-        free_count[Side] != '0 && (held_q[r] == '0 || free_count[Side] > HeldW'(empties[Side]));
+        free_count[Side] != '0 &&
+        (held_q[r] == '0 || free_count[Side] > HeldW'(empties_q[Side]) + HeldW'(2));
     assign short_run[r] = held_q[r] < HeldW'(ShortBlocks);
     assign pick_valid[r] = allowed[r] && (short_run[r] || known_q[r]);
     assign pick_key[r] = {!short_run[r], reach_q[r], held_q[r]};
@@ -825,10 +848,15 @@ module qae_merge_fetch
     assign feed_take[b] = (line_rest == 2'd2 && room_two[gnt_idx]) ? 2'd2 : 2'd1;
     assign feed_line_done[b] = feed_take[b] == line_rest;
     assign feed_last[b] = final_line && feed_line_done[b];
-    assign feed_next[b] = next_q[{rd_idx_q[run], 1'(b)}];
-    assign feed_next_last[b] = last_q[{feed_next[b], 1'(b)}];
-    assign feed_next_done[b] = done_q[{feed_next[b], 1'(b)}] ||
-        (done_event && bw_blk_q == {feed_next[b], 1'(b)});
+
+    // Next block of a run whose block was fed whole in the previous cycle,
+    // looked up from registers to keep the block array out of the feeder's
+    // choice
+    assign move_at_tail[b] = rd_idx_q[move_run_q[b]] == tail_idx_q[move_run_q[b]];
+    assign move_next[b] = next_q[{rd_idx_q[move_run_q[b]], 1'(b)}];
+    assign move_next_last[b] = last_q[{move_next[b], 1'(b)}];
+    assign move_next_done[b] = done_q[{move_next[b], 1'(b)}] ||
+        (done_event && bw_blk_q == {move_next[b], 1'(b)});
 
     qae_ram_1r1w #(
         .Width(KeyLineW),
@@ -847,17 +875,21 @@ module qae_merge_fetch
       if (!rst_ni) begin
         f1_valid_q[b] <= 1'b0;
         f2_valid_q[b] <= 1'b0;
+        move_q[b]     <= 1'b0;
       end else if (clear_i) begin
         f1_valid_q[b] <= 1'b0;
         f2_valid_q[b] <= 1'b0;
+        move_q[b]     <= 1'b0;
       end else begin
         f1_valid_q[b] <= feed[b];
         f2_valid_q[b] <= f1_valid_q[b];
+        move_q[b]     <= feed[b] && feed_line_done[b] && feed_end[b];
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (feed[b]) begin
+        move_run_q[b] <= run;
         f1_run_q[b]   <= run;
         f1_count_q[b] <= feed_take[b];
         f1_last_q[b]  <= feed_last[b];
@@ -977,8 +1009,8 @@ module qae_merge_fetch
 
   `QAE_COVER(PoolHalfEmpty, free_count[0] == '0 || free_count[1] == '0)
   `QAE_COVER(SameRunCrossing, take_i[1] && same_run && lane_release[0])
-  `QAE_COVER(LinkOnFeedEnd, load && feed_hit[issue_idx] && feed_end[issue_side] &&
-                            feed_line_done[issue_side] && feed_at_tail[issue_side])
+  `QAE_COVER(LinkOnMove, load && move_q[issue_side] && move_run_q[issue_side] == issue_idx &&
+                        move_at_tail[issue_side])
   `QAE_COVER(HalfLineFed, feed[0] && feed_take[0] == 2'd1 && !feed_line_done[0])
 
 endmodule

@@ -369,7 +369,9 @@ module tb_merge;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && (u_dut.u_fetch.free_count[0] == 0 || u_dut.u_fetch.free_count[1] == 0))
+    // Only the blocks kept back for runs that hold none are left in a half
+    if (rst_n && (u_dut.u_fetch.free_count[0] <= u_dut.u_fetch.empties_q[0] + 2 ||
+                  u_dut.u_fetch.free_count[1] <= u_dut.u_fetch.empties_q[1] + 2))
       pool_empty_seen = 1'b1;
   end
 
@@ -699,7 +701,7 @@ module tb_merge;
     pool_empty_seen = 1'b0;
     for (int r = 0; r < ways; r++) lengths.push_back(100);
     run_case(lengths, 0, plain(100));
-    if (!pool_empty_seen) fail("no half of the pool was ever handed out whole");
+    if (!pool_empty_seen) fail("no half of the pool was ever handed out down to its reserve");
     run_case(lengths, 3, plain(100));
     lengths.delete();
     for (int r = 0; r < ways; r++) lengths.push_back(r % 4 == 0 ? 1 : 2 * $urandom_range(40) + 1);
