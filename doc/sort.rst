@@ -217,9 +217,10 @@ lines, are therefore left for prefetch in the worst case. One run drained at
 one record per cycle needs 0.5 lines per cycle over 200 cycles, 100 lines (25
 blocks) in flight, which fits in its half.
 
-**Writing.** qae_axi returns the bursts of RdMerge whole and back to back, in
-the order they complete, so a single beat counter gives the line of every
-beat within its burst. A beat is registered with its block, line and data,
+**Writing.** A burst is four lines, or fewer at the end of the run or of a
+4 KB page, so qae_axi never splits it. qae_axi returns the bursts of RdMerge
+whole and back to back, in the order they complete, so a single beat counter
+gives the line of every beat within its burst. A beat is registered with its block, line and data,
 and the RAMs are written from that register in the next cycle. Every write
 address and write enable of the macros therefore comes straight from a
 register. The last beat of a burst sets the block's done flag in the same
@@ -282,12 +283,14 @@ Cases that the testbench must cover:
   released after the cut, busy falls when the reads have returned, and the
   next start resets the pool.
 * Equal keys across runs, where the forecasts tie and the lower run wins.
-* Abort and reset with bursts in flight. Beats of an aborted job are still
-  written into their blocks until the reads have returned, and ``busy_o``
-  stays high until then. The job sequencer starts the next job only after
-  the unit is idle, so no late beat can land in a block of the next job. A
-  flush drops the reads in qae_axi at once. The test is an abort followed at
-  once by a new job while reads are in flight.
+* Abort and reset with bursts in flight. ``busy_o`` falls when the count of
+  lines requested and not yet returned reaches zero. After an abort the
+  beats still come and are written into their blocks, and the job sequencer
+  starts the next job only after ``busy_o`` has fallen, so no late beat can
+  land in a block of the next job. A flush clears the count in the cycle in
+  which qae_axi drops the reads. The pass sequencer also waits for
+  ``busy_o`` between the groups of a pass. The test is a new job in the
+  cycle after ``busy_o`` falls.
 
 Estimate, at the same 1.6 per counted cell. Per run 42 + 32 + 64 + 8 + 6 +
 12 + 13 + 7 + 1 = 185 flops, 11,800 over 64 runs, with one shared address
