@@ -665,6 +665,90 @@ and its rows name the tests that cover it.
      - ``FeedTakesRest`` in every merge test, ``merge_one_run``, and the
        runs of one record and odd counts in ``merge_pool``
 
+Review of the built prefetch pool
+---------------------------------
+
+Before the pool was built its note changed: the pool is split into halves by
+run parity, a run that holds fewer than two blocks goes first, a run may have
+32 bursts in flight, and every RAM address is registered. A reader who had no
+part in it got the requirements, the architecture document and the changed
+note, and worked through an abort with bursts in flight, top-K in an extra
+pass, bursts returning out of order, a burst at a 4 KB boundary, block reuse
+at a short memory latency and the estimate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - An abort with 20 bursts in flight, then a new job at once. The note
+       said both that late beats are written into their blocks and that a
+       flush drops the reads, and did not say what ends ``busy_o``.
+     - question
+     - ``busy_o`` falls when the count of lines requested and not returned
+       reaches zero. A flush clears that count in the cycle in which qae_axi
+       drops the reads, and an abort alone keeps taking the beats. The note
+       says so. This is the rule the rings had.
+     - ``merge_abort`` and ``merge_read_err`` (a new job in the cycle after
+       ``busy_o`` falls), ``merge_flush``, ``sys_merge_abort``
+   * - 2
+     - Top-K in an extra pass stops a group with bursts in flight, and the
+       next group starts from block 0, so a late beat could land in a block
+       of the next group.
+     - question
+     - None needed. The pass sequencer starts the next group only when
+       ``busy_o`` of the merge has fallen, which needs every read back.
+     - ``sort_pass_topk``, ``sort_topk_runs``
+   * - 3
+     - Bursts of one run return out of order, so the key of the line that
+       arrives last is not the run's furthest key and the forecast steps
+       back.
+     - question
+     - The reach is set only by the burst of the run's newest block. An
+       older burst that arrives later leaves it.
+     - ``merge_skew``, whose read model returns due bursts in random order,
+       and ``perf_merge_ordered``
+   * - 4
+     - The changed note no longer said that a burst stops at its 4 KB page,
+       and a split burst would break the single beat counter.
+     - question
+     - The rule is kept and stated again. A burst is cut at the end of its
+       page, and the ``ReqInPage`` assertion and the read model check it.
+     - ``merge_uneven`` (run bases on random lines), every merge test
+   * - 5
+     - A block freed by the root is requested again and written before the
+       tail read of its last record.
+     - question
+     - The tail address is registered in the cycle of the take and read at
+       the next edge. The freed block can be handed out in the next cycle at
+       the earliest, its request leaves a cycle later, and its first beat is
+       written a cycle after it arrives, so the read comes first at any
+       memory latency.
+     - ``merge_pool_fast`` (one cycle of latency, no gaps)
+   * - 6
+     - The estimate of the pool left out the winner multiplexers of the tree
+       and the hold multiplexers of the per-run fields, and the reader put
+       it near 107,000 mapped cells, not 74,000.
+     - gap
+     - The reader was right. Mapped, the prefetch is 229,770 cells with its
+       RAMs against 122,967 with the rings, and the tree is 63,174 of them.
+       The note gives both.
+     - ``make synth SYNTH_TOP=qae_merge`` (timing note)
+   * - 7
+     - The note gave the growth of the pool but not the unit's total after
+       it, nor the cuts still to come.
+     - question
+     - Open. The unit maps to 1,024,372 standard cells against 815,236 with
+       the rings and a budget of 600,000, and it stays on the known issues.
+       The windows of the one-pick nodes are still the largest part, and the
+       growth beyond the pool's own modules has not been traced.
+     - ``make synth SYNTH_TOP=qae_merge`` (timing note)
+
 Review of the hash area rework
 ------------------------------
 

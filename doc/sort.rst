@@ -302,9 +302,11 @@ registers (about 14,500 cells). The lookups of the feeders and the root lanes
 and the owner read of the beat are about 8,500 multiplexer cells, and the
 writes into the block array about 5,800. In all about 46,000 counted cells,
 or 74,000 mapped, against about 25,000 counted for the per-run block state of
-the rings, so the prefetch grows by about 30,000 mapped cells. The forecast
-keys (4,096 flops) are read at every run by the tree, so they cannot be a
-RAM.
+the rings, so the prefetch grows by about 30,000 mapped cells. The estimate
+left out the hold multiplexers of the per-run fields and the winner
+multiplexers of the tree. Mapped, the prefetch is 229,770 cells with its RAM
+wrappers and macros against 122,967 with the rings, and the tree alone is
+63,174 (timing note).
 
 Merge nodes
 -----------
@@ -524,10 +526,11 @@ adders and record counters (see Prefetch).
      -
      - 716,000, against 1,170,641
 
-``make synth SYNTH_TOP=qae_merge`` then mapped the unit to 815,236 standard
-cells (timing note), more than projected, because a window flop maps to
-about eight cells with its shift and hold multiplexers. So the unit does not
-close on its 600,000 cells with this node. The part that is over is the 60
+``make synth SYNTH_TOP=qae_merge`` then mapped the unit with the rings to
+815,236 standard cells (timing note), more than projected, because a window
+flop maps to about eight cells with its shift and hold multiplexers. So the
+unit does not close on its 600,000 cells with this node. With the prefetch
+pool it maps to 1,024,372 standard cells (timing note). The part that is over is the 60
 one-pick nodes (574,340 cells), whose windows alone hold 54,500 flops (1,024
 per leaf and 780 per inner node) and take 424,168 cells. Two lanes are the
 least that one pick per cycle needs once the compare is registered, so
@@ -593,8 +596,9 @@ Rate
 ----
 
 ``perf_merge_64`` merged 64 runs of 8,192 random records (524,288 records)
-at 1.895 records per cycle, counted from the start cycle to the eos beat, so
-the run setup and the first memory latency are included. Its read model
+at 1.877 records per cycle with the pool (1.895 with the rings), counted
+from the start cycle to the eos beat, so the run setup and the first memory
+latency are included. Its read model
 returned whole bursts in request order with data on 95% of cycles, and the
 write client of qae_out was ready 90% of the time. At 95% read data the port
 itself allows 1.9, so the tree and the prefetch lose very little.
@@ -603,37 +607,42 @@ itself allows 1.9, so the tree and the prefetch lose very little.
 memory model at 200 cycles of latency, with ARREADY, AWREADY and WREADY low
 10% of the time and RVALID offered on 90% of cycles, as the engine test
 ``perf_merge_rate`` does. It counts records over the cycles from the first W
-beat of the output to the last. On seeds 1, 3, 12 and 207 it measured 1.797
-to 1.799 records per cycle, against 1.8. The model offers at most 0.9 lines,
-so 1.8 records, per cycle, and the testbench shows where the rest goes (seed
-12):
+beat of the output to the last. With the rings it measured 1.797 to 1.799
+records per cycle on seeds 1, 3, 12 and 207, against 1.8, and with the pool
+1.782 on seed 12. The model offers at most 0.9 lines, so 1.8 records, per
+cycle, and the testbench shows where the rest goes (seed 12):
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 60 20 20
 
    * - Item
-     - Value
+     - Rings
+     - Pool
    * - R beats before the first W beat
      - 385
-   * - Cycles from the first W beat to the last R beat
-     - 290,860
-   * - R beats in those cycles, against 90% of them
-     - 261,759 against 261,774
-   * - Cycles with no read burst due in the memory, before the last R beat
+     - 487
+   * - Cycles with no read burst due in the memory, after the first W beat
      - about 210
+     - 3,790
    * - Cycles from the last R beat to the last W beat
      - 626
+     - 686
    * - Records that left the merge after the last R beat
      - 1,222
+     - 1,345
+   * - Cycles from the first W beat to the last
+     - 291,405
+     - 294,196
 
-While data comes in, R is busy on nearly every cycle that the model offers.
-The loss is the end of the job. A run asks for a burst as soon as a block is
-free, so the rings stay nearly full, and when the last line arrives they
-still hold about 600 lines, which the tree drains at nearly two records per
-cycle. Smaller rings would shorten that drain but leave R idle during the run
-(a model of the prefetch with 12 lines per run lost about 2% of the R
-cycles), so we keep 16.
+With the rings, R was busy on nearly every cycle that the model offered
+while data came in, and the loss was the end of the job, when the rings
+still held about 600 lines for the tree to drain. With the pool the memory
+has no read due on about 3,600 more cycles, so fewer requests are in flight
+at times, and we have not found when. A first start hands out only two
+blocks per run until its first burst is back, which accounts for at most one
+memory latency of it. Taking away the priority of runs that hold fewer than
+two blocks gave 1.780, so that rule is not the cause.
 
 Before this change qae_axi released every burst in allocation order, and the
 same merge measured 1.707 at the engine. All 64 AXI IDs were then often held
@@ -646,8 +655,21 @@ keys and row-ID output. In the first every run lies above the runs before
 it, and in the second the runs take turns in streaks of 50 keys. Both are
 checked against the reference model, and the rate is records over the cycles
 from the first W beat of the output to the last. The target is 0.9 for each.
-It measured 0.142 (32,768 records over 230,386 cycles) and 0.193 (169,437
-cycles), so it is a known issue until the prefetch pool is built.
+With the rings it measured 0.142 (32,768 records over 230,386 cycles) and
+0.193 (169,437 cycles). With the pool it measures 0.488 (67,184 cycles) and
+0.139 (235,429 cycles), so it stays a known issue. The results are correct in
+both.
+
+In the unit testbench (``merge_skew``, 200 cycles of latency, data on 80% of
+cycles, due bursts returned in random order) the pool merges 64 stacked
+runs of 400 at 0.80 records per cycle (25,600 records in 32,162 cycles), two
+runs of 3,000 in streaks at 0.79 and 64 runs of 96 in streaks at 0.30. With
+data on every cycle the stacked runs reach 0.89, and at four cycles of
+latency 0.94, so the tree passes a lone run at nearly one record per cycle.
+Why the engine loses half of that on stacked runs, and why runs in streaks
+stay slow, has not been found. One suspect is runs that fetch past the end
+of their streak before their keys show it, and hold those blocks until
+their next turn.
 
 Top-K and the end of a job
 --------------------------
@@ -881,18 +903,20 @@ All five passed at the reduced size. One earlier full-size build ran
 ``sort_pass_final`` through all its checks, and the full size is otherwise
 covered by the top-level sort tests.
 
-With the node of one compare stage and the prefetch with its shared adder,
-the unit tests were run at full size with the test runner
-(``scripts/run_tests.py --jobs 2``). The eleven tests of ``tb_merge``
-passed, ``perf_merge_64`` at 1.896 (1.895 before), and so did the six tests
-of ``tb_sort_pass`` and the nine tests of ``tb_rungen``, ``perf_rungen`` at
-2.000. ``merge_skew`` took 178,359, 31,009 and 33,811 cycles for its three
-cases (183,077 for the first before). ``perf_merge_axi`` measured 1.799
-against 1.8 and stays a known issue.
+With the prefetch pool, the unit tests were run at full size with the test
+runner (``scripts/run_tests.py --jobs 2``). The thirteen tests of
+``tb_merge`` passed, ``perf_merge_64`` at 1.877, and so did the six tests of
+``tb_sort_pass`` and ``fv_sim_merge``. ``merge_skew`` took 32,162, 7,575 and
+20,815 cycles for its three cases (178,359, 31,009 and 33,811 with the
+rings). ``perf_merge_axi`` measured 1.782 against 1.8 and stays a known
+issue.
 
 On the engine, the reduced build passed ``sort_random``, ``sort_formats``,
 ``sort_topk``, ``sort_f64``, ``sort_nulls``, ``sort_pred``, ``sort_runs`` and
-``sort_topk_runs``, and the full build passed ``sys_merge_abort``.
+``sort_topk_runs``, and the full build passed ``sort_oracle``,
+``sort_fan_in``, ``sort_edges``, ``sort_region``, ``sys_merge_abort``,
+``sys_run_err``, ``sys_phase_abort`` and ``sys_phase_reset``. The bounded
+proof ``merge_tree_order`` of ``make formal`` passed.
 
 Before the node rework, ``make synth SYNTH_TOP=qae_merge`` mapped the unit
 at full size to 1,462,505 cells with 128,711 flops and 193,797 square
@@ -936,6 +960,9 @@ figures are computed from the parameters.
 The prefetch RAM grows from 512 Kbit to 768 Kbit at full size, because the
 tails are kept twice. The reduced size has 96 Kbit, against 64 Kbit.
 
+The pool keeps a 64-bit reach per run in flops (4,096 bits at full size),
+because the minimum tree reads every run's reach in every cycle.
+
 Known limits
 ------------
 
@@ -946,16 +973,16 @@ Known limits
    * - Limit
      - Reason
    * - Input in which one run supplies a long stretch of the output merges
-       far below the target of 0.9. In ``merge_skew`` at 200 cycles of
-       latency, 64 runs lying one above the other merged at 0.14 records per
-       cycle (25,600 records in 178,359 cycles), and runs taking turns in
-       streaks of 50 keys at 0.19 to 0.18. Through the engine,
-       ``perf_merge_ordered`` measured 0.142 and 0.193 (see Rate).
-     - A run can have at most its 1 KB ring, 32 records, between its
-       request and the root, which is about 32 records per memory round
-       trip. Every node below the top two levels also picks only one record
-       per cycle. The rate of the design that kept whole records in the
-       windows was not measured on these cases.
+       below the target of 0.9. Through the engine, ``perf_merge_ordered``
+       measured 0.488 on stacked runs and 0.139 on runs in streaks of 50
+       keys (see Rate).
+     - Not found yet. A lone run passes the tree at nearly one record per
+       cycle, and the unit testbench reaches 0.80 to 0.89 on stacked runs.
+   * - When every key of a job agrees in both 64-bit slices for a while, the
+       forecasts tie and the pool is shared by blocks held, as the rings
+       shared it.
+     - The forecast compares one slice, because a tree over the full keys
+       would double its cells.
    * - The node windows are flops (see Flops).
      - The front of a window is read at several positions every cycle, and
        the ring is only a few entries deep, so neither fits a RAM.

@@ -503,84 +503,58 @@ The failing endpoints are:
 qae_merge
 ---------
 
-With the node of one compare stage (see the sort merge design note),
-``make synth SYNTH_TOP=qae_merge`` mapped and timed the whole unit at full
-size in 30 minutes, with its timing step at a peak of 4.2 GB. The budget is
-600,000 standard cells, so the unit is over it.
+With the prefetch pool (see the sort merge design note), ``make synth
+SYNTH_TOP=qae_merge`` mapped and timed the whole unit at full size in about
+45 minutes. The budget is 600,000 standard cells. The column before is the
+unit with the 1 KB rings of the last release.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - Figure
-     - Now
-     - Before
+     - Pool
+     - Rings (before)
    * - Cells, macros included
+     - 1,024,468
      - 815,332
-     - 1,170,641
    * - Standard cells, against 600,000
+     - 1,024,372
      - 815,236
-     - 1,170,545
    * - Standard-cell area
+     - 117,764.6 µm² as mapped, 118,312.6 µm² after the repair
      - 94,956.4 µm² as mapped, 95,506.2 µm² after the repair
-     - 134,564.3 µm² as mapped
    * - Flops
+     - 87,132
      - 74,497
-     - 102,647
    * - Macros
      - 96 ``fakeregfile_128x64`` (26,418.0 µm²)
      - the same
    * - Worst slack at 2,780 ps
+     - -286.1 ps at 10 endpoints (total -1,917.8 ps)
      - -155.6 ps at 192 endpoints
-     - not timed (the run did not end)
 
-The 192 failing endpoints are all write addresses of the key and tail RAMs,
-reached from ``rd_data_i`` through the 96-pin address net (1,555.6 ps in one
-stage). It is the path that failed by 98.4 ps in qae_merge_fetch alone, and
-the input port budget puts that data 834 ps into the cycle. Every other
-endpoint meets the clock, and the next worst has +357.7 ps, from the request
-register to ``blk_last_q``.
+The write addresses and enables of the key and tail RAMs now come straight
+from the beat register, and the tail and key read addresses from registers
+of their own, so no path into a macro pin is among the failing endpoints.
+The ten that fail all end at ``empties_q``, the registered count of runs
+that hold no block. They start at the run line counts (``lines_q``), whose
+zero test feeds a count over the 32 runs of a half that the loop of the RTL
+leaves as a chain of adders (81 cells). Summing the flags in a tree of
+adders is the fix, and it has not been made or timed. The next worst
+endpoint has +234.0 ps, from a leaf node's window state through the room
+of its leaf to the ready flags of the prefetch.
 
-Registering the read data in front of the RAMs was tried and does not
-help. ``qae_merge_fetch`` alone then failed by 321.9 ps at the same 192
-endpoints, from the new register through the 256-way lookup of the block's
-fill count and the same net. The write address itself has to come from a
-register, with the fill count that the feeder sees held back by a cycle, so
-that the feeder never reads a line in the cycle it is written. That change
-is not made.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Part
-     - Cells
-     - Of which windows
-   * - 32 leaves
-     - 344,928
-     - 264,960
-   * - 28 inner one-pick nodes
-     - 229,412
-     - 159,208
-   * - Nodes 2 and 3
-     - 57,421
-     - 36,820
-   * - Root
-     - 28,855
-     - 18,550
-   * - Prefetch with its RAM wrappers and macros
-     - 122,967
-     -
-   * - Output FIFO
-     - 16,828
-     -
-   * - Rest of the unit
-     - 14,921
-     -
-
-A window flop maps to about eight cells with its shift and hold
-multiplexers, so the windows of the one-pick nodes are what keeps the unit
-over its budget.
+The pool's module ``qae_merge_fetch`` maps to 229,770 cells with its RAM
+wrappers and macros, against 122,967 for the prefetch with the rings. Of
+these, the minimum tree over the runs (``qae_merge_pool_pick``) takes
+63,174 cells and the two free lists (``qae_merge_pool_free``) 9,328 each.
+The output FIFO of seven beats maps to 19,635 cells (16,828 with six). The
+unit grew by 209,136 standard cells, which is more than these parts
+explain. The nodes were not counted module by module in this run, so where
+the rest went is open. The pool is what lets ordered input through the
+merge (``perf_merge_ordered``, sort merge design note), and it stays over
+the budget, as the unit was before it.
 
 Not timed
 ---------
@@ -923,7 +897,7 @@ included.
      - none
      - 1,446.4
      - ``in_i`` to the request queue, 16 cells
-   * - ``qae_merge_fetch``
+   * - ``qae_merge_fetch`` with the rings
      - 190,648
      - 46,835.1
      - 10,033
@@ -958,7 +932,7 @@ banked buffer the same choice goes through a bank multiplexer to four
 macros, and no macro pin is among the 5,000 worst endpoints, which reach
 1,028.1 ps of slack.
 
-In qae_merge_fetch, the 192 worst endpoints start at the read data port,
+In the ring prefetch, the 192 worst endpoints start at the read data port,
 which the budget puts 834 ps into the cycle, and end at the RAM write
 addresses through a net of 96 macro pins (1,554 ps). Next come 1,323
 endpoints from ``leaf_space_i`` to ``recs_q`` with -58.0 ps and 47 cells.

@@ -2,8 +2,8 @@
 
 // Sort merge: up to Ways sorted runs of 32-byte records in scratch memory
 // become one sorted stream of two records per cycle. A start loads one run
-// per cycle into the prefetch, which then keeps a shared pool of 1,024 lines
-// filled through the RdMerge client. A tree of two-way nodes merges the keys and
+// per cycle into the prefetch, which then keeps a pool of lines shared by the
+// runs filled through RdMerge. A tree of two-way nodes merges the keys and
 // builds up the run index of every record, and the root's picks fetch the rest
 // of each record from the pool. Equal keys leave in run order. Top-K
 // cuts the stream after K records, and an abort or a read error stops the
@@ -164,7 +164,8 @@ module qae_merge
     always_comb begin
       picked = '0;
       for (int unsigned i = 0; i < MaxPicks; i++) begin
-        if (2'(i) < link[Leaf].count && link[Leaf].cand[i].run[0] == 1'(r % 2)) picked += SpaceW'(1);
+        if (2'(i) < link[Leaf].count && link[Leaf].cand[i].run[0] == 1'(r % 2))
+          picked += SpaceW'(1);
       end
     end
     assign leaf_room[r] = space[Ways+r] + picked;

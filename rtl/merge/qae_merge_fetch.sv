@@ -238,7 +238,7 @@ module qae_merge_fetch
       assign last = same_run ? lane_after_last[0] : head_last_q[run];
       assign next = same_run ? first_next : next_q[{head_q[run].idx, run[0]}];
     end else begin : g_first
-      assign pos  = head_q[run];
+      assign pos = head_q[run];
       assign last = head_last_q[run];
       assign next = next_q[{head_q[run].idx, run[0]}];
       assign first_next = next;
@@ -505,7 +505,7 @@ module qae_merge_fetch
 
   // Reach of the issued run moves on by one step, saturating. The step is
   // the span of the run's last burst in three significant bits.
-  logic [SliceW:0] reach_sum;
+  logic [  SliceW:0] reach_sum;
   // The two bits under the binary point are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SliceW+2:0] step_wide;
@@ -643,7 +643,7 @@ module qae_merge_fetch
   end
 
   assign done_event = bw_valid_q && bw_last_q;
-  assign done_run = {owner_q[bw_blk_q], bw_blk_q[0]};
+  assign done_run   = {owner_q[bw_blk_q], bw_blk_q[0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -726,7 +726,7 @@ module qae_merge_fetch
   assign fc_frac[0] = (fc_step >= StepW'(2)) ? fc_span_q[fc_step-StepW'(2)] : 1'b0;
 
   assign idle_o = outstanding_q == '0 && !req_valid_q && !bw_valid_q && !fc_valid_q;
-  assign err_o  = err_q;
+  assign err_o = err_q;
 
   // ---------------------------------------------------------------------------
   // Tails for the root. Both copies take every line, and lane l of the root
@@ -773,8 +773,9 @@ module qae_merge_fetch
 
     // A record reaches the root only after its line was fed, and its block is
     // freed only after the root has taken it, so the tail is always there
-    `QAE_ASSERT(TailPresent,
-                take_i[l] |-> (held_q[lane_run[l]] != '0 && done_q[{lane_pos[l].idx, lane_run[l][0]}]))
+    `QAE_ASSERT(
+        TailPresent,
+        take_i[l] |-> (held_q[lane_run[l]] != '0 && done_q[{lane_pos[l].idx, lane_run[l][0]}]))
   end
 
   // ---------------------------------------------------------------------------
@@ -932,9 +933,9 @@ module qae_merge_fetch
               (rd_req_o))))
   `QAE_ASSERT(BeatTagIsBlock, beat |-> (RdTagW + 1)'(rd_data_i.tag) < (RdTagW + 1)'(Blocks))
   `QAE_ASSERT(BeatExpected, beat |-> outstanding_q != '0)
-  `QAE_ASSERT(BeatInBlock,
-              beat |-> (!done_q[rd_data_i.tag[BlockW-1:0]] && beat_line_q <= last_q[rd_data_i.tag[BlockW-1:0]] &&
-              rd_data_i.last == (beat_line_q == last_q[rd_data_i.tag[BlockW-1:0]])))
+  `QAE_ASSERT(
+      BeatInBlock,
+      beat |-> (!done_q[rd_data_i.tag[BlockW-1:0]] && beat_line_q <= last_q[rd_data_i.tag[BlockW-1:0]] && rd_data_i.last == (beat_line_q == last_q[rd_data_i.tag[BlockW-1:0]])))
   `QAE_ASSERT(ReqAligned, rd_req_valid_o |-> rd_req_o.addr[LineLsb-1:0] == '0)
   `QAE_ASSERT(
       ReqInPage,
@@ -949,7 +950,8 @@ module qae_merge_fetch
       held_sum = '0;
       for (int unsigned r = h; r < Ways; r += 2) held_sum += (HeldW + 2)'(held_q[r]);
     end
-    `QAE_ASSERT(BlocksAccounted, !clear_i |-> held_sum + (HeldW + 2)'(free_count[h]) == (HeldW + 2)'(HalfBlocks))
+    `QAE_ASSERT(BlocksAccounted,
+                !clear_i |-> held_sum + (HeldW + 2)'(free_count[h]) == (HeldW + 2)'(HalfBlocks))
     `QAE_ASSERT(ShareKept, !clear_i |-> free_count[h] >= HeldW'(empties[h]))
   end
 
@@ -958,7 +960,7 @@ module qae_merge_fetch
     logic [31:0] recs_left_q;
     logic [31:0] unfed_q;
     logic [31:0] pending;
-    logic [ 1:0] fed_now;
+    logic [1:0] fed_now;
     logic issue_hit;
 
     assign issue_hit = load && issue_idx == RunW'(r);
@@ -988,8 +990,9 @@ module qae_merge_fetch
     `QAE_ASSERT(FeedTakesRest,
                 feed_hit[r] |-> (32'(fed_now) <= recs_left_q &&
                 feed_last[r%2] == (recs_left_q == 32'(fed_now))))
-    `QAE_ASSERT(ReadyIsDone, ready_q[r] |-> (rd_valid_q[r] && done_q[{rd_idx_q[r], 1'(r % 2)}]))
-    `QAE_ASSERT(FlightBounded, flight_q[r] <= FlightW'(FlightMax) && HeldW'(flight_q[r]) <= held_q[r])
+    `QAE_ASSERT(ReadyIsDone, ready_q[r] |-> (rd_valid_q[r] && done_q[{rd_idx_q[r], 1'(r%2)}]))
+    `QAE_ASSERT(FlightBounded,
+                flight_q[r] <= FlightW'(FlightMax) && HeldW'(flight_q[r]) <= held_q[r])
 
     // The root only takes records that the leaf has been given
     logic [5:0] in_tree_q;
@@ -1009,8 +1012,9 @@ module qae_merge_fetch
 
   `QAE_COVER(PoolHalfEmpty, free_count[0] == '0 || free_count[1] == '0)
   `QAE_COVER(SameRunCrossing, take_i[1] && same_run && lane_release[0])
-  `QAE_COVER(LinkOnMove, load && move_q[issue_side] && move_run_q[issue_side] == issue_idx &&
-                        move_at_tail[issue_side])
+  `QAE_COVER(
+      LinkOnMove,
+      load && move_q[issue_side] && move_run_q[issue_side] == issue_idx && move_at_tail[issue_side])
   `QAE_COVER(HalfLineFed, feed[0] && feed_take[0] == 2'd1 && !feed_line_done[0])
 
 endmodule

@@ -6,16 +6,16 @@ module qae_merge_pool_free #(
     localparam int unsigned IdxW   = $clog2(Blocks),
     localparam int unsigned CountW = $clog2(Blocks + 1)
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        clear_i,
     // Block handed out in this cycle
-    input  logic                      take_i,
-    output logic [    IdxW-1:0]       block_o,
-    output logic [  CountW-1:0]       free_o,
+    input  logic                        take_i,
+    output logic [  IdxW-1:0]           block_o,
+    output logic [CountW-1:0]           free_o,
     // Blocks released by the root, lane 1 alone or with lane 0
-    input  logic [         1:0]       give_i,
-    input  logic [         1:0][IdxW-1:0] give_block_i
+    input  logic [       1:0]           give_i,
+    input  logic [       1:0][IdxW-1:0] give_block_i
 );
 
   logic [CountW-1:0] fresh_q;

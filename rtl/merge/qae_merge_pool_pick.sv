@@ -7,13 +7,13 @@ module qae_merge_pool_pick #(
     parameter  int unsigned W    = 73,
     localparam int unsigned IdxW = $clog2(N)
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  clear_i,
-    input  logic [N-1:0]          valid_i,
-    input  logic [N-1:0][W-1:0]   key_i,
-    output logic                  valid_o,
-    output logic [IdxW-1:0]       idx_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   clear_i,
+    input  logic [   N-1:0]        valid_i,
+    input  logic [   N-1:0][W-1:0] key_i,
+    output logic                   valid_o,
+    output logic [IdxW-1:0]        idx_o
 );
 
   localparam int unsigned Levels = $clog2(N);
