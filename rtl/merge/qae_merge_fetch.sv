@@ -419,12 +419,16 @@ module qae_merge_fetch
 
   // A run that holds no block may always take one. Others leave as many free
   // blocks in the half as there are such runs, so that none of them waits
-  // on blocks held in the tree.
-  always_comb begin
-    empties = '0;
-    for (int unsigned r = 0; r < Ways; r++) begin
-      if (held_q[r] == '0 && lines_q[r] != '0) empties[r%2] += EmptyW'(1);
+  // on blocks held in the tree. The runs are counted in a tree of adders.
+  for (genvar h = 0; h < 2; h++) begin : g_empties
+    logic [EmptyW-1:0] sum[1:2*Half-1];
+    for (genvar i = 0; i < Half; i++) begin : g_run
+      assign sum[Half+i] = EmptyW'(held_q[2*i+h] == '0 && lines_q[2*i+h] != '0);
     end
+    for (genvar n = 1; n < Half; n++) begin : g_add
+      assign sum[n] = sum[2*n] + sum[2*n+1];
+    end
+    assign empties[h] = sum[1];
   end
 
   // The count is a cycle old. In that cycle at most two runs, one per root
