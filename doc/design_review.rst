@@ -735,7 +735,7 @@ at a short memory latency and the estimate.
        and the hold multiplexers of the per-run fields, and the reader put
        it near 107,000 mapped cells, not 74,000.
      - gap
-     - The reader was right. Mapped, the prefetch is 229,770 cells with its
+     - The reader was right. Mapped, the prefetch is 231,586 cells with its
        RAMs against 122,967 with the rings, and the tree is 63,174 of them.
        The note gives both.
      - ``make synth SYNTH_TOP=qae_merge`` (timing note)
@@ -743,7 +743,7 @@ at a short memory latency and the estimate.
      - The note gave the growth of the pool but not the unit's total after
        it, nor the cuts still to come.
      - question
-     - Open. The unit maps to 1,024,372 standard cells against 815,236 with
+     - Open. The unit maps to 1,026,188 standard cells against 815,236 with
        the rings and a budget of 600,000, and it stays on the known issues.
        The windows of the one-pick nodes are still the largest part, and the
        growth beyond the pool's own modules has not been traced.

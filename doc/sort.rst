@@ -304,7 +304,7 @@ writes into the block array about 5,800. In all about 46,000 counted cells,
 or 74,000 mapped, against about 25,000 counted for the per-run block state of
 the rings, so the prefetch grows by about 30,000 mapped cells. The estimate
 left out the hold multiplexers of the per-run fields and the winner
-multiplexers of the tree. Mapped, the prefetch is 229,770 cells with its RAM
+multiplexers of the tree. Mapped, the prefetch is 231,586 cells with its RAM
 wrappers and macros against 122,967 with the rings, and the tree alone is
 63,174 (timing note).
 
@@ -530,7 +530,7 @@ adders and record counters (see Prefetch).
 815,236 standard cells (timing note), more than projected, because a window
 flop maps to about eight cells with its shift and hold multiplexers. So the
 unit does not close on its 600,000 cells with this node. With the prefetch
-pool it maps to 1,024,372 standard cells (timing note). The part that is over is the 60
+pool it maps to 1,026,188 standard cells (timing note). The part that is over is the 60
 one-pick nodes (574,340 cells), whose windows alone hold 54,500 flops (1,024
 per leaf and 780 per inner node) and take 424,168 cells. Two lanes are the
 least that one pick per cycle needs once the compare is registered, so
@@ -918,7 +918,8 @@ On the engine, the reduced build passed ``sort_random``, ``sort_formats``,
 ``sys_run_err``, ``sys_phase_abort`` and ``sys_phase_reset``. Under ``make
 test-long`` the engine merge of 64 runs of 8,192 random records
 (``perf_merge_rate``) measured 1.976 records per cycle (1.997 with the
-rings). The bounded proof ``merge_tree_order`` of ``make formal`` passed.
+rings), on the RTL before the count of empty runs became a tree of adders,
+which leaves the logic as it was. The bounded proof ``merge_tree_order`` of ``make formal`` passed.
 
 Before the node rework, ``make synth SYNTH_TOP=qae_merge`` mapped the unit
 at full size to 1,462,505 cells with 128,711 flops and 193,797 square

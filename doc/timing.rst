@@ -505,7 +505,7 @@ qae_merge
 
 With the prefetch pool (see the sort merge design note), ``make synth
 SYNTH_TOP=qae_merge`` mapped and timed the whole unit at full size in about
-45 minutes. The budget is 600,000 standard cells. The column before is the
+25 minutes. The budget is 600,000 standard cells. The column before is the
 unit with the 1 KB rings of the last release.
 
 .. list-table::
@@ -516,13 +516,13 @@ unit with the 1 KB rings of the last release.
      - Pool
      - Rings (before)
    * - Cells, macros included
-     - 1,024,468
+     - 1,026,284
      - 815,332
    * - Standard cells, against 600,000
-     - 1,024,372
+     - 1,026,188
      - 815,236
    * - Standard-cell area
-     - 117,764.6 µm² as mapped, 118,312.6 µm² after the repair
+     - 118,090.7 µm² as mapped, 118,638.7 µm² after the repair
      - 94,956.4 µm² as mapped, 95,506.2 µm² after the repair
    * - Flops
      - 87,132
@@ -531,26 +531,27 @@ unit with the 1 KB rings of the last release.
      - 96 ``fakeregfile_128x64`` (26,418.0 µm²)
      - the same
    * - Worst slack at 2,780 ps
-     - -286.1 ps at 10 endpoints (total -1,917.8 ps)
+     - +234.0 ps
      - -155.6 ps at 192 endpoints
 
 The write addresses and enables of the key and tail RAMs now come straight
 from the beat register, and the tail and key read addresses from registers
-of their own, so no path into a macro pin is among the failing endpoints.
-The ten that fail all end at ``empties_q``, the registered count of runs
-that hold no block. They start at the run line counts (``lines_q``), whose
-zero test feeds a count over the 32 runs of a half that the loop of the RTL
-leaves as a chain of adders (81 cells). Summing the flags in a tree of
-adders is the fix, and it has not been made or timed. The next worst
-endpoint has +234.0 ps, from a leaf node's window state through the room
-of its leaf to the ready flags of the prefetch.
+of their own, so the paths into the macro pins meet the clock. The worst
+path runs from a leaf node's window state through the room of its leaf and
+the feeder's choice to the ready flags of the prefetch (68 cells).
 
-The pool's module ``qae_merge_fetch`` maps to 229,770 cells with its RAM
+A first run of the pool failed by 286.1 ps at ten endpoints, all at
+``empties_q``, the registered count of runs that hold no block, because the
+loop of the RTL left the count over the 32 runs of a half as a chain of
+adders (81 cells). The count is now a tree of adders, and the figures above
+are of that RTL.
+
+The pool's module ``qae_merge_fetch`` maps to 231,586 cells with its RAM
 wrappers and macros, against 122,967 for the prefetch with the rings. Of
 these, the minimum tree over the runs (``qae_merge_pool_pick``) takes
 63,174 cells and the two free lists (``qae_merge_pool_free``) 9,328 each.
 The output FIFO of seven beats maps to 19,635 cells (16,828 with six). The
-unit grew by 209,136 standard cells, which is more than these parts
+unit grew by 210,952 standard cells, which is more than these parts
 explain. The nodes were not counted module by module in this run, so where
 the rest went is open. The pool is what lets ordered input through the
 merge (``perf_merge_ordered``, sort merge design note), and it stays over
