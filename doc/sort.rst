@@ -8,11 +8,12 @@ first. Records with equal keys leave in run order, lower run first, and the
 records of one run keep their order in the run. The reduced size merges
 eight runs.
 
-A job starts with a run setup of one run per cycle. The prefetch then keeps a
-1 KB buffer per run filled through read client ``RdMerge``. Only the keys go
-into the tree of two-way merge nodes. Every node adds its side bit to the
-record, so the root knows which run each of its picks came from, and takes
-the row ID, reserved word and payload from the head of that run's buffer.
+A job starts with a run setup of one run per cycle. The prefetch then fills
+a pool of 1,024 lines shared by the runs through read client ``RdMerge``.
+Only the keys go into the tree of two-way merge nodes. Every node adds its
+side bit to the record, so the root knows which run each of its picks came
+from, and takes the row ID, reserved word and payload from the head of that
+run's blocks in the pool.
 The root and the two nodes below it pick two records per cycle, every other
 node one.
 
@@ -39,8 +40,12 @@ Structure
      - Job state, run setup, the tree, top-K, the record fetch stages, the
        output FIFO and the stream checks.
    * - ``qae_merge_fetch``
-     - Per-run read state, request issue, the two key banks and their
+     - The pool's block lists, request issue, the two key banks and their
        feeders into the leaf windows, the tail RAMs and the run heads.
+   * - ``qae_merge_pool_free``
+     - The free blocks of one half of the pool.
+   * - ``qae_merge_pool_pick``
+     - The pipelined minimum that names the run of the next burst.
    * - ``qae_merge_node``
      - The window control of both inputs, the diagonal ring, the sliced
        comparators and the pick logic of one node.
@@ -132,109 +137,77 @@ tree as well.
 Prefetch
 --------
 
-Each run owns a ring of 16 lines (1 KB). Every line that arrives is split.
-Its two keys go to one of two ``qae_ram_1r1w`` key banks, even runs in one
-and odd runs in the other (512 x 256 bits each at full size), and the rest of
-its two records (row ID, reserved word and payload, 256 bits) goes to both
-copies of the tail RAM (1,024 x 256 bits each). The ring is cut into four
-blocks of four lines, and every block holds one burst. Per run we keep the
-next line address, the lines still to request, whether the run's count is
-odd, the next block to request, the next line to read and the head, the
-place of the next record the root will take. Per block we keep a busy flag, a
-loaded flag, the burst length and the number of lines that have arrived.
+The prefetch keeps 1,024 lines (1 KB per run on average) in a pool that is
+handed out to the runs that need it. A fixed ring per run gave every run the
+same 32 records per memory round trip, so when one run supplied the output
+for a long stretch it ran dry every round trip while the other rings sat
+full. ``merge_skew`` measured 0.14 records per cycle on 64 runs lying one
+above the other with the rings.
 
-A run may request when its next block is free. The burst is four lines, or
-fewer at the end of the run or of a 4 KB page, so qae_axi never has to split
-it. A round-robin arbiter over the runs loads one request per cycle into the
-request register, and runs with two free blocks go ahead of runs with one,
-so that a run the tree drains quickly gets its data back first. The tag of
-the request holds the run in its low bits and the block above them.
+Every line that arrives is split. Its two keys go to one of two
+``qae_ram_1r1w`` key banks (512 x 256 bits each at full size), and the rest
+of its two records (row ID, reserved word and payload, 256 bits) goes to
+both copies of the tail RAM (1,024 x 256 bits each). The pool is cut into
+256 blocks of four lines, and a block holds one burst. Block b keeps its
+keys in key bank b[0] at line 4 x b[7:1] + l and its tails at line 4b + l of
+both tail copies. The read tag is the block number (eight bits).
 
-Only one run issues per cycle, so one adder serves them all. The issuing
-run's address and line count are registered with the burst, and in the next
-cycle the sum and the difference are written back to that run, which may not
-issue in that cycle. Before this change every run had its own 42-bit address
-adder and two 32-bit counters. The feeder no longer counts records either.
-The last line of a run is the last line of its newest block once every line
-has been requested, and it holds one record when the run's count is odd. A
-record count kept for the checks alone backs this in the ``FeedTakesRest``
-assertion.
+Even runs only take even blocks and odd runs odd ones, so the pool is two
+halves of 128 blocks, one per key bank. Each bank then serves the leaves of
+its own runs, as with the rings, and no leaf needs a multiplexer between the
+banks. A single run can still use most of its half.
 
-qae_axi returns the bursts of RdMerge whole, in the order they complete,
-which is not the request order. Every beat is written at its block, at the
-block's arrival count, and that count rises in the same edge, so a line can be
-read in the next cycle. The feeder reads a run's lines in ring order and only
-when the line it needs has arrived. A block is loaded from its request until
-its last line has gone to the feeder, and busy from its request until the
-root has taken its last record, and only a block that is not busy can be
-requested again. The two flags are needed because the feeder runs ahead of
-the root. With a single flag the feeder could find a block that the root has
-not yet freed and read its old lines a second time.
+Each run keeps its blocks as a linked list. Per block we keep the next block
+of its run, its last line, a done flag and the run that owns it. Per run we
+keep the head block and record (for the root), the read block and line (for
+the feeder), the tail block (for the next link), the next line address, the
+lines left to request, the number of blocks it holds, the number of its
+bursts in flight and its forecast key.
 
-With 16 lines per run a run can have up to four bursts in flight. The rings
-drain at two records, one line, per cycle in total, and 200 cycles of latency
-need about 200 lines in flight, which is about three lines per run when all
-64 runs are busy. Because a line now stays in the ring until the root has
-taken its records, the records of a run that sit in the tree also use its
-ring. On random keys that is about ten records, five lines, per run (a full
-leaf window and a share of every window above it), and a run that wins
-often can hold its whole ring in the tree.
-
-This cannot deadlock. A node with at least one candidate on each input, or
-an ended input, can always launch a comparison and pick, given room above it.
-So if the tree stops while the output is taken, we can walk down from the
-root along empty inputs that have not ended, and the walk ends at the leaf
-window of some run r. Every window that can hold a record of run r lies on
-that walk, on the side we walked, so it is empty. Every record of r that was
-fed has therefore been taken by the root, every block of r that was fed whole
-has been freed, and r either has lines waiting or in flight, or a free block
-to request, or it has no lines left and its leaf has seen its end. Each of
-these contradicts the stop. The test ``merge_skew`` runs the skewed cases at
-the memory latency of the performance test.
-
-Each bank has a feeder that picks, in round robin, a run with a waiting line
-and room in its leaf window for that line and for every line of the run
-already in the feeder pipeline. The keys are read in the next cycle,
-registered and pushed into the leaf window as one or two candidates, with the
-end of the run on its last line. Reading a line frees one line of credit. The two banks
-can feed four records per cycle, twice the rate of the root, so a feeder is
-rarely the bottleneck. A run has at most two lines on their way to its
-five-entry window.
-
-Prefetch pool
--------------
-
-The rings above give every run the same 1 KB, which is about 32 records per
-memory round trip. When one run supplies the output for a long stretch, it
-runs dry every round trip while the other rings sit full, and ``merge_skew``
-measured 0.14 records per cycle for 64 runs lying one above the other. The
-pool is the replacement we are building. It keeps the same 1,024 lines and the
-same RAMs, but hands them out to the runs that need them. It is not yet in
-the RTL, and everything under Prefetch above still describes the unit.
-
-The pool is cut into 256 blocks of four lines, one burst each. Block b keeps
-its keys in key bank b[0] and its tails at line 4b + l of both tail RAMs, so
-the RAMs keep their shapes. The read tag carries the block number (eight
-bits). Each run keeps its blocks as a linked list. Per block we keep the next
-block of its run, its last line and its fill count, and per run the head block
-(for the root), the read block and line (for the feeder), the tail block (for
-the next link), the next line address, the lines left to request, the number
-of blocks it holds and its forecast key.
-
-**Free blocks.** Free blocks come from a counter that hands out blocks 0 to
-255 in order after a start, and then from a free FIFO of 256 entries that the
-root's releases refill, up to two per cycle. A start therefore needs no
-initialization pass, and an abort leaves the counter and the FIFO to be reset
-at the next start.
+**Free blocks.** Each half hands out blocks 0 to 127 from a counter after a
+start, and then from a free FIFO of 128 entries that the root's releases
+refill, up to two per cycle. A start therefore needs no initialization pass,
+and an abort leaves the counter and the FIFO to be reset at the next start.
 
 **Guaranteed share.** A run that holds no block and has lines left to request
-may always take a free block. Any other run may take one only while the free
-count is larger than the number of such empty runs. So there is always a
-block for a run that holds none, and the deadlock argument under Prefetch
-still holds. If the tree stops, the walk down from the root ends at the leaf
-of a run r whose fed records have all left through the root, so r holds no
-fed block, and it either has a burst in flight, a complete block to feed, or
-no block at all, in which case the share gives it one.
+may always take a free block of its half. Any other run may take one only
+while the free count of the half is larger than the number of such empty
+runs in it plus two. The count of empty runs is registered, so it can be a
+cycle old, and in that cycle at most two runs (one per root lane) can have
+given back their last block, each adding a free block. The free count of a
+half therefore never falls below its number of empty runs.
+
+**Who gets the next burst.** Among the runs allowed to request, a run that
+holds fewer than two blocks goes first. Among the others, the next burst
+goes to the run whose fetched keys reach least far, because the merge takes
+records in key order and that run will run dry first. Each run keeps a reach
+key. When the newest burst of a run arrives, the reach becomes the upper
+64-bit slice of the last key of its last line. Every request adds the span of
+the run's last arrived burst, rounded down to a power of two, because the
+keys in flight are not known yet. A run whose keys come in small steps
+therefore keeps winning while it is drained, and a run whose last burst
+spanned much of the key range falls behind after one request. While every
+upper slice seen in the job is the same, the lower slice is used instead, so
+that keys of up to eight bytes behind a constant first column still have a
+forecast.
+
+A run becomes a candidate for more than two blocks only once one of its
+bursts has arrived, so a start hands out two blocks to every run and keeps
+the rest of the pool for the runs that turn out to need it. A pipelined
+minimum tree over the 64 runs (six levels, two registered stages) compares
+the short-run bit, the reach and the blocks held, so equal reaches go to the
+run that holds fewer blocks and then to the lower run. The second tie-break
+matters when the keys of all runs agree in both slices for a while, because
+otherwise run 0 would win every tie while another run drains down to its
+share. The winner is rechecked against the current state when its request
+is loaded, because the tree is two cycles old.
+
+The draining run of an ordered input must have about 100 lines in flight to
+cover the memory latency. A run may have at most 32 bursts (128 lines) in
+flight, which covers one record per cycle, all that a lone run gets through
+the one-pick nodes, and leaves the rest of its half to the runs that come
+next. The two blocks of the first rule keep 16 records ready in every run,
+which is what random runs need while another run is being filled.
 
 **Blocks held by the tree.** A block stays held while any of its records sits
 in a node window. The windows hold at most 32 x 2 x 4 + 28 x 2 x 3 + 3 x 2 x 8
@@ -242,69 +215,98 @@ in a node window. The windows hold at most 32 x 2 x 4 + 28 x 2 x 3 + 3 x 2 x 8
 partly taken block at each end of every run. About 130 of the 256 blocks, 520
 lines, are therefore left for prefetch in the worst case. One run drained at
 one record per cycle needs 0.5 lines per cycle over 200 cycles, 100 lines (25
-blocks) in flight, and at two records per cycle 50 blocks, so the ordered case
-fits with room to spare.
+blocks) in flight, which fits in its half.
 
-**Forecast.** Among the runs allowed to request, the next burst goes to the
-run whose last fetched key is smallest, because the merge takes records in
-key order and that run will run dry first. The forecast key of a run is the
-upper 64-bit slice of the last key of its newest line that has arrived, and a
-run with nothing fetched yet has the smallest forecast. A pipelined minimum
-tree over the 64 forecasts (six levels, two registered stages) names the run.
-Equal forecasts go to the run with fewer lines held or in flight, and then to
-the lower run. The first tie-break matters when the upper slices of the keys
-agree across runs (a constant first key column, or a nullable one that is
-mostly null), because otherwise run 0 would win every tie while another run
-drains down to its guaranteed share. A
-run whose bursts are in flight keeps its old forecast, so it keeps winning
-while it is the one being drained. That is what the ordered case needs,
-because the draining run must have about 100 lines in flight to cover the
-memory latency. A run stops winning once it has no lines left, and the next
-run is then already the smallest.
+**Writing.** A burst is four lines, or fewer at the end of the run or of a
+4 KB page, so qae_axi never splits it. qae_axi returns the bursts of RdMerge
+whole and back to back, in the order they complete, so a single beat counter
+gives the line of every beat within its burst. A beat is registered with its block, line and data,
+and the RAMs are written from that register in the next cycle. Every write
+address and write enable of the macros therefore comes straight from a
+register. The last beat of a burst sets the block's done flag in the same
+edge as its write.
 
 **Feeding.** A block is fed only once all its lines have arrived. Each run has
-a ready flag that says its read block is complete. The flag is set when a
-block completes and is its run's read block, and it is reloaded from the
-block's complete bit when the feeder moves the run to its next block, with
-the completing block forwarded in the same cycle. This keeps the feeder's
-choice to 64 flags, without reading the block array at 64 places.
+a ready flag that says its read block is done. The flag is set when a block
+is done and is its run's read block, and it is reloaded from the block's done
+flag when the feeder moves the run to its next block, with a block finishing
+in the same cycle forwarded. This keeps the feeder's choice to 64 flags,
+without reading the block array at 64 places. The move happens in the cycle
+after the block's last line was fed, from registers, so the lookup of the
+next block is not in the same cycle as the feeder's choice, and the run is
+not ready in between. Each bank has a feeder that
+picks, in round robin, a run with a ready block and room in its leaf window
+for one more record beside the records of the run already in the feeder
+pipeline. The room counts the record that the leaf node takes in the same
+cycle. The line goes whole when there is room for both records, and
+otherwise as its first record, with the second following later. The chosen
+line's address is registered, the keys are read in the next cycle and go
+from the RAM output straight into the leaf window, with the end of the run
+on its last record. The two banks can feed four records per cycle, twice the
+rate of the root.
+
+A line reaches the leaf window three cycles after the feeder has chosen it,
+and a record can be picked only a cycle after it has entered the window,
+because the node compares ahead. A record therefore holds its room in the
+four-entry leaf window for at least four cycles. With whole lines and room
+counted at the start of the cycle, a lone run was fed at about 0.67 records
+per cycle. With the pick counted and single records, the window allows one
+record per cycle.
 
 **Release.** A block is freed when the root takes its last record. A run with
 an odd count ends in a line with one record, so its last block is freed when
 the root takes the first half of that block's last line. The block knows it
-is the run's last one (no next block, and the run has no lines left to
-request), and the run's odd-length flag says the second half is empty. The
-feeder uses the same flag for the last line, so there is a single source for
-the end of a run. The cases are a run of one record and runs of odd counts
-ending in the first half of a line.
+is the run's last one because it is the tail and the run has no lines left
+to request, and the run's odd-length flag says the second half is empty. The
+feeder uses the same two facts for the last line, so there is a single source
+for the end of a run. A block holding a single record is always a run's last,
+so the root can take two records of a run across at most one block boundary
+per cycle.
+
+This cannot deadlock. A node with at least one candidate on each input, or
+an ended input, can always launch a comparison and pick, given room above it.
+So if the tree stops while the output is taken, we can walk down from the
+root along empty inputs that have not ended, and the walk ends at the leaf
+window of some run r. Every window that can hold a record of r lies on that
+walk, on the side we walked, so it is empty. Every record of r that was fed
+has therefore been taken by the root, and every block of r that was fed whole
+has been freed. So r either has a burst in flight, a done block to feed, or
+no block at all, in which case the share gives it one.
 
 Cases that the testbench must cover:
 
 * Every run waiting with the pool empty. With 64 runs of 100 records and
   every block handed out, each empty run still gets its share.
-* A run that ends inside a burst, on the first half of its last line.
+* A run that ends inside a burst, on the first half of its last line, and a
+  run of one record.
 * Top-K stopping mid-pass with blocks held and bursts in flight. No block is
   released after the cut, busy falls when the reads have returned, and the
   next start resets the pool.
 * Equal keys across runs, where the forecasts tie and the lower run wins.
-* Abort and reset with bursts in flight. Beats of an aborted job are still
-  written into their blocks until the reads have returned, and ``busy_o``
-  stays high until then, as it does today. The job sequencer starts the next
-  job only after the unit is idle, so no late beat can land in a block of the
-  next job. A flush drops the reads in qae_axi at once. The test is an abort
-  followed at once by a new sort while reads are in flight.
+* Abort and reset with bursts in flight. ``busy_o`` falls when the count of
+  lines requested and not yet returned reaches zero. After an abort the
+  beats still come and are written into their blocks, and the job sequencer
+  starts the next job only after ``busy_o`` has fallen, so no late beat can
+  land in a block of the next job. A flush clears the count in the cycle in
+  which qae_axi drops the reads. The pass sequencer also waits for
+  ``busy_o`` between the groups of a pass. The test is a new job in the
+  cycle after ``busy_o`` falls.
 
-Estimate, at the same 1.6 per counted cell. Per run 42 + 32 + 64 + 8 x 3 + 3 +
-2 + 9 + 1 = 177 flops, 11,300 over 64 runs, with one shared address adder and
-counter instead of 64 (today every run has its own). Per block 8 + 2 + 3 + 1 =
-14 bits, 3,600 flops, written at one block per cycle and read at four (the
-beat, two feeders and the root). The free FIFO is 256 x 8 bits (2,048 flops). The minimum
-tree is 63 comparators of 64 bits and two stages of registers (8,200 + 2,000
-cells). The four block reads are 8 x 255 x 4 multiplexer cells. In all about
-11,300 + 3,600 + 2,000 + 8,200 + 10,200 + 3,000 = 38,300 counted cells, or
-61,000 mapped, plus the feeders and tail reads of today. We have not measured
-how much of today's 190,648 prefetch cells the per-run state takes, so this
-estimate is checked only when the pool is synthesized.
+Estimate, at the same 1.6 per counted cell. Per run 42 + 32 + 64 + 8 + 6 +
+12 + 13 + 7 + 1 = 185 flops, 11,800 over 64 runs, with one shared address
+adder and counter. Per block 7 + 2 + 1 + 5 = 15 bits, 3,800 flops, written at
+one block per cycle and read at five places (the beat, two feeders and two
+root lanes). The free FIFOs are 2 x 128 x 7 bits (1,800 flops) with two write
+ports each. The minimum tree is 63 comparators of 73 bits and two stages of
+registers (about 14,500 cells). The lookups of the feeders and the root lanes
+and the owner read of the beat are about 8,500 multiplexer cells, and the
+writes into the block array about 5,800. In all about 46,000 counted cells,
+or 74,000 mapped, against about 25,000 counted for the per-run block state of
+the rings, so the prefetch grows by about 30,000 mapped cells. The estimate
+left out the hold multiplexers of the per-run fields and the winner
+multiplexers of the tree. Mapped, the prefetch is 231,586 cells with its RAM
+wrappers and macros against 122,967 with the rings, and the tree alone is
+63,174 (timing note).
 
 Merge nodes
 -----------
@@ -524,10 +526,11 @@ adders and record counters (see Prefetch).
      -
      - 716,000, against 1,170,641
 
-``make synth SYNTH_TOP=qae_merge`` then mapped the unit to 815,236 standard
-cells (timing note), more than projected, because a window flop maps to
-about eight cells with its shift and hold multiplexers. So the unit does not
-close on its 600,000 cells with this node. The part that is over is the 60
+``make synth SYNTH_TOP=qae_merge`` then mapped the unit with the rings to
+815,236 standard cells (timing note), more than projected, because a window
+flop maps to about eight cells with its shift and hold multiplexers. So the
+unit does not close on its 600,000 cells with this node. With the prefetch
+pool it maps to 1,026,188 standard cells (timing note). The part that is over is the 60
 one-pick nodes (574,340 cells), whose windows alone hold 54,500 flops (1,024
 per leaf and 780 per inner node) and take 424,168 cells. Two lanes are the
 least that one pick per cycle needs once the compare is registered, so
@@ -539,28 +542,33 @@ Record fetch at the root
 
 Every run's records leave the root in their order in the run, so the next
 record the root takes from a run is always the one at the run's head. The
-root's picks (keys, run indexes and lanes) are registered, and in the next
-cycle lane 0 reads copy 0 of the tail RAM at the head of its run and lane 1
-reads copy 1. When both lanes come from one run, lane 1 reads at the record
-after the head, which is the other half of the same line or the first half of
-the next one, possibly in the next block. Two copies cost 256 Kbit of RAM,
-but any two records, of one run or of two runs in the same bank, can be read
-in one cycle without a conflict. Each head then moves on by the records its
-run gave, and a head that leaves a block frees it. In the cycle after the
+root's picks (keys, run indexes and lanes) are registered. In the next cycle
+the prefetch looks up the head of each lane's run and registers the tail
+address, so that the address net of the tail macros starts at a flop, and a
+cycle later lane 0 reads copy 0 of the tail RAM and lane 1 reads copy 1. When
+both lanes come from one run, lane 1 reads at the record after the head,
+which is the other half of the same line or the first half of the next one,
+possibly in the next block. Two copies cost 256 Kbit of RAM, but any two
+records, of one run or of two runs in the same bank, can be read in one cycle
+without a conflict. Each head moves on by the records its run gave in the
+lookup cycle, and a head that leaves a block frees it. In the cycle after the
 read the halves are selected, joined with their keys into sort records and
-pushed into a six-entry output FIFO.
+pushed into the output FIFO.
 
-For example, if run 5's head is the second record of line 3 of block 2, and
-the root picks two records of run 5, lane 0 reads line 3 and lane 1 reads
-the first line of block 3. Block 2 is then free for the next burst of run 5.
+For example, if run 5's head is the second record of line 3 of block 18, and
+the root picks two records of run 5, lane 0 reads line 3 of block 18 and
+lane 1 the first line of the block that follows 18 in run 5's list. Block 18
+goes back to the free FIFO of the odd half in the same cycle. It cannot be
+written again before the read, because its next burst is requested at the
+earliest in the following cycle and takes the memory latency to return.
 
 The tail that a lane reads is always present. A record reaches the root only
-after the feeder has read its line, so the line has arrived, and its block is
-freed only once the root has taken its last record. The ``TailPresent``
-assertion checks that every tail read falls in a busy block, on a line that
-has arrived.
+after the feeder has read its line, which it does only once the whole block
+has arrived, and the block is freed only once the root has taken its last
+record. The ``TailPresent`` assertion checks that every tail read falls in a
+held block whose lines have all arrived.
 
-The root only picks when the FIFO has room for its beat and for the two
+The root only picks when the FIFO has room for its beat and for the three
 beats that may be in the fetch stages. Top-K and the end of the stream are
 decided at the root, as before, and travel with the beat.
 
@@ -588,8 +596,9 @@ Rate
 ----
 
 ``perf_merge_64`` merged 64 runs of 8,192 random records (524,288 records)
-at 1.895 records per cycle, counted from the start cycle to the eos beat, so
-the run setup and the first memory latency are included. Its read model
+at 1.877 records per cycle with the pool (1.895 with the rings), counted
+from the start cycle to the eos beat, so the run setup and the first memory
+latency are included. Its read model
 returned whole bursts in request order with data on 95% of cycles, and the
 write client of qae_out was ready 90% of the time. At 95% read data the port
 itself allows 1.9, so the tree and the prefetch lose very little.
@@ -598,37 +607,42 @@ itself allows 1.9, so the tree and the prefetch lose very little.
 memory model at 200 cycles of latency, with ARREADY, AWREADY and WREADY low
 10% of the time and RVALID offered on 90% of cycles, as the engine test
 ``perf_merge_rate`` does. It counts records over the cycles from the first W
-beat of the output to the last. On seeds 1, 3, 12 and 207 it measured 1.797
-to 1.799 records per cycle, against 1.8. The model offers at most 0.9 lines,
-so 1.8 records, per cycle, and the testbench shows where the rest goes (seed
-12):
+beat of the output to the last. With the rings it measured 1.797 to 1.799
+records per cycle on seeds 1, 3, 12 and 207, against 1.8, and with the pool
+1.782 on seed 12. The model offers at most 0.9 lines, so 1.8 records, per
+cycle, and the testbench shows where the rest goes (seed 12):
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 60 20 20
 
    * - Item
-     - Value
+     - Rings
+     - Pool
    * - R beats before the first W beat
      - 385
-   * - Cycles from the first W beat to the last R beat
-     - 290,860
-   * - R beats in those cycles, against 90% of them
-     - 261,759 against 261,774
-   * - Cycles with no read burst due in the memory, before the last R beat
+     - 487
+   * - Cycles with no read burst due in the memory, after the first W beat
      - about 210
+     - 3,790
    * - Cycles from the last R beat to the last W beat
      - 626
+     - 686
    * - Records that left the merge after the last R beat
      - 1,222
+     - 1,345
+   * - Cycles from the first W beat to the last
+     - 291,405
+     - 294,196
 
-While data comes in, R is busy on nearly every cycle that the model offers.
-The loss is the end of the job. A run asks for a burst as soon as a block is
-free, so the rings stay nearly full, and when the last line arrives they
-still hold about 600 lines, which the tree drains at nearly two records per
-cycle. Smaller rings would shorten that drain but leave R idle during the run
-(a model of the prefetch with 12 lines per run lost about 2% of the R
-cycles), so we keep 16.
+With the rings, R was busy on nearly every cycle that the model offered
+while data came in, and the loss was the end of the job, when the rings
+still held about 600 lines for the tree to drain. With the pool the memory
+has no read due on about 3,600 more cycles, so fewer requests are in flight
+at times, and we have not found when. A first start hands out only two
+blocks per run until its first burst is back, which accounts for at most one
+memory latency of it. Taking away the priority of runs that hold fewer than
+two blocks gave 1.780, so that rule is not the cause.
 
 Before this change qae_axi released every burst in allocation order, and the
 same merge measured 1.707 at the engine. All 64 AXI IDs were then often held
@@ -641,8 +655,21 @@ keys and row-ID output. In the first every run lies above the runs before
 it, and in the second the runs take turns in streaks of 50 keys. Both are
 checked against the reference model, and the rate is records over the cycles
 from the first W beat of the output to the last. The target is 0.9 for each.
-It measured 0.142 (32,768 records over 230,386 cycles) and 0.193 (169,437
-cycles), so it is a known issue until the prefetch pool is built.
+With the rings it measured 0.142 (32,768 records over 230,386 cycles) and
+0.193 (169,437 cycles). With the pool it measures 0.488 (67,184 cycles) and
+0.139 (235,429 cycles), so it stays a known issue. The results are correct in
+both.
+
+In the unit testbench (``merge_skew``, 200 cycles of latency, data on 80% of
+cycles, due bursts returned in random order) the pool merges 64 stacked
+runs of 400 at 0.80 records per cycle (25,600 records in 32,162 cycles), two
+runs of 3,000 in streaks at 0.79 and 64 runs of 96 in streaks at 0.30. With
+data on every cycle the stacked runs reach 0.89, and at four cycles of
+latency 0.94, so the tree passes a lone run at nearly one record per cycle.
+Why the engine loses half of that on stacked runs, and why runs in streaks
+stay slow, has not been found. One suspect is runs that fetch past the end
+of their streak before their keys show it, and hold those blocks until
+their next turn.
 
 Top-K and the end of a job
 --------------------------
@@ -680,24 +707,32 @@ Assertions
    * - ``InFits``, ``NothingAfterLast``, ``NoEarlyDry`` (node)
      - Windows never overflow, nothing arrives after the end, and no pick
        finds an input empty before its end.
-   * - ``LinesMatchRecords``, ``BlocksInOrder``, ``FedOnlyWhenHere`` (prefetch)
+   * - ``LinesMatchRecords``, ``FeedDone``, ``ReadyIsDone`` (prefetch)
      - The lines requested and not yet fed, plus the lines not yet requested,
-       match the records left. Blocks are used in ring order, and a line is
-       fed only once it has arrived.
+       match the records left. A line is fed only from a block whose lines
+       have all arrived, and a run's ready flag says exactly that.
    * - ``FeedTakesRest`` (prefetch)
-     - A fed line carries two records, or the one left, and it is marked as
-       the run's last exactly when at most two records were left.
-   * - ``LoadedIsBusy``, ``TakeOnlyFed``, ``TakeLanesPacked``,
-       ``TailPresent`` (prefetch)
-     - A loaded block is busy, the root never takes more records of a run
-       than the feeder has given its leaf, lane 1 is only used with lane 0,
-       and a tail is only read from a busy block, on an arrived line.
+     - A feed never carries more records than the run has left, and it is
+       marked as the run's last exactly when it carries the last one.
+   * - ``BlocksAccounted``, ``ShareKept``, ``FlightBounded`` (prefetch)
+     - Every block of a half is free or held by one of its runs, the free
+       count of a half is never below its number of runs that hold no block
+       and still have lines to request, and a run never has more than 32
+       bursts in flight.
+   * - ``TakeOnlyFed``, ``TakeLanesPacked``, ``TailPresent`` (prefetch)
+     - The root never takes more records of a run than the feeder has given
+       its leaf, lane 1 is only used with lane 0, and a tail is only read
+       from a held block whose lines have all arrived.
+   * - ``TakeOnlyFree``, ``GiveOnlyTaken`` (free list)
+     - A block is handed out only when one is free, and no more blocks come
+       back than were handed out.
    * - ``RowOrderInBeat``, ``RowOrderAcrossBeats`` (pass sequencer)
      - In every pass of a sort the merge output is ordered by key and then
        row ID, as argued under Order and stability.
-   * - ``BeatTagIsRun``, ``BeatExpected``, ``BeatInBlock``, ``ReqInPage``
-     - Read data names a run and a busy block with room, was requested, and
-       no request crosses 4 KB.
+   * - ``BeatTagIsBlock``, ``BeatExpected``, ``BeatInBlock``, ``ReqInPage``
+     - Read data names a block of the pool that is still filling, its last
+       beat comes on the block's last line, it was requested, and no request
+       crosses 4 KB.
 
 Sort jobs
 ---------
@@ -791,6 +826,12 @@ full job must also have read every line of every run.
        supplies the whole output, two runs of 3,000 that take turns in
        streaks of 50 keys, and 64 runs of 96 that take turns in the same
        way. It prints the cycles of each case.
+   * - ``merge_pool``
+     - 64 runs of 100 random records, which must hand out a whole half of
+       the pool at some point, the same runs with one key for all, runs of
+       one record and of odd counts from a run table, and 64 stacked runs of
+       200 whose keys share their upper slice. It prints the cycles of the
+       last case.
    * - ``merge_one_run``
      - One run of 500 records, one run of one record, one run of two.
    * - ``merge_64_runs``
@@ -807,7 +848,7 @@ full job must also have read every line of every run.
        random run. No read request is taken after it except one already
        offered, what did come out is a prefix of the model's stream, and
        ``busy_o`` falls only after every read has returned. A clean job
-       follows each one.
+       starts in the cycle after ``busy_o`` falls.
    * - ``merge_flush``
      - A flush or a reset at a random time in mid-stream, then a clean job.
        No port is active in reset, and no read data is taken in the first
@@ -862,18 +903,23 @@ All five passed at the reduced size. One earlier full-size build ran
 ``sort_pass_final`` through all its checks, and the full size is otherwise
 covered by the top-level sort tests.
 
-With the node of one compare stage and the prefetch with its shared adder,
-the unit tests were run at full size with the test runner
-(``scripts/run_tests.py --jobs 2``). The eleven tests of ``tb_merge``
-passed, ``perf_merge_64`` at 1.896 (1.895 before), and so did the six tests
-of ``tb_sort_pass`` and the nine tests of ``tb_rungen``, ``perf_rungen`` at
-2.000. ``merge_skew`` took 178,359, 31,009 and 33,811 cycles for its three
-cases (183,077 for the first before). ``perf_merge_axi`` measured 1.799
-against 1.8 and stays a known issue.
+With the prefetch pool, the unit tests were run at full size with the test
+runner (``scripts/run_tests.py --jobs 2``). The thirteen tests of
+``tb_merge`` passed, ``perf_merge_64`` at 1.877, and so did the six tests of
+``tb_sort_pass`` and ``fv_sim_merge``. ``merge_skew`` took 32,162, 7,575 and
+20,815 cycles for its three cases (178,359, 31,009 and 33,811 with the
+rings). ``perf_merge_axi`` measured 1.782 against 1.8 and stays a known
+issue.
 
 On the engine, the reduced build passed ``sort_random``, ``sort_formats``,
 ``sort_topk``, ``sort_f64``, ``sort_nulls``, ``sort_pred``, ``sort_runs`` and
-``sort_topk_runs``, and the full build passed ``sys_merge_abort``.
+``sort_topk_runs``, and the full build passed ``sort_oracle``,
+``sort_fan_in``, ``sort_edges``, ``sort_region``, ``sys_merge_abort``,
+``sys_run_err``, ``sys_phase_abort`` and ``sys_phase_reset``. Under ``make
+test-long`` the engine merge of 64 runs of 8,192 random records
+(``perf_merge_rate``) measured 1.976 records per cycle (1.997 with the
+rings), on the RTL before the count of empty runs became a tree of adders,
+which leaves the logic as it was. The bounded proof ``merge_tree_order`` of ``make formal`` passed.
 
 Before the node rework, ``make synth SYNTH_TOP=qae_merge`` mapped the unit
 at full size to 1,462,505 cells with 128,711 flops and 193,797 square
@@ -917,6 +963,9 @@ figures are computed from the parameters.
 The prefetch RAM grows from 512 Kbit to 768 Kbit at full size, because the
 tails are kept twice. The reduced size has 96 Kbit, against 64 Kbit.
 
+The pool keeps a 64-bit reach per run in flops (4,096 bits at full size),
+because the minimum tree reads every run's reach in every cycle.
+
 Known limits
 ------------
 
@@ -927,16 +976,16 @@ Known limits
    * - Limit
      - Reason
    * - Input in which one run supplies a long stretch of the output merges
-       far below the target of 0.9. In ``merge_skew`` at 200 cycles of
-       latency, 64 runs lying one above the other merged at 0.14 records per
-       cycle (25,600 records in 178,359 cycles), and runs taking turns in
-       streaks of 50 keys at 0.19 to 0.18. Through the engine,
-       ``perf_merge_ordered`` measured 0.142 and 0.193 (see Rate).
-     - A run can have at most its 1 KB ring, 32 records, between its
-       request and the root, which is about 32 records per memory round
-       trip. Every node below the top two levels also picks only one record
-       per cycle. The rate of the design that kept whole records in the
-       windows was not measured on these cases.
+       below the target of 0.9. Through the engine, ``perf_merge_ordered``
+       measured 0.488 on stacked runs and 0.139 on runs in streaks of 50
+       keys (see Rate).
+     - Not found yet. A lone run passes the tree at nearly one record per
+       cycle, and the unit testbench reaches 0.80 to 0.89 on stacked runs.
+   * - When every key of a job agrees in both 64-bit slices for a while, the
+       forecasts tie and the pool is shared by blocks held, as the rings
+       shared it.
+     - The forecast compares one slice, because a tree over the full keys
+       would double its cells.
    * - The node windows are flops (see Flops).
      - The front of a window is read at several positions every cycle, and
        the ring is only a few entries deep, so neither fits a RAM.
