@@ -96,7 +96,7 @@ mutants-prove:
 # own, the parent is synthesized with its parts as black boxes, and the
 # netlists are then linked and timed together, so the paths between parts are
 # timed as well. A part is synthesized again only when one of its sources is
-# newer than its netlist. Run it with -j2 to build two parts at a time.
+# newer than its results. Run it with -j2 to build two parts at a time.
 SYNTH_WORK = $(CURDIR)/build/synth/$(SYNTH_TOP)
 SYNTH_UNIT_FLIST = $(call synth_flist,$(SYNTH_TOP))
 SYNTH_LIST = $(if $(filter command line,$(origin SYNTH_FLIST)),$(SYNTH_FLIST),$(SYNTH_UNIT_FLIST))
@@ -106,14 +106,22 @@ SYNTH_PARTS_qae_top = qae_cmd qae_axi qae_pagedec qae_filter qae_keynorm qae_blo
 SYNTH_PARTS_qae_sort = qae_rungen qae_merge
 
 synth_flist = $(or $(word 3,$(shell awk '$$2 == "$(1)" {print; exit}' rtl/builds.txt)),rtl/qae.f)
+synth_list_of = $(if $(filter command line,$(origin SYNTH_FLIST)),$(SYNTH_FLIST),$(call synth_flist,$(1)))
 synth_all_parts = $(foreach part,$(SYNTH_PARTS_$(1)),$(part) $(call synth_all_parts,$(part)))
 synth_netlist = build/synth/$(1)/results/asap7/qae_full/base/1_2_yosys.v
 synth_timed = $(if $(SYNTH_PARTS_$(1)),$(call synth_netlist,$(1)),build/synth/$(1)/repaired.v)
-synth_dir = $(patsubst grace_%,top,$(patsubst qae_%,%,$(1)))
+
+# A unit is done when its summary is written, which comes after its repaired
+# netlist, and a parent when its netlist is. Its sources are the files of
+# every module and package that it reaches in its file list, with its parts
+# as black boxes. A file list that cannot be read leaves a missing
+# prerequisite, which stops the run.
+synth_done = $(if $(SYNTH_PARTS_$(1)),$(call synth_netlist,$(1)),build/synth/$(1)/summary.txt)
 synth_sources = $(wildcard rtl/pkg/*.sv rtl/lib/*.sv rtl/*/*_pkg.sv rtl/include/* \
-                rtl/$(call synth_dir,$(1))/*.sv syn/config_common.mk syn/config_full.mk \
-                syn/constraint.sdc) $(if $(filter-out rtl/qae.f,$(call synth_flist,$(1))),$(shell \
-                $(PYTHON) scripts/flist.py $(call synth_flist,$(1))))
+                syn/config_common.mk syn/config_full.mk syn/constraint.sdc) \
+                $(shell $(PYTHON) scripts/flist.py --deps $(1) --stop "$(SYNTH_PARTS_$(1))" \
+                  $(call synth_list_of,$(1)) || echo sources-of-$(1)-not-found)
+SYNTH_REPORTS = summary.txt worst_paths.txt worst_endpoints.tsv hold_paths.txt repaired.v linked.log
 
 # Parts named in SYNTH_SKIP stay black boxes in the linked netlist, so the
 # paths into and out of them are not timed
@@ -127,20 +135,25 @@ SYNTH_ALL = $(filter-out $(SYNTH_SKIP),$(SYNTH_TOP) $(call synth_all_parts,$(SYN
 
 ifneq ($(filter synth,$(MAKECMDGOALS)),)
 define synth_rule
-$(call synth_netlist,$(1)): $(call synth_sources,$(1)) \
-    $(foreach part,$(filter-out $(SYNTH_SKIP),$(SYNTH_PARTS_$(1))),$(call synth_netlist,$(part)))
+$(call synth_done,$(1)): $(call synth_sources,$(1)) \
+    $(foreach part,$(filter-out $(SYNTH_SKIP),$(SYNTH_PARTS_$(1))),$(call synth_done,$(part)))
 	$$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(1)
 endef
 $(foreach unit,$(SYNTH_ALL),$(eval $(call synth_rule,$(unit))))
 endif
+
+# A netlist or summary whose run failed or was stopped is removed, so that the
+# next run makes it again
+.DELETE_ON_ERROR:
 
 synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 
 # The linked netlist is timed by OpenSTA alone at the slow corner, because
 # the layout database of the whole engine does not fit beside other builds.
-synth: synth-check $(call synth_netlist,$(SYNTH_TOP))
+synth: synth-check $(call synth_done,$(SYNTH_TOP))
 ifneq ($(SYNTH_PARTS),)
+	rm -f $(addprefix $(SYNTH_WORK)/,$(SYNTH_REPORTS))
 	QAE_ROOT=$(CURDIR) QAE_TOP=$(SYNTH_TOP) QAE_SDC=$(CURDIR)/syn/constraint.sdc \
 	  QAE_TIMING_DIR=$(SYNTH_WORK) QAE_NETLISTS="$(foreach unit,$(SYNTH_ALL),$(call synth_timed,$(unit)))" \
 	  QAE_LIBS="$(filter-out WC_LIB_FILES:,$(shell $(FLOW_MAKE) -s --no-print-directory \
@@ -153,15 +166,21 @@ endif
 # stops at its netlist and is timed only when linked with its parts. It is
 # flattened, because the flow cannot weigh a black box when it decides which
 # modules to keep.
+#
+# The reports of the last run are removed first, and again when this run
+# fails, so a summary is never left beside a netlist that it does not describe.
 synth-one: synth-check
-	rm -rf $(SYNTH_WORK)/results $(SYNTH_WORK)/logs $(SYNTH_WORK)/objects $(SYNTH_WORK)/reports
+	rm -rf $(SYNTH_WORK)/results $(SYNTH_WORK)/logs $(SYNTH_WORK)/objects $(SYNTH_WORK)/reports \
+	  $(addprefix $(SYNTH_WORK)/,$(SYNTH_REPORTS))
 	$(FLOW) SYNTH_FLIST=$(SYNTH_LIST) DESIGN_CONFIG=$(CURDIR)/syn/config_full.mk \
 	  WORK_HOME=$(SYNTH_WORK) QAE_TIMING_DIR=$(SYNTH_WORK) \
 	  $(if $(filter $(SYNTH_TOP),$(SYNTH_ABC_FAST)),SYNTH_SCRIPT=$(CURDIR)/syn/synth_abc.tcl \
 	  QAE_ABC_SCRIPT=$(CURDIR)/syn/abc_fast.script) \
 	  $(if $(SYNTH_PARTS),SYNTH_BLACKBOXES="$(SYNTH_PARTS)" SYNTH_HIERARCHICAL=0 \
-	  $(CURDIR)/$(call synth_netlist,$(SYNTH_TOP)),synth)
-	$(if $(SYNTH_PARTS),$(PYTHON) syn/strip_params.py $(call synth_netlist,$(SYNTH_TOP)))
+	  $(CURDIR)/$(call synth_netlist,$(SYNTH_TOP)),synth) \
+	  || { rm -f $(addprefix $(SYNTH_WORK)/,$(SYNTH_REPORTS)); exit 1; }
+	$(if $(SYNTH_PARTS),$(PYTHON) syn/strip_params.py $(call synth_netlist,$(SYNTH_TOP)) \
+	  || { rm -f $(call synth_netlist,$(SYNTH_TOP)); exit 1; })
 
 # Cells of every module before mapping, reduced size, in build/synth/stat.txt
 STAT_FILES = $(shell $(PYTHON) scripts/flist.py rtl/qae.f) \

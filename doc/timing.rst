@@ -32,7 +32,10 @@ and the netlists are then linked and timed together by OpenSTA at the slow
 corner. The paths between units, through the glue of ``qae_top``, are
 therefore timed with the real arrival times of the driving unit, and only
 the ports of ``qae_top`` see the 30% budgets. A unit is synthesized again
-only when one of its sources is newer than its netlist. A unit named in
+only when one of its sources is newer than its results. Its sources are the
+files of every module and package that it reaches in its file list (with its
+parts as black boxes), the packages, the library and the flow configuration.
+A unit named in
 ``SYNTH_SKIP`` stays a black box, and the paths into and out of it are then
 not timed.
 
@@ -50,6 +53,9 @@ costs some area and delay. On qae_grace_emit it gave 17% more area and
 A run writes ``summary.txt``, ``worst_paths.txt`` (the 20 worst paths in
 full) and ``worst_endpoints.tsv`` (one line per endpoint, with its start
 point, the number of cells and the slowest stage) into ``build/synth/<unit>``.
+The reports of the previous run are removed when a run starts, and the
+summary is written last, so a run that fails or is stopped leaves no
+summary behind.
 ``syn/summarize.py`` prints a row per unit, and with ``--failing <unit>``
 the failing endpoints grouped by the unit at each end.
 
@@ -751,10 +757,10 @@ without ABC's choices, for example:
    make synth-one SYNTH_TOP=qae_spill_enc SYNTH_FLIST=rtl/spill/spill_unit.f \
         SYNTH_ABC_FAST=qae_spill_enc FLOW_HOME=<flow>
 
-A module that is not a build of its own in ``rtl/builds.txt`` must go
-through ``synth-one``. For such a module ``make synth`` depends only on the
-packages, the library and the configuration, so after its first run it
-keeps the old netlist whatever changed in the module.
+A module that is not a build of its own in ``rtl/builds.txt`` is read
+from the list given in ``SYNTH_FLIST``. ``make synth`` with the same
+arguments runs it again whenever a file of its hierarchy changes, and
+``synth-one`` always runs it.
 
 The unit's budget is 600,000 cells, encoder and decoder together, and the
 unit was about 2.7 million before the packer was rebuilt (the decoder alone

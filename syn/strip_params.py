@@ -4,6 +4,7 @@
 OpenSTA cannot read them, and every part is synthesized with its defaults.
 """
 
+import os
 import re
 import sys
 
@@ -11,5 +12,6 @@ for path in sys.argv[1:]:
     with open(path) as handle:
         text = handle.read()
     text = re.sub(r"#\(\s*(?:\.\w+\([^()]*\)\s*,?\s*)*\)\s*", "", text)
-    with open(path, "w") as handle:
+    with open(path + ".part", "w") as handle:
         handle.write(text)
+    os.replace(path + ".part", path)

@@ -63,7 +63,9 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count $limit \
 }
 close $ends
 
-set summary [open $report_dir/summary.txt w]
+# The summary is written last and renamed into place, so it is there only
+# when every report above it belongs to this run
+set summary [open $report_dir/summary.txt.part w]
 if { $mapped_slack != "" } {
   puts $summary [format "worst slack as mapped %.1f" $mapped_slack]
 }
@@ -75,4 +77,5 @@ if { [info commands rsz::design_area] != "" } {
     [llength [get_cells -hierarchical *]]]
 }
 close $summary
+file rename -force $report_dir/summary.txt.part $report_dir/summary.txt
 puts "timing reports in $report_dir"
