@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/qae_pkg.sv
 rtl/lib/qae_lib_pkg.sv
+rtl/lib/qae_ram_noise.sv
 rtl/lib/qae_ram_macro_1p.sv
 rtl/lib/qae_ram_macro_1r1w.sv
 rtl/lib/qae_ram_1p.sv

@@ -306,6 +306,36 @@ module tb_qae_lib;
   // Single-port RAMs against an associative array
   // ---------------------------------------------------------------------------
 
+  // The macro models hold their read data, and only the behavioural models
+  // scramble it
+`ifdef QAE_SYNTH_MACROS
+  localparam bit MacroBuild = 1'b1;
+`else
+  localparam bit MacroBuild = 1'b0;
+`endif
+
+  // A narrow RAM's noise is often zero, so held words are allowed up to twice
+  // the chance of a zero word
+  function automatic void check_scrambled(string kind, int unsigned depth, int unsigned width,
+                                          int unsigned checked, int unsigned held);
+    int unsigned limit;
+    limit = 2 * checked / (1 << (width < 8 ? width : 8)) + 10;
+    if (checked < TrafficCycles / 100) begin
+      fail($sformatf(
+           "%s %0dx%0d: only %0d cycles without a read checked", kind, depth, width, checked));
+    end
+    if (held > limit) begin
+      fail($sformatf(
+           "%s %0dx%0d: read data held in %0d of %0d cycles without a read",
+           kind,
+           depth,
+           width,
+           held,
+           checked
+           ));
+    end
+  endfunction
+
   localparam int unsigned NumRams1p = 6;
   localparam int unsigned Ram1pWidths[NumRams1p] = '{8, 32, 40, 16, 300, 64};
   localparam int unsigned Ram1pDepths[NumRams1p] = '{16, 256, 300, 1000, 64, 2048};
@@ -314,6 +344,7 @@ module tb_qae_lib;
     localparam int unsigned Width = Ram1pWidths[r];
     localparam int unsigned Depth = Ram1pDepths[r];
     localparam int unsigned AddrW = $clog2(Depth);
+    localparam bit Scrambled = !MacroBuild || Width * Depth <= qae_lib_pkg::MaxFlopBits;
 
     logic req;
     logic we;
@@ -361,6 +392,10 @@ module tb_qae_lib;
       int unsigned window;
       int unsigned reads_checked;
       int unsigned writes;
+      bit after_read;
+      logic [Width-1:0] last_read;
+      int unsigned idle_checked;
+      int unsigned idle_held;
 
       req = 1'b0;
       we = 1'b0;
@@ -371,6 +406,10 @@ module tb_qae_lib;
       reads_checked = 0;
       writes = 0;
       window = Depth;
+      after_read = 1'b0;
+      last_read = '0;
+      idle_checked = 0;
+      idle_held = 0;
 
       @go_ram_1p;
       for (int unsigned n = 0; n < TrafficCycles; n++) begin
@@ -388,6 +427,16 @@ module tb_qae_lib;
                ));
         end
         reads_checked += 32'(check_next);
+
+        // Read data after a read is scrambled until the next read
+        if (Scrambled && after_read && !(req && !we)) begin
+          idle_checked++;
+          idle_held += 32'(rdata == last_read);
+        end
+        if (req && !we) begin
+          after_read = check_next;
+          last_read  = rdata;
+        end
 
         // Next access, sometimes in a small window to reread recent writes
         if (n % 400 == 0) begin
@@ -408,8 +457,9 @@ module tb_qae_lib;
       if (reads_checked < TrafficCycles / 10) begin
         fail($sformatf("ram_1p %0dx%0d: only %0d reads checked", Depth, Width, reads_checked));
       end
-      $display("ram_1p %0dx%0d: %0d writes, %0d reads checked", Depth, Width, writes,
-               reads_checked);
+      if (Scrambled) check_scrambled("ram_1p", Depth, Width, idle_checked, idle_held);
+      $display("ram_1p %0dx%0d: %0d writes, %0d reads checked, read data held in %0d of %0d",
+               Depth, Width, writes, reads_checked, idle_held, idle_checked);
       req = 1'b0;
       blocks_done++;
     end
@@ -427,6 +477,7 @@ module tb_qae_lib;
     localparam int unsigned Width = Ram1r1wWidths[r];
     localparam int unsigned Depth = Ram1r1wDepths[r];
     localparam int unsigned AddrW = $clog2(Depth);
+    localparam bit Scrambled = !MacroBuild || Width * Depth <= qae_lib_pkg::MaxFlopBits;
 
     logic re;
     logic [AddrW-1:0] raddr;
@@ -479,6 +530,10 @@ module tb_qae_lib;
       int unsigned reads_checked;
       int unsigned same_row_reads;
       int unsigned collisions;
+      bit after_read;
+      logic [Width-1:0] last_read;
+      int unsigned idle_checked;
+      int unsigned idle_held;
 
       re = 1'b0;
       we = 1'b0;
@@ -493,6 +548,10 @@ module tb_qae_lib;
       collisions = 0;
       window = Depth;
       base = 0;
+      after_read = 1'b0;
+      last_read = '0;
+      idle_checked = 0;
+      idle_held = 0;
 
       @go_ram_1r1w;
       for (int unsigned n = 0; n < TrafficCycles; n++) begin
@@ -509,6 +568,16 @@ module tb_qae_lib;
                ));
         end
         reads_checked += 32'(check_next);
+
+        // Read data after a read is scrambled until the next read
+        if (Scrambled && after_read && !re) begin
+          idle_checked++;
+          idle_held += 32'(rdata == last_read);
+        end
+        if (re) begin
+          after_read = check_next;
+          last_read  = rdata;
+        end
 
         // Small windows make reads meet writes to neighbouring words
         if (n % 400 == 0) begin
@@ -543,8 +612,11 @@ module tb_qae_lib;
              collisions
              ));
       end
+      if (Scrambled) check_scrambled("ram_1r1w", Depth, Width, idle_checked, idle_held);
       $display("ram_1r1w %0dx%0d: %0d reads checked, %0d beside a write, %0d collisions", Depth,
                Width, reads_checked, same_row_reads, collisions);
+      $display("ram_1r1w %0dx%0d: read data held in %0d of %0d cycles without a read", Depth,
+               Width, idle_held, idle_checked);
       re = 1'b0;
       we = 1'b0;
       blocks_done++;

@@ -137,23 +137,17 @@ module qae_ram_1r1w #(
     logic [Width-1:0] mem[Depth];
     logic [Width-1:0] rdata_q;
 
-    // Noise of the instance's own
-    // With +ram_noise_own the noise comes from a generator of each instance,
-    // so a RAM on a gated clock draws nothing from $urandom and the
-    // testbench's random stream is the same whether the gate works or not.
+    // Noise generator of this instance
 `ifndef SYNTHESIS
 `ifndef YOSYS
     bit          noise_own;
     logic [63:0] noise_state;
 
-    initial begin
-      noise_own   = $test$plusargs("ram_noise_own");
-      noise_state = 64'h9E37_79B9_7F4A_7C15;
-    end
-
-    always @(posedge clk_i) begin
-      if (noise_own) noise_state <= noise_step(noise_state);
-    end
+    qae_ram_noise u_noise (
+        .clk_i  (clk_i),
+        .own_o  (noise_own),
+        .state_o(noise_state)
+    );
 `endif
 `endif
 
