@@ -17,7 +17,7 @@ FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile SYNTH_TOP=$(SYNTH_TOP) SYNTH_FLIST=
             QAE_ROOT=$(CURDIR) TMPDIR=/tmp
 FLOW = $(SYNTH_WRAP) $(FLOW_MAKE)
 
-.PHONY: lint elab elab-long cases test test-long perf coverage formal formal-long formal-faults synth synth-one synth-check synth-stat pnr pnr-one gate-reset \
+.PHONY: lint elab elab-long cases test test-long perf sim-rate coverage formal formal-long formal-faults synth synth-one synth-check synth-stat pnr pnr-one gate-reset \
         mutants mutants-all mutants-prove clean
 
 lint:
@@ -56,6 +56,18 @@ test-long:
 
 perf:
 	$(RUN_TESTS) --filter '^perf_'
+
+# Simulated cycles per wall and CPU second of the engine model on a join, a
+# grace join and a sort of the reduced build. Each test runs RATE_RUNS times,
+# one run at a time, and its run with the least CPU time counts. JOBS limits
+# the compile jobs.
+RATE_TESTS ?= join_inner join_grace_2x sort_random
+RATE_RUNS ?= 3
+empty :=
+space := $(empty) $(empty)
+
+sim-rate:
+	$(RUN_TESTS) --rate --repeat $(RATE_RUNS) $(if $(JOBS),--jobs $(JOBS)) --filter '^($(subst $(space),|,$(strip $(RATE_TESTS))))$$'
 
 # The same run as make test, kept under its own name
 coverage: test

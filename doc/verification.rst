@@ -243,6 +243,70 @@ Every test runs under Verilator with ``--binary --timing
 ``+verilator+rand+reset+2``) and a fixed seed. A test prints ``TEST PASSED`` as
 its last line, or ``TEST FAILED:`` with the reason and stops with ``$fatal``.
 
+Simulation rate
+~~~~~~~~~~~~~~~
+
+Most of the time of a CI run goes into simulating the engine, so we track
+the rate of the engine model on three tests of the reduced build: an
+in-memory join (``join_inner``), a grace join with its spill phases
+(``join_grace_2x``) and a sort (``sort_random``). ``make sim-rate`` builds
+them without coverage counters, runs each three times, one run at a time,
+and keeps the run with the least CPU time, because load on a shared machine
+only ever slows a run down. It prints the simulated cycles of each test over
+its wall and CPU seconds, and the same for the three together, and writes
+them to ``build/test/rate.txt``. ``RATE_TESTS`` and ``RATE_RUNS`` change the
+tests and the number of runs, and ``JOBS`` limits the compile jobs. The run
+fails when a test fails, prints no cycle count or simulates a different
+number of cycles when it is run again.
+
+The seeds are fixed, so the cycle counts are the same on every run of one
+tree, and the CPU figure is the one to compare between trees. The wall
+figure depends on the load of the machine.
+
+The tree before the area reworks of this release were merged gave these
+figures (``make sim-rate``, at a load average of about 21 on 8 cores):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 12 12 19 19
+
+   * - Test
+     - Cycles
+     - CPU s
+     - Wall s
+     - Cycles per CPU second
+     - Cycles per wall second
+   * - ``join_inner``
+     - 17,270
+     - 2.4
+     - 3.2
+     - 7,196
+     - 5,384
+   * - ``join_grace_2x``
+     - 82,300
+     - 13.7
+     - 18.0
+     - 6,012
+     - 4,575
+   * - ``sort_random``
+     - 63,292
+     - 13.3
+     - 18.3
+     - 4,752
+     - 3,456
+   * - all three
+     - 162,862
+     - 29.4
+     - 39.5
+     - 5,538
+     - 4,122
+
+A run of the same tests a few minutes earlier, at the same load, on the
+tree before the RAM noise generator moved into its own module (which leaves
+every port trace unchanged), gave 7,730, 6,150 and 5,406 cycles per CPU
+second, and 5,960 for all three. A difference of about 12% between two runs
+is therefore load, and a smaller change needs more runs to show.
+
 System tests
 ------------
 

@@ -839,6 +839,56 @@ def coverage_summary(tests):
     return problems
 
 
+def repeat_runs(tests, executables, runs):
+    """Runs every passing test again, one at a time, and keeps the wall and CPU time of its
+    run with the least CPU time, because a loaded machine only ever slows a run down. A test
+    with a fixed seed simulates the same cycles every time, so another count is an error."""
+    problems = []
+    for test in tests:
+        if test.status not in ("PASS", "UNEXPECTED-PASS"):
+            continue
+        best = (test.cpu, test.seconds)
+        cycles = test.cycles
+        for _ in range(runs - 1):
+            run(test, executables[test.name])
+            if test.status not in ("PASS", "UNEXPECTED-PASS"):
+                problems.append(f"{test.name} failed when run again: {test.detail}")
+                break
+            if test.cycles != cycles:
+                problems.append(f"{test.name} ran {test.cycles} cycles, {cycles} before")
+                break
+            best = min(best, (test.cpu, test.seconds))
+        test.cpu, test.seconds = best
+    return problems
+
+
+def simulation_rate(tests, runs):
+    """Prints and writes to rate.txt the simulated cycles per wall and CPU second of every
+    test and of all of them together. Returns the tests that give no figure."""
+    problems = [f"{test.name}: {test.status}, so it gives no rate" for test in tests
+                if test.status not in ("PASS", "UNEXPECTED-PASS")]
+    problems += [f"{test.name}: no cycle count in its log" for test in tests
+                 if test.status in ("PASS", "UNEXPECTED-PASS") and not test.cycles]
+    rows = [(test.name, test.cycles, test.seconds, test.cpu) for test in tests
+            if test.cycles and test.seconds and test.cpu]
+    if len(rows) == len(tests):
+        rows.append(("all", sum(row[1] for row in rows), sum(row[2] for row in rows),
+                     sum(row[3] for row in rows)))
+    lines = [f"{'test':24} {'cycles':>10} {'wall s':>9} {'CPU s':>9} {'cycles/wall s':>14} "
+             f"{'cycles/CPU s':>13}"]
+    for name, cycles, wall, cpu in rows:
+        lines.append(f"{name:24} {cycles:10} {wall:9.1f} {cpu:9.1f} {cycles / wall:14.0f} "
+                     f"{cycles / cpu:13.0f}")
+    lines.append(f"one test at a time, fastest of {runs} runs by CPU time, "
+                 f"{'with' if COVERAGE else 'without'} coverage counters, "
+                 f"load average {os.getloadavg()[0]:.1f} at the end")
+    lines += problems
+    with open(os.path.join(TEST_DIR, "rate.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return problems
+
+
 def meets(value, operator, target):
     value, target = float(value), float(target)
     return {">=": value >= target, "<=": value <= target, ">": value > target,
@@ -860,6 +910,12 @@ def main():
                              "tests with +cases= wait for it")
     parser.add_argument("--no-merge", action="store_true",
                         help="with --coverage, leave the coverage data unmerged (mutant copies)")
+    parser.add_argument("--rate", action="store_true",
+                        help="run the tests one at a time and print each one's simulated cycles "
+                             "per wall and CPU second")
+    parser.add_argument("--repeat", type=int, default=1,
+                        help="with --rate, run every test this many times and keep the run "
+                             "with the least CPU time")
     args = parser.parse_args()
     global TEST_DIR, LOG_DIR, COVERAGE
     COVERAGE = args.coverage
@@ -915,7 +971,7 @@ def main():
     ready = ReadyTests()
     build_table = []
     with concurrent.futures.ThreadPoolExecutor(max(1, min(len(keys_of), cpus // 2))) as builders, \
-            concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as runners:
+            concurrent.futures.ThreadPoolExecutor(1 if args.rate else max(1, args.jobs)) as runners:
         builds = [builders.submit(build, *item, jobserver, options, index == 0)
                   for index, item in enumerate(order)]
         runs = []
@@ -996,6 +1052,13 @@ def main():
             print(f"coverage: {problem}")
             unexpected.append(problem)
         print(f"coverage merged in {time.monotonic() - start:.0f} s")
+    if args.rate:
+        executables = {test.name: os.path.join(dirs[(test.filelist, test.top)], "V" + test.top)
+                       for test in tests}
+        problems = repeat_runs(tests, executables, args.repeat)
+        for problem in problems:
+            print(f"rate: {problem}")
+        unexpected += problems + simulation_rate(tests, args.repeat)
     if known_failed:
         print(f"{known_failed} known failures, listed above")
     print(f"{passed} passed, {failed} failed")
