@@ -246,8 +246,8 @@ its last line, or ``TEST FAILED:`` with the reason and stops with ``$fatal``.
 Simulation rate
 ~~~~~~~~~~~~~~~
 
-Most of the time of a CI run goes into simulating the engine, so we track
-the rate of the engine model on three tests of the reduced build: an
+The engine tests take most of the test time of a CI run, so we track the
+rate of the engine model on three tests of the reduced build: an
 in-memory join (``join_inner``), a grace join with its spill phases
 (``join_grace_2x``) and a sort (``sort_random``). ``make sim-rate`` builds
 them without coverage counters, runs each three times, one run at a time,
