@@ -767,6 +767,127 @@ with its write sets (104,341). The next cuts we see are these:
 * write sets whose slots are tied to banks, so that a bank write port does
   not pick among eight 256-bit slots.
 
+Second area round
+-----------------
+
+After the first round the unit maps to 1,135,632 cells and misses the clock
+by 1,107.9 ps (Timing note). The same gate count as above now gives 613,236
+gates, so the flow maps 1.85 cells per gate. By block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Block
+     - Gates
+     - Main part
+   * - eight walk lanes
+     - 237,900
+     - contexts (18,704 flops), group FIFOs (27,200 flops), stripe select
+       from the sixteen bank outputs
+   * - write sets
+     - 77,900
+     - 16 bank ports that pick among 8 write slots of 256 bits
+   * - reorder buffer
+     - 85,900
+     - probe row RAMs in flops (8,320 flops), stream buffer, release
+   * - insert path with commit
+     - 103,100
+     - walk results in flops (15,624 flops), commit
+   * - banks, directory, scan, phase control
+     - 108,400
+     - RAM wrapper glue, arbiters, lane dispatch
+
+This round makes one timing change and three area changes.
+
+**Write-set bank ports in registers.** A bank grants its lanes only in a
+cycle without a commit write, and a lane steps its request register on that
+grant. The write the bank sees today comes out of the priority chain of the
+write sets in the same cycle, which is the path that fails. We register the
+picks instead: each bank gets a write register for its entry, side and
+directory port, loaded with this cycle's pick and written to the RAM in the
+next cycle. A bank with a write in its register does not grant any lane in
+that cycle, as before. Every write moves by exactly one cycle, so the order
+between writes is kept: entries still go before the bucket heads that point
+at them. The performed pointer moves one cycle later too, so a walk that
+passes the write gate still finds every older write in the RAM. The picks
+themselves and ready_o are unchanged, so the insert rate is unchanged. Flush
+and clear empty the registers, and the write sets count as empty only once
+the registers are.
+
+**Stripe entries by bank position.** A lane picks the four entries of a
+stripe out of the sixteen bank outputs. Entry j of a request sits in bank
+base + j, so its position j is a 16-to-1 multiplexer today. Bank b can only
+hold the entry at position b[1:0] counted from an aligned base, so we keep
+the entries in bank order instead: position q takes its row and payload from
+bank {base[3:2] + (q < base[1:0]), q}, a 4-to-1 choice. Only the first
+entry, whose key, links, next and stripe fields are read, keeps the
+16-to-1 choice. The grant mask is turned into the same order, and the
+results of a stripe leave packed in bank order. For a stripe at entries 14
+to 17, the results leave as 16, 17, 14, 15. The order of results within one
+probe is free, so nothing outside the lane sees the difference.
+
+**Keys of walks in lane RAMs.** Every context holds its walk's 128-bit key
+in flops, and the dispatch register in front of each lane holds one more.
+The key is read only at the key compare, once per entry response. We move
+it into one RAM per lane, 64 words of 128 bits, addressed by slot[7:2]. A
+probe or scan walk of slot s runs in lane s[1:0] or s[1:0] + 4, and an
+insert walk of window slot s in lane s[2:0], so each slot of a lane has one
+word and no two walks in flight share it. The dispatch writes the key in
+the cycle it picks the lane, the lane reads it at the first stage of every
+entry response and compares it at the second, as now. A slot is reused only
+after its walk has ended, which is the only overwrite. Scan walks compare no
+key.
+
+**Group FIFOs of six.** A lane asks the banks only when its group FIFO has
+room for every response in flight, at most three, so a FIFO of eight
+entries leaves four for groups that wait on the reorder buffer. We try six
+and keep it only if the rate tests hold (hash_v_full_rate,
+hash_perf_uniform, hash_perf_skew, perf_hash_chain_ready and the engine
+probe tests). Otherwise it stays at eight.
+
+.. list-table:: Estimate of the round, in two-input gates
+   :header-rows: 1
+   :widths: 36 16 16 32
+
+   * - Part
+     - Before
+     - After
+     - Sizing
+   * - write-set bank ports
+     - 0
+     - 5,000
+     - 16 x (1 + 11 + 256 entry, 1 + 11 + 5 side, 1 + 10 + 16 directory)
+       flops
+   * - stripe select of the lanes
+     - 65,300
+     - 30,500
+     - 8 lanes x (256 + 3 x 96) x 15 multiplexers, then 8 x (4 x 96 x 3
+       + 158 x 15 + 96 x 3)
+   * - walk keys
+     - 16,400
+     - 200
+     - 8 lanes x (8 x 128 flops with enable, an 8-to-1 read of 128 bits,
+       128 dispatch flops), then 8 RAMs of 64 x 128 in macros and their
+       read addresses
+   * - group FIFOs, if six hold
+     - 62,100
+     - 46,600
+     - 8 lanes x 8 x 423 bits, then 6 x 423
+   * - total of the unit
+     - 613,200
+     - 551,700
+     -
+
+At 1.85 cells per gate that is about 1,020,000 cells, so this round will not
+reach the budget of 800,000 either. What would be left is mostly the lane
+contexts without their keys (about 10,500 flops), the write sets (77,900
+gates), the insert path with the commit (103,100) and the reorder buffer
+(85,900). The next cuts we see are write-once key entries (the newest
+stripe pointer in the side RAM, which removes the key bodies from the walk
+results, the commit records and half of the write slots) and fewer stripe
+queue places per context.
+
 Phases, flush and clear
 -----------------------
 
