@@ -253,9 +253,9 @@ module qae_hash
   // walk sources never reach the context state in one cycle. A lane whose
   // register is full takes another walk only with two idle contexts, since
   // the walk in the register will use one of them.
-  walk_new_t [WalkLanes-1:0] pend_q;
-  logic      [ RobBanks-1:0] upper_first_q;
-  logic      [ RobBanks-1:0] upper_first_d;
+  lane_walk_t [WalkLanes-1:0] pend_q;
+  logic       [ RobBanks-1:0] upper_first_q;
+  logic       [ RobBanks-1:0] upper_first_d;
 
   assign lane_open = (pend_valid_q & lane_spare) | (~pend_valid_q & lane_new_ready);
 
@@ -310,7 +310,13 @@ module qae_hash
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < WalkLanes; l++) begin
-      if (lane_new_valid[l]) pend_q[l] <= lane_new[l];
+      if (lane_new_valid[l]) begin
+        pend_q[l].kind   <= lane_new[l].kind;
+        pend_q[l].slot   <= lane_new[l].slot;
+        pend_q[l].bucket <= lane_new[l].bucket;
+        pend_q[l].at_key <= lane_new[l].at_key;
+        pend_q[l].head   <= lane_new[l].head;
+      end
     end
   end
 
@@ -326,6 +332,9 @@ module qae_hash
         .cfg_i         (cfg_i),
         .new_valid_i   (pend_valid_q[l]),
         .new_i         (pend_q[l]),
+        .key_we_i      (lane_new_valid[l]),
+        .key_word_i    (lane_new[l].slot[SlotW-1:RobBankW]),
+        .key_i         (lane_new[l].key),
         .new_ready_o   (lane_new_ready[l]),
         .new_spare_o   (lane_spare[l]),
         .idle_o        (lane_idle[l]),

@@ -118,6 +118,19 @@ package qae_hash_pkg;
     entry_idx_t       head;
   } walk_new_t;
 
+  // A walk as a lane takes it, its key already written to the lane's RAM
+  typedef struct packed {
+    walk_kind_e       kind;
+    logic [SlotW-1:0] slot;
+    bucket_t          bucket;
+    logic             at_key;
+    entry_idx_t       head;
+  } lane_walk_t;
+
+  // Key words of a lane, one per slot of the slot bank it serves
+  localparam int unsigned LaneKeyWords = RobSlots / RobBanks;
+  localparam int unsigned KeyWordW = $clog2(LaneKeyWords);
+
   // Step of a walk held in a lane context
   typedef enum logic [2:0] {
     CtxIdle   = 3'd0,

@@ -18,7 +18,10 @@ module qae_hash_walk
     input  logic                                      flush_i,
     input  hash_cfg_t                                 cfg_i,
     input  logic                                      new_valid_i,
-    input  walk_new_t                                 new_i,
+    input  lane_walk_t                                new_i,
+    input  logic                                      key_we_i,
+    input  logic       [ KeyWordW-1:0]                key_word_i,
+    input  logic       [     KeyW-1:0]                key_i,
     output logic                                      new_ready_o,
     output logic                                      new_spare_o,
     output logic                                      idle_o,
@@ -51,7 +54,6 @@ module qae_hash_walk
   ctx_state_e                    state_q        [WalkCtx];
   walk_kind_e                    kind_q         [WalkCtx];
   logic       [       SlotW-1:0] slot_q         [WalkCtx];
-  logic       [        KeyW-1:0] key_q          [WalkCtx];
   bucket_t                       bucket_q       [WalkCtx];
   entry_idx_t                    addr_q         [WalkCtx];
   logic       [     WalkCtx-1:0] issuing_q;
@@ -82,7 +84,9 @@ module qae_hash_walk
   logic                          d2_valid;
   logic       [        CtxW-1:0] d2_ctx;
   dir_entry_t                    d2_head;
-  logic       [        CtxW-1:0] p2_ctx;
+  logic                          p1_valid;
+  logic       [        CtxW-1:0] p1_ctx;
+  logic       [        KeyW-1:0] p2_key;
   logic                          p3_valid;
   ent_op_e                       p3_op;
   logic       [        CtxW-1:0] p3_ctx;
@@ -92,6 +96,7 @@ module qae_hash_walk
   logic       [   EntryBits-1:0] p3_first;
   side_t                         p3_side;
   build_res_t [             3:0] p3_dup;
+  logic       [             3:0] p3_dup_gnt;
   logic       [ GroupCountW-1:0] inflight;
   logic                          pipe_busy;
 
@@ -394,6 +399,20 @@ module qae_hash_walk
     end
   end
 
+  // Walk keys by slot, read for the key compare one cycle ahead of it
+  qae_ram_1r1w #(
+      .Width(KeyW),
+      .Depth(LaneKeyWords)
+  ) u_keys (
+      .clk_i  (clk_i),
+      .re_i   (p1_valid),
+      .raddr_i(slot_q[p1_ctx][SlotW-1:RobBankW]),
+      .rdata_o(p2_key),
+      .we_i   (key_we_i),
+      .waddr_i(key_word_i),
+      .wdata_i(key_i)
+  );
+
   qae_hash_walk_pipe u_pipe (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -410,8 +429,9 @@ module qae_hash_walk
       .ent_stream_i (ent_stream_q),
       .ent_data_i   (ent_data_i),
       .ent_side_i   (ent_side_i),
-      .p2_ctx_o     (p2_ctx),
-      .p2_key_i     (key_q[p2_ctx]),
+      .p1_valid_o   (p1_valid),
+      .p1_ctx_o     (p1_ctx),
+      .p2_key_i     (p2_key),
       .d2_valid_o   (d2_valid),
       .d2_ctx_o     (d2_ctx),
       .d2_head_o    (d2_head),
@@ -424,6 +444,7 @@ module qae_hash_walk
       .p3_first_o   (p3_first),
       .p3_side_o    (p3_side),
       .p3_dup_o     (p3_dup),
+      .p3_dup_gnt_o (p3_dup_gnt),
       .inflight_o   (inflight),
       .busy_o       (pipe_busy)
   );
@@ -447,6 +468,7 @@ module qae_hash_walk
       .first_i        (p3_first),
       .side_i         (p3_side),
       .dup_i          (p3_dup),
+      .dup_gnt_i      (p3_dup_gnt),
       .kind_i         (kind_q[p3_ctx]),
       .addr_i         (addr_q[p3_ctx]),
       .slot_i         (slot_q[p3_ctx]),
@@ -571,7 +593,6 @@ module qae_hash_walk
     if (new_valid_i && new_ready_o) begin
       kind_q[new_ctx]       <= new_i.kind;
       slot_q[new_ctx]       <= new_i.slot;
-      key_q[new_ctx]        <= new_i.key;
       bucket_q[new_ctx]     <= new_i.bucket;
       addr_q[new_ctx]       <= new_i.head;
       scan_more_q[new_ctx]  <= 1'b0;

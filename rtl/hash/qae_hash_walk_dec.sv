@@ -25,6 +25,7 @@ module qae_hash_walk_dec
     input  logic       [  EntryBits-1:0] first_i,
     input  side_t                        side_i,
     input  build_res_t [            3:0] dup_i,
+    input  logic       [            3:0] dup_gnt_i,
     input  walk_kind_e                   kind_i,
     input  entry_idx_t                   addr_i,
     input  logic       [      SlotW-1:0] slot_i,
@@ -263,7 +264,7 @@ module qae_hash_walk_dec
     group_o.match_side = '{match: 1'b1, size_m1: side_i.size_m1, fill_m1: side_i.fill_m1};
   end
 
-  // Granted stripe entries packed from result 0
+  // Granted stripe entries packed from result 0, in bank position order
   always_comb begin
     stripe_res   = '0;
     stripe_count = popcount4(gnt_i);
@@ -271,8 +272,8 @@ module qae_hash_walk_dec
       for (int unsigned j = 0; j < 4; j++) begin
         logic [2:0] ahead;
         ahead = '0;
-        for (int unsigned i = 0; i < j; i++) ahead = ahead + 3'(gnt_i[i]);
-        if (gnt_i[j] && ahead == 3'(o)) stripe_res[o] = dup_i[j];
+        for (int unsigned i = 0; i < j; i++) ahead = ahead + 3'(dup_gnt_i[i]);
+        if (dup_gnt_i[j] && ahead == 3'(o)) stripe_res[o] = dup_i[j];
       end
     end
   end
@@ -297,6 +298,7 @@ module qae_hash_walk_dec
   `QAE_ASSERT(
       LinksInOrder,
       (valid_i && op_i == ReqStripe && gnt_i[0]) |-> (!head_dup.link[1].valid || head_dup.link[0].valid) && (!head_dup.link[2].valid || head_dup.link[1].valid) && (!head_dup.link[3].valid || head_dup.link[2].valid))
+  `QAE_ASSERT(PositionGrants, valid_i |-> (popcount4(dup_gnt_i) == popcount4(gnt_i)))
   `QAE_ASSERT(GroupCount, (valid_i && group_valid_o) |-> (group_o.count <= 3'd4))
 
 endmodule

@@ -26,7 +26,8 @@ module qae_hash_walk_pipe
     input  logic                                        ent_stream_i,
     input  logic       [  HashBanks-1:0][EntryBits-1:0] ent_data_i,
     input  side_t      [  HashBanks-1:0]                ent_side_i,
-    output logic       [       CtxW-1:0]                p2_ctx_o,
+    output logic                                        p1_valid_o,
+    output logic       [       CtxW-1:0]                p1_ctx_o,
     input  logic       [       KeyW-1:0]                p2_key_i,
     output logic                                        d2_valid_o,
     output logic       [       CtxW-1:0]                d2_ctx_o,
@@ -40,9 +41,12 @@ module qae_hash_walk_pipe
     output logic       [  EntryBits-1:0]                p3_first_o,
     output side_t                                       p3_side_o,
     output build_res_t [            3:0]                p3_dup_o,
+    output logic       [            3:0]                p3_dup_gnt_o,
     output logic       [GroupCountW-1:0]                inflight_o,
     output logic                                        busy_o
 );
+
+  localparam int unsigned DupResW = 32 + PayloadW;
 
   logic                         d1_valid_q;
   logic       [       CtxW-1:0] d1_ctx_q;
@@ -72,6 +76,7 @@ module qae_hash_walk_pipe
   logic       [  EntryBits-1:0] p3_first_q;
   side_t                        p3_side_q;
   build_res_t [            3:0] p3_dup_q;
+  logic       [            3:0] p3_pos_gnt_q;
 
   logic       [GroupCountW-1:0] inflight_q;
 
@@ -117,48 +122,62 @@ module qae_hash_walk_pipe
     p2_stream_q <= p1_stream_q;
   end
 
-  // Entry data of each stripe position, then the key compare
-  logic  [3:0][EntryBits-1:0] p2_entry;
+  // Entries of a stripe by bank position, then the key compare. Entry j of
+  // a request sits in bank base + j, so position q (bank[1:0] == q) takes
+  // its word from one of four banks, and only the first entry, which carries
+  // the key and the links, is picked from all sixteen. The results of a
+  // stripe therefore leave in bank order, which the reorder buffer allows.
+  build_res_t [          3:0] p2_pos;
+  logic       [          3:0] p2_pos_gnt;
+  logic       [EntryBits-1:0] p2_first;
   side_t                      p2_side;
 
   always_comb begin
-    for (int unsigned j = 0; j < 4; j++) begin
+    for (int unsigned q = 0; q < 4; q++) begin
+      logic [BankSelW-3:0] upper;
+      logic [         1:0] offset;
       logic [BankSelW-1:0] bank;
-      bank = p2_bank_q + BankSelW'(j);
-      p2_entry[j] = ent_data_i[bank];
+      upper = p2_bank_q[BankSelW-1:2] + (BankSelW - 2)'(q < 32'(p2_bank_q[1:0]));
+      offset = 2'(q) - p2_bank_q[1:0];
+      bank = {upper, 2'(q)};
+      p2_pos[q] = build_res_t'({ent_data_i[bank][31:0], ent_data_i[bank][32+:PayloadW]});
+      p2_pos_gnt[q] = p2_gnt_q[offset];
     end
+    p2_first = ent_data_i[p2_bank_q];
+    p2_first[DupResW-1:0] = {p2_pos[p2_bank_q[1:0]].payload, p2_pos[p2_bank_q[1:0]].row};
     p2_side = ent_side_i[p2_bank_q];
   end
 
-  assign p2_ctx_o = p2_ctx_q;
+  assign p1_valid_o = p1_valid_q;
+  assign p1_ctx_o   = p1_ctx_q;
 
   always_ff @(posedge clk_i) begin
-    p3_op_q    <= p2_op_q;
-    p3_ctx_q   <= p2_ctx_q;
-    p3_gnt_q   <= p2_gnt_q;
-    p3_stream_q <= p2_stream_q;
-    p3_eq_q    <= p2_entry[0][KeyW-1:0] == p2_key_i;
-    p3_first_q <= p2_entry[0];
-    p3_side_q  <= p2_side;
-    for (int unsigned j = 0; j < 4; j++) begin
-      p3_dup_q[j] <= build_res_t'({p2_entry[j][31:0], p2_entry[j][32+:PayloadW]});
-    end
+    p3_op_q      <= p2_op_q;
+    p3_ctx_q     <= p2_ctx_q;
+    p3_gnt_q     <= p2_gnt_q;
+    p3_pos_gnt_q <= p2_pos_gnt;
+    p3_stream_q  <= p2_stream_q;
+    p3_eq_q      <= p2_first[KeyW-1:0] == p2_key_i;
+    p3_first_q   <= p2_first;
+    p3_side_q    <= p2_side;
+    p3_dup_q     <= p2_pos;
   end
 
-  assign d2_valid_o  = d2_valid_q;
-  assign d2_ctx_o    = d2_ctx_q;
-  assign d2_head_o   = dir_data_i[d2_bank_q];
-  assign p3_valid_o  = p3_valid_q;
-  assign p3_op_o     = p3_op_q;
-  assign p3_ctx_o    = p3_ctx_q;
-  assign p3_gnt_o    = p3_gnt_q;
-  assign p3_stream_o = p3_stream_q;
-  assign p3_eq_o     = p3_eq_q;
-  assign p3_first_o  = p3_first_q;
-  assign p3_side_o   = p3_side_q;
-  assign p3_dup_o    = p3_dup_q;
-  assign inflight_o  = inflight_q;
-  assign busy_o      = d1_valid_q || d2_valid_q || p1_valid_q || p2_valid_q || p3_valid_q;
+  assign d2_valid_o   = d2_valid_q;
+  assign d2_ctx_o     = d2_ctx_q;
+  assign d2_head_o    = dir_data_i[d2_bank_q];
+  assign p3_valid_o   = p3_valid_q;
+  assign p3_op_o      = p3_op_q;
+  assign p3_ctx_o     = p3_ctx_q;
+  assign p3_gnt_o     = p3_gnt_q;
+  assign p3_stream_o  = p3_stream_q;
+  assign p3_eq_o      = p3_eq_q;
+  assign p3_first_o   = p3_first_q;
+  assign p3_side_o    = p3_side_q;
+  assign p3_dup_o     = p3_dup_q;
+  assign p3_dup_gnt_o = p3_pos_gnt_q;
+  assign inflight_o   = inflight_q;
+  assign busy_o       = d1_valid_q || d2_valid_q || p1_valid_q || p2_valid_q || p3_valid_q;
 
   `QAE_ASSERT(InflightBound, 32'(inflight_q) <= GroupDepth)
   `QAE_ASSERT(OneResponsePerContext, !(d2_valid_q && p3_valid_q && d2_ctx_q == p3_ctx_q))

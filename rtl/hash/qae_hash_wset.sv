@@ -49,23 +49,45 @@ module qae_hash_wset
   localparam int unsigned Sets = 2;
 
   // Set 0 is the older one
-  logic       [Sets-1:0][ EntSlots-1:0]                ent_valid_q;
-  entry_idx_t [Sets-1:0][ EntSlots-1:0]                ent_idx_q;
-  logic       [Sets-1:0][ EntSlots-1:0][EntryBits-1:0] ent_data_q;
-  logic       [Sets-1:0][SideSlots-1:0]                side_valid_q;
-  entry_idx_t [Sets-1:0][SideSlots-1:0]                side_idx_q;
-  side_t      [Sets-1:0][SideSlots-1:0]                side_data_q;
-  logic       [Sets-1:0][ DirSlots-1:0]                dir_valid_q;
-  bucket_t    [Sets-1:0][ DirSlots-1:0]                dir_bucket_q;
-  dir_entry_t [Sets-1:0][ DirSlots-1:0]                dir_data_q;
-  ins_seq_t   [Sets-1:0]                               end_q;
-  ins_seq_t                                            performed_q;
+  logic       [     Sets-1:0][ EntSlots-1:0]                ent_valid_q;
+  entry_idx_t [     Sets-1:0][ EntSlots-1:0]                ent_idx_q;
+  logic       [     Sets-1:0][ EntSlots-1:0][EntryBits-1:0] ent_data_q;
+  logic       [     Sets-1:0][SideSlots-1:0]                side_valid_q;
+  entry_idx_t [     Sets-1:0][SideSlots-1:0]                side_idx_q;
+  side_t      [     Sets-1:0][SideSlots-1:0]                side_data_q;
+  logic       [     Sets-1:0][ DirSlots-1:0]                dir_valid_q;
+  bucket_t    [     Sets-1:0][ DirSlots-1:0]                dir_bucket_q;
+  dir_entry_t [     Sets-1:0][ DirSlots-1:0]                dir_data_q;
+  ins_seq_t   [     Sets-1:0]                               end_q;
+  ins_seq_t                                                 performed_q;
 
-  logic       [Sets-1:0][ EntSlots-1:0]                ent_go;
-  logic       [Sets-1:0][SideSlots-1:0]                side_go;
-  logic       [Sets-1:0][ DirSlots-1:0]                dir_go;
-  logic       [Sets-1:0]                               busy;
-  logic       [Sets-1:0]                               leaving;
+  logic       [HashBanks-1:0]                               ent_we;
+  logic       [HashBanks-1:0][ BankRowW-1:0]                ent_row;
+  logic       [HashBanks-1:0][EntryBits-1:0]                ent_data;
+  logic       [HashBanks-1:0]                               side_we;
+  logic       [HashBanks-1:0][ BankRowW-1:0]                side_row;
+  side_t      [HashBanks-1:0]                               side_data;
+  logic       [HashBanks-1:0]                               dir_we;
+  logic       [HashBanks-1:0][  DirRowW-1:0]                dir_row;
+  dir_entry_t [HashBanks-1:0]                               dir_data;
+
+  // Bank ports, one cycle behind the picks
+  logic       [HashBanks-1:0]                               port_ent_we_q;
+  logic       [HashBanks-1:0][ BankRowW-1:0]                port_ent_row_q;
+  logic       [HashBanks-1:0][EntryBits-1:0]                port_ent_data_q;
+  logic       [HashBanks-1:0]                               port_side_we_q;
+  logic       [HashBanks-1:0][ BankRowW-1:0]                port_side_row_q;
+  side_t      [HashBanks-1:0]                               port_side_data_q;
+  logic       [HashBanks-1:0]                               port_dir_we_q;
+  logic       [HashBanks-1:0][  DirRowW-1:0]                port_dir_row_q;
+  dir_entry_t [HashBanks-1:0]                               port_dir_data_q;
+  ins_seq_t                                                 picked_q;
+
+  logic       [     Sets-1:0][ EntSlots-1:0]                ent_go;
+  logic       [     Sets-1:0][SideSlots-1:0]                side_go;
+  logic       [     Sets-1:0][ DirSlots-1:0]                dir_go;
+  logic       [     Sets-1:0]                               busy;
+  logic       [     Sets-1:0]                               leaving;
 
   always_comb begin
     for (int unsigned s = 0; s < Sets; s++) begin
@@ -80,9 +102,9 @@ module qae_hash_wset
     used = '0;
     held = '0;
     ent_go = '0;
-    ent_we_o = '0;
-    ent_row_o = '0;
-    ent_data_o = '0;
+    ent_we = '0;
+    ent_row = '0;
+    ent_data = '0;
     for (int unsigned s = 0; s < Sets; s++) begin
       for (int unsigned i = 0; i < EntSlots; i++) begin
         logic [BankSelW-1:0] bank;
@@ -90,9 +112,9 @@ module qae_hash_wset
         if (ent_valid_q[s][i] && !used[bank] && !held[bank]) begin
           used[bank] = 1'b1;
           ent_go[s][i] = 1'b1;
-          ent_we_o[bank] = 1'b1;
-          ent_row_o[bank] = ent_idx_q[s][i][EntryIdxW-1:BankSelW];
-          ent_data_o[bank] = ent_data_q[s][i];
+          ent_we[bank] = 1'b1;
+          ent_row[bank] = ent_idx_q[s][i][EntryIdxW-1:BankSelW];
+          ent_data[bank] = ent_data_q[s][i];
         end
       end
       // A bank the older set still needs stays closed to the younger one
@@ -108,9 +130,9 @@ module qae_hash_wset
     used = '0;
     held = '0;
     side_go = '0;
-    side_we_o = '0;
-    side_row_o = '0;
-    side_data_o = '0;
+    side_we = '0;
+    side_row = '0;
+    side_data = '0;
     for (int unsigned s = 0; s < Sets; s++) begin
       for (int unsigned i = 0; i < SideSlots; i++) begin
         logic [BankSelW-1:0] bank;
@@ -118,9 +140,9 @@ module qae_hash_wset
         if (side_valid_q[s][i] && !used[bank] && !held[bank]) begin
           used[bank] = 1'b1;
           side_go[s][i] = 1'b1;
-          side_we_o[bank] = 1'b1;
-          side_row_o[bank] = side_idx_q[s][i][EntryIdxW-1:BankSelW];
-          side_data_o[bank] = side_data_q[s][i];
+          side_we[bank] = 1'b1;
+          side_row[bank] = side_idx_q[s][i][EntryIdxW-1:BankSelW];
+          side_data[bank] = side_data_q[s][i];
         end
       end
       for (int unsigned i = 0; i < SideSlots; i++) begin
@@ -138,9 +160,9 @@ module qae_hash_wset
     held = '0;
     entries_out = 1'b1;
     dir_go = '0;
-    dir_we_o = '0;
-    dir_row_o = '0;
-    dir_data_o = '0;
+    dir_we = '0;
+    dir_row = '0;
+    dir_data = '0;
     for (int unsigned s = 0; s < Sets; s++) begin
       entries_out = entries_out && ((ent_valid_q[s] & ~ent_go[s]) == '0);
       for (int unsigned i = 0; i < DirSlots; i++) begin
@@ -149,9 +171,9 @@ module qae_hash_wset
         if (entries_out && dir_valid_q[s][i] && !used[bank] && !held[bank]) begin
           used[bank] = 1'b1;
           dir_go[s][i] = 1'b1;
-          dir_we_o[bank] = 1'b1;
-          dir_row_o[bank] = dir_bucket_q[s][i][DirIdxW-1:BankSelW];
-          dir_data_o[bank] = dir_data_q[s][i];
+          dir_we[bank] = 1'b1;
+          dir_row[bank] = dir_bucket_q[s][i][DirIdxW-1:BankSelW];
+          dir_data[bank] = dir_data_q[s][i];
         end
       end
       for (int unsigned i = 0; i < DirSlots; i++) begin
@@ -203,7 +225,48 @@ module qae_hash_wset
   end
 
   assign ready_o = !busy[0] || !busy[1] || older_clear;
-  assign empty_o = !busy[0] && !busy[1];
+
+  // The picks go to the banks from registers, because a bank grants its
+  // lanes only when it has no write, and the lanes step their requests on
+  // that grant in the same cycle. A set therefore counts as written one
+  // cycle after its last pick.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_ent_we_q  <= '0;
+      port_side_we_q <= '0;
+      port_dir_we_q  <= '0;
+    end else if (flush_i || clear_i) begin
+      port_ent_we_q  <= '0;
+      port_side_we_q <= '0;
+      port_dir_we_q  <= '0;
+    end else begin
+      port_ent_we_q  <= ent_we;
+      port_side_we_q <= side_we;
+      port_dir_we_q  <= dir_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    port_ent_row_q   <= ent_row;
+    port_ent_data_q  <= ent_data;
+    port_side_row_q  <= side_row;
+    port_side_data_q <= side_data;
+    port_dir_row_q   <= dir_row;
+    port_dir_data_q  <= dir_data;
+  end
+
+  assign ent_we_o = port_ent_we_q;
+  assign ent_row_o = port_ent_row_q;
+  assign ent_data_o = port_ent_data_q;
+  assign side_we_o = port_side_we_q;
+  assign side_row_o = port_side_row_q;
+  assign side_data_o = port_side_data_q;
+  assign dir_we_o = port_dir_we_q;
+  assign dir_row_o = port_dir_row_q;
+  assign dir_data_o = port_dir_data_q;
+
+  assign empty_o = !busy[0] && !busy[1] && (port_ent_we_q == '0) && (port_side_we_q == '0)
+                && (port_dir_we_q == '0);
   assign performed_o = performed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,16 +275,19 @@ module qae_hash_wset
       side_valid_q <= '0;
       dir_valid_q  <= '0;
       end_q        <= '0;
+      picked_q     <= '0;
       performed_q  <= '0;
     end else if (flush_i || clear_i) begin
       ent_valid_q  <= '0;
       side_valid_q <= '0;
       dir_valid_q  <= '0;
       end_q        <= '0;
+      picked_q     <= '0;
       performed_q  <= '0;
     end else begin
-      if (leaving[0] && leaving[1]) performed_q <= end_q[1];
-      else if (leaving[0]) performed_q <= end_q[0];
+      if (leaving[0] && leaving[1]) picked_q <= end_q[1];
+      else if (leaving[0]) picked_q <= end_q[0];
+      performed_q <= picked_q;
 
       if (leaving[0]) begin
         // The younger set moves up, the new one goes behind it
