@@ -512,8 +512,10 @@ Sizes and why
      - 8
      - a probe walks for 10 to 30 cycles, so about 40 walks are in flight
    * - GroupDepth
-     - 8
-     - covers the responses a lane can have in flight at full rate
+     - 6
+     - the responses in flight (three), the one being asked for and two
+       groups waiting on the reorder buffer. Eight gave the same unit rates,
+       and five cost 0.05 probes per cycle in hash_perf_uniform
    * - RobSlots
      - 256
      - slots are held from dispatch until release, and chain tails of 30 cycles
@@ -806,8 +808,12 @@ grant. The write the bank sees today comes out of the priority chain of the
 write sets in the same cycle, which is the path that fails. We register the
 picks instead: each bank gets a write register for its entry, side and
 directory port, loaded with this cycle's pick and written to the RAM in the
-next cycle. A bank with a write in its register does not grant any lane in
-that cycle, as before. Every write moves by exactly one cycle, so the order
+next cycle. An entry write in its register keeps the lanes off that entry
+bank for the cycle, and a directory write keeps them off that directory
+bank, as before. A side write has its own port and blocks nothing. The
+match bits of a probe go to the same side port from the reorder buffer and
+never pass through these registers, because a probe phase has no commit
+writes. Every write moves by exactly one cycle, so the order
 between writes is kept: entries still go before the bucket heads that point
 at them. The performed pointer moves one cycle later too, so a walk that
 passes the write gate still finds every older write in the RAM. The picks
@@ -822,9 +828,11 @@ hold the entry at position b[1:0] counted from an aligned base, so we keep
 the entries in bank order instead: position q takes its row and payload from
 bank {base[3:2] + (q < base[1:0]), q}, a 4-to-1 choice. Only the first
 entry, whose key, links, next and stripe fields are read, keeps the
-16-to-1 choice. The grant mask is turned into the same order, and the
-results of a stripe leave packed in bank order. For a stripe at entries 14
-to 17, the results leave as 16, 17, 14, 15. The order of results within one
+16-to-1 choice. The grant mask is turned into the same order, and the lane
+packs the granted positions from result 0, as it packed the granted stripe
+entries before, so the packing costs the same. For a stripe at entries 14
+to 17, the results leave as 16, 17, 14, 15, and for a stripe of two at
+entries 15 and 16 (positions 3 and 0) as 16, 15. The order of results within one
 probe is free, so nothing outside the lane sees the difference.
 
 **Keys of walks in lane RAMs.** Every context holds its walk's 128-bit key
@@ -835,16 +843,24 @@ probe or scan walk of slot s runs in lane s[1:0] or s[1:0] + 4, and an
 insert walk of window slot s in lane s[2:0], so each slot of a lane has one
 word and no two walks in flight share it. The dispatch writes the key in
 the cycle it picks the lane, the lane reads it at the first stage of every
-entry response and compares it at the second, as now. A slot is reused only
-after its walk has ended, which is the only overwrite. Scan walks compare no
-key.
+entry response and compares it at the second, as now. The RAM is a
+qae_ram_1r1w, which maps to two fakeregfile_64x64 macros per lane (16 in
+all, 3,745 µm²). The read for a compare and the write of a new walk's key
+can meet in one cycle at different words, which its two ports allow. They
+never meet at one word, because a slot is reused only after its walk has
+ended. Scan walks compare no key.
 
 **Group FIFOs of six.** A lane asks the banks only when its group FIFO has
-room for every response in flight, at most three, so a FIFO of eight
-entries leaves four for groups that wait on the reorder buffer. We try six
+room for every response in flight (at most three) and for the one it asks
+for, so a FIFO of eight entries leaves four for groups that wait on the
+reorder buffer, and one of six would leave two. We try six
 and keep it only if the rate tests hold (hash_v_full_rate,
 hash_perf_uniform, hash_perf_skew, perf_hash_chain_ready and the engine
-probe tests). Otherwise it stays at eight.
+probe tests). Otherwise it stays at eight. Six held, with the same figures
+as eight in every unit rate test and the same cycle count in
+hash_v_full_rate on one data set (Measured in the unit testbenches), so
+the RTL now has six. Five cut hash_perf_uniform from 3.74 to 3.69 probes
+per cycle, which leaves too little margin at the engine.
 
 .. list-table:: Estimate of the round, in two-input gates
    :header-rows: 1

@@ -19,7 +19,7 @@ package qae_hash_pkg;
   localparam int unsigned LaneW = $clog2(WalkLanes);
   localparam int unsigned WalkCtx = 8;
   localparam int unsigned CtxW = $clog2(WalkCtx);
-  localparam int unsigned GroupDepth = 8;
+  localparam int unsigned GroupDepth = 6;
 
   // Reorder buffer
   localparam int unsigned RobSlots = 256;
