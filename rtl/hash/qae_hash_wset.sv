@@ -49,45 +49,48 @@ module qae_hash_wset
   localparam int unsigned Sets = 2;
 
   // Set 0 is the older one
-  logic       [     Sets-1:0][ EntSlots-1:0]                ent_valid_q;
-  entry_idx_t [     Sets-1:0][ EntSlots-1:0]                ent_idx_q;
-  logic       [     Sets-1:0][ EntSlots-1:0][EntryBits-1:0] ent_data_q;
-  logic       [     Sets-1:0][SideSlots-1:0]                side_valid_q;
-  entry_idx_t [     Sets-1:0][SideSlots-1:0]                side_idx_q;
-  side_t      [     Sets-1:0][SideSlots-1:0]                side_data_q;
-  logic       [     Sets-1:0][ DirSlots-1:0]                dir_valid_q;
-  bucket_t    [     Sets-1:0][ DirSlots-1:0]                dir_bucket_q;
-  dir_entry_t [     Sets-1:0][ DirSlots-1:0]                dir_data_q;
-  ins_seq_t   [     Sets-1:0]                               end_q;
-  ins_seq_t                                                 performed_q;
+  logic       [     Sets-1:0][      EntSlots-1:0]                ent_valid_q;
+  entry_idx_t [     Sets-1:0][      EntSlots-1:0]                ent_idx_q;
+  logic       [     Sets-1:0][      EntSlots-1:0][EntryBits-1:0] ent_data_q;
+  logic       [     Sets-1:0][     SideSlots-1:0]                side_valid_q;
+  entry_idx_t [     Sets-1:0][     SideSlots-1:0]                side_idx_q;
+  side_t      [     Sets-1:0][     SideSlots-1:0]                side_data_q;
+  logic       [     Sets-1:0][      DirSlots-1:0]                dir_valid_q;
+  bucket_t    [     Sets-1:0][      DirSlots-1:0]                dir_bucket_q;
+  dir_entry_t [     Sets-1:0][      DirSlots-1:0]                dir_data_q;
+  ins_seq_t   [     Sets-1:0]                                    end_q;
+  ins_seq_t                                                      performed_q;
 
-  logic       [HashBanks-1:0]                               ent_we;
-  logic       [HashBanks-1:0][ BankRowW-1:0]                ent_row;
-  logic       [HashBanks-1:0][EntryBits-1:0]                ent_data;
-  logic       [HashBanks-1:0]                               side_we;
-  logic       [HashBanks-1:0][ BankRowW-1:0]                side_row;
-  side_t      [HashBanks-1:0]                               side_data;
-  logic       [HashBanks-1:0]                               dir_we;
-  logic       [HashBanks-1:0][  DirRowW-1:0]                dir_row;
-  dir_entry_t [HashBanks-1:0]                               dir_data;
+  logic       [HashBanks-1:0]                                    ent_we;
+  logic       [HashBanks-1:0][      BankRowW-1:0]                ent_row;
+  logic       [HashBanks-1:0][     EntryBits-1:0]                ent_data;
+  logic       [HashBanks-1:0]                                    side_we;
+  logic       [HashBanks-1:0][      BankRowW-1:0]                side_row;
+  side_t      [HashBanks-1:0]                                    side_data;
+  logic       [HashBanks-1:0]                                    dir_we;
+  logic       [HashBanks-1:0][       DirRowW-1:0]                dir_row;
+  dir_entry_t [HashBanks-1:0]                                    dir_data;
 
   // Bank ports, one cycle behind the picks
-  logic       [HashBanks-1:0]                               port_ent_we_q;
-  logic       [HashBanks-1:0][ BankRowW-1:0]                port_ent_row_q;
-  logic       [HashBanks-1:0][EntryBits-1:0]                port_ent_data_q;
-  logic       [HashBanks-1:0]                               port_side_we_q;
-  logic       [HashBanks-1:0][ BankRowW-1:0]                port_side_row_q;
-  side_t      [HashBanks-1:0]                               port_side_data_q;
-  logic       [HashBanks-1:0]                               port_dir_we_q;
-  logic       [HashBanks-1:0][  DirRowW-1:0]                port_dir_row_q;
-  dir_entry_t [HashBanks-1:0]                               port_dir_data_q;
-  ins_seq_t                                                 picked_q;
+  logic       [HashBanks-1:0]                                    port_ent_we_q;
+  logic       [HashBanks-1:0][      BankRowW-1:0]                port_ent_row_q;
+  logic       [HashBanks-1:0][     EntryBits-1:0]                port_ent_data_q;
+  logic       [HashBanks-1:0]                                    port_side_we_q;
+  logic       [HashBanks-1:0][      BankRowW-1:0]                port_side_row_q;
+  side_t      [HashBanks-1:0]                                    port_side_data_q;
+  logic       [HashBanks-1:0]                                    port_dir_we_q;
+  logic       [HashBanks-1:0][       DirRowW-1:0]                port_dir_row_q;
+  dir_entry_t [HashBanks-1:0]                                    port_dir_data_q;
+  ins_seq_t                                                      picked_q;
 
-  logic       [     Sets-1:0][ EntSlots-1:0]                ent_go;
-  logic       [     Sets-1:0][SideSlots-1:0]                side_go;
-  logic       [     Sets-1:0][ DirSlots-1:0]                dir_go;
-  logic       [     Sets-1:0]                               busy;
-  logic       [     Sets-1:0]                               leaving;
+  logic       [HashBanks-1:0][ Sets*EntSlots-1:0]                ent_sel;
+  logic       [HashBanks-1:0][Sets*SideSlots-1:0]                side_sel;
+  logic       [HashBanks-1:0][ Sets*DirSlots-1:0]                dir_sel;
+  logic       [     Sets-1:0][      EntSlots-1:0]                ent_go;
+  logic       [     Sets-1:0][     SideSlots-1:0]                side_go;
+  logic       [     Sets-1:0][      DirSlots-1:0]                dir_go;
+  logic       [     Sets-1:0]                                    busy;
+  logic       [     Sets-1:0]                                    leaving;
 
   always_comb begin
     for (int unsigned s = 0; s < Sets; s++) begin
@@ -102,9 +105,7 @@ module qae_hash_wset
     used = '0;
     held = '0;
     ent_go = '0;
-    ent_we = '0;
-    ent_row = '0;
-    ent_data = '0;
+    ent_sel = '0;
     for (int unsigned s = 0; s < Sets; s++) begin
       for (int unsigned i = 0; i < EntSlots; i++) begin
         logic [BankSelW-1:0] bank;
@@ -112,9 +113,7 @@ module qae_hash_wset
         if (ent_valid_q[s][i] && !used[bank] && !held[bank]) begin
           used[bank] = 1'b1;
           ent_go[s][i] = 1'b1;
-          ent_we[bank] = 1'b1;
-          ent_row[bank] = ent_idx_q[s][i][EntryIdxW-1:BankSelW];
-          ent_data[bank] = ent_data_q[s][i];
+          ent_sel[bank][s*EntSlots+i] = 1'b1;
         end
       end
       // A bank the older set still needs stays closed to the younger one
@@ -130,9 +129,7 @@ module qae_hash_wset
     used = '0;
     held = '0;
     side_go = '0;
-    side_we = '0;
-    side_row = '0;
-    side_data = '0;
+    side_sel = '0;
     for (int unsigned s = 0; s < Sets; s++) begin
       for (int unsigned i = 0; i < SideSlots; i++) begin
         logic [BankSelW-1:0] bank;
@@ -140,9 +137,7 @@ module qae_hash_wset
         if (side_valid_q[s][i] && !used[bank] && !held[bank]) begin
           used[bank] = 1'b1;
           side_go[s][i] = 1'b1;
-          side_we[bank] = 1'b1;
-          side_row[bank] = side_idx_q[s][i][EntryIdxW-1:BankSelW];
-          side_data[bank] = side_data_q[s][i];
+          side_sel[bank][s*SideSlots+i] = 1'b1;
         end
       end
       for (int unsigned i = 0; i < SideSlots; i++) begin
@@ -160,9 +155,7 @@ module qae_hash_wset
     held = '0;
     entries_out = 1'b1;
     dir_go = '0;
-    dir_we = '0;
-    dir_row = '0;
-    dir_data = '0;
+    dir_sel = '0;
     for (int unsigned s = 0; s < Sets; s++) begin
       entries_out = entries_out && ((ent_valid_q[s] & ~ent_go[s]) == '0);
       for (int unsigned i = 0; i < DirSlots; i++) begin
@@ -171,13 +164,43 @@ module qae_hash_wset
         if (entries_out && dir_valid_q[s][i] && !used[bank] && !held[bank]) begin
           used[bank] = 1'b1;
           dir_go[s][i] = 1'b1;
-          dir_we[bank] = 1'b1;
-          dir_row[bank] = dir_bucket_q[s][i][DirIdxW-1:BankSelW];
-          dir_data[bank] = dir_data_q[s][i];
+          dir_sel[bank][s*DirSlots+i] = 1'b1;
         end
       end
       for (int unsigned i = 0; i < DirSlots; i++) begin
         if (dir_valid_q[s][i]) held[dir_bucket_q[s][i][BankSelW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // A bank takes at most one slot, so its port is an AND-OR over the slots
+  // rather than a priority chain of multiplexers
+  always_comb begin
+    for (int unsigned b = 0; b < HashBanks; b++) begin
+      ent_we[b] = ent_sel[b] != '0;
+      ent_row[b] = '0;
+      ent_data[b] = '0;
+      side_we[b] = side_sel[b] != '0;
+      side_row[b] = '0;
+      side_data[b] = '0;
+      dir_we[b] = dir_sel[b] != '0;
+      dir_row[b] = '0;
+      dir_data[b] = '0;
+      for (int unsigned s = 0; s < Sets; s++) begin
+        for (int unsigned i = 0; i < EntSlots; i++) begin
+          ent_row[b] |= {BankRowW{ent_sel[b][s*EntSlots+i]}}
+                      & ent_idx_q[s][i][EntryIdxW-1:BankSelW];
+          ent_data[b] |= {EntryBits{ent_sel[b][s*EntSlots+i]}} & ent_data_q[s][i];
+        end
+        for (int unsigned i = 0; i < SideSlots; i++) begin
+          side_row[b] |= {BankRowW{side_sel[b][s*SideSlots+i]}}
+                       & side_idx_q[s][i][EntryIdxW-1:BankSelW];
+          side_data[b] |= {SideBits{side_sel[b][s*SideSlots+i]}} & side_data_q[s][i];
+        end
+        for (int unsigned i = 0; i < DirSlots; i++) begin
+          dir_row[b] |= {DirRowW{dir_sel[b][s*DirSlots+i]}} & dir_bucket_q[s][i][DirIdxW-1:BankSelW];
+          dir_data[b] |= {DirBits{dir_sel[b][s*DirSlots+i]}} & dir_data_q[s][i];
+        end
       end
     end
   end
@@ -343,6 +366,11 @@ module qae_hash_wset
   `QAE_ASSERT(
       YoungerDirAfterEntries,
       (dir_go[1] != '0) |-> (((ent_valid_q[0] & ~ent_go[0]) == '0) && ((ent_valid_q[1] & ~ent_go[1]) == '0)))
+  for (genvar b = 0; b < HashBanks; b++) begin : g_port_checks
+    `QAE_ASSERT_ONEHOT0(OneEntSlot, ent_sel[b])
+    `QAE_ASSERT_ONEHOT0(OneSideSlot, side_sel[b])
+    `QAE_ASSERT_ONEHOT0(OneDirSlot, dir_sel[b])
+  end
   `QAE_COVER(YoungerSetPasses, (ent_go[1] != '0) && busy[0])
 
 endmodule
