@@ -750,3 +750,72 @@ flush in mid-probe.
 
 Row 7 was found by measurement after the review, not by the reader.
 
+
+Review of the second hash area round
+------------------------------------
+
+The second round registered the write-set bank ports, picked stripe entries
+by bank position, moved walk keys into one RAM per lane and shortened the
+group FIFOs (Second area round, in the hash table design note). A reader
+who had no part in it got the requirements, the architecture document and
+the note, and worked through match bits under a right outer join, stripes
+that wrap the bank positions, a key write beside a key read, the paths
+left after the change and the group FIFO count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Right outer probe. If a side write in the new bank register kept the
+       lanes off the entry bank, every match bit set would cost a bank
+       cycle and the probe rate would fall.
+     - question
+     - No change in the RTL. Only an entry write keeps the lanes off an
+       entry bank, and the match bits go from the reorder buffer to the
+       side port, which has no commit writes in a probe phase. The note
+       now says so.
+     - ``hash_v_right_outer``, ``hash_v_full_outer_bp``, ``hash_right``,
+       ``hash_full``
+   * - 2
+     - A stripe that wraps the bank positions (two entries at 15 and 16,
+       positions 3 and 0) leaves holes in bank order unless it is packed.
+     - question
+     - No change in the RTL. The lane packs the granted positions from
+       result 0 as it packed stripe entries before. The note gives the
+       wrapped example.
+     - ``hash_v_inner_dups_bp``, ``hash_v_inner_dups_stall`` and
+       ``hash_many_dups`` (keys of 2 to 40 rows, so stripes start at every
+       bank position, with the result port stalled at random)
+   * - 3
+     - The dispatch writes the key of a new walk while the lane reads
+       another slot's key for a compare. The wrapper and macro were not
+       named.
+     - question
+     - No change in the RTL. The RAM is a qae_ram_1r1w (two
+       fakeregfile_64x64 per lane, 16 in all), so a read and a write meet
+       at different words. They never meet at one word, because a slot is
+       reused only after its walk has ended. The note names both.
+     - every probe test, ``hash_v_full_rate`` dispatches four walks per
+       cycle
+   * - 4
+     - The pick of the write sets now ends in the new registers, and the
+       grant still depends on the lanes' requests. The slack of both was
+       not given.
+     - question
+     - Measured with ``make synth SYNTH_TOP=qae_hash`` (Timing note, unit
+       results).
+     - ``make synth SYNTH_TOP=qae_hash``
+   * - 5
+     - Eight entries less three responses in flight is five, not four.
+     - question
+     - The note now counts the request being made as well (three in
+       flight, one asked for, so eight leave four and six leave two). The
+       rate tests chose six.
+     - ``hash_v_full_rate``, ``hash_perf_uniform``, ``hash_perf_skew``,
+       ``perf_hash_chain_ready``, ``perf_probe_uniform``

@@ -646,8 +646,14 @@ by 1,107.9 ps, and every one of the 5,000 worst endpoints is in a walk
 lane, on paths of about 100 cells that start at the write sets. A write set
 picks its bank writes by a priority chain over its eight slots, the entry
 bank lets the commit write go first, and the lane steps its request register
-on the grant in the same cycle. Cutting that path means handing the banks
-the write sets' choice from registers, which has not been done.
+on the grant in the same cycle. The second area round hands the banks the
+write sets' choice from registers (Second area round). The unit then meets
+the clock with 120.0 ps after the repair of slew and load (-794.8 ps as
+mapped). Its worst path now runs from the group FIFO count of one lane
+through that lane's entry request and an entry bank's lane arbiter into the
+request register of another lane (64 cells), and 4,938 of the 5,000 worst
+endpoints are in the lanes. The picks of the write sets now end in the bank
+port registers and are not among the worst paths.
 
 Area rework
 -----------
@@ -904,6 +910,20 @@ stripe pointer in the side RAM, which removes the key bodies from the walk
 results, the commit records and half of the write slots) and fewer stripe
 queue places per context.
 
+The unit was synthesized with the first three changes and group FIFOs of
+eight (``make synth SYNTH_TOP=qae_hash``, Timing note). It maps to
+1,044,763 standard cells, against 1,135,632 before, and meets the clock.
+The mapped netlist showed what the gate count hides: the write sets are
+168,739 cells, the largest block of the unit, though they hold only 7,408
+flops. Each bank port picked its slot through a chain of eight
+multiplexers written as a priority loop, and the flow maps that chain
+slice by slice. A bank takes at most one slot in a cycle, so we now build
+a one-hot slot select per bank from the same priority loop and form each
+port as an AND-OR over the eight slots. That is the same function,
+written so that it maps to about six cells per bit and bank, some 26,000
+cells for the entry ports. With that and the group FIFOs of six we expect
+about 880,000 cells, still over the budget.
+
 Phases, flush and clear
 -----------------------
 
@@ -977,6 +997,41 @@ the area rework (signature window and lanes by slot bank).
      - hash_clear_empty (first and second), hash_clear_sparse,
        hash_clear_loaded
 
+After the second area round (group FIFOs of six, write-set ports as
+AND-OR) the same tests gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Setup
+     - Result
+     - Test
+   * - uniform build and probe at 50% load
+     - 1.98 rows and 3.74 probes per cycle
+     - hash_perf_uniform
+   * - one key on 10% of build rows, each key probed once
+     - 3.44 probes per cycle
+     - hash_perf_skew
+   * - 4,000 rows over 12 keys
+     - 1.90 rows per cycle
+     - hash_perf_few_keys
+   * - 32,768 rows of one key
+     - 1.99 rows per cycle
+     - hash_one_key_full
+   * - one probe with 32,768 matches
+     - 3.996 results per cycle
+     - perf_hash_chain_ready
+   * - uniform build and probe, one key on 10% of rows
+     - 1.984 rows, 3.745 probes, 3.757 skewed probes per cycle
+     - hash_v_full_rate
+
+The skewed figure of hash_v_full_rate comes from another data set than
+before (see Skewed probe rate and the lane dispatch). The engine gave
+perf_probe_uniform 3.678, perf_probe_skewed 3.397 with 3.685 uniform in the
+same run, perf_probe_chain 4.000 and perf_build_single 1.982, on the RTL
+before the write-set ports became an AND-OR.
+
 Before the rework the same tests gave 3.90 uniform and 3.52 skewed probes
 per cycle (hash_perf_uniform, hash_perf_skew), and 3.935 uniform and 3.447
 skewed (hash_v_full_rate). The uniform rate fell because a probe beat now
@@ -1039,6 +1094,21 @@ not measured the stream rate, so that part is not shown. The row for lanes
 by slot bank was counted before each row of a pair got its own confirm
 copy, which does not touch the probe path (3.652 probes per cycle in
 the last run).
+
+The skewed figure also depends on the data set. The RAM models scramble
+their output in every cycle without a read and draw the noise from the
+testbench's random stream, so a change that adds RAMs or moves reads also
+changes the keys that hash_v_full_rate generates after its first phase.
+With +ram_noise_own every RAM draws from its own generator and the data
+no longer depend on the RTL. On that data set the tree before the second
+area round and the tree after it take the same 19,177 cycles for the
+skewed probe (3.417 probes per cycle, 3.753 uniform). In the default run
+the same two trees give 3.652 and 3.492, on two different data sets. So
+the skewed figure moves by at least 0.24 probes per cycle with the data
+alone, which is as large as some of the changes we compared above. The
+second round does not touch the lane dispatch, and the cause of the loss
+to the dispatch register (the stream rate of the head slot) is still not
+measured.
 
 Limits
 ------

@@ -173,13 +173,17 @@ paths that end at an output port.
      - ``make synth-one SYNTH_TOP=qae_hash_rob SYNTH_FLIST=rtl/hash/rob_unit.f
        SYNTH_ABC_FAST=qae_hash_rob``
    * - ``qae_hash``
-     - -1,119.9
-     - -1,107.9
-     - -1,107.9
-     - ``u_ins/u_commit/u_wset/ent_idx_q`` to ``ent_base_o`` of a walk
-       lane, 106 cells, through the bank picks of the write sets, the lane
-       grant of the entry bank and the next request of the lane. Every one
-       of the 5,000 worst endpoints runs from the write sets into the lanes.
+     - -794.8
+     - 120.0
+     - 120.0
+     - ``count_o`` of the group FIFO of lane 0 to ``ent_base_o`` of lane 7,
+       64 cells, through the entry request of lane 0, the lane arbiter of
+       an entry bank and the next request of lane 7. 4,938 of the 5,000
+       worst endpoints are in the walk lanes. Before the write-set bank
+       ports went into registers the unit missed the clock by 1,107.9 ps,
+       on paths of 106 cells from ``u_ins/u_commit/u_wset/ent_idx_q``
+       through the bank picks of the write sets into the same lane
+       registers.
      - ``make synth SYNTH_TOP=qae_hash``
 
 The clock gates of qae_sort and qae_spill and their enables were timed
@@ -231,14 +235,64 @@ budget of 800,000 standard cells:
      - 100,532
      - 336
      - 130,205 standard cells, 390,470 macros
+   * - after the second round, group FIFOs of eight
+     - 1,044,763
+     - 97,116
+     - 360
+     - 121,236 standard cells as mapped (128,402 after the repair), 394,775
+       macros
    * - budget
      - 800,000
      -
      -
      -
 
-The unit is still 335,632 cells over its budget, and it misses the clock by
-1,107.9 ps. The write sets choose their bank writes with a priority chain
+The second round of the hash table design note (write-set bank ports in
+registers, stripe entries by bank position, walk keys in one RAM per lane)
+took the unit to 1,044,763 standard cells, 244,763 over its budget, and it
+now meets the clock with 120.0 ps after the repair of slew and load. The
+run mapped in 36 minutes beside other jobs, at a peak of 2.1 GB, and was
+timed in 11 minutes. It was made with group
+FIFOs of eight entries, before they went to six, and before the bank ports
+of the write sets became an AND-OR over the slots. The 360 macros are the
+336 above, the 8 of the second confirm copy, and 16 fakeregfile_64x64 for
+the walk keys. The blocks of this run, each with its RAM wrappers (the
+macros count as one cell each):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Block
+     - Cells
+     - Flops
+   * - walk lanes without their group FIFOs
+     - 230,485
+     - 16,328
+   * - write sets (``u_wset``)
+     - 168,739
+     - 7,408
+   * - reorder buffer
+     - 158,205
+     - 13,691
+   * - insert path without the commit
+     - 153,630
+     - 20,208
+   * - group FIFOs of the eight lanes, eight entries each
+     - 144,456
+     - 27,200
+   * - entry banks (arbiters, read of eight RAM tiles)
+     - 91,796
+     - 4,512
+   * - directory, scan, phase control, dispatch and output FIFO
+     - 59,888
+     - 4,194
+   * - commit without its write sets
+     - 37,924
+     - 3,575
+
+Before this round the unit was 335,632 cells over its budget and missed
+the clock by 1,107.9 ps. The write sets choose their bank writes with a priority chain
 over eight slots, the entry bank arbiter gives the commit write precedence
 over the lanes, and the lane uses its grant to step its request register in
 the same cycle. The mapped netlist predates one change of the insert window
