@@ -688,8 +688,9 @@ flush in mid-probe.
        later round.
      - high
      - Open. The reworked unit maps to 1,135,632 standard cells (Timing
-       note, beside the budget and the earlier 1,354,949), and it stays on
-       the known issues with that figure.
+       note, beside the budget and the earlier 1,354,949), and after the
+       second round to 1,044,763, still over the budget and on the known
+       issues with that figure.
        The further cuts the reader named (a shorter or RAM-based group FIFO
        per lane, the 16 to 1 bank data multiplexer of every lane, and write
        sets whose slots are tied to banks) are listed in the note.
@@ -808,8 +809,11 @@ left after the change and the group FIFO count.
        grant still depends on the lanes' requests. The slack of both was
        not given.
      - question
-     - Measured with ``make synth SYNTH_TOP=qae_hash`` (Timing note, unit
-       results).
+     - Measured. With the picks in registers the unit meets the clock
+       with 120.0 ps after the repair (-794.8 ps as mapped). The worst path
+       runs from one lane's group FIFO count through an entry bank's lane
+       arbiter into another lane's request register, and the picks are not
+       among the worst paths (Timing note, unit results).
      - ``make synth SYNTH_TOP=qae_hash``
    * - 5
      - Eight entries less three responses in flight is five, not four.
