@@ -252,9 +252,9 @@ registers, stripe entries by bank position, walk keys in one RAM per lane)
 took the unit to 1,044,763 standard cells, 244,763 over its budget, and it
 now meets the clock with 120.0 ps after the repair of slew and load. The
 run mapped in 36 minutes beside other jobs, at a peak of 2.1 GB, and was
-timed in 11 minutes. It was made with group
-FIFOs of eight entries, before they went to six, and before the bank ports
-of the write sets became an AND-OR over the slots. The 360 macros are the
+timed in 11 minutes. It was made with group FIFOs of eight entries, before
+they went to six, and before the bank ports of the write sets became an
+AND-OR over the slots. The 360 macros are the
 336 above, the 8 of the second confirm copy, and 16 fakeregfile_64x64 for
 the walk keys. The blocks of this run, each with its RAM wrappers (the
 macros count as one cell each):
