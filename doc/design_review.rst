@@ -689,7 +689,7 @@ flush in mid-probe.
      - high
      - Open. The reworked unit maps to 1,135,632 standard cells (Timing
        note, beside the budget and the earlier 1,354,949), and after the
-       second round to 1,044,763, still over the budget and on the known
+       second round to 883,403, still over the budget and on the known
        issues with that figure.
        The further cuts the reader named (a shorter or RAM-based group FIFO
        per lane, the 16 to 1 bank data multiplexer of every lane, and write
@@ -810,7 +810,7 @@ left after the change and the group FIFO count.
        not given.
      - question
      - Measured. With the picks in registers the unit meets the clock
-       with 120.0 ps after the repair (-794.8 ps as mapped). The worst path
+       with 125.0 ps after the repair (-794.8 ps as mapped). The worst path
        runs from one lane's group FIFO count through an entry bank's lane
        arbiter into another lane's request register, and the picks are not
        among the worst paths (Timing note, unit results).

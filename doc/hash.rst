@@ -648,10 +648,10 @@ picks its bank writes by a priority chain over its eight slots, the entry
 bank lets the commit write go first, and the lane steps its request register
 on the grant in the same cycle. The second area round hands the banks the
 write sets' choice from registers (Second area round). The unit then meets
-the clock with 120.0 ps after the repair of slew and load (-794.8 ps as
+the clock with 125.0 ps after the repair of slew and load (-794.8 ps as
 mapped). Its worst path now runs from the group FIFO count of one lane
 through that lane's entry request and an entry bank's lane arbiter into the
-request register of another lane (64 cells), and 4,938 of the 5,000 worst
+stream room register of another lane (68 cells), and 4,938 of the 5,000 worst
 endpoints are in the lanes. The picks of the write sets now end in the bank
 port registers and are not among the worst paths.
 
@@ -921,8 +921,15 @@ slice by slice. A bank takes at most one slot in a cycle, so we now build
 a one-hot slot select per bank from the same priority loop and form each
 port as an AND-OR over the eight slots. That is the same function,
 written so that it maps to about six cells per bit and bank, some 26,000
-cells for the entry ports. With that and the group FIFOs of six we expect
-about 880,000 cells, still over the budget.
+cells for the entry ports. With that and the group FIFOs of six the unit
+maps to 883,403 standard cells and meets the clock with 125.0 ps (Timing
+note). The write sets went from 168,739 to 41,281 cells and the group FIFOs
+from 144,456 to 110,704. The unit is still 83,403 cells over its budget.
+What is left is the walk lanes without their FIFOs (230,379 cells), the
+reorder buffer with its flop RAMs (158,205), the insert path without the
+commit (153,617), the group FIFOs, which map to more than five cells per
+stored bit, and the entry banks with the reads of their eight RAM tiles
+(91,765).
 
 Phases, flush and clear
 -----------------------

@@ -174,12 +174,13 @@ paths that end at an output port.
        SYNTH_ABC_FAST=qae_hash_rob``
    * - ``qae_hash``
      - -794.8
-     - 120.0
-     - 120.0
-     - ``count_o`` of the group FIFO of lane 0 to ``ent_base_o`` of lane 7,
-       64 cells, through the entry request of lane 0, the lane arbiter of
-       an entry bank and the next request of lane 7. 4,938 of the 5,000
-       worst endpoints are in the walk lanes. Before the write-set bank
+     - 125.0
+     - 125.0
+     - ``count_o`` of the group FIFO of lane 0 to ``stream_pend_q`` of lane
+       7, 68 cells, through the entry request of lane 0, the lane arbiter
+       of an entry bank and the grant seen by lane 7. 4,938 of the 5,000
+       worst endpoints are in the walk lanes. The run before the write-set
+       ports became an AND-OR gave 120.0 ps on the same kind of path. Before the write-set bank
        ports went into registers the unit missed the clock by 1,107.9 ps,
        on paths of 106 cells from ``u_ins/u_commit/u_wset/ent_idx_q``
        through the bank picks of the write sets into the same lane
@@ -235,11 +236,18 @@ budget of 800,000 standard cells:
      - 100,532
      - 336
      - 130,205 standard cells, 390,470 macros
-   * - after the second round, group FIFOs of eight
+   * - second round, group FIFOs of eight, write-set ports as
+       multiplexer chains
      - 1,044,763
      - 97,116
      - 360
      - 121,236 standard cells as mapped (128,402 after the repair), 394,775
+       macros
+   * - after the second round
+     - 883,403
+     - 90,324
+     - 360
+     - 106,034 standard cells as mapped (113,200 after the repair), 394,775
        macros
    * - budget
      - 800,000
@@ -249,9 +257,12 @@ budget of 800,000 standard cells:
 
 The second round of the hash table design note (write-set bank ports in
 registers, stripe entries by bank position, walk keys in one RAM per lane)
-took the unit to 1,044,763 standard cells, 244,763 over its budget, and it
-now meets the clock with 120.0 ps after the repair of slew and load. The
-run mapped in 36 minutes beside other jobs, at a peak of 2.1 GB, and was
+took the unit to 883,403 standard cells, 83,403 over its budget, and it
+now meets the clock with 125.0 ps after the repair of slew and load. That
+run mapped in 12 minutes at a peak of 1.8 GB and was timed in 6. Its write
+sets are 41,281 cells and its group FIFOs 110,704, and every other block is
+within a few hundred cells of the table below. The table comes from the
+run before, which stopped after the first three changes. That run mapped in 36 minutes beside other jobs, at a peak of 2.1 GB, and was
 timed in 11 minutes. It was made with group FIFOs of eight entries, before
 they went to six, and before the bank ports of the write sets became an
 AND-OR over the slots. The 360 macros are the
