@@ -262,10 +262,10 @@ now meets the clock with 125.0 ps after the repair of slew and load. That
 run mapped in 12 minutes at a peak of 1.8 GB and was timed in 6. Its write
 sets are 41,281 cells and its group FIFOs 110,704, and every other block is
 within a few hundred cells of the table below. The table comes from the
-run before, which stopped after the first three changes. That run mapped in 36 minutes beside other jobs, at a peak of 2.1 GB, and was
-timed in 11 minutes. It was made with group FIFOs of eight entries, before
-they went to six, and before the bank ports of the write sets became an
-AND-OR over the slots. The 360 macros are the
+run before, made after the first three changes with group FIFOs of eight
+entries and the write-set ports as multiplexer chains. That run mapped in
+36 minutes beside other jobs, at a peak of 2.1 GB, and was timed in 11
+minutes. The 360 macros of both runs are the
 336 above, the 8 of the second confirm copy, and 16 fakeregfile_64x64 for
 the walk keys. The blocks of this run, each with its RAM wrappers (the
 macros count as one cell each):
