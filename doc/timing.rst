@@ -256,8 +256,8 @@ budget of 800,000 standard cells:
      -
 
 The second round of the hash table design note (write-set bank ports in
-registers, stripe entries by bank position, walk keys in one RAM per lane)
-took the unit to 883,403 standard cells, 83,403 over its budget, and it
+registers and as an AND-OR over the slots, stripe entries by bank position,
+walk keys in one RAM per lane, group FIFOs of six) took the unit to 883,403 standard cells, 83,403 over its budget, and it
 now meets the clock with 125.0 ps after the repair of slew and load. That
 run mapped in 12 minutes at a peak of 1.8 GB and was timed in 6. Its write
 sets are 41,281 cells and its group FIFOs 110,704, and every other block is
@@ -267,7 +267,7 @@ entries and the write-set ports as multiplexer chains. That run mapped in
 36 minutes beside other jobs, at a peak of 2.1 GB, and was timed in 11
 minutes. The 360 macros of both runs are the
 336 above, the 8 of the second confirm copy, and 16 fakeregfile_64x64 for
-the walk keys. The blocks of this run, each with its RAM wrappers (the
+the walk keys. The blocks of the earlier run, each with its RAM wrappers (the
 macros count as one cell each):
 
 .. list-table::
