@@ -1,5 +1,5 @@
-# LONG undecided at 32 slots, kept out of the CI budget until the invariants close
-# KNOWN undecided: k-induction at 32 slots does not close within the 900 s limit
+# LONG the k-induction proof at 32 slots took 654.2 s in its last run, which does not fit the CI budget beside the other proofs
+# KNOWN proved by k-induction in 654.2 s in its last run, close to the 900 s limit, and undecided at 900 s in the runs before
 [options]
 mode prove
 depth 1

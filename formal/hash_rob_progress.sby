@@ -1,5 +1,5 @@
-# LONG the k-induction proof at 32 slots took 659.5 s in its last run, which does not fit the CI budget beside the other proofs
-# KNOWN proved in 659.5 s in its last run, close to the 900 s limit, so a loaded machine can leave it undecided
+# LONG the k-induction proof at 32 slots took 676.1 s in its last run, which does not fit the CI budget beside the other proofs
+# KNOWN proved in 676.1 s in its last run, close to the 900 s limit, so a loaded machine can leave it undecided
 [options]
 mode prove
 depth 1
