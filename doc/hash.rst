@@ -512,8 +512,10 @@ Sizes and why
      - 8
      - a probe walks for 10 to 30 cycles, so about 40 walks are in flight
    * - GroupDepth
-     - 8
-     - covers the responses a lane can have in flight at full rate
+     - 6
+     - the responses in flight (three), the one being asked for and two
+       groups waiting on the reorder buffer. Eight gave the same unit rates,
+       and five cost 0.05 probes per cycle in hash_perf_uniform
    * - RobSlots
      - 256
      - slots are held from dispatch until release, and chain tails of 30 cycles
@@ -644,8 +646,14 @@ by 1,107.9 ps, and every one of the 5,000 worst endpoints is in a walk
 lane, on paths of about 100 cells that start at the write sets. A write set
 picks its bank writes by a priority chain over its eight slots, the entry
 bank lets the commit write go first, and the lane steps its request register
-on the grant in the same cycle. Cutting that path means handing the banks
-the write sets' choice from registers, which has not been done.
+on the grant in the same cycle. The second area round hands the banks the
+write sets' choice from registers (Second area round). The unit then meets
+the clock with 125.0 ps after the repair of slew and load (-794.8 ps as
+mapped). Its worst path now runs from the group FIFO count of one lane
+through that lane's entry request and an entry bank's lane arbiter into the
+stream room register of another lane (68 cells), and 4,938 of the 5,000 worst
+endpoints are in the lanes. The picks of the write sets now end in the bank
+port registers and are not among the worst paths.
 
 Area rework
 -----------
@@ -767,6 +775,162 @@ with its write sets (104,341). The next cuts we see are these:
 * write sets whose slots are tied to banks, so that a bank write port does
   not pick among eight 256-bit slots.
 
+Second area round
+-----------------
+
+After the first round the unit maps to 1,135,632 cells and misses the clock
+by 1,107.9 ps (Timing note). The same gate count as above now gives 613,236
+gates, so the flow maps 1.85 cells per gate. By block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Block
+     - Gates
+     - Main part
+   * - eight walk lanes
+     - 237,900
+     - contexts (18,704 flops), group FIFOs (27,200 flops), stripe select
+       from the sixteen bank outputs
+   * - write sets
+     - 77,900
+     - 16 bank ports that pick among 8 write slots of 256 bits
+   * - reorder buffer
+     - 85,900
+     - probe row RAMs in flops (8,320 flops), stream buffer, release
+   * - insert path with commit
+     - 103,100
+     - walk results in flops (15,624 flops), commit
+   * - banks, directory, scan, phase control
+     - 108,400
+     - RAM wrapper glue, arbiters, lane dispatch
+
+This round makes one timing change and three area changes.
+
+**Write-set bank ports in registers.** A bank grants its lanes only in a
+cycle without a commit write, and a lane steps its request register on that
+grant. The write the bank sees today comes out of the priority chain of the
+write sets in the same cycle, which is the path that fails. We register the
+picks instead: each bank gets a write register for its entry, side and
+directory port, loaded with this cycle's pick and written to the RAM in the
+next cycle. An entry write in its register keeps the lanes off that entry
+bank for the cycle, and a directory write keeps them off that directory
+bank, as before. A side write has its own port and blocks nothing. The
+match bits of a probe go to the same side port from the reorder buffer and
+never pass through these registers, because a probe phase has no commit
+writes. Every write moves by exactly one cycle, so the order
+between writes is kept: entries still go before the bucket heads that point
+at them. The performed pointer moves one cycle later too, so a walk that
+passes the write gate still finds every older write in the RAM. The picks
+themselves and ready_o are unchanged, so the insert rate is unchanged. Flush
+and clear empty the registers, and the write sets count as empty only once
+the registers are.
+
+**Stripe entries by bank position.** A lane picks the four entries of a
+stripe out of the sixteen bank outputs. Entry j of a request sits in bank
+base + j, so its position j is a 16-to-1 multiplexer today. Bank b can only
+hold the entry at position b[1:0] counted from an aligned base, so we keep
+the entries in bank order instead: position q takes its row and payload from
+bank {base[3:2] + (q < base[1:0]), q}, a 4-to-1 choice. Only the first
+entry, whose key, links, next and stripe fields are read, keeps the
+16-to-1 choice. The grant mask is turned into the same order, and the lane
+packs the granted positions from result 0, as it packed the granted stripe
+entries before, so the packing costs the same. For a stripe at entries 14
+to 17, the results leave as 16, 17, 14, 15, and for a stripe of two at
+entries 15 and 16 (positions 3 and 0) as 16, 15. The order of results within one
+probe is free, so nothing outside the lane sees the difference.
+
+**Keys of walks in lane RAMs.** Every context holds its walk's 128-bit key
+in flops, and the dispatch register in front of each lane holds one more.
+The key is read only at the key compare, once per entry response. We move
+it into one RAM per lane, 64 words of 128 bits, addressed by slot[7:2]. A
+probe or scan walk of slot s runs in lane s[1:0] or s[1:0] + 4, and an
+insert walk of window slot s in lane s[2:0], so each slot of a lane has one
+word and no two walks in flight share it. The dispatch writes the key in
+the cycle it picks the lane, the lane reads it at the first stage of every
+entry response and compares it at the second, as now. The RAM is a
+qae_ram_1r1w, which maps to two fakeregfile_64x64 macros per lane (16 in
+all, 3,745 µm²). The read for a compare and the write of a new walk's key
+can meet in one cycle at different words, which its two ports allow. They
+never meet at one word, because a slot is reused only after its walk has
+ended. Scan walks compare no key.
+
+**Group FIFOs of six.** A lane asks the banks only when its group FIFO has
+room for every response in flight (at most three) and for the one it asks
+for, so a FIFO of eight entries leaves four for groups that wait on the
+reorder buffer, and one of six would leave two. We try six
+and keep it only if the rate tests hold (hash_v_full_rate,
+hash_perf_uniform, hash_perf_skew, perf_hash_chain_ready and the engine
+probe tests). Otherwise it stays at eight. Six held, with the same figures
+as eight in every unit rate test and the same cycle count in
+hash_v_full_rate on one data set (Measured in the unit testbenches), so
+the RTL now has six. Five cut hash_perf_uniform from 3.74 to 3.69 probes
+per cycle, which leaves too little margin at the engine.
+
+.. list-table:: Estimate of the round, in two-input gates
+   :header-rows: 1
+   :widths: 36 16 16 32
+
+   * - Part
+     - Before
+     - After
+     - Sizing
+   * - write-set bank ports
+     - 0
+     - 5,000
+     - 16 x (1 + 11 + 256 entry, 1 + 11 + 5 side, 1 + 10 + 16 directory)
+       flops
+   * - stripe select of the lanes
+     - 65,300
+     - 30,500
+     - 8 lanes x (256 + 3 x 96) x 15 multiplexers, then 8 x (4 x 96 x 3
+       + 158 x 15 + 96 x 3)
+   * - walk keys
+     - 16,400
+     - 200
+     - 8 lanes x (8 x 128 flops with enable, an 8-to-1 read of 128 bits,
+       128 dispatch flops), then 8 RAMs of 64 x 128 in macros and their
+       read addresses
+   * - group FIFOs, if six hold
+     - 62,100
+     - 46,600
+     - 8 lanes x 8 x 423 bits, then 6 x 423
+   * - total of the unit
+     - 613,200
+     - 551,700
+     -
+
+At 1.85 cells per gate that is about 1,020,000 cells, so this round will not
+reach the budget of 800,000 either. What would be left is mostly the lane
+contexts without their keys (about 10,500 flops), the write sets (77,900
+gates), the insert path with the commit (103,100) and the reorder buffer
+(85,900). The next cuts we see are write-once key entries (the newest
+stripe pointer in the side RAM, which removes the key bodies from the walk
+results, the commit records and half of the write slots) and fewer stripe
+queue places per context.
+
+The unit was synthesized with the first three changes and group FIFOs of
+eight (``make synth SYNTH_TOP=qae_hash``, Timing note). It maps to
+1,044,763 standard cells, against 1,135,632 before, and meets the clock.
+The mapped netlist showed what the gate count hides: the write sets are
+168,739 cells, the largest block of the unit, though they hold only 7,408
+flops. Each bank port picked its slot through a chain of eight
+multiplexers written as a priority loop, and the flow maps that chain
+slice by slice. A bank takes at most one slot in a cycle, so we now build
+a one-hot slot select per bank from the same priority loop and form each
+port as an AND-OR over the eight slots. That is the same function,
+written so that it maps to about six cells per bit and bank, some 26,000
+cells for the entry ports. With that and the group FIFOs of six the unit
+maps to 883,403 standard cells and meets the clock with 125.0 ps (Timing
+note). The write sets went from 168,739 to 41,281 cells and the group FIFOs
+from 144,456 to 110,704. The unit is still 83,403 cells over its budget.
+What is left is the walk lanes without their FIFOs (230,379 cells), the
+reorder buffer with its flop RAMs (158,205), the insert path without the
+commit (153,617), the group FIFOs, which map to more than five cells per
+stored bit, and the entry banks with the reads of their eight RAM tiles
+(91,765).
+
 Phases, flush and clear
 -----------------------
 
@@ -840,6 +1004,41 @@ the area rework (signature window and lanes by slot bank).
      - hash_clear_empty (first and second), hash_clear_sparse,
        hash_clear_loaded
 
+After the second area round (group FIFOs of six, write-set ports as
+AND-OR) the same tests gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Setup
+     - Result
+     - Test
+   * - uniform build and probe at 50% load
+     - 1.98 rows and 3.74 probes per cycle
+     - hash_perf_uniform
+   * - one key on 10% of build rows, each key probed once
+     - 3.44 probes per cycle
+     - hash_perf_skew
+   * - 4,000 rows over 12 keys
+     - 1.90 rows per cycle
+     - hash_perf_few_keys
+   * - 32,768 rows of one key
+     - 1.99 rows per cycle
+     - hash_one_key_full
+   * - one probe with 32,768 matches
+     - 3.996 results per cycle
+     - perf_hash_chain_ready
+   * - uniform build and probe, one key on 10% of rows
+     - 1.984 rows, 3.745 probes, 3.757 skewed probes per cycle
+     - hash_v_full_rate
+
+The skewed figure of hash_v_full_rate comes from another data set than
+before (see Skewed probe rate and the lane dispatch). The engine gave
+perf_probe_uniform 3.678, perf_probe_skewed 3.397 with 3.685 uniform in the
+same run, perf_probe_chain 4.000 and perf_build_single 1.982, on the RTL
+before the write-set ports became an AND-OR.
+
 Before the rework the same tests gave 3.90 uniform and 3.52 skewed probes
 per cycle (hash_perf_uniform, hash_perf_skew), and 3.935 uniform and 3.447
 skewed (hash_v_full_rate). The uniform rate fell because a probe beat now
@@ -902,6 +1101,21 @@ not measured the stream rate, so that part is not shown. The row for lanes
 by slot bank was counted before each row of a pair got its own confirm
 copy, which does not touch the probe path (3.652 probes per cycle in
 the last run).
+
+The skewed figure also depends on the data set. The RAM models scramble
+their output in every cycle without a read and draw the noise from the
+testbench's random stream, so a change that adds RAMs or moves reads also
+changes the keys that hash_v_full_rate generates after its first phase.
+With +ram_noise_own every RAM draws from its own generator and the data
+no longer depend on the RTL. On that data set the tree before the second
+area round and the tree after it take the same 19,177 cycles for the
+skewed probe (3.417 probes per cycle, 3.753 uniform). In the default run
+the same two trees give 3.652 and 3.492, on two different data sets. So
+the skewed figure moves by at least 0.24 probes per cycle with the data
+alone, which is as large as some of the changes we compared above. The
+second round does not touch the lane dispatch, and the cause of the loss
+to the dispatch register (the stream rate of the head slot) is still not
+measured.
 
 Limits
 ------
