@@ -724,7 +724,9 @@ three-way write select in front of every value store add about 5,000 cells.
      - about 1,110,000
 
 The unit as built maps to 1,133,877 cells (``make synth
-SYNTH_TOP=qae_spill``, worst slack 121.1 ps, Timing, qae_spill). The cost
+SYNTH_TOP=qae_spill``, worst slack 121.1 ps, Timing, qae_spill) with the
+decode lane of before, and to 855,018 cells with the page decoder's new
+lane (120.6 ps). The cost
 pipelines came to 69,498 cells, above the estimate, and the code stage to
 136,562, so the narrowing of the code stage saved only 1,921 cells against
 the 10,800 estimated. Its flops went from 8,004 to 4,682 as planned, so the

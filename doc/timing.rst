@@ -121,11 +121,11 @@ paths that end at an output port.
        FIFOs in RAM (545,626 instances, see below).
      - ``make synth SYNTH_TOP=qae_pagedec``
    * - ``qae_spill``
-     - 121.1
-     - 121.1
-     - 121.1
-     - ``u_enc/u_pack/group_head_q`` to ``u_enc/u_pack/forward_q``, 68
-       cells. With three decode lanes (1,133,877 cells, see below).
+     - 120.6
+     - 120.6
+     - 120.6
+     - In the packer, as in the run before it. With three decode lanes of
+       the word-granular window (855,018 instances, see below).
      - ``make synth SYNTH_TOP=qae_spill``
    * - ``qae_filter``
      - 561.7
@@ -849,6 +849,15 @@ their runs did not finish:
   pipeline has 407.9 ps (``a_first_q`` to ``e_column_q``, 103 cells), the
   worst in a decode lane 601.2 ps, and no endpoint of the code stage is
   among the 5,000 worst, which end at 852.1 ps.
+
+  The run above used the decode lane of before. With the lane of the page
+  decoder's second cut (a window of whole words and the line FIFO in RAM)
+  the same target mapped the unit to 855,018 cells, of which 79 macros (16
+  ``fakeregfile_128x64``, 56 ``fakeregfile_32x46`` and 7
+  ``fakeregfile_64x64``), so 854,939 standard cells and 64,150 flops, in
+  109,793.1 µm² as mapped with the macros. Each lane is now 54,418 cells of
+  its own, and the unit meets the clock with 120.6 ps, again in the packer.
+  It is still 254,939 cells over its budget.
 * qae_rungen. A run of the whole unit (``make synth SYNTH_TOP=qae_rungen``)
   was made on the run generator as it was before the level change below and
   before the merge node kept one window per input. Its mapping took 1 hour

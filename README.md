@@ -40,9 +40,10 @@ below say which features have not yet been seen to pass at the top level.
   (qae_axi).
 - Column page decoding of bit-packed, constant and DPCM plus Rice blocks with
   null bitmaps, and up to nine columns per table (qae_pagedec). Each of the
-  two decode lanes keeps one 1,160-bit window in which the payloads of its
-  blocks lie end to end, and decodes four values per cycle from either
-  coding. The null bitmap buffer is 40.5 Kbit.
+  two decode lanes keeps a 19-word window that moves by whole words with a
+  bit offset, in which the payloads of its blocks lie end to end. It takes
+  payload lines from a 16-line RAM and decodes four values per cycle from
+  either coding. The null bitmap buffer is 40.5 Kbit.
 - Up to four column predicates per table with SQL null rules, compacted into
   full beats at four rows per cycle (qae_filter).
 - Order-preserving key normalization of one to four columns (integers,
@@ -59,13 +60,18 @@ below say which features have not yet been seen to pass at the top level.
   key, so an empty table clears in 2 cycles and scans in 4 (qae_hash). The
   insert window compares 32-bit hashes and confirms a candidate on the full
   key, and a probe or scan walk runs in one of two lanes fixed by its
-  reorder-buffer slot.
+  reorder-buffer slot. The write sets of the commit reach the entry banks
+  through registers, and the walk keys sit in one RAM per lane.
 - Join result records in all three formats, and sorted records in all three
   sort formats (qae_out).
-- The spill encoder with exact option choice over each group of 16, a
-  packer that compacts the coded words into beats with a word-level output
-  shifter and holds each partition's tail, and the reload decoder
-  (qae_spill), and the histogram,
+- The spill encoder with exact option choice over each group of 16 from
+  eight candidate options per field, a packer that compacts the coded words
+  into beats with a word-level output shifter and holds each partition's
+  tail, and a reload decoder whose three page decoder lanes take the blocks
+  that carry payload words, while blocks of depth zero are filled without a
+  lane (qae_spill). A reload of one 8-byte key column runs at 3.893 records
+  per cycle and one of four coded fields at 2.174, which is as fast as the
+  table inserts them (doc/spill.rst). Then the histogram,
   region allocation, 64-way scatter and write-combining buffers of grace
   partitioning (qae_part). When the table fills, the grace sequencer in
   qae_cmd clears the table, partitions the build table and the probe table
@@ -76,9 +82,11 @@ below say which features have not yet been seen to pass at the top level.
   that size, so no size of either side ends the job (doc/part.rst).
 - Sorts: qae_rungen sorts blocks of 16 with a streaming bitonic network of
   ten compare-exchange stages at two records per cycle and merges them into
-  runs in level buffers built from banks of one-port RAM. qae_sort merges up
-  to 64 runs per pass with qae_merge, runs extra passes through scratch
-  memory when there are more runs, and stops early for top-K
+  runs in level buffers built from banks of one-port RAM, with one merge
+  node per level that stays open across pairs of sequences. qae_sort merges
+  up to 64 runs per pass with qae_merge, whose runs draw their prefetch
+  lines from one shared pool of 1,024 lines, runs extra passes through
+  scratch memory when there are more runs, and stops early for top-K
   (doc/rungen.rst, doc/sort.rst).
 - Clock gates in front of qae_sort and qae_spill, which shut their clocks
   for whole jobs in which they have nothing to do (Clock gating in
