@@ -1055,7 +1055,11 @@ above. Pairs of partitions with the same number are then joined in the table,
 several neighbouring pairs at a time when their build rows fit together, so the
 results of a grace join come in partition order and not in probe order. A
 build partition that fills the table on its own is split once more into 64
-partitions by hash bits [25:20]. A build partition that still does not fit at
+partitions by hash bits [25:20]. A pair that cannot give a result is not
+joined. That is a pair without probe records unless the join is a right or
+full outer join, or a pair without build records under an inner, semi or right
+outer join. Its build partition is then never reloaded, so it is not split
+even when it would fill the table. A build partition that still does not fit at
 that second level is joined in chunks. Each chunk is the next run of its build
 rows that fills the table. Results are those of the whole partition, whatever
 the sizes of its two sides: every matching pair once, an unmatched build row

@@ -691,6 +691,10 @@ package qae_ref_pkg;
     // certain when it has more rows than entries and impossible when its
     // whole stripes fit. In between it depends on the reload order, which
     // the specification leaves free, so parts_spilled becomes a range.
+    // A pair whose probe partition is empty is not joined unless the join
+    // scans for unmatched build rows, so its build partition is never
+    // reloaded and never split. With the Bloom filter on, only a probe row
+    // whose key is on the build side is sure to reach its partition.
     function void grace_counters(qae_job job, qae_result res, int unsigned capacity,
                                  bit probe_read);
       longint unsigned rows_of     [int unsigned];
@@ -699,6 +703,9 @@ package qae_ref_pkg;
       int unsigned     rows_of_key [bit [KeyW-1:0]];
       bit              seen_digit  [bit [11:0]];
       longint unsigned probe_of    [int unsigned];
+      bit              probe_sure  [int unsigned];
+      bit              probe_maybe [int unsigned];
+      bit              joined;
       bit [KeyW-1:0]   key;
       bit              key_null;
       bit [31:0]       hash;
@@ -726,11 +733,26 @@ package qae_ref_pkg;
         else entries_of[p] = key_entries(rows_of_key[k]);
       end
 
+      // Probe partitions that surely or possibly hold a record
+      joined = job.op inside {OpJoinRightOuter, OpJoinFullOuter};
+      for (int unsigned r = 0; probe_read && r < job.probe.rows(); r++) begin
+        int unsigned p;
+        if (!row_passes(job, 1'b1, r)) continue;
+        join_key(job, 1'b1, r, key, key_null);
+        if (key_null) continue;
+        p = int'(key_hash(key) >> 26);
+        if (!job.bloom || rows_of_key.exists(key)) probe_sure[p] = 1'b1;
+        else probe_maybe[p] = 1'b1;
+      end
+
       res.parts_least   = rows_of.size();
       res.parts_spilled = rows_of.size();
       foreach (rows_of[p]) begin
+        bit sure = joined || probe_sure.exists(p);
+        bit maybe = sure || probe_maybe.exists(p);
+        if (!maybe) continue;
         if (rows_of[p] > capacity) begin
-          res.parts_least   += digits_of[p];
+          if (sure) res.parts_least += digits_of[p];
           res.parts_spilled += digits_of[p];
           may_overflow = 1'b1;
         end else if (entries_of[p] > capacity) begin

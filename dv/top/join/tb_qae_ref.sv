@@ -825,6 +825,25 @@ module tb_qae_ref;
             $sformatf("grace parts %0d to %0d, rows in %0d, need %0d", res.parts_least,
                       res.parts_spilled, res.rows_in, res.scratch_need));
     end
+    // Without a probe row in partition 0 its pair is not joined and not split,
+    // unless the join scans for unmatched build rows
+    job = one_key_job(OpJoinInner, 0, TypeU64, '{52, 77, 157, 22, 111}, '{}, '{22, 9}, '{});
+    job.capacity = 2;
+    job.scratch_lines = 64;
+    begin
+      qae_result res = model.run(job);
+      check(res.parts_spilled == 2 && res.parts_least == 2,
+            $sformatf("grace, empty probe partition 0: parts %0d to %0d", res.parts_least,
+                      res.parts_spilled));
+    end
+    job.op  = OpJoinFullOuter;
+    job.fmt = 1;
+    begin
+      qae_result res = model.run(job);
+      check(res.parts_spilled == 5 && res.parts_least == 5,
+            $sformatf("grace, empty probe partition 0, full outer: parts %0d to %0d",
+                      res.parts_least, res.parts_spilled));
+    end
     // Three rows of one key fit capacity 3 only when the third stripe is cut
     job = one_key_job(OpJoinInner, 0, TypeU64, '{52, 52, 52, 22}, '{}, '{52}, '{});
     job.capacity = 3;
