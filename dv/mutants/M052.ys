@@ -1,6 +1,6 @@
 # qae_merge against its copy with M052, at four ways, read by
 # scripts/run_mutants.py --prove
-read_slang -D SYNTHESIS -I {gold}/rtl/include --top qae_merge -G Ways=4 {gold}/rtl/pkg/qae_pkg.sv {gold}/rtl/lib/qae_lib_pkg.sv {gold}/rtl/lib/qae_ram_macro_1p.sv {gold}/rtl/lib/qae_ram_macro_1r1w.sv {gold}/rtl/lib/qae_ram_1p.sv {gold}/rtl/lib/qae_ram_1r1w.sv {gold}/rtl/lib/qae_rst_sync.sv {gold}/rtl/lib/qae_clk_gate.sv {gold}/rtl/lib/qae_fifo.sv {gold}/rtl/lib/qae_rr_arb.sv {gold}/rtl/out/qae_out_pkg.sv {gold}/rtl/merge/qae_merge_pkg.sv {gold}/rtl/merge/qae_merge_window.sv {gold}/rtl/merge/qae_merge_node.sv {gold}/rtl/merge/qae_merge_fetch.sv {gold}/rtl/merge/qae_merge.sv
+read_slang -D SYNTHESIS -I {gold}/rtl/include --top qae_merge -G Ways=4 {gold}/rtl/pkg/qae_pkg.sv {gold}/rtl/lib/qae_lib_pkg.sv {gold}/rtl/lib/qae_ram_macro_1p.sv {gold}/rtl/lib/qae_ram_macro_1r1w.sv {gold}/rtl/lib/qae_ram_1p.sv {gold}/rtl/lib/qae_ram_1r1w.sv {gold}/rtl/lib/qae_rst_sync.sv {gold}/rtl/lib/qae_clk_gate.sv {gold}/rtl/lib/qae_fifo.sv {gold}/rtl/lib/qae_rr_arb.sv {gold}/rtl/out/qae_out_pkg.sv {gold}/rtl/merge/qae_merge_pkg.sv {gold}/rtl/merge/qae_merge_window.sv {gold}/rtl/merge/qae_merge_node.sv {gold}/rtl/merge/qae_merge_pool_free.sv {gold}/rtl/merge/qae_merge_pool_pick.sv {gold}/rtl/merge/qae_merge_fetch.sv {gold}/rtl/merge/qae_merge.sv
 prep -top qae_merge
 flatten
 memory_map
@@ -8,7 +8,7 @@ opt_clean
 rename qae_merge gold
 design -stash gold
 
-read_slang -D SYNTHESIS -I {gate}/rtl/include --top qae_merge -G Ways=4 {gate}/rtl/pkg/qae_pkg.sv {gate}/rtl/lib/qae_lib_pkg.sv {gate}/rtl/lib/qae_ram_macro_1p.sv {gate}/rtl/lib/qae_ram_macro_1r1w.sv {gate}/rtl/lib/qae_ram_1p.sv {gate}/rtl/lib/qae_ram_1r1w.sv {gate}/rtl/lib/qae_rst_sync.sv {gate}/rtl/lib/qae_clk_gate.sv {gate}/rtl/lib/qae_fifo.sv {gate}/rtl/lib/qae_rr_arb.sv {gate}/rtl/out/qae_out_pkg.sv {gate}/rtl/merge/qae_merge_pkg.sv {gate}/rtl/merge/qae_merge_window.sv {gate}/rtl/merge/qae_merge_node.sv {gate}/rtl/merge/qae_merge_fetch.sv {gate}/rtl/merge/qae_merge.sv
+read_slang -D SYNTHESIS -I {gate}/rtl/include --top qae_merge -G Ways=4 {gate}/rtl/pkg/qae_pkg.sv {gate}/rtl/lib/qae_lib_pkg.sv {gate}/rtl/lib/qae_ram_macro_1p.sv {gate}/rtl/lib/qae_ram_macro_1r1w.sv {gate}/rtl/lib/qae_ram_1p.sv {gate}/rtl/lib/qae_ram_1r1w.sv {gate}/rtl/lib/qae_rst_sync.sv {gate}/rtl/lib/qae_clk_gate.sv {gate}/rtl/lib/qae_fifo.sv {gate}/rtl/lib/qae_rr_arb.sv {gate}/rtl/out/qae_out_pkg.sv {gate}/rtl/merge/qae_merge_pkg.sv {gate}/rtl/merge/qae_merge_window.sv {gate}/rtl/merge/qae_merge_node.sv {gate}/rtl/merge/qae_merge_pool_free.sv {gate}/rtl/merge/qae_merge_pool_pick.sv {gate}/rtl/merge/qae_merge_fetch.sv {gate}/rtl/merge/qae_merge.sv
 prep -top qae_merge
 flatten
 memory_map
