@@ -223,8 +223,23 @@ Rules
   qae_merge_fetch, qae_merge_node, qae_pagedec_lane, qae_pagedec_nulls,
   qae_pagedec_rows, qae_pagedec_store, qae_rungen_bitonic,
   qae_rungen_buffer, qae_rungen_commute, qae_spill_pack and qae_top_gates
-  (qae_pagedec_shift has no line of either kind).
-* Four rows left the table in this release because their lines are gone:
+  (qae_pagedec_shift has no line of either kind). A sixth draw of 14 rows (M087 to
+  M100, ``--per-file``) takes one line from every file that the second
+  area round wrote anew or added: qae_hash_walk, qae_hash_walk_dec,
+  qae_hash_walk_pipe, qae_hash_wset, qae_merge_fetch, qae_merge_node (its
+  streaming mode), qae_merge_pool_free, qae_merge_pool_pick,
+  qae_pagedec_lane, qae_rungen_level, qae_spill_code, qae_spill_cost,
+  qae_spill_dec and qae_spill_parse. M092, in the streaming mode of the
+  merge node, runs against the qae_rungen unit tests, because only the run
+  generator's levels stream.
+* Two rows left the table in the second area round because their lines are
+  gone: M066 (``nonzero_d`` of qae_spill_cost, whose cost pipeline now
+  weighs eight candidates) and M076 (the block busy flags of the old
+  qae_merge_fetch rings). Both had been killed. M032 follows the rename of
+  ``s2_tag_q`` to ``s1_tag_q`` in qae_spill_code with the same operator on
+  the same expression, and the anchor of M036 follows the rename of
+  ``s4_valid_q`` to ``s2_valid_q``.
+* Four rows left the table in the release before because their lines are gone:
   M012 (the window key write of qae_hash_ins, whose keys moved into RAM
   copies), M037 (a line of the old qae_spill_pack), and M041 and M044 (lines
   of the old qae_rungen_bitonic). All four had been killed.
