@@ -290,29 +290,32 @@ The unit figures come from unit testbenches, the engine figures from
 
 | Figure | Measured | Target | Test (make target) |
 | --- | --- | --- | --- |
-| uniform probe rate, engine | 3.684 probes per cycle (3.871 before the hash area rework) | at least 3.6 | `perf_probe_uniform` (`make perf`) |
-| uniform probe rate with the Bloom filter on, engine | 3.666 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
-| skewed probe rate, engine | 3.365 probes per cycle (uniform in the same run 3.681) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
+| uniform probe rate, engine | 3.693 probes per cycle (3.871 before the hash area rework) | at least 3.6 | `perf_probe_uniform` (`make perf`) |
+| uniform probe rate with the Bloom filter on, engine | 3.698 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
+| skewed probe rate, engine | 3.391 probes per cycle (uniform in the same run 3.685) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
 | probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
-| single-key build, engine | 2.000 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
+| single-key build, engine | 1.979 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
 | partition writes of a grace join, engine | 0.936 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
-| 64-way merge of random runs, row-ID output, engine | 1.997 records per cycle, with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make test-long`, run on the new merge node) |
-| 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.797 records per cycle on seed 12 in the CI run, 1.799 in the unit run of the node rework (1.800 before it) | at least 1.8 (missed, known issue) | `perf_merge_axi` (`make perf`) |
-| merge of ordered input, 64 runs lying one above the other and 64 runs taking turns in streaks of 50 keys, engine | 0.142 and 0.193 records per cycle | at least 0.9 (missed, known issue) | `perf_merge_ordered` (`make perf`) |
+| 64-way merge of random runs, row-ID output, engine | 1.976 records per cycle with the prefetch pool (1.997 with the rings before it), with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make test-long`, run on the pool before its last change, which keeps the logic) |
+| 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.779 records per cycle on seed 12 in the CI run with the prefetch pool, 1.797 to 1.799 with the rings before it | at least 1.8 (missed, known issue) | `perf_merge_axi` (`make perf`) |
+| merge of ordered input, 64 runs lying one above the other and 64 runs taking turns in streaks of 50 keys, engine | 0.487 and 0.114 records per cycle in the CI run with the prefetch pool (0.142 and 0.193 with the rings before it) | at least 0.9 (missed, known issue) | `perf_merge_ordered` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
 | AXI read, 64 streams | 0.940 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
 | page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
 | page decode, one u64 column of Rice blocks | 3.914 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
-| page decode, two columns | 3.755 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
+| page decode, two columns | 3.760 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
 | filter, 50% selectivity | 4.000 input rows per cycle, output beats full | at least 3.6 | `perf_filter_rate` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
 | partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.964 of cycles with WREADY (one-column side 0.556 in the unit run of the packer) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
-| 64-way merge of 8,192-record runs, qae_merge alone | 1.896 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
+| 64-way merge of 8,192-record runs, qae_merge alone | 1.878 records per cycle | at least 1.8 | `perf_merge_64` (`make perf`) |
 | sort input taken by qae_rungen alone, run write ready held high | 2.000 records per cycle | 2 | `perf_rungen` (`make perf`) |
-| spill encoder and packer, runs of one partition | 3.648 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
-| spill encoder and packer, every group to another partition | 3.614 records per cycle | at least 3.6 | `perf_spill_pack_scatter` (`make perf`) |
+| spill encoder and packer, runs of one partition | 3.650 records per cycle | at least 3.6 | `perf_spill_pack` (`make perf`) |
+| spill encoder and packer, every group to another partition | 3.615 records per cycle | at least 3.6 | `perf_spill_pack_scatter` (`make perf`) |
 | spill reload, random 8-byte keys | 3.893 records per cycle | at least 3.6 | `perf_spill_reload` (`make perf`) |
+| spill reload, one 8-byte key column | 3.894 records per cycle | at least 3.6 | `perf_spill_reload_key` (`make perf`) |
+| spill reload, four coded fields | 2.174 records per cycle | at least 2, the insert rate of the table | `perf_spill_reload_wide` (`make perf`) |
+| sort input taken by qae_rungen alone, descending keys | 1.986 records per cycle | 2 (missed, known issue) | `perf_rungen_sorted` (`make perf`) |
 | worst slack at 2,780 ps, ASAP7 slow corner, before placement, engine without qae_hash, qae_spill, qae_merge and qae_rungen | -230.2 ps (343 endpoints in the qae_pagedec lanes, measured before the lane change of `doc/timing.rst`) | at least 0 (missed) | `make -j2 synth SYNTH_SKIP="qae_hash qae_spill qae_merge qae_rungen"` (outside CI) |
 | clock gate enables, qae_top_gates alone, before placement | +1,803.3 ps setup at the enable pin of the gate cell (slow corner), +166.6 ps hold (fast corner) | at least 0 | `make synth SYNTH_TOP=qae_top_gates` (outside CI) |
 
@@ -324,28 +327,31 @@ tests' memory model also offers RVALID and BVALID on only 90% of cycles, which
 is more than the targets ask. For the merge that alone caps the read side at
 0.9 lines, or 1.8 records, per cycle, so `perf_merge_rate` offers RVALID on
 every cycle and keeps the 10% ready deassertion. The merge through qae_axi in
-its own testbench keeps the 90% RVALID and reaches 1.800 (`perf_merge_axi`,
-listed as known because it has no margin). The one-column partition figure is bounded by the four-row
+its own testbench keeps the 90% RVALID and reached 1.797 to 1.800 with the
+fixed prefetch rings and 1.779 with the pool (`perf_merge_axi`, known
+issue). The one-column partition figure is bounded by the four-row
 path, as the architecture notes.
 
 ## Area
 
 The plan gives every large unit a budget of standard cells at full size as
 `make synth` maps them, macros excluded (Area, in the architecture plan).
-This release reworked the five units that were over it. Each figure comes
-from a synthesis of the unit alone at full size, before placement, outside
-CI, and none of the five is within its budget yet.
+The last two releases reworked the five units that were over it, each in two
+rounds or more. Each figure comes from a synthesis of the unit alone at full
+size, before placement, outside CI. Every unit now meets the clock alone,
+and none of the five is within its budget.
 
-| Unit | Budget | Start of release | Now | Worst slack at 2,780 ps | Run |
-| --- | --- | --- | --- | --- | --- |
-| qae_pagedec | 250,000 | 1,222,021 | 702,686 (two lanes 389,149), with line FIFOs of four lines, which have since gone back to eight (4,096 flops more, not synthesized) | +131.3 ps | `make synth SYNTH_TOP=qae_pagedec` |
-| qae_spill | 600,000 | about 2.7 million | encoder 414,514; the reload decoder with four of the new lanes was not synthesized | encoder +142.6 ps | `make synth-one SYNTH_TOP=qae_spill_enc SYNTH_FLIST=rtl/spill/spill_unit.f SYNTH_ABC_FAST=qae_spill_enc` |
-| qae_hash | 800,000 | 1,354,949 | 1,135,632, on the tree before the second window key copy (8 macros more) | -1,107.9 ps | `make synth SYNTH_TOP=qae_hash` |
-| qae_rungen | 600,000 | 1,944,013 | 1,861,922, with the merge node of the start of the release | +636.4 ps | `make synth SYNTH_TOP=qae_rungen` |
-| qae_merge | 600,000 | 1,170,545 | 815,236 | -155.6 ps | `make synth SYNTH_TOP=qae_merge` |
+| Unit | Budget | Before the rework | Last release | Now | Worst slack at 2,780 ps | Run |
+| --- | --- | --- | --- | --- | --- | --- |
+| qae_pagedec | 250,000 | 1,222,021 | 750,951 (with its eight-line FIFOs, synthesized this release) | 545,468 (two lanes 251,615) | +22.4 ps | `make synth SYNTH_TOP=qae_pagedec` |
+| qae_spill | 600,000 | about 2.7 million | 1,415,292 (first whole-unit mapping, this release, not timed) | 854,939 (three lanes of 54,418 cells of their own) | +120.6 ps | `make synth SYNTH_TOP=qae_spill` |
+| qae_hash | 800,000 | 1,354,949 | 1,135,632 (-1,107.9 ps) | 883,403 | +125.0 ps | `make synth SYNTH_TOP=qae_hash` |
+| qae_rungen | 600,000 | 1,944,013 | 1,593,340 (with the merge node of the last release, synthesized this release) | 1,079,249 | +506.2 ps | `make synth SYNTH_TOP=qae_rungen` |
+| qae_merge | 600,000 | 1,170,545 | 815,236 (-155.6 ps) | 1,026,188 (the prefetch pool takes 231,586) | +234.0 ps | `make synth SYNTH_TOP=qae_merge` |
 
-`doc/timing.rst` gives the flops, macros and areas of each run and the
-cells by module.
+The five units together are 4,389,247 standard cells, against 2,850,000 in
+their budgets. `doc/timing.rst` gives the flops, macros and areas of each
+run and the cells by module.
 
 ## Known issues
 
@@ -353,17 +359,17 @@ cells by module.
 | --- | --- |
 | The segment cases of the chunked join run in CI on the reduced build, with 512-row segments (`join_segcase_at`, `join_segcase_past`, `join_segcase_many`, all passed). At the full size they take 20 to 40 minutes each and run under `make test-long`, where only the case of one segment exactly has passed, on the engine before the segment change. | CI time |
 | A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
-| The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.799 records per cycle after the merge node rework of this release, 134 cycles more than 1.8 allows, and 1.797 in this release's CI run, with RVALID offered on 90% of cycles. It measured exactly 1.800 before the rework and 1.797 to 1.799 on four seeds before the merge nodes kept only their keys. More window room in the nodes gave at best 291,288 cycles where 291,271 are needed. The engine figure with RVALID on every cycle is 1.997 (`perf_merge_rate`). | the 90% RVALID of that memory model allows exactly 1.8, and after the last read the tree needs about 600 cycles to drain the 1 KB prefetch rings |
-| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.456 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Its level buffers are banks of one-port RAM with rows of two words, whose macros take about 199,900 µm² against 88,700 µm² of the register files before, because one-port macros hold fewer bits per area and the small levels fill only part of theirs. | the read-address net of 136 register-file macros failed the clock, and the one-port banks meet it with +636.4 ps |
-| Ordered input merges at 0.142 records per cycle when each of 64 runs lies above the last and at 0.193 when runs take turns in streaks of 50 keys (`perf_merge_ordered`, engine, on the known list), against 0.9. The results are correct. A shared prefetch pool of the same 1,024 lines, with a guaranteed block per run and the next burst given to the run whose last fetched key is smallest, is designed and reviewed in `doc/sort.rst` but not built. | a run keeps only its own 1 KB ring, about 32 records per memory round trip |
-| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane changes of the last two releases, and it has not been run again. The units alone are in the Area section. qae_hash misses the clock by 1,107.9 ps on paths from the write-set registers of the commit through the bank grant into the request registers of the walk lanes, and qae_merge by 155.6 ps on the read data into the 96-pin write-address net of its prefetch RAMs (registering the read data alone did not fix it, because the write address itself must come from a register). The whole qae_spill has not been synthesized. The figures come before placement. | the full-size runs take up to an hour and up to 9.3 GB each, and this machine ran them beside the test builds |
-| Every unit reworked for area in this release is still over its budget (Area section). qae_pagedec had three attempts (the lane, its narrow shifts, the value stores and null expanders) and its two lanes alone are 389,149 cells. qae_merge had two (the node, then the prefetch counters), and the windows of its 60 one-pick nodes take 424,168 cells. qae_hash had one round (signature window, lanes fixed by slot bank, a key copy per row of a pair), and its walk lanes and write sets are the next cuts. qae_rungen had one, and its 18 level nodes (1,290,455 cells with the node of the start of the release) and level buffers (262,278, of which 141,179 are write queues) are left. qae_spill's packer went from 592,138 to 121,479 cells, its encoder is 414,514, and the reload must feed 3.6 records per cycle, which needs four decode lanes that do not fit the 185,486 cells left at today's lane size. | the designs of the next cuts are not made yet |
+| The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.782 records per cycle with the shared prefetch pool of this release, against 1.797 to 1.799 with the fixed rings before it, with RVALID offered on 90% of cycles. With the pool the memory model had no read due on 3,790 cycles after the first W beat, against about 210 with the rings, and the cause has not been found. The engine figure with RVALID on every cycle is 1.976 with the pool (`perf_merge_rate`, `make test-long`), and the unit figure 1.877 (`perf_merge_64`). | the 90% RVALID of that memory model allows exactly 1.8, and the pool's read gaps are not explained |
+| qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.456 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Descending keys are taken at 1.986 (`perf_rungen_sorted`, new, on the known list), the same with the one streaming node per level of this release as with the two nodes before it, because the last pick of a pair waits for the other side's next head. The level buffers are banks of one-port RAM with rows of two words, whose macros take about 199,900 µm² against 88,700 µm² of the register files before, because one-port macros hold fewer bits per area and the small levels fill only part of theirs. The streaming mode of the merge node is checked by its assertions in simulation only, because the node proofs of `make formal` run the node without it. | the read-address net of 136 register-file macros failed the clock, and the one-port banks meet it with +506.2 ps |
+| Ordered input merges at 0.487 records per cycle when each of 64 runs lies above the last and at 0.114 when runs take turns in streaks of 50 keys (`perf_merge_ordered`, engine, CI run, on the known list), against 0.9, and at 0.488 and 0.139 in the designer's run on other data. The shared prefetch pool of `doc/sort.rst` is built (1,024 lines in blocks of four, one guaranteed block per run, the rest to the run whose fetched keys reach least far), and it took the first case from 0.142 but left the second below its old 0.193. The merge tree alone passes a lone run at 0.94 records per cycle, and the unit testbench reaches 0.80 to 0.89 on stacked runs. The results are correct. | runs fetch past the end of a streak before their keys show it and hold those blocks until their next turn, which is the suspect, not shown |
+| `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane changes of the last three releases, and it has not been run again. Each of the five reworked units now meets the clock alone (Area section), including qae_hash (+125.0 ps, with the write-set bank ports in registers) and qae_merge (+234.0 ps, every prefetch RAM address and enable from a register). The figures come before placement. | the full-size runs take up to an hour and up to 9.3 GB each, and this machine ran them beside the test builds |
+| Every unit reworked for area is still over its budget after its second attempt or more (Area section), so each miss is listed here with its best figure. qae_pagedec (four attempts) is 545,468 cells: the two lanes 251,615, nine value stores 118,314, fetch and refetch 46,193, parser 45,442; its next cut, a row assembler that reads banked value RAMs, is outlined in the page decoder note and not built. qae_spill (two) is 854,939: packer 121,406, code stage 136,562, cost pipelines 69,498, three lanes of 54,418 of their own, rest of the decoder about 94,000; the value stores of the decoder could move into RAM, designed and not built. qae_hash (two) is 883,403: walk lanes 230,379, reorder buffer 158,205, insert path 153,617, group FIFOs 110,704. qae_rungen (two) is 1,079,249: nine level nodes 517,783 (their windows 392,832), level buffers 262,278 (write queues 141,179); smaller node windows and shorter write queues each cost `perf_rungen` its 2.000. qae_merge (two for area, then the prefetch pool) is 1,026,188, of which the pool 231,586 and the windows of the 60 one-pick nodes about 424,000; the unit grew by 210,952 with the pool, more than its own modules explain, and the rest was not traced. | the designs of further cuts are not made, or did not keep the rates |
 | Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (59.5 Kbit), the windows of the 18 nodes of qae_rungen, the compare signatures of the qae_hash insert window, the bit windows of the page decode lanes and the spill field queues. The one-record merge nodes still shift their windows. Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
-| The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.594 in the last run and stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
+| The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.594 in the last release's run and 3.623 in this release's, where it passed unexpectedly, and it stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
 | `.ci/run` from a clean clone took 29 minutes 10 seconds on 8 cores and 7,542 s of CPU in this release, with every mutant row in it (see Running the tests). At that CPU time 2 cores need at least 63 minutes, but no 2-core run was made this release, so the 100-minute limit on 2 cores is not shown. | machine time this release |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. This release started the layout of qae_grace_route again and stopped it in detailed routing after 45 minutes, at 8.5 GB, to leave memory for the syntheses of the reworked units. | detailed routing takes hours and several GB per unit on this machine |
-| The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12, the four-run tree at depth 13 and the run generator node at depth 12, all three now in `make formal` (33 s, 79 s and 34 s in the last runs). The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults. Its progress proof closed by k-induction in 659.5 s in one run and stays under `make formal-long`, and its order and slot proofs are still undecided at 900 s. Of the partition buffer properties, the flush and burst properties are proved, while buffer ownership, record rows and word placement are bounded at depths 7, 5 and 9 (`doc/formal.rst`). | pdr and k-induction did not close the hash reorder buffer, the merge node or the partition buffers within 10 to 20 minutes |
+| The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12, the four-run tree at depth 13 and the run generator node at depth 12, all three now in `make formal` (33 s, 79 s and 34 s in the last runs). The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults. On the second hash area round its progress proof closed by k-induction in 676.1 s and its order proof in 654.2 s (undecided at 900 s before), both under `make formal-long`, and its slot proof was not run. Every partition buffer property is now proved by k-induction: buffer ownership, record rows and word placement take 35 s, 14 s and about 100 to 120 s of CPU alone, and their 17 planted faults are caught (`doc/formal.rst`). | the hash reorder buffer proofs take over ten minutes each, and pdr and k-induction did not close the merge node within 20 minutes |
 | `make mutants-ci` runs every row of the mutant table in CI, unit and top-level rows alike, and ends with the count of every outcome. The proofs of M008, M022, M026, M035, M047, M052 and M079 are Yosys equivalence runs of 1 to 167 s of CPU and run in CI. M029 is proved by an eqy run of about 22 minutes of CPU, which CI prints as "proof not run in CI". M018 is the one waived row. M048 is killed by `join_segcase_four`, written for it. Four rows are open and wait in `dv/mutants/pending.txt` with their reasons: M050 (synthetic flag of an empty walk group) changes only result lanes whose valid bit is clear and needs walk lane invariants that the Yosys induction does not carry, M055 (one cycle between refetch requests) changes only read timing, which the specification does not state, M061 (a branch condition of the qae_rungen level output) survived every qae_rungen test on the new level buffers, and M085 (remainders of qae_spill_pack set in a flush) is most likely equivalent but its proof has not finished. Four rows left the table because the rework removed their lines (M012, M037, M041, M044), and a fifth draw added M074 to M086 (`doc/mutants.rst`). | more than two rows are left after this release's attempts |
-| Rows whose keys differ but share one 32-bit hash build one at a time in qae_hash, down to 0.012 rows per cycle when every row of a build shares one hash (`hash_v_same_hash`), because a row whose signature candidate holds another key walks only once every older row is written. Random keys meet this about once in 2^32 / 64 rows. The skewed probe rate of the full-size hash unit testbench, which fell from 3.980 to 3.447 when the lane dispatch was registered, is 3.652 with the lanes fixed by slot bank (`hash_v_full_rate`). Stall counts show that it was lost to a full reorder buffer, not to the lanes (`doc/hash.rst`), and why the dispatch register fills the buffer was not measured. | the insert window compares 32-bit signatures |
+| Rows whose keys differ but share one 32-bit hash build one at a time in qae_hash, down to 0.012 rows per cycle when every row of a build shares one hash (`hash_v_same_hash`), because a row whose signature candidate holds another key walks only once every older row is written. Random keys meet this about once in 2^32 / 64 rows. The skewed probe rate of the full-size hash unit testbench, which fell from 3.980 to 3.447 when the lane dispatch was registered, is 3.757 after the second area round (`hash_v_full_rate`). Stall counts show that it was lost to a full reorder buffer, not to the lanes, and why the dispatch register fills the buffer was not measured. The figure also moves with the testbench's data by at least 0.24 probes per cycle: with `+ram_noise_own`, which keeps the data the same whatever the number of RAMs, the trees before and after the second round take the same 19,177 cycles, 3.417 skewed against 3.753 uniform (`doc/hash.rst`). | the insert window compares 32-bit signatures |
