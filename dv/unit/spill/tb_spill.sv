@@ -900,6 +900,24 @@ module tb_spill;
   endtask
 
   // A bad header gives an error and an early eos, and the next reload works
+  // Clean region after an error
+  task automatic reload_clean_region();
+    word_q_t words;
+    rec_q_t recs;
+    int lines;
+    for (int g = 0; g < 8; g++) begin
+      choice_t choice[NumFields];
+      word_q_t group;
+      rec_q_t  grp;
+      grp   = random_group(random_size());
+      group = code_group(grp, choice);
+      words = {words, group};
+      recs  = {recs, grp};
+    end
+    lines = store_region(RegionBase + RegionStride, words);
+    reload(RegionBase + RegionStride, lines, recs);
+  endtask
+
   task automatic test_dec_bad();
     word_q_t words;
     rec_q_t recs;
@@ -919,19 +937,7 @@ module tb_spill;
     if (!err) fail("no error for a bad header");
     if (keys_out > 5 * 16) fail($sformatf("%0d records passed a bad header", keys_out));
     keys_out = 0;
-    words.delete();
-    recs.delete();
-    for (int g = 0; g < 8; g++) begin
-      choice_t choice[NumFields];
-      word_q_t group;
-      rec_q_t  grp;
-      grp   = random_group(random_size());
-      group = code_group(grp, choice);
-      words = {words, group};
-      recs  = {recs, grp};
-    end
-    lines = store_region(RegionBase + RegionStride, words);
-    reload(RegionBase + RegionStride, lines, recs);
+    reload_clean_region();
   endtask
 
   // Random 8-byte keys and payloads with ascending row IDs
@@ -1040,19 +1046,7 @@ module tb_spill;
       if (!err) fail($sformatf("no error for a block of zero words, variant %0d", variant));
       if (keys_out > 5 * 16) fail($sformatf("%0d records passed a bad header", keys_out));
       keys_out = 0;
-      words.delete();
-      recs.delete();
-      for (int g = 0; g < 8; g++) begin
-        choice_t choice[NumFields];
-        word_q_t group;
-        rec_q_t  grp;
-        grp   = random_group(random_size());
-        group = code_group(grp, choice);
-        words = {words, group};
-        recs  = {recs, grp};
-      end
-      lines = store_region(RegionBase + RegionStride, words);
-      reload(RegionBase + RegionStride, lines, recs);
+      reload_clean_region();
     end
   endtask
 
