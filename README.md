@@ -200,32 +200,31 @@ names the list of each test's group where a testbench has groups. Lists with
 the same contents share one build, so every group list of `tb_qae_top`, which
 names the full list, leads to the same full build.
 
-The last clean-clone run of `.ci/run` (this release, with an empty HOME,
-on all 8 cores of a machine that other builds kept at a load average of
-about 13) took 29 minutes 10 seconds and 7,542 s of CPU, on the tree before
-the last fixes below. Lint, elab and `make formal` (15 runs) were clean. The
-test run gave 364 passed, 1 failed and 3 known failures. The failure was
-`perf_part_write` (0.821), which came from line FIFOs of four lines in the
-page decode lanes. With eight lines again it gave 0.937. `make mutants-ci`
-counted 79 rows: 54 killed, 1 waived, 5 proved equivalent, 1 proof not run
-in CI, 17 pending, and M061, which `rungen_dup_keys` no longer kills on the
-new level buffers. The fixes after that run (the eight-line FIFOs, the bank
-RAM model of qae_rungen, the proofs of M047 and M079, `join_segcase_four`
-for M048, the merge proofs in `make formal` and the catching tests of the
-fifth draw) were checked by running the tests, proofs and rows they touch,
-and then by a second clean-clone run on the landed tree. Its test run gave
-366 passed, 0 failed and 3 known failures, with lint, elab and `make formal`
-(18 runs) clean, in 17 minutes of wall time and 7,125 s of CPU. Its mutant
-stage stopped when the shared machine's disk filled, and `make mutants-ci`
-run again alone in the same clone, against that test run's results, gave 79
-rows: 66 killed, 1 waived, 7 proved equivalent, 1 proof not run in CI, 4
-pending and 0 not killed (437 s of wall time, 2,848 s of CPU). At 7,542 s of CPU a machine of 2 cores needs at
-least 63 minutes, and a 2-core run was not made. The engine simulates at
-about 5,000 to 7,800 cycles per CPU second on the reduced build in that
-run's `results.tsv` (`sort_random` 5,511, `join_grace_2x` 6,195,
-`join_inner` 7,767), against 6,701 and 5,323 cycles per second for
-`join_grace_2x` and `sort_random` before the page decode lane changed, on
-the same build and machine load. `doc/architecture.rst` compares three
+A clean-clone run of `.ci/run` on the last release's tree, pinned to two
+cores (`taskset -c 0,1`, empty HOME, the rest of the machine at a load
+average of about 16), took 84 minutes 11 seconds and 8,847 s of CPU, within
+the limit of 100 minutes on two cores. Its test run ended after 81 minutes
+and used 5,236 s of CPU, 3,035 s in builds and 2,144 s in tests, and
+`make mutants-ci` (2,933 s of CPU) ended 3 minutes after it. It gave 366
+passed, 0 failed and 3 known failures, with lint, elab and `make formal`
+clean, and 79 mutant rows with 0 not killed.
+
+On this release's integration, before its last fixes, a clean-clone run on
+8 cores took 33 minutes 50 seconds and 8,627 s of CPU. The test run gave 379
+passed, 0 failed and 3 known failures, with one unexpected pass
+(`perf_hash_chain`), and lint, elab and `make formal` (18 runs) were clean.
+`make mutants-ci` failed on one row: the proof of M052 did not read the new
+prefetch pool modules. Its script was mended and the proof passed alone (110
+s of CPU), and the sixth draw was added after that run. RESULT_OF_FINAL_RUN
+
+`make sim-rate` measures the engine model on `join_inner`, `join_grace_2x`
+and `sort_random` of the reduced build without coverage counters, one test
+at a time, the fastest of three runs by CPU time (Simulation rate in
+`doc/verification.rst`). Before this release's area round it gave 5,538
+cycles per CPU second over the three (7,196, 6,012 and 4,752), at a load
+average of about 21 on 8 cores, and after it 5,329 (6,350, 5,432 and 4,939)
+at a load average of about 15, so the smaller units did not make the model
+faster. `doc/architecture.rst` compares three
 tests with the gates working and forced open.
 
 ## Coverage
@@ -250,27 +249,31 @@ cannot be produced (no data, a passing test without data, a tool error or an
 unreadable data line), while a figure under 90% is printed and the run goes
 on. `TESTS` selects tests as for `make test`.
 
-The clean-clone run of this release gave 99.0% of the RTL's lines (5,496 of
-5,552) and 99.1% of its branches (4,358 of 4,397) over the 364 tests that
-passed, and 479 of the 491 cover points, with 6 excluded and 6 missed.
-Every unit but the library is at 94.6% of lines or more (qae_filter is the
-lowest) and 97.6% of branches or more (qae_out). The library has 89.0% of
-lines and 93.8% of branches, because the `+ram_noise_own` generators of the
-RAM models run in no CI test. Verilator counts one line per statement
-block, so these totals are coarse. The bit depths and Rice parameters of
-spilled blocks are reached in the qae_spill unit testbench
+The integration run of this release (see Running the tests) gave 99.2% of
+the RTL's lines (5,800 of 5,847) and 99.2% of its branches (4,566 of 4,604)
+over the tests that passed, and 493 of the 501 cover points, with 6 excluded
+and 2 missed. Every unit is at 94.6% of lines or more (qae_filter is the
+lowest). The `+ram_noise_own` generator of the RAM models (`qae_ram_noise`)
+now runs in `lib_ram_1p_noise_own` and `lib_ram_1r1w_noise_own`, which check
+that the models scramble their read data after a read, and the library is
+at 100.0% of lines and 96.3% of branches. Verilator counts one line per
+statement block, so these totals are coarse. The bit depths and Rice
+parameters of spilled blocks are reached in the qae_spill unit testbench
 (`spill_cover_options`), which counts the same points as the engine
 testbench. The excluded points are the read-data stalls of qae_pagedec,
 qae_spill and qae_sort and the stalls of the AXI R and B channels, whose
 readies the engine never drops, and Rice parameter 63 of a spilled field,
-which never codes shorter than 64-bit packing and loses the tie. The missed
-points are a stall of the grace emitter (`cp_stall_route_emit`), a stall of
-the sorted output (`cp_stall_sort_out`), `Full` of the output line queue,
-which `sys_out_backpressure` did not reach with WREADY on 3% of cycles, and
-three that were hit in the previous release's run and were not looked at
-again: bit depth 54 of a page block (`cp_page_depth_54`), a stall of the
-spill code stage (`cp_stall_spill_code`) and a ring tail that meets its
-head in qae_cmd (`regs_tail_meets_head`).
+which never codes shorter than 64-bit packing and loses the tie. Five points
+missed in the last release are now reached by tests written for them from
+the specification: `sys_tail_race` (`regs_tail_meets_head`),
+`sys_page_depth` (`cp_page_depth_54`), `sys_grace_write_stall`
+(`cp_stall_route_emit`), `sys_sort_out_stall` (`cp_stall_sort_out`) and
+`sys_spill_code_stall` (`cp_stall_spill_code`). The missed points are `Full`
+of the output line queue, which three more attempts at joins and sorts did
+not reach because the intake keeps room for three lines in flight, and
+`PoolHalfEmpty` of the new merge prefetch pool. Bit depth 54 of a page
+block is reached in `join_page_codes` only on some data, because Rice can
+win such a block, which is why `sys_page_depth` writes it bit-packed.
 
 The counters are compiled into the test builds themselves, so CI builds
 everything once. On the library testbench they made the C++ 40% larger
@@ -279,6 +282,9 @@ counters and are waived in the coverage builds (see `scripts/run_tests.py`).
 
 `make synth` (full size, or one unit with `SYNTH_TOP`) and `make pnr`
 (reduced size) need the OpenROAD flow in `FLOW_HOME` and run outside CI.
+`make synth` maps a unit again when a file of its hierarchy, a package, the
+library or the flow configuration changes, and a run that fails or is
+stopped leaves no `summary.txt`.
 `doc/timing.rst` gives the unit results.
 
 ## Measured results
@@ -368,8 +374,10 @@ run and the cells by module.
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.594 in the last release's run and 3.623 in this release's, where it passed unexpectedly, and it stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone took 29 minutes 10 seconds on 8 cores and 7,542 s of CPU in this release, with every mutant row in it (see Running the tests). At that CPU time 2 cores need at least 63 minutes, but no 2-core run was made this release, so the 100-minute limit on 2 cores is not shown. | machine time this release |
+| `.ci/run` from a clean clone of the last release's tree took 84 minutes 11 seconds on two cores and 8,847 s of CPU, within the 100-minute limit with 16 minutes to spare but far from the half hour CI aims at. Builds take about 3,000 s (the two engine builds 1,331 s), tests about 2,100 s, mutant copies and proofs about 2,900 s. This release's tree used 8,627 s of CPU on 8 cores before its last fixes and was not run on two cores. | the engine model simulates at about 5,300 to 5,500 cycles per CPU second (`make sim-rate`), and every mutant copy rebuilds its testbench |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. This release started the layout of qae_grace_route again and stopped it in detailed routing after 45 minutes, at 8.5 GB, to leave memory for the syntheses of the reworked units. | detailed routing takes hours and several GB per unit on this machine |
 | The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12, the four-run tree at depth 13 and the run generator node at depth 12, all three now in `make formal` (33 s, 79 s and 34 s in the last runs). The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults. On the second hash area round its progress proof closed by k-induction in 676.1 s and its order proof in 654.2 s (undecided at 900 s before), both under `make formal-long`, and its slot proof was not run. Every partition buffer property is now proved by k-induction: buffer ownership, record rows and word placement take 35 s, 14 s and about 100 to 120 s of CPU alone, and their 17 planted faults are caught (`doc/formal.rst`). | the hash reorder buffer proofs take over ten minutes each, and pdr and k-induction did not close the merge node within 20 minutes |
-| `make mutants-ci` runs every row of the mutant table in CI, unit and top-level rows alike, and ends with the count of every outcome. The proofs of M008, M022, M026, M035, M047, M052 and M079 are Yosys equivalence runs of 1 to 167 s of CPU and run in CI. M029 is proved by an eqy run of about 22 minutes of CPU, which CI prints as "proof not run in CI". M018 is the one waived row. M048 is killed by `join_segcase_four`, written for it. Four rows are open and wait in `dv/mutants/pending.txt` with their reasons: M050 (synthetic flag of an empty walk group) changes only result lanes whose valid bit is clear and needs walk lane invariants that the Yosys induction does not carry, M055 (one cycle between refetch requests) changes only read timing, which the specification does not state, M061 (a branch condition of the qae_rungen level output) survived every qae_rungen test on the new level buffers, and M085 (remainders of qae_spill_pack set in a flush) is most likely equivalent but its proof has not finished. Four rows left the table because the rework removed their lines (M012, M037, M041, M044), and a fifth draw added M074 to M086 (`doc/mutants.rst`). | more than two rows are left after this release's attempts |
+| `make mutants-ci` runs every row of the mutant table in CI, unit and top-level rows alike, and ends with the count of every outcome. The proofs of M008, M022, M026, M035, M047, M052 and M079 are Yosys equivalence runs of 1 to 202 s of CPU and run in CI. M029 is proved by an eqy run of about 22 minutes of CPU, which CI prints as "proof not run in CI". M018 is the one waived row. Five rows are open and wait in `dv/mutants/pending.txt` with their reasons: M050 (synthetic flag of an empty walk group) changes only result lanes whose valid bit is clear and needs walk lane invariants that the Yosys induction does not carry, M055 (one cycle between refetch requests) changes only read timing, which the specification does not state, M061 (a branch condition of the qae_rungen level output) survived every qae_rungen test on the level buffers, M085 (remainders of qae_spill_pack set in a flush) is most likely equivalent but its proof has not finished, and M094 (the merge pool's pick valid for one cycle after a clear, new) survived the 13 qae_merge unit tests, and its run against three top-level tests was stopped unfinished. M066 and M076 left the table because the second area round removed their lines, and a sixth draw added M087 to M100 (`doc/mutants.rst`). | more than two rows are left after this release's attempts |
 | Rows whose keys differ but share one 32-bit hash build one at a time in qae_hash, down to 0.012 rows per cycle when every row of a build shares one hash (`hash_v_same_hash`), because a row whose signature candidate holds another key walks only once every older row is written. Random keys meet this about once in 2^32 / 64 rows. The skewed probe rate of the full-size hash unit testbench, which fell from 3.980 to 3.447 when the lane dispatch was registered, is 3.757 after the second area round (`hash_v_full_rate`). Stall counts show that it was lost to a full reorder buffer, not to the lanes, and why the dispatch register fills the buffer was not measured. The figure also moves with the testbench's data by at least 0.24 probes per cycle: with `+ram_noise_own`, which keeps the data the same whatever the number of RAMs, the trees before and after the second round take the same 19,177 cycles, 3.417 skewed against 3.753 uniform (`doc/hash.rst`). | the insert window compares 32-bit signatures |
+| The reload decoder of qae_spill has three page decoder lanes, where the plan gives four records per cycle each way. Records of up to three coded fields, which every probe record is, reload at the port rate (3.894 records per cycle for one 8-byte key column, `perf_spill_reload_key`), and records of four coded fields, which only build sides carry, at 2.174 (`perf_spill_reload_wide`), which is as fast as the table inserts them. The parser spends one cycle more per group, so records that code to more than about 12 bytes reload below the port rate (not measured). | a fourth lane of 54,418 cells would only serve the build side, whose inserts take two rows per cycle (spill design note) |
+| The reference model counted the level-1 partitions of a build partition whose pair the grace sequencer never joins (no probe records and no scan of build rows), so `join_grace_edges` failed on some data sets of the second hash area round (64 partitions spilled against 70). The model now follows the rule, which `doc/interface.rst` (Table capacity) states. The data sets of the engine tests still depend on the number of RAMs in the design, because the RAM models draw their noise from the testbench's random stream unless `+ram_noise_own` is given. | the noise draws keep the last releases' data sets and test figures |
