@@ -215,7 +215,15 @@ passed, 0 failed and 3 known failures, with one unexpected pass
 (`perf_hash_chain`), and lint, elab and `make formal` (18 runs) were clean.
 `make mutants-ci` failed on one row: the proof of M052 did not read the new
 prefetch pool modules. Its script was mended and the proof passed alone (110
-s of CPU), and the sixth draw was added after that run. RESULT_OF_FINAL_RUN
+s of CPU), and the sixth draw was added after that run. A second clean-clone run on 8 cores,
+on the tree with those fixes (the landed head adds only a testbench task
+that both bad-header tests of qae_spill share, run alone, and README text),
+took 20 minutes 45 seconds and 9,129 s of CPU. It gave 379 passed, 0 failed
+and 3 known failures, lint, elab and `make formal` clean, and 91 mutant
+rows: 77 killed, 1 waived, 7 proved equivalent, 1 proof not run in CI, 5
+pending and 0 not killed (640 s of wall time, 3,159 s of CPU). At that CPU
+time two cores need at least 76 minutes, and this release's tree was not
+run on two cores.
 
 `make sim-rate` measures the engine model on `join_inner`, `join_grace_2x`
 and `sort_random` of the reduced build without coverage counters, one test
