@@ -389,7 +389,8 @@ not checked.
      - 31:16
      - ``capacity``
      - join: table entries the job may use, zero for all. Sort: records per
-       run, a power of two from 16 to 8,192, zero for 8,192
+       run, a power of two from 16 to 8,192, zero for 8,192 (1,024 at the
+       reduced size)
    * - 0
      - 63:32
      - ``tag``
@@ -479,7 +480,9 @@ Checks
 
 The engine checks a descriptor in the order below and stops at the first
 failure. The job then ends with the error code given and the detail value in
-parentheses. Checks 1 to 5 run before the job starts.
+parentheses. Within a check the conditions are tested in the order written,
+and when several descriptor words or key columns fail one condition, the
+lowest is reported. Checks 1 to 5 run before the job starts.
 
 1. ``opcode`` is not one of the codes above: ``ERR_OPCODE`` (the opcode).
    ``fmt`` is not allowed for the opcode: ``ERR_OPCODE`` (0x100 + ``fmt``).
@@ -505,8 +508,9 @@ parentheses. Checks 1 to 5 run before the job starts.
    * a read error: ``ERR_READ_RESP`` (detail as for code 7)
    * a column count of zero: ``ERR_TABLE_DESC`` (15)
    * a referenced column index (key columns in key order, then the payload
-     column, then the predicate columns of this table in predicate order) not
-     below the column count: ``ERR_TABLE_DESC`` (that index)
+     column when ``payload_en`` is set, then the predicate columns of this
+     table in predicate order) not below the column count: ``ERR_TABLE_DESC``
+     (that index)
    * a column below the count whose page stream address is not 64-byte
      aligned: ``ERR_TABLE_DESC`` (the lowest such column)
    * a column below the count whose row count differs from the table's:
@@ -697,7 +701,8 @@ entries of 16 bytes. The engine reads all 256 bytes.
      - ``bytes``
      - 8, 16, 32, 64 or 128
      - w = ``width_m1`` + 1 bytes, held as an unsigned big-endian integer of
-       the smallest width W >= 8w, so the first byte is the most significant
+       the smallest width W >= 8w, so the first byte is the most significant.
+       The bits above 8w must be zero.
 
 The type alone sets the width of every column that is not ``bytes``. For such
 a column, ``width_m1`` in the table descriptor and in the page headers, and
@@ -757,10 +762,11 @@ row counts to the column's rows.
 With ``has_nulls`` set, the header is followed by ceil(rows / 64) bitmap words,
 in which bit r (bit r mod 64 of word r / 64) is set when row r of the page is
 null. ``values`` must equal the number of clear bits among the first ``rows``
-bits. Without a bitmap, ``values`` must equal ``rows``, and a column that is
-not nullable must have no page with a bitmap. The blocks follow, ceil(values /
-16) of them, holding the non-null values in row order. Every block but the last
-holds 16 values.
+bits. Bits of the last bitmap word past ``rows`` are ignored. Without a
+bitmap, ``values`` must equal ``rows``, and a column that is not nullable must
+have no page with a bitmap. The blocks follow, ceil(values / 16) of them,
+holding the non-null values in row order. Every block but the last holds 16
+values.
 
 Block coding
 ~~~~~~~~~~~~
@@ -1024,13 +1030,13 @@ Records are written from ``out_base`` upward without gaps, record i at
        row IDs, in sort order (see Sort)
 
 The payload is the raw value of the payload column, zero-extended to 64 bits,
-and zero when the column is null or ``payload_en`` is clear. When the results
-do not fit in ``out_lines`` * 64 bytes, the engine writes as many whole records
-as fit, writes nothing outside the region, and ends the job with
-``ERR_OUT_OVERFLOW``. The data path still runs to its end, so every whole
-record that fits is written, and ``ROWS_OUT`` counts the records written. A
-later error stops the job by the error sequence but keeps
-``ERR_OUT_OVERFLOW``.
+and zero when the column is null or ``payload_en`` is clear. Row IDs and
+payloads are little-endian. When the results do not fit in ``out_lines`` * 64
+bytes, the engine writes as many whole records as fit, writes nothing outside
+the region, and ends the job with ``ERR_OUT_OVERFLOW``. The data path still
+runs to its end, so every whole record that fits is written, and ``ROWS_OUT``
+counts the records written. A later error stops the job by the error sequence
+but keeps ``ERR_OUT_OVERFLOW``.
 
 Table capacity
 ~~~~~~~~~~~~~~
@@ -1160,8 +1166,9 @@ keeps at most ``topk`` records, and the final merge stops after ``topk``
 records.
 
 The reduced size merges at most 8 runs per pass, so a ``fan_in`` of zero or
-above 8 is taken as 8 there, in the merge and in the scratch need alike, and
-the run size must be at most 1,024.
+above 8 is taken as 8 there, in the merge and in the scratch need alike. The
+run size must be at most 1,024, and a ``capacity`` of zero is taken as 1,024
+there.
 
 An SLVERR or DECERR on a run write or on a read of a run ends the job with
 ``ERR_WRITE_RESP`` or ``ERR_READ_RESP`` by the error sequence, and an abort
@@ -1239,18 +1246,18 @@ when it is not read (NOT IN with a null build key). ``rows_out`` counts the
 records written, so it already reflects predicates and the Bloom filter.
 ``parts_spilled`` counts the build partitions of a grace join, over both
 levels, that received at least one record, and it is zero for any other job.
-The data path
-reads one page stream per column use: the key columns in key order, then the
-payload column of the build table, then one stream per predicate on the
-table in predicate order. A column that serves twice, such as a key column
-that is also the payload column or the column of a predicate, is read
-twice. Each stream is read as the 64-byte lines that cover it, each once,
-and ``bytes_read`` is the sum of those lines over the column uses. There is
-one exception. The engine keeps only the first 64 bitmap words (4,096 rows)
-of a page's null bitmap on chip, so the lines that hold bitmap words 64 and
-up of a longer nullable page are read a second time and counted again.
-Descriptor, table descriptor and completion traffic is not counted.
-``bytes_written`` is ``rows_out`` times the record size.
+The data path reads one page stream per column use: the key columns in key
+order, then the payload column of the build table when ``payload_en`` is set,
+whatever the format, then one stream per predicate on the table in predicate
+order. A column that serves twice, such as a key column that is also the
+payload column or the column of a predicate, is read twice. Each stream is read
+as the 64-byte lines that cover it, each once, and ``bytes_read`` is the sum of
+those lines over the column uses. There is one exception. The engine keeps only
+the first 64 bitmap words (4,096 rows) of a page's null bitmap on chip, so the
+lines that hold bitmap words 64 and up of a longer nullable page are read a
+second time and counted again. Descriptor, table descriptor and completion
+traffic is not counted. ``bytes_written`` is ``rows_out`` times the record
+size.
 
 A grace join reads its tables more than once. ``rows_in`` still counts each
 row of each table once, while ``bytes_read`` counts every line read, including
