@@ -50,6 +50,8 @@ Testbench
        dispatch
    * - ``dv/top/qae_sys_tests.svh``
      - system tests of the command path
+   * - ``dv/top/qae_check_tests.svh``
+     - table descriptor checks against the reference model
    * - ``dv/top/tb_qae_enc.sv``, ``dv/top/tb_qae_mem.sv``
      - self-tests of the page encoder and of the memory model, which run
        without the design
@@ -405,6 +407,20 @@ specification.
        queue, status registers equal to the completion and ``HEAD`` past the
        entry. A descriptor rejected by checks 1 to 5 never has its table
        descriptors read.
+   * - ``sys_desc_check6``
+     - 27 jobs on the predicate, payload and column conditions of check 6
+       and their order: predicate columns beyond the count or of an invalid
+       type, payload columns of an invalid type with and without
+       ``payload_en``, a stream address fault above and below a row count
+       fault, three sorts, and six legal cases (such as an invalid type on a
+       column that nothing references). The reference model reads the
+       descriptor, predicate block and table descriptors from memory and must
+       give the outcome written in the case, and the engine must match the
+       model.
+       A failure leaves every counter at zero, reads no page, the predicate
+       block once and the probe table descriptor only after the build table
+       passed, writes nothing and halts the queue. A legal case returns the
+       model's records and counters.
    * - ``sys_reset``
      - Three rounds of eight jobs on four queues interrupted by a reset of 3 to
        30 cycles at a random time within a cycle. A register read and a

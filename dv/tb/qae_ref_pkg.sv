@@ -43,6 +43,16 @@ package qae_ref_pkg;
     return (bits >= 128) ? '1 : ((128'd1 << bits) - 128'd1);
   endfunction
 
+  // Type codes 0 to 9, and payloads of at most 64 bits (bytes up to 8 wide)
+  function automatic bit type_code_ok(bit [3:0] code);
+    return code <= 4'd9;
+  endfunction
+
+  function automatic bit payload_type_ok(bit [3:0] code, bit [3:0] width_m1);
+    if (!type_code_ok(code)) return 1'b0;
+    return code != 4'd9 || width_m1 <= 4'd7;
+  endfunction
+
   // Doubles: -0.0 is +0.0 and every NaN is one NaN
   function automatic bit [63:0] f64_canonical(bit [63:0] raw);
     if (raw == 64'h8000_0000_0000_0000) return '0;
@@ -421,11 +431,13 @@ package qae_ref_pkg;
       end
     endfunction
 
-    // Check 6 on one table descriptor
-    function void check_table(job_desc_t d, table_desc_t t, bit probe_side, output bit [7:0] status,
-                              output bit [63:0] detail);
+    // Check 6 on one table descriptor, with the predicates of the job
+    function void check_table(job_desc_t d, table_desc_t t, bit probe_side, tb_pred_t pred[$],
+                              output bit [7:0] status, output bit [63:0] detail);
       bit [63:0] side = probe_side ? 64'd256 : 64'd0;
+      bit        payload = !probe_side && d.payload_en;
       int        refs                                [$];
+      int        pred_cols                           [$];
       status = ErrNone;
       detail = '0;
 
@@ -436,10 +448,13 @@ package qae_ref_pkg;
         return;
       end
 
+      // Referenced columns in the order they are checked
       for (int k = 0; k <= int'(d.key_cols_m1); k++) begin
         refs.push_back(probe_side ? int'(d.probe_key_col[k]) : int'(d.build_key_col[k]));
       end
-      if (!probe_side && d.payload_en) refs.push_back(int'(d.payload_col));
+      if (payload) refs.push_back(int'(d.payload_col));
+      foreach (pred[i]) if (pred[i].side == probe_side) pred_cols.push_back(int'(pred[i].col));
+      refs = {refs, pred_cols};
       foreach (refs[i]) begin
         if (refs[i] >= int'(t.num_cols)) begin
           status = ErrTableDesc;
@@ -449,19 +464,33 @@ package qae_ref_pkg;
       end
 
       for (int c = 0; c < int'(t.num_cols); c++) begin
-        if (t.col[c].addr[5:0] != 0 || t.col[c].rows != t.rows) begin
+        if (t.col[c].addr[5:0] != 0) begin
+          status = ErrTableDesc;
+          detail = side + 64'(c);
+          return;
+        end
+      end
+      for (int c = 0; c < int'(t.num_cols); c++) begin
+        if (t.col[c].rows != t.rows) begin
           status = ErrTableDesc;
           detail = side + 64'(c);
           return;
         end
       end
 
-      if (!probe_side && d.payload_en && value_bits(
-              col_type_e'(t.col[d.payload_col].col_type), t.col[d.payload_col].width_m1
-          ) > 8'd64) begin
+      if (payload && !payload_type_ok(t.col[d.payload_col].col_type,
+                                      t.col[d.payload_col].width_m1)) begin
         status = ErrTableDesc;
         detail = 64'(d.payload_col);
         return;
+      end
+
+      foreach (pred_cols[i]) begin
+        if (!type_code_ok(t.col[pred_cols[i]].col_type)) begin
+          status = ErrTableDesc;
+          detail = side + 64'(pred_cols[i]);
+          return;
+        end
       end
 
       for (int k = 0; k <= int'(d.key_cols_m1); k++) begin
@@ -545,9 +574,10 @@ package qae_ref_pkg;
 
       // Descriptor and table descriptor checks
       check_desc(d, status, detail);
-      if (status == ErrNone) check_table(d, make_table_desc(job.build), 1'b0, status, detail);
+      if (status == ErrNone)
+        check_table(d, make_table_desc(job.build), 1'b0, job.pred, status, detail);
       if (status == ErrNone && job.op != OpSort)
-        check_table(d, make_table_desc(job.probe), 1'b1, status, detail);
+        check_table(d, make_table_desc(job.probe), 1'b1, job.pred, status, detail);
       if (status != ErrNone) begin
         res.status     = status;
         res.err_detail = detail;

@@ -362,6 +362,7 @@ module tb_qae_top;
   // their caller. Every test then fits one build and one compile.
   class tb_tests;
     `include "qae_sys_tests.svh"
+    `include "qae_check_tests.svh"
 `ifdef QAE_JOIN_TESTS
     `include "qae_join_tests.svh"
     `include "qae_filter_tests.svh"
@@ -402,6 +403,7 @@ module tb_qae_top;
     known = 1'b0;
     if (test_name.substr(0, 3) == "sys_") begin
       tests.run_sys_test(test_name, known);
+      if (!known) tests.run_check_test(test_name, known);
 `ifdef QAE_JOIN_TESTS
       if (!known) tests.run_cover_test(test_name, known);
       if (!known) tests.run_closure_test(test_name, known);

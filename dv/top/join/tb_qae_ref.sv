@@ -243,11 +243,12 @@ module tb_qae_ref;
   endtask
 
   task automatic check_table_case(string what, job_desc_t d, table_desc_t build_t,
-                                  table_desc_t probe_t, bit [7:0] status, bit [63:0] detail);
+                                  table_desc_t probe_t, bit [7:0] status, bit [63:0] detail,
+                                  tb_pred_t pred[$] = {});
     bit [ 7:0] got_status;
     bit [63:0] got_detail;
-    model.check_table(d, build_t, 1'b0, got_status, got_detail);
-    if (got_status == ErrNone) model.check_table(d, probe_t, 1'b1, got_status, got_detail);
+    model.check_table(d, build_t, 1'b0, pred, got_status, got_detail);
+    if (got_status == ErrNone) model.check_table(d, probe_t, 1'b1, pred, got_status, got_detail);
     check(got_status == status && got_detail == detail, $sformatf(
           "%s: %0d/%0h, expected %0d/%0h", what, got_status, got_detail, status, detail));
   endtask
@@ -404,6 +405,134 @@ module tb_qae_ref;
     check_table_case("bytes keys", d, bt, t, ErrNone, 0);
     t.col[2].width_m1 = 4'd4;
     check_table_case("probe key width", d, bt, t, ErrKey, 256 + 1);
+
+    test_table_columns(base);
+  endtask
+
+  function automatic tb_pred_t pred_on(int unsigned col, bit side);
+    tb_pred_t pred;
+    pred.col = col;
+    pred.side = side;
+    pred.op = PredNotNull;
+    pred.constant = '0;
+    return pred;
+  endfunction
+
+  // Check 6 on predicate columns, payload types and the order of the
+  // conditions, on tables of four u64 columns
+  task automatic test_table_columns(job_desc_t base);
+    job_desc_t d;
+    table_desc_t bt, pt, b, p;
+
+    bt = '0;
+    bt.rows = 32'd100;
+    bt.num_cols = 4'd4;
+    for (int c = 0; c < 4; c++) begin
+      bt.col[c].addr = 48'h20000 + 48'(c * 'h1000);
+      bt.col[c].col_type = 4'(TypeU64);
+      bt.col[c].rows = 32'd100;
+    end
+    pt = bt;
+    pt.rows = 32'd50;
+    for (int c = 0; c < 4; c++) begin
+      pt.col[c].addr = 48'h30000 + 48'(c * 'h1000);
+      pt.col[c].rows = 32'd50;
+    end
+    d = base;
+    d.payload_en = 1'b1;
+    d.payload_col = 4'd2;
+    check_table_case("four columns", d, bt, pt, ErrNone, 0, '{pred_on(3, 0), pred_on(3, 1)});
+
+    // Predicate column beyond the count
+    check_table_case("build predicate beyond count", d, bt, pt, ErrTableDesc, 5, '{pred_on(5, 0)});
+    check_table_case("probe predicate beyond count", d, bt, pt, ErrTableDesc, 256 + 4,
+                     '{pred_on(1, 0), pred_on(4, 1)});
+    p = pt;
+    p.num_cols = 4'd2;
+    check_table_case("build predicate on a column the probe lacks", d, bt, p, ErrNone, 0,
+                     '{pred_on(3, 0)});
+    check_table_case("predicates in predicate order", d, bt, pt, ErrTableDesc, 7,
+                     '{pred_on(0, 0), pred_on(7, 0), pred_on(5, 0)});
+    d.payload_col = 4'd6;
+    check_table_case("payload before predicate", d, bt, pt, ErrTableDesc, 6, '{pred_on(4, 0)});
+    d.payload_en = 1'b0;
+    check_table_case("payload beyond count without payload_en", d, bt, pt, ErrNone, 0);
+    check_table_case("predicate without payload_en", d, bt, pt, ErrTableDesc, 4, '{pred_on(4, 0)});
+    d.payload_en  = 1'b1;
+    d.payload_col = 4'd2;
+    b = bt;
+    b.col[0].addr = 48'h20008;
+    check_table_case("predicate count before stream address", d, b, pt, ErrTableDesc, 4,
+                     '{pred_on(4, 0)});
+
+    // Predicate column of an invalid type
+    b = bt;
+    b.col[3].col_type = 4'd11;
+    check_table_case("build predicate type 11", d, b, pt, ErrTableDesc, 3, '{pred_on(3, 0)});
+    check_table_case("type 11 without a predicate", d, b, pt, ErrNone, 0, '{pred_on(3, 1)});
+    p = pt;
+    p.col[3].col_type = 4'd15;
+    check_table_case("probe predicate type 15", d, bt, p, ErrTableDesc, 256 + 3, '{pred_on(3, 1)});
+    d.payload_en = 1'b0;
+    b = bt;
+    b.col[2].col_type = 4'd12;
+    b.col[3].col_type = 4'd10;
+    check_table_case("first predicate with an invalid type", d, b, pt, ErrTableDesc, 3,
+                     '{pred_on(1, 0), pred_on(3, 0), pred_on(2, 0)});
+    d.payload_en = 1'b1;
+    b = bt;
+    b.col[3].col_type = 4'd13;
+    b.col[0].col_type = 4'(TypeI64);
+    check_table_case("predicate type before key type", d, b, pt, ErrTableDesc, 3, '{pred_on(3, 0)});
+    b = bt;
+    b.col[3].col_type = 4'd10;
+    b.col[1].rows = 32'd99;
+    check_table_case("row count before predicate type", d, b, pt, ErrTableDesc, 1,
+                     '{pred_on(3, 0)});
+
+    // Payload column of an invalid type
+    b = bt;
+    b.col[2].col_type = 4'd10;
+    check_table_case("payload type 10", d, b, pt, ErrTableDesc, 2);
+    b.col[2].col_type = 4'd15;
+    check_table_case("payload type 15", d, b, pt, ErrTableDesc, 2);
+    b.col[3].col_type = 4'd11;
+    check_table_case("payload type before predicate type", d, b, pt, ErrTableDesc, 2,
+                     '{pred_on(3, 0)});
+    b = bt;
+    b.col[2].col_type = 4'd12;
+    b.col[0].col_type = 4'(TypeI8);
+    check_table_case("payload type before key type", d, b, pt, ErrTableDesc, 2);
+    d.payload_en = 1'b0;
+    check_table_case("payload type without payload_en", d, b, pt, ErrKey, 0);
+    d.payload_en = 1'b1;
+    p = pt;
+    p.col[2].col_type = 4'd11;
+    check_table_case("probe column at the payload index", d, bt, p, ErrNone, 0);
+
+    // Stream address, then row count
+    b = bt;
+    b.col[0].rows = 32'd99;
+    b.col[2].addr = 48'h22010;
+    check_table_case("address above a row count", d, b, pt, ErrTableDesc, 2);
+    b = bt;
+    b.col[0].addr = 48'h20020;
+    b.col[2].rows = 32'd101;
+    check_table_case("address below a row count", d, b, pt, ErrTableDesc, 0);
+    p = pt;
+    p.col[1].rows = 32'd49;
+    p.col[3].addr = 48'h33008;
+    check_table_case("probe address above a row count", d, bt, p, ErrTableDesc, 256 + 3);
+    b = bt;
+    b.num_cols = 4'd3;
+    b.col[3].addr = 48'h23004;
+    b.col[3].rows = 32'd7;
+    b.col[3].col_type = 4'd14;
+    check_table_case("entry past the count", d, b, pt, ErrNone, 0);
+    b = bt;
+    b.col[1].rows = 32'd0;
+    b.col[2].col_type = 4'd10;
+    check_table_case("row count before payload type", d, b, pt, ErrTableDesc, 1);
   endtask
 
   // Join semantics, worked by hand
