@@ -367,6 +367,7 @@ module tb_qae_top;
     `include "qae_filter_tests.svh"
     `include "qae_cover_tests.svh"
     `include "qae_closure_tests.svh"
+    `include "qae_part_stop_tests.svh"
 `endif
   endclass
 
@@ -405,6 +406,7 @@ module tb_qae_top;
 `ifdef QAE_JOIN_TESTS
       if (!known) tests.run_cover_test(test_name, known);
       if (!known) tests.run_closure_test(test_name, known);
+      if (!known) tests.run_part_stop_test(test_name, known);
 `endif
     end else if (test_name.substr(0, 10) == "filter_top_" ||
                  test_name == "perf_probe_uniform_bloom") begin
