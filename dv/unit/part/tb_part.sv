@@ -24,6 +24,7 @@ module tb_part;
   always #5 clk = ~clk;
 
   logic flush = 1'b0;
+  logic abort = 1'b0;
   logic start = 1'b0;
   logic cmd_valid = 1'b0;
   logic cmd_ready;
@@ -189,7 +190,7 @@ module tb_part;
   qae_axi u_axi (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .abort_i        (flush),
+      .abort_i        (abort),
       .cnt_clear_i    (start),
       .bytes_rd_o     (bytes_rd),
       .bytes_wr_o     (bytes_wr),
@@ -896,10 +897,17 @@ module tb_part;
       reset_all();
     end else begin
       flush <= 1'b1;
+      abort <= 1'b1;
       @(posedge clk);
       flush <= 1'b0;
+      abort <= 1'b0;
       wait_writes();
     end
+    next_job();
+  endtask
+
+  // A clean side in a fresh region after a job was abandoned
+  task automatic next_job();
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
@@ -913,6 +921,109 @@ module tb_part;
     pass_end[0].push_back(1200);
     pass_end[0].push_back(3000);
     one_side(0, 1'b0, 1'b0);
+  endtask
+
+  // Handshakes that wait on their receiver: write data, write request,
+  // packer beat, encoder beat, input beat and command from the top bit down
+  function automatic logic [5:0] held_now();
+    return {
+      part_data_valid && !wr_data_ready[WrPart],
+      part_req_valid && !wr_req_ready[WrPart],
+      pack_valid && !pack_ready,
+      enc_valid && !enc_ready,
+      in_valid && !in_ready,
+      cmd_valid && !cmd_ready
+    };
+  endfunction
+
+  // Flushes side 0 once every handshake in want waits on its receiver. The
+  // AXI write channels stall during the scatter, or from the start of Flush
+  // when in_walk is set, and a command and in the walk an input beat are
+  // offered. The flush lasts eight cycles with the abort in its first, as
+  // qae_cmd drives them, and our producers drop valid a cycle after the flush
+  // starts, as the route FIFO and qae_cmd_grace do.
+  task automatic flush_held(bit in_walk, logic [5:0] want);
+    err_code_e result;
+    logic [5:0] held = '0;
+    string names[6] = '{
+        "command",
+        "input beat",
+        "encoder beat",
+        "packer beat",
+        "write request",
+        "write data"
+    };
+    fork
+      begin
+        run_side(0, 1'b0, 1'b0, result);
+      end
+      begin
+        automatic int unsigned waited = 0;
+        if (in_walk) begin
+          do @(posedge clk); while (u_dut.state_q != qae_part_pkg::PartGroups);
+        end else begin
+          do @(posedge clk); while (!(u_dut.state_q == qae_part_pkg::PartScatter && pack_valid));
+        end
+        store.aw_ready_pct = 0;
+        store.w_ready_pct  = 0;
+        cmd_valid <= 1'b1;
+        cmd <= '{op: PartOpFlush, level: 1'b0, side: 1'b0, region_base: '0, region_limit: '0};
+        if (in_walk) begin
+          automatic tb_rec_t r = make_rec(0, 1'b0, 1'b1);
+          automatic key_beat_t beat = '0;
+          beat.rec[0] = '{
+              key: r.key,
+              key_null: 1'b0,
+              hash: r.hash,
+              bloom_miss: 1'b0,
+              row_id: r.row_id,
+              payload: r.payload
+          };
+          beat.valid[0] = 1'b1;
+          in_beat <= beat;
+          in_valid <= 1'b1;
+        end
+        do begin
+          @(negedge clk);
+          held = held_now();
+          if (++waited > 100000) break;
+        end while ((held & want) != want);
+      end
+    join_any
+    disable fork;
+    foreach (names[i]) begin
+      if (want[i]) check(held[i], $sformatf("%s not held at the flush", names[i]));
+    end
+
+    flush <= 1'b1;
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    in_valid <= 1'b0;
+    cmd_valid <= 1'b0;
+    store.aw_ready_pct = 90;
+    store.w_ready_pct = 90;
+    repeat (7) @(posedge clk);
+    flush <= 1'b0;
+    wait_writes();
+    next_job();
+  endtask
+
+  // In the scatter the stall backs up from the empty buffer pool through the
+  // encoder to the input, while qae_axi still takes the requests of the
+  // four-line bursts. The walk of a side of two records per partition writes
+  // one-line bursts, whose requests outrun their data.
+  task automatic test_flush_held();
+    add_random(0, 8000, 1'b0, 1'b1);
+    pass_end[0].push_back(8000);
+    flush_held(1'b0, 6'b101111);
+    side_recs[0].delete();
+    pass_end[0].delete();
+    region_base[0] += 64'h100_0000;
+    region_limit[0] += 64'h100_0000;
+    add_random(0, 128, 1'b0, 1'b1);
+    pass_end[0].push_back(128);
+    flush_held(1'b1, 6'b110011);
   endtask
 
   task automatic test_perf();
@@ -991,6 +1102,7 @@ module tb_part;
       "part_write_error": test_write_error();
       "part_flush": test_abandon(1'b0);
       "part_reset": test_abandon(1'b1);
+      "part_flush_held": test_flush_held();
       "perf_part_scatter": test_perf();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
