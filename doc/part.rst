@@ -228,6 +228,15 @@ job. The unit itself finishes its current command normally in that case.
 the next job starts clean. RAM contents are never read before they are
 written in a side, so neither a flush nor a reset needs to clear them.
 
+A flush also ends the handshakes that are still waiting. The command
+sequencer, the route FIFO in front of ``in_i`` and the spill packer drop
+their valid in the cycle after the flush starts, and so do our encoder beat
+and write request and data. qae_axi forgets a partial ``WrPart`` request in
+the abort cycle that starts with the flush, so no half burst is left behind.
+The handshake assertions are therefore off while the flush is high. Clear and
+``start_i`` come only while the stage, the buffers and the packer input are
+empty, so they never end a handshake.
+
 Assertions
 ----------
 
@@ -253,9 +262,13 @@ Assertions
      - The records taken in a cycle are the oldest ones.
    * - ``ScatterWithinHistogram``
      - No partition receives more records than its histogram counted.
+   * - ``ClearOnlyWhenEmpty``
+     - Clear and ``start_i`` find the stage, the buffers and the packer input
+       empty.
    * - handshakes
      - Command, input, encoder, packer and write client hold valid and data
-       until taken.
+       until taken. The input check is off while ``flush_i`` is high, and the
+       others while the flush or a clear is high.
 
 Verification
 ------------
@@ -269,14 +282,15 @@ AWREADY, WREADY and BVALID. The spill encoder is either a testbench model
 ``tb_part_spill.f``). The model codes every block bit-packed at the depth of
 its values, which is a legal coding but not the encoder's option choice, and
 it can stall its input and vary the words per packer beat. Most tests use
-the model. ``part_random_spill`` and ``perf_part_scatter_spill`` run
-``part_random`` and ``perf_part_scatter`` on ``tb_part_spill.f``.
+the model. ``part_random_spill``, ``perf_part_scatter_spill`` and
+``part_flush_held_spill`` run ``part_random``, ``perf_part_scatter`` and
+``part_flush_held`` on ``tb_part_spill.f``.
 
-``part_flush`` and ``part_reset`` stop the scatter on a falling clock edge,
-where no driver of the testbench runs. At a rising edge a driver that is
-about to be killed may already have assigned ``in_valid`` or ``cmd_valid``,
-and a second nonblocking assignment to the same signal in that time step is
-not reliable in Verilator.
+``part_flush``, ``part_reset`` and ``part_flush_held`` stop a side on a
+falling clock edge, where no driver of the testbench runs. At a rising edge a
+driver that is about to be killed may already have assigned ``in_valid`` or
+``cmd_valid``, and a second nonblocking assignment to the same signal in that
+time step is not reliable in Verilator.
 
 The testbench computes the partition of every record from its hash, the
 expected region bases from the bound above, and, after the flush, reads every
@@ -315,6 +329,12 @@ counts.
        still completes its flush
    * - ``part_flush``, ``part_reset``
      - a flush or a reset in mid-scatter, then a clean job
+   * - ``part_flush_held``, ``part_flush_held_spill``
+     - an eight-cycle flush with AWREADY and WREADY held low, once in the
+       scatter while the command, the input, the encoder beat, the packer
+       beat and the write data wait on their receivers, and once in the
+       buffer walk of Flush while the command, the input, the write request
+       and the write data wait, each followed by a clean job
    * - ``perf_part_scatter``
      - 65,536 records with random 8-byte keys and 8-byte payloads in full
        beats, then the same keys without payload

@@ -373,8 +373,12 @@ module qae_part
 
   `QAE_ASSERT_KNOWN(StateKnown, state_q)
   `QAE_ASSERT_KNOWN(DoneKnown, done_o)
-  `QAE_ASSERT_HANDSHAKE(Cmd, cmd_valid_i, cmd_ready_o, cmd_i)
-  `QAE_ASSERT_HANDSHAKE(InBeat, in_valid_i, in_ready_o, in_i)
+  // A flush ends a waiting handshake on every port. The command sequencer
+  // also drops its command at a job start.
+  `QAE_ASSERT_HANDSHAKE(Cmd, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, (rst_ni && !job_clear))
+  `QAE_ASSERT_HANDSHAKE(InBeat, in_valid_i, in_ready_o, in_i, clk_i, (rst_ni && !flush_i))
+  `QAE_ASSERT(ClearOnlyWhenEmpty,
+              side_clear && !flush_i |-> stage_drained && wcb_idle && !pack_valid_i)
   `QAE_ASSERT(InputOnlyInPass,
               in_valid_i && in_ready_o |-> state_q inside {PartHistogram, PartScatter})
   `QAE_ASSERT(ScatterWithinHistogram,

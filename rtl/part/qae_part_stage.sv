@@ -466,7 +466,7 @@ module qae_part_stage
     end
   end
 
-  `QAE_ASSERT_HANDSHAKE(EncBeat, enc_valid_o, enc_ready_i, enc_o)
+  `QAE_ASSERT_HANDSHAKE(EncBeat, enc_valid_o, enc_ready_i, enc_o, clk_i, (rst_ni && !clear_i))
   `QAE_ASSERT(WindowBound, count_q <= WindowCountW'(WindowDepth))
   `QAE_ASSERT(CreditBound, credit_q + queue_count_q <= CreditW'(GroupSlots))
   `QAE_ASSERT(QueueNotOverrun, read_group_q |-> queue_count_q < CreditW'(GroupSlots))

@@ -384,9 +384,11 @@ module qae_part_wcb
   `QAE_ASSERT(
       BurstInPage,
       wr_req_valid_o |-> 13'(wr_req_o.addr[11:0]) + 13'({wr_req_o.len, 6'd0}) + 13'd64 <= 13'd4096)
-  `QAE_ASSERT_HANDSHAKE(PackBeat, pack_valid_i, pack_ready_o, pack_i)
-  `QAE_ASSERT_HANDSHAKE(WrReq, wr_req_valid_o, wr_req_ready_i, wr_req_o)
-  `QAE_ASSERT_HANDSHAKE(WrData, wr_data_valid_o, wr_data_ready_i, wr_data_o)
+  `QAE_ASSERT_HANDSHAKE(PackBeat, pack_valid_i, pack_ready_o, pack_i, clk_i, (rst_ni && !clear_i))
+  `QAE_ASSERT_HANDSHAKE(WrReq, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i,
+                        (rst_ni && !clear_i))
+  `QAE_ASSERT_HANDSHAKE(WrData, wr_data_valid_o, wr_data_ready_i, wr_data_o, clk_i,
+                        (rst_ni && !clear_i))
   `QAE_ASSERT(WalkAlone, walk_q |-> !take)
   `QAE_COVER(BeatCrossesBuffer, crosses && fill_end != (BufWordW + 1)'(BufWords))
   `QAE_COVER(PoolEmpty, spare_count_q == '0)

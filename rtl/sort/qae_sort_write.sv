@@ -287,7 +287,8 @@ module qae_sort_write
 
   `QAE_ASSERT_KNOWN(ReqValidKnown, wr_req_valid_o)
   `QAE_ASSERT_KNOWN(DataValidKnown, wr_data_valid_o)
-  `QAE_ASSERT_HANDSHAKE(ReqHeld, wr_req_valid_o && !flush_i, wr_req_ready_i, wr_req_o)
+  `QAE_ASSERT_HANDSHAKE(ReqHeld, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i,
+                        (rst_ni && !flush_i))
   `QAE_ASSERT(InLanesPacked, in_valid_i |-> in_i.valid != 2'b10)
   `QAE_ASSERT(NoInputAfterEnd, (in_valid_i && active_q) |-> !ended_q || flush_i)
   `QAE_ASSERT(PendingFits, pending_q <= PendW'(LineDepth))
