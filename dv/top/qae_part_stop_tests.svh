@@ -145,36 +145,31 @@ endfunction
 
 // What a grace join that a stop ended must show: counters within their
 // bounds, only results of the finished join in its output region, and its
-// queue halted. Once a table is read for the second time its first read
-// has been decoded whole, so the scatter of a side bounds rows_in from
-// below.
+// queue halted. Once the scatter of a side has started, the first read of
+// its table has been decoded whole, so rows_in counts at least its rows.
 task automatic check_part_stop(qae_sub sub, int out_watch, longint unsigned from, int phase,
                                string what);
   qae_result       got = new();
   qae_result       want;
   longint unsigned lines;
+  longint unsigned tables;
   string           why;
 
   check_stop_counters(sub, out_watch, sub.cpl.status, what, sub.scratch_watch);
+  tables = sub.job.build.rows() + sub.job.probe.rows();
   if (phase >= GraceBuildScatter && sub.cpl.rows_in < sub.job.build.rows())
     qae_fail($sformatf(
-             "%s: rows_in %0d in the %s, below the %0d build rows",
+             "%s: rows_in %0d once the build scatter had started, %0d build rows",
              what,
              sub.cpl.rows_in,
-             grace_phase_name(
-                 phase
-             ),
              sub.job.build.rows()
              ));
-  if (phase >= GraceProbeScatter && sub.cpl.rows_in != sub.job.build.rows() + sub.job.probe.rows())
+  if (phase >= GraceProbeScatter && sub.cpl.rows_in != tables)
     qae_fail($sformatf(
-             "%s: rows_in %0d in the %s, both tables hold %0d rows",
+             "%s: rows_in %0d once the probe scatter had started, %0d rows in both tables",
              what,
              sub.cpl.rows_in,
-             grace_phase_name(
-                 phase
-             ),
-             sub.job.build.rows() + sub.job.probe.rows()
+             tables
              ));
 
   lines = lines_requested(sub, from, mem.cycle);
