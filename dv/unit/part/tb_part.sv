@@ -969,7 +969,7 @@ module tb_part;
         cmd_valid <= 1'b1;
         cmd <= '{op: PartOpFlush, level: 1'b0, side: 1'b0, region_base: '0, region_limit: '0};
         if (in_walk) begin
-          automatic tb_rec_t r = make_rec(0, 1'b0, 1'b1);
+          automatic tb_rec_t   r = make_rec(0, 1'b0, 1'b1);
           automatic key_beat_t beat = '0;
           beat.rec[0] = '{
               key: r.key,
@@ -980,7 +980,7 @@ module tb_part;
               payload: r.payload
           };
           beat.valid[0] = 1'b1;
-          in_beat <= beat;
+          in_beat  <= beat;
           in_valid <= 1'b1;
         end
         do begin
@@ -1002,7 +1002,7 @@ module tb_part;
     in_valid <= 1'b0;
     cmd_valid <= 1'b0;
     store.aw_ready_pct = 90;
-    store.w_ready_pct = 90;
+    store.w_ready_pct  = 90;
     repeat (7) @(posedge clk);
     flush <= 1'b0;
     wait_writes();
