@@ -145,8 +145,10 @@ endfunction
 
 // What a grace join that a stop ended must show: counters within their
 // bounds, only results of the finished join in its output region, and its
-// queue halted. Once the scatter of a side has started, the first read of
-// its table has been decoded whole, so rows_in counts at least its rows.
+// queue halted. A grace join splits the build side, then the probe table,
+// and then joins the pairs, so rows_in counts every build row once the
+// probe table is read and every row of both tables once a pair is
+// reloaded.
 task automatic check_part_stop(qae_sub sub, int out_watch, longint unsigned from, int phase,
                                string what);
   qae_result       got = new();
@@ -157,16 +159,16 @@ task automatic check_part_stop(qae_sub sub, int out_watch, longint unsigned from
 
   check_stop_counters(sub, out_watch, sub.cpl.status, what, sub.scratch_watch);
   tables = sub.job.build.rows() + sub.job.probe.rows();
-  if (phase >= GraceBuildScatter && sub.cpl.rows_in < sub.job.build.rows())
+  if (phase >= GraceProbeHistogram && sub.cpl.rows_in < sub.job.build.rows())
     qae_fail($sformatf(
-             "%s: rows_in %0d once the build scatter had started, %0d build rows",
+             "%s: rows_in %0d once the probe table was read, %0d build rows",
              what,
              sub.cpl.rows_in,
              sub.job.build.rows()
              ));
-  if (phase >= GraceProbeScatter && sub.cpl.rows_in != tables)
+  if (phase >= GraceReload && sub.cpl.rows_in != tables)
     qae_fail($sformatf(
-             "%s: rows_in %0d once the probe scatter had started, %0d rows in both tables",
+             "%s: rows_in %0d once the reload had started, %0d rows in both tables",
              what,
              sub.cpl.rows_in,
              tables
