@@ -416,17 +416,37 @@ the read pointer plus the number of non-null rows before it, so each row
 has one 8:1 select and the assembler only gates the value with the row's
 null bit. The read pointer then steps by the values the beat took.
 
-Eight entries are the least that keeps four values a cycle. A quad is read
-when the values left after this cycle's beat, the quad already in flight and
-the new quad fit in the ring, because the read is started a cycle before the
-quad lands and before the next beat is known. At full rate that is 0 + 4 + 4
-= 8 in every cycle, so every beat finds four values. With seven entries a quad
-could be read only every other cycle and the column would fall to two values
-a cycle. More entries would only help a column whose quads are partly empty,
-which happens at the last block of a page. Two slots of one whole quad each
-would drop the turn, but they can end up holding one value each while the
-next beat needs three, and then the column never moves (``pagedec_cols_2``
-hangs that way). That is why the ring is counted in values.
+The RAM has one cycle of read latency, and its output is good only in the
+cycle after the read. A quad is freed when its read starts if it fits beside
+everything the ring will hold in the next cycle, so it is sure to be taken
+when it arrives. On a quad boundary at full rate that is 4 + 4 = 8 in every
+cycle. Any other quad is read before the beat that has to make room for it
+is known. When it arrives, it is taken if it fits beside the values that
+this cycle's beat leaves, and otherwise it is read again in the same cycle.
+Such a quad stays in the store until it is taken, and only the oldest quad
+is ever in flight. A beat that takes four values leaves at most four, so a
+full quad always fits, and a quad that does not fit leaves at least five
+values for the next beat. Every beat of four non-null rows therefore finds
+its values at any ring position. For example, after a page of 4,095 values
+the ring holds seven values at the start of each cycle: the beat takes four,
+and the quad that arrives fills it to seven again. Only a partial quad (the
+last of a page) can cost a beat.
+
+We kept eight entries and read ahead rather than grow the ring. A read that
+must fit beside the quad in flight before the beat is known needs 3 + 4 + 4
+= 11 entries once three values are left over from a partial quad, and with
+eight the column then falls to one beat every two cycles. Twelve entries
+would cover that for about 5,600 cells more per store (512 flops with their
+hold select, and a 12:1 row read in place of 8:1), or 50,000 for the unit.
+The read ahead costs a few control cells. Its price is that a quad read
+ahead holds its store entry for one more cycle, so off a quad boundary the
+parser sees one quad less of room, which one column never notices. With two
+columns, whose rate is set by the parser switching between them,
+``perf_pagedec_2col`` gave 3.683 rows per cycle in place of 3.760 when we
+ran it once with pages of 1,023 rows. Two slots of one whole quad each would
+drop the turn, but they can end up holding one value each while the next
+beat needs three, and then the column never moves (``pagedec_cols_2`` hangs
+that way). That is why the ring is counted in values.
 
 The expander of each column keeps 68 null bits. It takes the next ring entry
 (up to 64 bits) when at most four bits are left after the cycle's beat, so a

@@ -1,11 +1,10 @@
-// Value store of one column: reserved quads in a RAM and a head buffer.
+// Value store of one column: reserved quads in a RAM and a head ring.
 // The parser reserves the quads of a block when it dispatches it, so a lane
 // never waits for space and blocks of one column may finish out of order.
-// Quads are read back in order into an eight-value head ring. A lane writes
-// each quad already turned to its ring position, so slot i of a quad only ever
-// lands in entry i or i + 4. Each row of a beat reads the ring at its own
-// offset, which the null bits of the rows before it give, so values never move
-// once they are written.
+// Quads are read back in order into an eight-value head ring, where slot i of
+// a lane's turned quad only ever lands in entry i or i + 4. Each row of a beat
+// reads the ring at the offset that the null bits of the rows before it give,
+// so values never move once they are written.
 `include "qae_assert.svh"
 
 module qae_pagedec_store
@@ -44,10 +43,16 @@ module qae_pagedec_store
   logic   [StoreQuads-1:0]      written_q;
   logic   [StoreQuads-1:0][2:0] count_q;
 
-  logic                         re;
-  logic   [  QuadBits-1:0]      rdata;
   logic                         inflight_q;
+  logic                         in_sure_q;
   logic   [           2:0]      in_count_q;
+  logic                         take;
+  logic                         spec_taken;
+  logic   [     QuadW-1:0]      raddr;
+  logic   [           2:0]      rd_count;
+  logic                         re;
+  logic                         sure;
+  logic   [  QuadBits-1:0]      rdata;
 
   value_t [HeadValues-1:0]      head_q;
   value_t [     Lanes-1:0]      quad;
@@ -58,16 +63,27 @@ module qae_pagedec_store
   logic [PtrW-1:0] used;
   logic [     3:0] kept;
   logic [     3:0] incoming;
+  logic [     3:0] hcnt_d;
 
   assign used = resv_q - rd_q;
   assign space_o = used <= PtrW'(StoreQuads - BlockValues / Lanes);
   assign resv_ptr_o = resv_q[QuadW-1:0];
 
-  // Next quad goes to the head when all its values fit after this cycle
+  // Quad arriving from the RAM
   assign kept = hcnt_q - 4'(pop_i);
-  assign incoming = inflight_q ? 4'(in_count_q) : 4'd0;
-  assign re = written_q[rd_q[QuadW-1:0]] &&
-              (kept + incoming + 4'(count_q[rd_q[QuadW-1:0]]) <= 4'(HeadValues));
+  assign take = inflight_q && (kept + 4'(in_count_q) <= 4'(HeadValues));
+  assign spec_taken = take && !in_sure_q;
+  assign incoming = take ? 4'(in_count_q) : 4'd0;
+  assign hcnt_d = kept + incoming;
+
+  // Next read. A quad that fits beside all that the ring holds next cycle is
+  // freed when its read starts. Any other is read before the beat that makes
+  // room for it is known, stays in the store until it is taken, and is read
+  // again when it does not fit, because the RAM output lasts one cycle.
+  assign raddr = rd_q[QuadW-1:0] + QuadW'(spec_taken);
+  assign rd_count = count_q[raddr];
+  assign re = written_q[raddr];
+  assign sure = hcnt_d + 4'(rd_count) <= 4'(HeadValues);
 
   qae_ram_1r1w #(
       .Width(QuadBits),
@@ -75,7 +91,7 @@ module qae_pagedec_store
   ) u_ram (
       .clk_i  (clk_i),
       .re_i   (re),
-      .raddr_i(rd_q[QuadW-1:0]),
+      .raddr_i(raddr),
       .rdata_o(rdata),
       .we_i   (wr_i),
       .waddr_i(wr_quad_i),
@@ -89,6 +105,7 @@ module qae_pagedec_store
       written_q  <= '0;
       count_q    <= '0;
       inflight_q <= 1'b0;
+      in_sure_q  <= 1'b0;
       in_count_q <= '0;
       hcnt_q     <= '0;
       head_rd_q  <= '0;
@@ -99,6 +116,7 @@ module qae_pagedec_store
       written_q  <= '0;
       count_q    <= '0;
       inflight_q <= 1'b0;
+      in_sure_q  <= 1'b0;
       in_count_q <= '0;
       hcnt_q     <= '0;
       head_rd_q  <= '0;
@@ -109,13 +127,13 @@ module qae_pagedec_store
         written_q[wr_quad_i] <= 1'b1;
         count_q[wr_quad_i]   <= wr_count_i;
       end
-      if (re) begin
-        written_q[rd_q[QuadW-1:0]] <= 1'b0;
-        rd_q <= rd_q + 1'b1;
-      end
+      if (spec_taken) written_q[rd_q[QuadW-1:0]] <= 1'b0;
+      if (re && sure) written_q[raddr] <= 1'b0;
+      rd_q       <= rd_q + PtrW'(spec_taken) + PtrW'(re && sure);
       inflight_q <= re;
-      in_count_q <= count_q[rd_q[QuadW-1:0]];
-      hcnt_q     <= kept + incoming;
+      in_sure_q  <= sure;
+      in_count_q <= rd_count;
+      hcnt_q     <= hcnt_d;
       head_rd_q  <= head_rd_q + HeadW'(pop_i);
       head_wr_q  <= head_wr_q + HeadW'(incoming);
     end
@@ -123,12 +141,12 @@ module qae_pagedec_store
 
   assign quad = rdata;
 
-  // Ring write of the quad read last cycle
+  // Ring write of the quad taken
   always_comb begin
     logic [HeadW-1:0] offset;
     for (int i = 0; i < HeadValues; i++) begin
       offset = HeadW'(i) - head_wr_q;
-      head_we[i] = inflight_q && (3'(offset) < in_count_q);
+      head_we[i] = take && (3'(offset) < in_count_q);
     end
   end
 
@@ -154,15 +172,17 @@ module qae_pagedec_store
 `ifndef SYNTHESIS
   // A quad must arrive turned to the ring position it is written at
   logic [StoreQuads-1:0][1:0] rot_q;
-  logic                       in_rot_ok_q;
+  logic [           1:0]      in_rot_q;
 
   always_ff @(posedge clk_i) begin
     if (wr_i) rot_q[wr_quad_i] <= wr_rot_i;
-    in_rot_ok_q <= rot_q[rd_q[QuadW-1:0]] == head_wr_q[1:0] + 2'(incoming);
+    in_rot_q <= rot_q[raddr];
   end
 
-  `QAE_ASSERT(quad_turn_a, inflight_q |-> in_rot_ok_q)
+  `QAE_ASSERT(quad_turn_a, take |-> in_rot_q == head_wr_q[1:0])
 `endif
+  `QAE_ASSERT(sure_taken_a, (inflight_q && in_sure_q) |-> take)
+  `QAE_ASSERT(spec_kept_a, (inflight_q && !in_sure_q) |-> written_q[rd_q[QuadW-1:0]])
   `QAE_ASSERT(pop_bound_a, 4'(pop_i) <= hcnt_q)
   `QAE_ASSERT(head_bound_a, hcnt_q <= 4'(HeadValues))
   `QAE_ASSERT(resv_bound_a, used <= PtrW'(StoreQuads))

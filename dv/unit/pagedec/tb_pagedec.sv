@@ -881,6 +881,67 @@ module tb_pagedec;
     if (rate < 3.6) fail($sformatf("%s rate %0.3f below 3.6", name, rate));
   endtask
 
+  // Rate across page ends that leave the value count off a multiple of four:
+  // one u64 column in pages of 4,095 rows or of 1 to 4,096 rows, without and
+  // with nulls. A beat carries four rows whatever the page ends, so the table
+  // may take rows / 4 cycles, plus 250 for the start (200 of memory latency and
+  // the pipeline) and 4 at each page end (its header, and one beat each for a
+  // partial last quad and a partial last bitmap word, with a cycle to spare).
+  // The parser takes one bitmap word per cycle before the page's first block
+  // and runs only a value store ahead of the rows, so we also allow one cycle
+  // per bitmap word.
+  task automatic test_perf_pages();
+    localparam int unsigned StartCycles = 250;
+    localparam int unsigned PageCycles = 4;
+    lat_min = 200;
+    lat_max = 200;
+    gap_pct = 0;
+    req_stall_pct = 0;
+    row_stall_pct = 0;
+    for (int j = 0; j < 4; j++) begin
+      pd_table t;
+      pd_col c;
+      longint unsigned cyc;
+      longint unsigned allowed;
+      int unsigned bitmap_words;
+      real rate;
+      real floor_rate;
+      bit nulls;
+      bit random_pages;
+      string name;
+      nulls = j[0];
+      random_pages = j[1];
+      name = {test_name, random_pages ? "_random" : "_4095", nulls ? "_nulls" : ""};
+      t = new();
+      t.rows = 32760;
+      c = new(TypeU64, 0, nulls);
+      c.generate_rows(t.rows, GenUniform, nulls ? 30 : 0);
+      c.mode = EncPackedMin;
+      if (random_pages) begin
+        c.split_pages(1, 4096);
+      end else begin
+        c.page_rows.delete();
+        for (int unsigned r = 0; r < t.rows; r += 4095) c.page_rows.push_back(4095);
+      end
+      c.encode();
+      t.cols.push_back(c);
+      run_job(t, cyc);
+      bitmap_words = 0;
+      foreach (c.page_word[p]) begin
+        if (c.words[c.page_word[p]][24]) bitmap_words += (c.page_rows[p] + 63) / 64;
+      end
+      allowed = longint'(t.rows / 4 + StartCycles + PageCycles * c.page_rows.size() + bitmap_words);
+      rate = real'(t.rows) / real'(cyc);
+      floor_rate = real'(t.rows) / real'(allowed);
+      $display("%s: %0d pages, %0d bitmap words, %0d cycles, at most %0d", name,
+               c.page_rows.size(), bitmap_words, cyc, allowed);
+      $display("PERF %s %0.3f target >= %0.3f", name, rate, floor_rate);
+      if (cyc > allowed) begin
+        fail($sformatf("%s: %0d cycles for %0d rows, at most %0d", name, cyc, t.rows, allowed));
+      end
+    end
+  endtask
+
   // One page format error in one column of a table
   task automatic test_error(inj_e kind);
     longint unsigned cyc;
@@ -992,6 +1053,7 @@ module tb_pagedec;
       "perf_pagedec_1col": test_perf(test_name, 1, 1'b0);
       "perf_pagedec_2col": test_perf(test_name, 2, 1'b0);
       "perf_pagedec_rice1": test_perf(test_name, 1, 1'b1);
+      "perf_pagedec_pages": test_perf_pages();
       default: begin
         inj_e kind;
         bit   found;
