@@ -645,6 +645,36 @@ cycle and no other backpressure, on 40,000 rows in pages of 1,024 rows.
      - 3.914
      - 3.6
 
+``perf_pagedec_pages`` checks the rate across page ends that leave the value
+count off a multiple of four. It decodes one ``u64`` column of 32,760
+uniform random values, bit-packed at 64 bits, in four tables: pages of 4,095
+rows and pages of 1 to 4,096 rows, each without nulls and with 30% nulls.
+A table may take rows / 4 cycles, plus 250 for the start, 4 for each page
+and one for each bitmap word. The bitmap words are counted because the
+parser takes one per cycle before the page's first block and runs at most a
+value store ahead of the rows. A page of 4,095 rows with nulls took about
+55 cycles more than one without.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Pages
+     - Rows per cycle
+     - Bound
+   * - 4,095 rows
+     - 3.895
+     - 3.867
+   * - 4,095 rows, nulls
+     - 3.699
+     - 3.646
+   * - 1 to 4,096 rows
+     - 3.893
+     - 3.850
+   * - 1 to 4,096 rows, nulls
+     - 3.734
+     - 3.626
+
 The figures come from ``make perf`` (or ``make test``). With two columns the
 parser switches column about every two blocks, and the window refill after
 each switch is what keeps the rate below 4. The word-granular window gives
@@ -688,7 +718,8 @@ value. Tests are listed in ``dv/unit/pagedec/tests.txt``: every type and mode,
 rows with bitmaps and a flush while their words are read again, zero rows,
 flush and reset in mid-table followed by a new start, Rice blocks with a
 fixed k up to 63 and quotients of up to 16 (``pagedec_rice_long``), the three
-rates and one test per format error, with a Rice payload one word short and
+rates, the rate across page ends (``perf_pagedec_pages``) and one test per
+format error, with a Rice payload one word short and
 one padded to 32 words among them. The read responder checks that every line of a
 stream is read once and that the second reads are exactly the lines holding
 bitmap words 64 and up of each page.
