@@ -48,6 +48,8 @@ module qae_pagedec_store
   logic   [           2:0]      in_count_q;
   logic                         take;
   logic                         spec_taken;
+  logic   [     QuadW-1:0]      head_quad;
+  logic   [     QuadW-1:0]      next_quad;
   logic   [     QuadW-1:0]      raddr;
   logic   [           2:0]      rd_count;
   logic                         re;
@@ -79,10 +81,16 @@ module qae_pagedec_store
   // Next read. A quad that fits beside all that the ring holds next cycle is
   // freed when its read starts. Any other is read before the beat that makes
   // room for it is known, stays in the store until it is taken, and is read
-  // again when it does not fit, because the RAM output lasts one cycle.
-  assign raddr = rd_q[QuadW-1:0] + QuadW'(spec_taken);
-  assign rd_count = count_q[raddr];
-  assign re = written_q[raddr];
+  // again when it does not fit, because the RAM output lasts one cycle. No
+  // quad is read ahead of a full ring, whose next two beats have their values
+  // anyway. On a quad boundary that leaves only sure reads, so the parser keeps
+  // the whole store there.
+  assign head_quad = rd_q[QuadW-1:0];
+  assign next_quad = head_quad + 1'b1;
+  assign raddr = spec_taken ? next_quad : head_quad;
+  assign rd_count = spec_taken ? count_q[next_quad] : count_q[head_quad];
+  assign re = (spec_taken ? written_q[next_quad] : written_q[head_quad]) &&
+              (hcnt_d < 4'(HeadValues));
   assign sure = hcnt_d + 4'(rd_count) <= 4'(HeadValues);
 
   qae_ram_1r1w #(
@@ -127,7 +135,7 @@ module qae_pagedec_store
         written_q[wr_quad_i] <= 1'b1;
         count_q[wr_quad_i]   <= wr_count_i;
       end
-      if (spec_taken) written_q[rd_q[QuadW-1:0]] <= 1'b0;
+      if (spec_taken) written_q[head_quad] <= 1'b0;
       if (re && sure) written_q[raddr] <= 1'b0;
       rd_q       <= rd_q + PtrW'(spec_taken) + PtrW'(re && sure);
       inflight_q <= re;
@@ -182,7 +190,7 @@ module qae_pagedec_store
   `QAE_ASSERT(quad_turn_a, take |-> in_rot_q == head_wr_q[1:0])
 `endif
   `QAE_ASSERT(sure_taken_a, (inflight_q && in_sure_q) |-> take)
-  `QAE_ASSERT(spec_kept_a, (inflight_q && !in_sure_q) |-> written_q[rd_q[QuadW-1:0]])
+  `QAE_ASSERT(spec_kept_a, (inflight_q && !in_sure_q) |-> written_q[head_quad])
   `QAE_ASSERT(pop_bound_a, 4'(pop_i) <= hcnt_q)
   `QAE_ASSERT(head_bound_a, hcnt_q <= 4'(HeadValues))
   `QAE_ASSERT(resv_bound_a, used <= PtrW'(StoreQuads))
