@@ -388,16 +388,19 @@ turn.
      - 750,951
      - 545,468
 
-The unit is still more than twice its budget of 250,000 cells. The two
-lanes are 251,615 cells and the rest of the unit is 293,853: nine value
-stores of 13,146 (a head ring of 1,024 flops and four 8:1 row reads of 128
-bits each), nine null expanders of 3,910, the parser (45,442), the fetch
-with the bitmap refetch and its line FIFO (46,193), the row assembler
-(23,382) and the checker, null rings and glue (25,122). The next cuts need
-other structures, not narrower ones. A row assembler that gathers two or
-three columns per cycle from value RAMs banked by value position would
-replace the nine heads and their 36 row reads, and a lane that cuts its
-tap spans from the group view would drop most of the four span shifters.
+The value stores now read ahead (Value stores and nulls), and the same
+target then gives 13,377 cells per store and 547,441 for the unit. The unit
+is still more than twice its budget of 250,000 cells. The two lanes are
+251,663 cells (the same logic, mapped 48 cells larger) and the rest of the
+unit is 295,778: nine value stores of 13,377 (a head ring of 1,024 flops and
+four 8:1 row reads of 128 bits each), nine null expanders of 3,910, the
+parser (45,442), the fetch with the bitmap refetch and its line FIFO
+(46,194), the row assembler (23,382) and the checker, null rings and glue
+(25,175). The next cuts need other structures, not narrower ones. A row
+assembler that gathers two or three columns per cycle from value RAMs banked
+by value position would replace the nine heads and their 36 row reads, and a
+lane that cuts its tap spans from the group view would drop most of the four
+span shifters.
 
 Value stores and nulls
 ----------------------
@@ -432,21 +435,28 @@ the ring holds seven values at the start of each cycle: the beat takes four,
 and the quad that arrives fills it to seven again. Only a partial quad (the
 last of a page) can cost a beat.
 
+No quad is read ahead of a ring that will be full in the next cycle, because
+its next two beats have their values anyway. On a quad boundary every read
+is then a sure one, and the store runs cycle for cycle as one that reads only
+what is sure to fit.
+
 We kept eight entries and read ahead rather than grow the ring. A read that
 must fit beside the quad in flight before the beat is known needs 3 + 4 + 4
 = 11 entries once three values are left over from a partial quad, and with
 eight the column then falls to one beat every two cycles. Twelve entries
 would cover that for about 5,600 cells more per store (512 flops with their
 hold select, and a 12:1 row read in place of 8:1), or 50,000 for the unit.
-The read ahead costs a few control cells. Its price is that a quad read
+The read ahead added 231 cells per store. Its price is that a quad read
 ahead holds its store entry for one more cycle, so off a quad boundary the
-parser sees one quad less of room, which one column never notices. With two
-columns, whose rate is set by the parser switching between them,
-``perf_pagedec_2col`` gave 3.683 rows per cycle in place of 3.760 when we
-ran it once with pages of 1,023 rows. Two slots of one whole quad each would
-drop the turn, but they can end up holding one value each while the next
-beat needs three, and then the column never moves (``pagedec_cols_2`` hangs
-that way). That is why the ring is counted in values.
+parser sees one quad less of room. One column does not notice that
+(``perf_pagedec_pages``). With two columns, whose rate is set by the parser
+switching between them, ``perf_pagedec_2col`` gave 3.683 rows per cycle in
+place of 3.760 when we ran it once with pages of 1,023 rows.
+
+Two slots of one whole quad each would drop the turn, but they can end up
+holding one value each while the next beat needs three, and then the column
+never moves (``pagedec_cols_2`` hangs that way). That is why the ring is
+counted in values.
 
 The expander of each column keeps 68 null bits. It takes the next ring entry
 (up to 64 bits) when at most four bits are left after the cycle's beat, so a

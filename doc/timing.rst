@@ -117,8 +117,8 @@ paths that end at an output port.
      - 22.4
      - ``u_parse/free_slot_o[0]`` to ``u_nullbuf/wr_q[13]``, 44 cells, most
        of them the buffer chain that ABC built for the loads of
-       ``free_slot_o[0]``. With the word-granular lane windows and the line
-       FIFOs in RAM (545,626 instances, see below).
+       ``free_slot_o[0]``. With the value stores reading ahead (547,599
+       instances, see below).
      - ``make synth SYNTH_TOP=qae_pagedec``
    * - ``qae_spill``
      - 120.6
@@ -528,6 +528,13 @@ above:
      - 158
      - 22.4
      - 453.8
+   * - value stores reading ahead
+     - 547,441
+     - 61,349.7
+     - 37,923
+     - 158
+     - 22.4
+     - 453.8
 
 The macros are those of before and the twelve ``fakeregfile_32x46`` of
 each lane's line RAM (20,786.3 µm² in all), which the area leaves out. The
@@ -537,6 +544,15 @@ this time (-481.6 ps as mapped, +22.4 ps after the repair). The worst
 endpoint that starts in a lane runs from the read pointer of a lane's line
 RAM through the parser's line space to the stream buffer read address
 (453.8 ps).
+
+The last row is the value store that reads its oldest quad ahead of the beat
+(Value stores and nulls in the page decoder design note), run after the
+others with the same target. Each store grew from 13,146 to 13,377 cells,
+one flop and the pick of the next quad's count and flag, so the nine stores
+are 120,395. The lanes, whose logic did not change, mapped to 251,663. The
+worst path and the worst lane endpoint are those of the
+run before. The worst endpoint in a store runs from ``cfg_i`` through the
+row assembler's pop to the store's read pointer, with 325.6 ps.
 
 By module (counts as the flow lists them, macros excluded):
 
