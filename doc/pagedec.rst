@@ -388,16 +388,19 @@ turn.
      - 750,951
      - 545,468
 
-The unit is still more than twice its budget of 250,000 cells. The two
-lanes are 251,615 cells and the rest of the unit is 293,853: nine value
-stores of 13,146 (a head ring of 1,024 flops and four 8:1 row reads of 128
-bits each), nine null expanders of 3,910, the parser (45,442), the fetch
-with the bitmap refetch and its line FIFO (46,193), the row assembler
-(23,382) and the checker, null rings and glue (25,122). The next cuts need
-other structures, not narrower ones. A row assembler that gathers two or
-three columns per cycle from value RAMs banked by value position would
-replace the nine heads and their 36 row reads, and a lane that cuts its
-tap spans from the group view would drop most of the four span shifters.
+The value stores now read ahead (Value stores and nulls), and the same
+target then gives 13,377 cells per store and 547,441 for the unit. The unit
+is still more than twice its budget of 250,000 cells. The two lanes are
+251,663 cells (the same logic, mapped 48 cells larger) and the rest of the
+unit is 295,778: nine value stores of 13,377 (a head ring of 1,024 flops and
+four 8:1 row reads of 128 bits each), nine null expanders of 3,910, the
+parser (45,442), the fetch with the bitmap refetch and its line FIFO
+(46,194), the row assembler (23,382) and the checker, null rings and glue
+(25,175). The next cuts need other structures, not narrower ones. A row
+assembler that gathers two or three columns per cycle from value RAMs banked
+by value position would replace the nine heads and their 36 row reads, and a
+lane that cuts its tap spans from the group view would drop most of the four
+span shifters.
 
 Value stores and nulls
 ----------------------
@@ -416,17 +419,44 @@ the read pointer plus the number of non-null rows before it, so each row
 has one 8:1 select and the assembler only gates the value with the row's
 null bit. The read pointer then steps by the values the beat took.
 
-Eight entries are the least that keeps four values a cycle. A quad is read
-when the values left after this cycle's beat, the quad already in flight and
-the new quad fit in the ring, because the read is started a cycle before the
-quad lands and before the next beat is known. At full rate that is 0 + 4 + 4
-= 8 in every cycle, so every beat finds four values. With seven entries a quad
-could be read only every other cycle and the column would fall to two values
-a cycle. More entries would only help a column whose quads are partly empty,
-which happens at the last block of a page. Two slots of one whole quad each
-would drop the turn, but they can end up holding one value each while the
-next beat needs three, and then the column never moves (``pagedec_cols_2``
-hangs that way). That is why the ring is counted in values.
+The RAM has one cycle of read latency, and its output is good only in the
+cycle after the read. A quad is freed when its read starts if it fits beside
+everything the ring will hold in the next cycle, so it is sure to be taken
+when it arrives. On a quad boundary at full rate that is 4 + 4 = 8 in every
+cycle. Any other quad is read before the beat that has to make room for it
+is known. When it arrives, it is taken if it fits beside the values that
+this cycle's beat leaves, and otherwise it is read again in the same cycle.
+Such a quad stays in the store until it is taken, and only the oldest quad
+is ever in flight. A beat that takes four values leaves at most four, so a
+full quad always fits, and a quad that does not fit leaves at least five
+values for the next beat. Every beat of four non-null rows therefore finds
+its values at any ring position. For example, after a page of 4,095 values
+the ring holds seven values at the start of each cycle: the beat takes four,
+and the quad that arrives fills it to seven again. Only a partial quad (the
+last of a page) can cost a beat.
+
+No quad is read ahead of a ring that will be full in the next cycle, because
+its next two beats have their values anyway. On a quad boundary every read
+is then a sure one, and the store runs cycle for cycle as one that reads only
+what is sure to fit.
+
+We kept eight entries and read ahead rather than grow the ring. A read that
+must fit beside the quad in flight before the beat is known needs 3 + 4 + 4
+= 11 entries once three values are left over from a partial quad, and with
+eight the column then falls to one beat every two cycles. Twelve entries
+would cover that for about 5,600 cells more per store (512 flops with their
+hold select, and a 12:1 row read in place of 8:1), or 50,000 for the unit.
+The read ahead added 231 cells per store. Its price is that a quad read
+ahead holds its store entry for one more cycle, so off a quad boundary the
+parser sees one quad less of room. One column does not notice that
+(``perf_pagedec_pages``). With two columns, whose rate is set by the parser
+switching between them, ``perf_pagedec_2col`` gave 3.683 rows per cycle in
+place of 3.760 when we ran it once with pages of 1,023 rows.
+
+Two slots of one whole quad each would drop the turn, but they can end up
+holding one value each while the next beat needs three, and then the column
+never moves (``pagedec_cols_2`` hangs that way). That is why the ring is
+counted in values.
 
 The expander of each column keeps 68 null bits. It takes the next ring entry
 (up to 64 bits) when at most four bits are left after the cycle's beat, so a
@@ -625,6 +655,36 @@ cycle and no other backpressure, on 40,000 rows in pages of 1,024 rows.
      - 3.914
      - 3.6
 
+``perf_pagedec_pages`` checks the rate across page ends that leave the value
+count off a multiple of four. It decodes one ``u64`` column of 32,760
+uniform random values, bit-packed at 64 bits, in four tables: pages of 4,095
+rows and pages of 1 to 4,096 rows, each without nulls and with 30% nulls.
+A table may take rows / 4 cycles, plus 250 for the start, 4 for each page
+and one for each bitmap word. The bitmap words are counted because the
+parser takes one per cycle before the page's first block and runs at most a
+value store ahead of the rows. A page of 4,095 rows with nulls took about
+55 cycles more than one without.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Pages
+     - Rows per cycle
+     - Bound
+   * - 4,095 rows
+     - 3.895
+     - 3.867
+   * - 4,095 rows, nulls
+     - 3.699
+     - 3.646
+   * - 1 to 4,096 rows
+     - 3.893
+     - 3.850
+   * - 1 to 4,096 rows, nulls
+     - 3.734
+     - 3.626
+
 The figures come from ``make perf`` (or ``make test``). With two columns the
 parser switches column about every two blocks, and the window refill after
 each switch is what keeps the rate below 4. The word-granular window gives
@@ -668,7 +728,8 @@ value. Tests are listed in ``dv/unit/pagedec/tests.txt``: every type and mode,
 rows with bitmaps and a flush while their words are read again, zero rows,
 flush and reset in mid-table followed by a new start, Rice blocks with a
 fixed k up to 63 and quotients of up to 16 (``pagedec_rice_long``), the three
-rates and one test per format error, with a Rice payload one word short and
+rates, the rate across page ends (``perf_pagedec_pages``) and one test per
+format error, with a Rice payload one word short and
 one padded to 32 words among them. The read responder checks that every line of a
 stream is read once and that the second reads are exactly the lines holding
 bitmap words 64 and up of each page.
