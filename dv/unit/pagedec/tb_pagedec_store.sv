@@ -151,6 +151,12 @@ module tb_pagedec_store;
   longint unsigned             resets = 0;
   longint                      first_resv_cycle = -1;
   longint                      last_pop_cycle = -1;
+  longint unsigned             rows_taken = 0;
+  longint unsigned             rows_at_last_pop = 0;
+
+  // A paced beat keeps its null bits until it is taken
+  bit                          beat_held = 1'b0;
+  logic            [Lanes-1:0] held_nulls;
 
   function automatic void wipe();
     expected.delete();
@@ -165,6 +171,7 @@ module tb_pagedec_store;
     ptr_known   = 1'b0;
     last_known  = 1'b0;
     starve      = 0;
+    beat_held   = 1'b0;
   endfunction
 
   // Values at the front whose quads are all written
@@ -284,9 +291,12 @@ module tb_pagedec_store;
     // stream holds
     avail = longint'(expected.size()) + plan_values;
     if (knobs.paced) begin
-      take      = (avail < 4) ? int'(avail) : 4;
-      null_bits = '0;
-      stall     = 1'b0;
+      take  = 4;
+      stall = 1'b0;
+      if (!beat_held) begin
+        for (int r = 0; r < Lanes; r++) held_nulls[r] = chance(knobs.null_pct);
+      end
+      null_bits = held_nulls;
     end else begin
       take = chance(knobs.short_pct) ? $urandom_range(3, 1) : 4;
       for (int r = 0; r < Lanes; r++) null_bits[r] = chance(knobs.null_pct);
@@ -348,11 +358,16 @@ module tb_pagedec_store;
 
     // Pop
     mask = Lanes'((1 << take) - 1);
-    if (!stall && head >= values) begin
+    beat_held = stall || head < values;
+    if (!beat_held) begin
       pop = 3'(values);
       model_pop(values);
       values_popped += values;
-      if (values != 0) last_pop_cycle = longint'(cycle);
+      rows_taken += take;
+      if (values != 0) begin
+        last_pop_cycle   = longint'(cycle);
+        rows_at_last_pop = rows_taken;
+      end
     end
     last_head  = head;
     last_pop   = int'(pop);
@@ -475,14 +490,17 @@ module tb_pagedec_store;
 
   // Paced stream of the given blocks. The lanes write one quad a cycle, so the
   // store can deliver at most the stream's values per quad, and four a cycle.
-  task automatic test_perf(string name, int unsigned blocks[$], real target);
+  // Without null rows the rate is counted in values, with them in rows.
+  task automatic test_perf(string name, int unsigned blocks[$], int unsigned null_pct, real target);
     longint unsigned total;
     longint unsigned quads;
+    longint unsigned cycles;
     real             rate;
     real             bound;
 
     knobs = '0;
     knobs.paced = 1'b1;
+    knobs.null_pct = null_pct;
     total = 0;
     quads = 0;
     foreach (blocks[i]) begin
@@ -495,12 +513,15 @@ module tb_pagedec_store;
     plan = blocks;
     plan_values = total;
     first_resv_cycle = -1;
+    rows_taken = 0;
     while (plan.size() != 0 || jobs.size() != 0 || expected.size() != 0) step(1'b0);
     repeat (4) step(1'b0);
 
-    rate = real'(total) / real'(last_pop_cycle - first_resv_cycle + 1);
-    $display("%s: %0d values in %0d quads over %0d cycles, at most %0.3f values a cycle", name,
-             total, quads, last_pop_cycle - first_resv_cycle + 1, bound);
+    cycles = last_pop_cycle - first_resv_cycle + 1;
+    rate   = real'((null_pct == 0) ? total : rows_at_last_pop) / real'(cycles);
+    $display("%s: %0d values in %0d quads and %0d rows over %0d cycles", name, total, quads,
+             rows_at_last_pop, cycles);
+    $display("%s: the lanes allow %0.3f values a cycle", name, bound);
     $display("PERF %s %0.3f target >= %0.2f", name, rate, target);
     if (rate < target) fail($sformatf("%s rate %0.3f below %0.2f", name, rate, target));
   endtask
@@ -549,7 +570,18 @@ module tb_pagedec_store;
           for (int b = 0; b < 255; b++) blocks.push_back(16);
           blocks.push_back(15);
         end
-        test_perf("perf_pagedec_store_pages", blocks, 3.9);
+        test_perf("perf_pagedec_store_pages", blocks, 0, 3.9);
+      end
+
+      // The same pages with 30% null rows. A beat then needs 2.8 values on
+      // average and never more than the four that the lanes write a cycle, so
+      // the store should hold no beat, and 3.9 rows a cycle leaves 2.5%.
+      "perf_nulls": begin
+        for (int p = 0; p < 16; p++) begin
+          for (int b = 0; b < 255; b++) blocks.push_back(16);
+          blocks.push_back(15);
+        end
+        test_perf("perf_pagedec_store_nulls", blocks, 30, 3.9);
       end
 
       // Blocks of 15, 13, 3 and 16 values repeated hold 47 values in 13
@@ -561,7 +593,7 @@ module tb_pagedec_store;
           blocks.push_back(3);
           blocks.push_back(16);
         end
-        test_perf("perf_pagedec_store_blocks", blocks, 3.5);
+        test_perf("perf_pagedec_store_blocks", blocks, 0, 3.5);
       end
       default: fail({"unknown test ", test_name});
     endcase
