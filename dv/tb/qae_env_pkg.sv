@@ -507,13 +507,15 @@ package qae_env_pkg;
     endfunction
 
     // Lays the column out as pages from addr and sets its stream address and
-    // length. Pages hold page_rows rows except the last.
+    // length. Pages hold page_rows rows except the last, or with random_rows
+    // a count drawn for each page from 1 to page_rows.
     function void encode(qae_column col, qae_mem_store mem, longint unsigned addr,
-                         int unsigned page_rows, int enc_mode);
+                         int unsigned page_rows, int enc_mode, bit random_rows = 1'b0);
       int unsigned rows;
       int unsigned w;
       bit          is_signed;
       int unsigned stream_words;
+      int unsigned page_n;
 
       rows = col.value.size();
       w = width_bits(col.col_type, col.width);
@@ -523,15 +525,15 @@ package qae_env_pkg;
       col.reread_last.delete();
       if (page_rows == 0 || page_rows > 65535) qae_fail($sformatf("page_rows %0d", page_rows));
 
-      for (int unsigned first = 0; first < rows; first += page_rows) begin
-        int unsigned         page_n;
+      for (int unsigned first = 0; first < rows; first += page_n) begin
         bit                  any_null;
         bit                  has_nulls;
         bit          [127:0] vals      [$];
         bit          [127:0] block     [$];
         page_hdr_t           header;
 
-        page_n   = (rows - first < page_rows) ? rows - first : page_rows;
+        page_n = random_rows ? $urandom_range(page_rows, 1) : page_rows;
+        if (page_n > rows - first) page_n = rows - first;
         any_null = 1'b0;
         for (int unsigned r = first; r < first + page_n; r++) begin
           if (col.is_null[r]) any_null = 1'b1;
@@ -761,10 +763,11 @@ package qae_env_pkg;
     // Descriptors
     // -------------------------------------------------------------------------
 
-    function longint unsigned encode_column(qae_column col, int unsigned page_rows, int enc_mode);
+    function longint unsigned encode_column(qae_column col, int unsigned page_rows, int enc_mode,
+                                            bit random_rows = 1'b0);
       longint unsigned addr;
       addr = alloc(0);
-      enc.encode(col, mem, addr, page_rows, enc_mode);
+      enc.encode(col, mem, addr, page_rows, enc_mode, random_rows);
       heap_next = addr + ((longint'(col.stream_bytes) + 63) & ~64'd63);
       return addr;
     endfunction
@@ -782,7 +785,8 @@ package qae_env_pkg;
     endfunction
 
     // Encodes every column of the table and writes its table descriptor
-    function longint unsigned place_table(qae_table t, int unsigned page_rows, int enc_mode);
+    function longint unsigned place_table(qae_table t, int unsigned page_rows, int enc_mode,
+                                          bit random_rows = 1'b0);
       table_desc_t     td;
       longint unsigned addr;
       td = '0;
@@ -791,7 +795,7 @@ package qae_env_pkg;
       foreach (t.cols[c]) begin
         if (t.cols[c].value.size() != t.rows())
           qae_fail($sformatf("table %s column %0d rows", t.name, c));
-        void'(encode_column(t.cols[c], page_rows, enc_mode));
+        void'(encode_column(t.cols[c], page_rows, enc_mode, random_rows));
         td.col[c].addr = t.cols[c].stream_addr;
         td.col[c].col_type = t.cols[c].col_type;
         td.col[c].width_m1 = (t.cols[c].col_type == TypeBytes) ? 4'(t.cols[c].width - 1) :
@@ -834,10 +838,11 @@ package qae_env_pkg;
         job.tag = tag_next;
         tag_next++;
       end
-      sub.build_td = place_table(job.build, job.page_rows, job.enc_mode);
+      sub.build_td = place_table(job.build, job.page_rows, job.enc_mode, job.page_rows_random);
       if (job.probe == null) sub.probe_td = 0;
       else if (job.probe == job.build) sub.probe_td = sub.build_td;
-      else sub.probe_td = place_table(job.probe, job.page_rows, job.enc_mode);
+      else
+        sub.probe_td = place_table(job.probe, job.page_rows, job.enc_mode, job.page_rows_random);
 
       sub.rec_bytes = record_bytes(job.op, job.fmt);
       results = max_results(job);

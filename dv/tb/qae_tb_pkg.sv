@@ -83,8 +83,10 @@ package qae_tb_pkg;
     int unsigned out_lines = 0;
     int unsigned scratch_lines = 0;
     // Page encoding: rows per page, and block mode (-1 exact choice,
-    // 0 bit-packed, 1 constant where legal, 2 Rice where legal)
+    // 0 bit-packed, 1 constant where legal, 2 Rice where legal). With
+    // page_rows_random every page draws its row count from 1 to page_rows.
     int unsigned page_rows = 1024;
+    bit          page_rows_random = 1'b0;
     int          enc_mode = -1;
   endclass
 

@@ -1538,13 +1538,11 @@ function automatic void join_perf_print(string name, real value, string op, real
 endfunction
 
 // Half the table of unique keys, every key probed twice, 8-byte results
-task automatic join_perf_uniform(output real probe_rate, output real build_rate,
-                                 input bit bloom = 1'b0);
-  bit     [63:0] build_keys[$];
-  bit     [63:0] probe_keys[$];
-  bit            no_nulls  [$];
-  bit            used      [bit [63:0]];
-  qae_job        job;
+function automatic qae_job join_perf_uniform_job();
+  bit [63:0] build_keys[$];
+  bit [63:0] probe_keys[$];
+  bit        no_nulls  [$];
+  bit        used      [bit [63:0]];
 
   for (int i = 0; i < int'(TableEntries / 2); i++) begin
     build_keys.push_back(join_test_unique(used));
@@ -1552,13 +1550,69 @@ task automatic join_perf_uniform(output real probe_rate, output real build_rate,
     probe_keys.push_back(build_keys[i]);
   end
   join_test_shuffle(probe_keys);
-  job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, probe_keys, no_nulls);
+  return join_test_u64_job(OpJoinInner, build_keys, no_nulls, probe_keys, no_nulls);
+endfunction
+
+task automatic join_perf_uniform(output real probe_rate, output real build_rate,
+                                 input bit bloom = 1'b0);
+  qae_job job = join_perf_uniform_job();
+
   job.page_rows = 4096;
   job.bloom = bloom;
   join_perf_start();
   join_test_run(bloom ? "uniform probe, bloom on" : "uniform probe", job);
   probe_rate = join_perf_rate(JoinPerfProbe);
   build_rate = join_perf_rate(JoinPerfBuild);
+endtask
+
+// The uniform probe on pages of page_rows rows, or of sizes drawn from 1 to
+// page_rows. The window runs from the cycle in which the first line of the
+// probe column can arrive (its AR plus the read latency) to the last result
+// beat, so unlike the hash-input figure of join_perf_uniform it includes the
+// decode latency at its start and the result write at its end.
+task automatic join_perf_pages(input int unsigned page_rows, input bit random_rows,
+                               output real rate, output bit measured);
+  qae_job          job = join_perf_uniform_job();
+  qae_sub          sub;
+  qae_result       got;
+  longint unsigned first_line;
+  longint unsigned start = 0;
+  longint unsigned last_beat = 0;
+  bit              found = 1'b0;
+  string           what;
+
+  job.page_rows = page_rows;
+  job.page_rows_random = random_rows;
+  job.enc_mode = 0;
+  join_perf_start();
+  what = random_rows ? $sformatf("probe, pages of 1 to %0d rows", page_rows) :
+      $sformatf("probe, pages of %0d rows", page_rows);
+  join_test_run_got(what, job, got);
+  sub = fw.find_job(job);
+  measured = 1'b0;
+  rate = 0.0;
+  if (got.status != ErrNone || got.rows_out != job.probe.rows() || sub.out_watch < 0) return;
+
+  // First AR over the probe column
+  first_line = job.probe.cols[0].stream_addr >> 6;
+  foreach (mem.ar_log[i]) begin
+    longint unsigned line = mem.ar_log[i].addr >> 6;
+    if (first_line >= line && first_line < line + longint'(mem.ar_log[i].beats)) begin
+      start = mem.ar_log[i].cycle + longint'(mem.rd_latency);
+      found = 1'b1;
+      break;
+    end
+  end
+
+  foreach (mem.watches[sub.out_watch].w_cycle[i])
+    if (mem.watches[sub.out_watch].w_cycle[i] > last_beat)
+      last_beat = mem.watches[sub.out_watch].w_cycle[i];
+  if (!found || last_beat < start) return;
+  rate = real'(job.probe.rows()) / real'(last_beat - start + 1);
+  measured = 1'b1;
+  $display("probe pages: %0d probes from cycle %0d to the last result beat in cycle %0d",
+           job.probe.rows(), start, last_beat);
+  $display("PERF probe_pages_hash_input %0.3f target none", join_perf_rate(JoinPerfProbe));
 endtask
 
 // One key on 10% of the build rows, every distinct key probed twice
@@ -1648,7 +1702,8 @@ endtask
 // is large enough that its histogram pass alone outlasts the 2,000-cycle gap
 // that ends the window, because with a small probe side the window could run
 // on into the probe side's scatter.
-task automatic join_perf_part_write(output real bandwidth, output bit measured);
+task automatic join_perf_part_write(output real bandwidth, output bit measured,
+                                    input bit random_rows = 1'b0);
   bit              [63:0] build_keys[$];
   bit              [63:0] probe_keys[$];
   bit                     no_nulls  [$];
@@ -1672,8 +1727,10 @@ task automatic join_perf_part_write(output real bandwidth, output bit measured);
   job.payload_col = 1;
   job.fmt = 1;
   job.page_rows = 4096;
+  job.page_rows_random = random_rows;
   join_test_give_scratch(job);
-  join_test_run_got("partition write", job, got);
+  join_test_run_got(random_rows ? "partition write, pages of 1 to 4096 rows" : "partition write",
+                    job, got);
   sub = fw.find_job(job);
   measured = 1'b0;
   bandwidth = 0.0;
@@ -1815,6 +1872,23 @@ task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, outp
         join_perf_part_write(probe_rate, measured);
         if (measured) join_perf_print("perf_part_write", probe_rate, ">=", 0.90);
         else join_test_error("perf_part_write: no figure, the grace join wrote no partitions");
+        perf_missed = measured && probe_rate < 0.90;
+      end
+      "perf_probe_pages", "perf_probe_pages_4095": begin
+        // Only the ready signals are deasserted at random, as the stated
+        // target has it, so RVALID is offered whenever a beat is due.
+        mem.set_timing(200, 90, 100);
+        if (name == "perf_probe_pages") join_perf_pages(4096, 1'b1, probe_rate, measured);
+        else join_perf_pages(4095, 1'b0, probe_rate, measured);
+        if (measured) join_perf_print(name, probe_rate, ">=", 3.6);
+        else join_test_error($sformatf("%s: no figure, the probe did not finish correctly", name));
+        perf_missed = measured && probe_rate < 3.6;
+      end
+      "perf_part_write_pages": begin
+        join_perf_part_write(probe_rate, measured, 1'b1);
+        if (measured) join_perf_print("perf_part_write_pages", probe_rate, ">=", 0.90);
+        else
+          join_test_error("perf_part_write_pages: no figure, the grace join wrote no partitions");
         perf_missed = measured && probe_rate < 0.90;
       end
       "perf_merge_rate": begin
