@@ -679,11 +679,11 @@ value store ahead of the rows. A page of 4,095 rows with nulls took about
      - 3.699
      - 3.646
    * - 1 to 4,096 rows
-     - 3.893
-     - 3.850
+     - 3.894
+     - 3.856
    * - 1 to 4,096 rows, nulls
-     - 3.734
-     - 3.626
+     - 3.724
+     - 3.630
 
 The figures come from ``make perf`` (or ``make test``). With two columns the
 parser switches column about every two blocks, and the window refill after

@@ -502,6 +502,25 @@ wait for grace partitioning and sort and are known issues until then.
        the sort is correct. The same sort is then reset in its merge, with a
        register access in the first cycle after the reset, and runs correctly
        afterwards.
+   * - ``sys_part_abort``
+     - Left semi, inner, left outer and full outer grace joins of 120 build
+       and 100 probe rows at capacity 36, with memory at a fixed 20-cycle
+       latency in order. Each join runs once to its end, and the phase starts
+       are read from its memory reads (histogram, build scatter, probe
+       histogram, probe scatter, reload). The abort bit is then written at
+       four points inside each phase, 81 aborts in all. Every stopped job
+       ends with ``ERR_ABORTED``, the counters of a stopped job and nothing
+       but its finished results in the output region, a join on another queue
+       is correct, and the next grace join on the same queue is correct after
+       the clear. The test fails when a phase is never reached.
+   * - ``sys_part_write_err``
+     - Twelve grace joins of 120 to 250 build rows at capacity 16 to 40, over
+       six join types, each with SLVERR on one scratch write burst, swept from
+       the first burst to the last, with WREADY on 20% of cycles in every
+       other round. Two more rounds give SLVERR on the first reload read and
+       DECERR on a later one. The checks are those of ``sys_part_abort`` with
+       ``ERR_WRITE_RESP`` or ``ERR_READ_RESP`` and the detail naming the
+       failed burst.
 
 Environment self-tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -794,17 +813,18 @@ Design review
    * - 1
      - capacity boundary with a younger insert
      - ``join_cap`` (``ERR_TABLE_FULL`` with its row ID), and
-       ``join_grace_edges`` for the grace join (known issue until it is built)
+       ``join_grace_edges`` for the grace join
    * - 2
      - null keys emitted once under grace outer joins
-     - ``join_grace_edges``, ``join_grace_bloom`` (known issues until grace
-       partitioning is built)
+     - ``join_grace_edges``, ``join_grace_bloom``
    * - 3
      - partition write bandwidth
-     - ``perf_part_write`` (known issue until qae_part is built)
+     - ``perf_part_write``, ``perf_part_write_pages`` (pages of 1 to 4,096
+       rows), ``perf_part_scatter_spill``
    * - 4
      - reload rate of spilled partitions
-     - qae_spill unit test, once qae_spill exists
+     - ``perf_spill_reload``, ``perf_spill_reload_key``,
+       ``perf_spill_reload_wide``
    * - 5
      - NaN, -0.0 and +0.0 keys
      - join tests against both oracles

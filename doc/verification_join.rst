@@ -399,6 +399,22 @@ and passes only when its results are correct and the figure meets its target.
        over the cycles in which WREADY was offered, during the first run of
        partition writes (the build side's scatter)
      - at least 0.90
+   * - ``perf_probe_pages``
+     - the uniform setup with every key block bit-packed at 64 bits, pages of
+       1 to 4,096 rows drawn at random for each table, and RVALID offered
+       whenever a beat is due. The rate is the probe rows over the cycles
+       from the first read of the probe key column plus the 200-cycle latency
+       to the last W beat of the results, so it includes the decode at the
+       start and the result writes at the end. The hash-table rate is printed
+       with ``target none``.
+     - at least 3.6
+   * - ``perf_probe_pages_4095``
+     - as ``perf_probe_pages`` with every page 4,095 rows
+     - at least 3.6
+   * - ``perf_part_write_pages``
+     - ``perf_part_write`` with pages of 1 to 4,096 rows, drawn for each
+       column on its own
+     - at least 0.90
    * - ``perf_merge_rate``
      - sort of 64 runs of 8,192 random u64 keys, row-ID output, records per
        cycle from the first output W beat to the last. It runs under ``make

@@ -43,7 +43,9 @@ below say which features have not yet been seen to pass at the top level.
   two decode lanes keeps a 19-word window that moves by whole words with a
   bit offset, in which the payloads of its blocks lie end to end. It takes
   payload lines from a 16-line RAM and decodes four values per cycle from
-  either coding. The null bitmap buffer is 40.5 Kbit.
+  either coding. The value store of each column reads its next quad ahead of
+  the beat, so a column keeps four values per cycle across page ends whose
+  value counts are not multiples of four. The null bitmap buffer is 40.5 Kbit.
 - Up to four column predicates per table with SQL null rules, compacted into
   full beats at four rows per cycle (qae_filter).
 - Order-preserving key normalization of one to four columns (integers,
@@ -114,7 +116,10 @@ segments hold 512 rows (`join_segcase_at`, `join_segcase_past`,
 `join_segcase_many`), and the same cases at the full size run under
 `make test-long`. With `scratch_lines` zero, a NOT IN join whose build side
 fills the table ends with `ERR_TABLE_FULL`, wherever its null build key lies
-(`join_notin_full`). The
+(`join_notin_full`). An abort in the histogram, either scatter or the reload of a grace join,
+and SLVERR or DECERR on its scratch writes and reloads, end the job by the
+error sequence with the counters of a stopped job, and the next job on the
+queue is correct (`sys_part_abort`, `sys_part_write_err`). The
 specification is `doc/interface.rst`, and `doc/architecture.rst` explains the
 design.
 
@@ -201,34 +206,25 @@ the same contents share one build, so every group list of `tb_qae_top`, which
 names the full list, leads to the same full build.
 
 A clean-clone run of `.ci/run` on the last release's tree, pinned to two
-cores (`taskset -c 0,1`, empty HOME, the rest of the machine at a load
-average of about 16), took 84 minutes 11 seconds and 8,847 s of CPU, within
-the limit of 100 minutes on two cores. Its test run ended after 81 minutes
-and used 5,236 s of CPU, 3,035 s in builds and 2,144 s in tests, and
-`make mutants-ci` (2,933 s of CPU) ended 3 minutes after it. It gave 366
-passed, 0 failed and 3 known failures, with lint, elab and `make formal`
-clean, and 79 mutant rows with 0 not killed.
+cores (`taskset -c 0,1`, empty HOME, other builds on the remaining six
+cores), took 77 minutes 54 seconds and 8,190 s of CPU, within the limit of
+100 minutes on two cores. Its test run ended after 75 minutes, and it gave
+379 passed, 0 failed and 3 known failures, with lint, elab and `make formal`
+clean, and 91 mutant rows with 0 not killed.
 
-On this release's integration, before its last fixes, a clean-clone run on
-8 cores took 33 minutes 50 seconds and 8,627 s of CPU. The test run gave 379
-passed, 0 failed and 3 known failures, with one unexpected pass
-(`perf_hash_chain`), and lint, elab and `make formal` (18 runs) were clean.
-`make mutants-ci` failed on one row: the proof of M052 did not read the new
-prefetch pool modules. Its script was mended and the proof passed alone (110
-s of CPU), and the sixth draw was added after that run. A second clean-clone run on 8 cores,
-on the tree with those fixes (the landed head adds only a testbench task
-that both bad-header tests of qae_spill share, run alone, and README text),
-took 20 minutes 45 seconds and 9,129 s of CPU. It gave 379 passed, 0 failed
-and 3 known failures, lint, elab and `make formal` clean, and 91 mutant
-rows: 77 killed, 1 waived, 7 proved equivalent, 1 proof not run in CI, 5
-pending and 0 not killed (640 s of wall time, 3,159 s of CPU). At that CPU
-time two cores need at least 76 minutes, and this release's tree was not
-run on two cores.
+A clean-clone run of this release's tree on 8 cores (empty HOME) took 18
+minutes 39 seconds and 8,335 s of CPU, with a peak of 4.5 GB in one process.
+It gave 393 passed, 0 failed and 3 known failures, with one unexpected pass
+(`perf_hash_chain`), lint, elab and `make formal` (18 runs) clean, and 91
+mutant rows: 77 killed, 1 waived, 7 proved equivalent, 1 proof not run in CI,
+5 pending and 0 not killed (595 s of wall time, 2,842 s of CPU). This tree
+was not run on two cores. It used 145 s of CPU more than the last release's
+tree, whose two-core run took 77 minutes 54 seconds.
 
 `make sim-rate` measures the engine model on `join_inner`, `join_grace_2x`
 and `sort_random` of the reduced build without coverage counters, one test
 at a time, the fastest of three runs by CPU time (Simulation rate in
-`doc/verification.rst`). Before this release's area round it gave 5,538
+`doc/verification.rst`). Before the last release's area round it gave 5,538
 cycles per CPU second over the three (7,196, 6,012 and 4,752), at a load
 average of about 21 on 8 cores, and after it 5,329 (6,350, 5,432 and 4,939)
 at a load average of about 15, so the smaller units did not make the model
@@ -257,8 +253,9 @@ cannot be produced (no data, a passing test without data, a tool error or an
 unreadable data line), while a figure under 90% is printed and the run goes
 on. `TESTS` selects tests as for `make test`.
 
-The integration run of this release (see Running the tests) gave 99.2% of
-the RTL's lines (5,800 of 5,847) and 99.2% of its branches (4,566 of 4,604)
+The clean-clone run of this release on 8 cores (see Running the tests) gave
+99.2% of the RTL's lines (5,807 of 5,851) and 99.2% of its branches (4,570
+of 4,608)
 over the tests that passed, and 493 of the 501 cover points, with 6 excluded
 and 2 missed. Every unit is at 94.6% of lines or more (qae_filter is the
 lowest). The `+ram_noise_own` generator of the RAM models (`qae_ram_noise`)
@@ -272,7 +269,7 @@ testbench. The excluded points are the read-data stalls of qae_pagedec,
 qae_spill and qae_sort and the stalls of the AXI R and B channels, whose
 readies the engine never drops, and Rice parameter 63 of a spilled field,
 which never codes shorter than 64-bit packing and loses the tie. Five points
-missed in the last release are now reached by tests written for them from
+missed two releases ago are reached by tests written for them from
 the specification: `sys_tail_race` (`regs_tail_meets_head`),
 `sys_page_depth` (`cp_page_depth_54`), `sys_grace_write_stall`
 (`cp_stall_route_emit`), `sys_sort_out_stall` (`cp_stall_sort_out`) and
@@ -304,21 +301,26 @@ The unit figures come from unit testbenches, the engine figures from
 
 | Figure | Measured | Target | Test (make target) |
 | --- | --- | --- | --- |
-| uniform probe rate, engine | 3.693 probes per cycle (3.871 before the hash area rework) | at least 3.6 | `perf_probe_uniform` (`make perf`) |
+| uniform probe rate, engine | 3.669 probes per cycle (3.693 in the last release, the same store cycle for cycle on 4,096-row pages, which seeds 201 to 205 spread over 3.669 to 3.708; 3.871 before the hash area rework) | at least 3.6 | `perf_probe_uniform` (`make perf`) |
 | uniform probe rate with the Bloom filter on, engine | 3.698 probes per cycle | at least 3.6 | `perf_probe_bloom` (`make perf`) |
-| skewed probe rate, engine | 3.391 probes per cycle (uniform in the same run 3.685) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
+| skewed probe rate, engine | 3.409 probes per cycle (uniform in the same run 3.676) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
 | probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
 | single-key build, engine | 1.979 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
 | partition writes of a grace join, engine | 0.936 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
+| uniform probe rate, engine, pages of 1 to 4,096 rows, from the first probe line due to the last result beat | 3.671 probes per cycle (2.517 before the value store read ahead) | at least 3.6 | `perf_probe_pages` (`make perf`) |
+| the same with every page 4,095 rows | 3.674 probes per cycle (2.237 before) | at least 3.6 | `perf_probe_pages_4095` (`make perf`) |
+| partition writes of a grace join, engine, pages of 1 to 4,096 rows | 0.903 of cycles with WREADY (0.636 before; known issue) | at least 0.90 | `perf_part_write_pages` (`make perf`) |
 | 64-way merge of random runs, row-ID output, engine | 1.976 records per cycle with the prefetch pool (1.997 with the rings before it), with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make test-long`, run on the pool before its last change, which keeps the logic) |
 | 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.779 records per cycle on seed 12 in the CI run with the prefetch pool, 1.797 to 1.799 with the rings before it | at least 1.8 (missed, known issue) | `perf_merge_axi` (`make perf`) |
-| merge of ordered input, 64 runs lying one above the other and 64 runs taking turns in streaks of 50 keys, engine | 0.487 and 0.114 records per cycle in the CI run with the prefetch pool (0.142 and 0.193 with the rings before it) | at least 0.9 (missed, known issue) | `perf_merge_ordered` (`make perf`) |
+| merge of ordered input, 64 runs lying one above the other and 64 runs taking turns in streaks of 50 keys, engine | 0.488 and 0.139 records per cycle in the CI run with the prefetch pool (0.142 and 0.193 with the rings before it) | at least 0.9 (missed, known issue) | `perf_merge_ordered` (`make perf`) |
 | AXI read, one stream | 0.953 of 64 B per cycle | at least 0.90 | `perf_axi_rd_single` (`make perf`) |
 | AXI read, 64 streams | 0.940 of 64 B per cycle | at least 0.90 | `perf_axi_rd_64streams` (`make perf`) |
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
 | page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
 | page decode, one u64 column of Rice blocks | 3.914 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
 | page decode, two columns | 3.760 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
+| page decode, one u64 column, pages of 4,095 rows and of 1 to 4,096 rows, without and with 30% nulls | 3.895, 3.699, 3.894 and 3.724 rows per cycle (2.252 on the first before the read ahead) | the rows over 4 plus page and bitmap overheads (3.867, 3.646, 3.856 and 3.630) | `perf_pagedec_pages` (`make perf`) |
+| one value store alone, pages of 4,095 values, blocks of 15, 13, 3 and 16 values, and pages with 30% null rows | 3.998, 3.615 and 3.999 values per cycle (2.285, 2.292 and 3.297 before) | 3.9, 3.5 (one quad write per cycle caps it at 3.615) and 3.9 | `perf_pagedec_store_pages`, `_blocks`, `_nulls` (`make perf`) |
 | filter, 50% selectivity | 4.000 input rows per cycle, output beats full | at least 3.6 | `perf_filter_rate` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
 | partition writes, 8-byte keys and payloads, qae_part with qae_spill | 0.964 of cycles with WREADY (one-column side 0.556 in the unit run of the packer) | at least 0.90 | `perf_part_scatter_spill` (`make perf`) |
@@ -350,20 +352,20 @@ path, as the architecture notes.
 
 The plan gives every large unit a budget of standard cells at full size as
 `make synth` maps them, macros excluded (Area, in the architecture plan).
-The last two releases reworked the five units that were over it, each in two
-rounds or more. Each figure comes from a synthesis of the unit alone at full
+The last three releases reworked the five units that were over it, each in two
+rounds or more, and this release changed only the value stores of qae_pagedec. Each figure comes from a synthesis of the unit alone at full
 size, before placement, outside CI. Every unit now meets the clock alone,
 and none of the five is within its budget.
 
-| Unit | Budget | Before the rework | Last release | Now | Worst slack at 2,780 ps | Run |
+| Unit | Budget | Before the rework | Earlier round | Now | Worst slack at 2,780 ps | Run |
 | --- | --- | --- | --- | --- | --- | --- |
-| qae_pagedec | 250,000 | 1,222,021 | 750,951 (with its eight-line FIFOs, synthesized this release) | 545,468 (two lanes 251,615) | +22.4 ps | `make synth SYNTH_TOP=qae_pagedec` |
+| qae_pagedec | 250,000 | 1,222,021 | 750,951 (with its eight-line FIFOs), then 545,468 in the last release | 547,441 (two lanes 251,663, value stores that read ahead) | +22.4 ps | `make synth SYNTH_TOP=qae_pagedec` |
 | qae_spill | 600,000 | about 2.7 million | 1,415,292 (first whole-unit mapping, this release, not timed) | 854,939 (three lanes of 54,418 cells of their own) | +120.6 ps | `make synth SYNTH_TOP=qae_spill` |
 | qae_hash | 800,000 | 1,354,949 | 1,135,632 (-1,107.9 ps) | 883,403 | +125.0 ps | `make synth SYNTH_TOP=qae_hash` |
 | qae_rungen | 600,000 | 1,944,013 | 1,593,340 (with the merge node of the last release, synthesized this release) | 1,079,249 | +506.2 ps | `make synth SYNTH_TOP=qae_rungen` |
 | qae_merge | 600,000 | 1,170,545 | 815,236 (-155.6 ps) | 1,026,188 (the prefetch pool takes 231,586) | +234.0 ps | `make synth SYNTH_TOP=qae_merge` |
 
-The five units together are 4,389,247 standard cells, against 2,850,000 in
+The five units together are 4,391,220 standard cells, against 2,850,000 in
 their budgets. `doc/timing.rst` gives the flops, macros and areas of each
 run and the cells by module.
 
@@ -375,14 +377,16 @@ run and the cells by module.
 | A chunked pair reads its build partition once per chunk and segment, and every bitmap pass reads the whole probe partition, because the spill reload cannot start inside a partition. `bytes_read` of a grace join is only bounded from below by the specification, so the reload count is not checked. | the coded size of a partition is not specified |
 | The 64-way merge through qae_axi in its own testbench (`perf_merge_axi`, seed 12) measured 1.782 records per cycle with the shared prefetch pool of this release, against 1.797 to 1.799 with the fixed rings before it, with RVALID offered on 90% of cycles. With the pool the memory model had no read due on 3,790 cycles after the first W beat, against about 210 with the rings, and the cause has not been found. The engine figure with RVALID on every cycle is 1.976 with the pool (`perf_merge_rate`, `make test-long`), and the unit figure 1.877 (`perf_merge_64`). | the 90% RVALID of that memory model allows exactly 1.8, and the pool's read gaps are not explained |
 | qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.456 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Descending keys are taken at 1.986 (`perf_rungen_sorted`, new, on the known list), the same with the one streaming node per level of this release as with the two nodes before it, because the last pick of a pair waits for the other side's next head. The level buffers are banks of one-port RAM with rows of two words, whose macros take about 199,900 µm² against 88,700 µm² of the register files before, because one-port macros hold fewer bits per area and the small levels fill only part of theirs. The streaming mode of the merge node is checked by its assertions in simulation only, because the node proofs of `make formal` run the node without it. | the read-address net of 136 register-file macros failed the clock, and the one-port banks meet it with +506.2 ps |
-| Ordered input merges at 0.487 records per cycle when each of 64 runs lies above the last and at 0.114 when runs take turns in streaks of 50 keys (`perf_merge_ordered`, engine, CI run, on the known list), against 0.9, and at 0.488 and 0.139 in the designer's run on other data. The shared prefetch pool of `doc/sort.rst` is built (1,024 lines in blocks of four, one guaranteed block per run, the rest to the run whose fetched keys reach least far), and it took the first case from 0.142 but left the second below its old 0.193. The merge tree alone passes a lone run at 0.94 records per cycle, and the unit testbench reaches 0.80 to 0.89 on stacked runs. The results are correct. | runs fetch past the end of a streak before their keys show it and hold those blocks until their next turn, which is the suspect, not shown |
+| Ordered input merges at 0.488 records per cycle when each of 64 runs lies above the last and at 0.139 when runs take turns in streaks of 50 keys (`perf_merge_ordered`, engine, this release's CI run, on the known list), against 0.9, and gave 0.487 and 0.114 in the last release's CI run. The shared prefetch pool of `doc/sort.rst` is built (1,024 lines in blocks of four, one guaranteed block per run, the rest to the run whose fetched keys reach least far), and it took the first case from 0.142 but left the second below its old 0.193. The merge tree alone passes a lone run at 0.94 records per cycle, and the unit testbench reaches 0.80 to 0.89 on stacked runs. The results are correct. | runs fetch past the end of a streak before their keys show it and hold those blocks until their next turn, which is the suspect, not shown |
 | `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane changes of the last three releases, and it has not been run again. Each of the five reworked units now meets the clock alone (Area section), including qae_hash (+125.0 ps, with the write-set bank ports in registers) and qae_merge (+234.0 ps, every prefetch RAM address and enable from a register). The figures come before placement. | the full-size runs take up to an hour and up to 9.3 GB each, and this machine ran them beside the test builds |
-| Every unit reworked for area is still over its budget after its second attempt or more (Area section), so each miss is listed here with its best figure. qae_pagedec (four attempts) is 545,468 cells: the two lanes 251,615, nine value stores 118,314, fetch and refetch 46,193, parser 45,442; its next cut, a row assembler that reads banked value RAMs, is outlined in the page decoder note and not built. qae_spill (two) is 854,939: packer 121,406, code stage 136,562, cost pipelines 69,498, three lanes of 54,418 of their own, rest of the decoder about 94,000; the value stores of the decoder could move into RAM, designed and not built. qae_hash (two) is 883,403: walk lanes 230,379, reorder buffer 158,205, insert path 153,617, group FIFOs 110,704. qae_rungen (two) is 1,079,249: nine level nodes 517,783 (their windows 392,832), level buffers 262,278 (write queues 141,179); smaller node windows and shorter write queues each cost `perf_rungen` its 2.000. qae_merge (two for area, then the prefetch pool) is 1,026,188, of which the pool 231,586 and the windows of the 60 one-pick nodes about 424,000; the unit grew by 210,952 with the pool, more than its own modules explain, and the rest was not traced. | the designs of further cuts are not made, or did not keep the rates |
+| Every unit reworked for area is still over its budget after its second attempt or more (Area section), so each miss is listed here with its best figure. qae_pagedec (four attempts) is 547,441 cells: the two lanes 251,663, nine value stores 120,395, fetch and refetch 46,194, parser 45,442; its next cut, a row assembler that reads banked value RAMs, is outlined in the page decoder note and not built. qae_spill (two) is 854,939: packer 121,406, code stage 136,562, cost pipelines 69,498, three lanes of 54,418 of their own, rest of the decoder about 94,000; the value stores of the decoder could move into RAM, designed and not built. qae_hash (two) is 883,403: walk lanes 230,379, reorder buffer 158,205, insert path 153,617, group FIFOs 110,704. qae_rungen (two) is 1,079,249: nine level nodes 517,783 (their windows 392,832), level buffers 262,278 (write queues 141,179); smaller node windows and shorter write queues each cost `perf_rungen` its 2.000. qae_merge (two for area, then the prefetch pool) is 1,026,188, of which the pool 231,586 and the windows of the 60 one-pick nodes about 424,000; the unit grew by 210,952 with the pool, more than its own modules explain, and the rest was not traced. | the designs of further cuts are not made, or did not keep the rates |
 | Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (59.5 Kbit), the windows of the 18 nodes of qae_rungen, the compare signatures of the qae_hash insert window, the bit windows of the page decode lanes and the spill field queues. The one-record merge nodes still shift their windows. Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.594 in the last release's run and 3.623 in this release's, where it passed unexpectedly, and it stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
+| Partition writes from pages of 1 to 4,096 rows meet the 0.90 target with little margin: 0.903 of cycles with WREADY in the CI run (`perf_part_write_pages`), 0.902 to 0.909 on seeds 1 to 8 in a run outside CI, against 0.936 on pages of 4,096 rows (`perf_part_write`). A quad that the value store reads ahead holds its entry one cycle longer, so off a quad boundary the parser sees one quad less of room, and with two columns it switches between them. In a trial outside CI a head ring of 16 values gave 0.927 to 0.937 on the same seeds and one of 12 gave 0.917 to 0.928, at about 100,000 and 50,000 cells for the unit by count (not synthesized). The value store RAM maps to register file macros of 32 rows of which it uses 16, so a store of 32 quads would need no new macro, but its quad index is shared with the spill reload decoder, and it was not tried. | qae_pagedec is already over its cell budget, and the read ahead adds 1,973 cells |
+| The reference model takes the valid type codes and column widths of checks 1 to 5 from the design package (`is_valid_type`, `key_col_bytes`, `value_bits`) and accepts any detail with `ERR_SCRATCH_OVERFLOW` of a sort in check 6, where the specification gives 0. Check 6 itself follows the specification (`sys_desc_check6`, `ref_checks`). The list of check 6 does not say that the payload column is a column of the build table, and nothing says what a probe-side predicate does in a sort, which reads no probe table. | found while check 6 was mended, and not yet changed |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone of the last release's tree took 84 minutes 11 seconds on two cores and 8,847 s of CPU, within the 100-minute limit with 16 minutes to spare but far from the half hour CI aims at. Builds take about 3,000 s (the two engine builds 1,331 s), tests about 2,100 s, mutant copies and proofs about 2,900 s. This release's tree used 9,129 s of CPU on 8 cores (20 minutes 45 seconds) and was not run on two cores. | the engine model simulates at about 5,300 to 5,500 cycles per CPU second (`make sim-rate`), and every mutant copy rebuilds its testbench |
+| `.ci/run` from a clean clone of the last release's tree took 77 minutes 54 seconds on two cores and 8,190 s of CPU, within the 100-minute limit with 22 minutes to spare but far from the half hour CI aims at (84 minutes 11 seconds and 8,847 s for the tree before it). This release's tree used 8,335 s of CPU on 8 cores (18 minutes 39 seconds) and was not run on two cores. | the engine model simulates at about 5,300 to 5,500 cycles per CPU second (`make sim-rate`), and every mutant copy rebuilds its testbench |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. This release started the layout of qae_grace_route again and stopped it in detailed routing after 45 minutes, at 8.5 GB, to leave memory for the syntheses of the reworked units. | detailed routing takes hours and several GB per unit on this machine |
 | The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12, the four-run tree at depth 13 and the run generator node at depth 12, all three now in `make formal` (33 s, 79 s and 34 s in the last runs). The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults. On the second hash area round its progress proof closed by k-induction in 676.1 s and its order proof in 654.2 s (undecided at 900 s before), both under `make formal-long`, and its slot proof was not run. Every partition buffer property is now proved by k-induction: buffer ownership, record rows and word placement take 35 s, 14 s and about 100 to 120 s of CPU alone, and their 17 planted faults are caught (`doc/formal.rst`). | the hash reorder buffer proofs take over ten minutes each, and pdr and k-induction did not close the merge node within 20 minutes |
 | `make mutants-ci` runs every row of the mutant table in CI, unit and top-level rows alike, and ends with the count of every outcome. The proofs of M008, M022, M026, M035, M047, M052 and M079 are Yosys equivalence runs of 1 to 202 s of CPU and run in CI. M029 is proved by an eqy run of about 22 minutes of CPU, which CI prints as "proof not run in CI". M018 is the one waived row. Five rows are open and wait in `dv/mutants/pending.txt` with their reasons: M050 (synthetic flag of an empty walk group) changes only result lanes whose valid bit is clear and needs walk lane invariants that the Yosys induction does not carry, M055 (one cycle between refetch requests) changes only read timing, which the specification does not state, M061 (a branch condition of the qae_rungen level output) survived every qae_rungen test on the level buffers, M085 (remainders of qae_spill_pack set in a flush) is most likely equivalent but its proof has not finished, and M094 (the merge pool's pick valid for one cycle after a clear, new) survived the 13 qae_merge unit tests, and its run against three top-level tests was stopped unfinished. M066 and M076 left the table because the second area round removed their lines, and a sixth draw added M087 to M100 (`doc/mutants.rst`). | more than two rows are left after this release's attempts |
