@@ -488,6 +488,15 @@ module tb_pagedec_store;
     if (fill && full_cycles == 0) fail("space_o never fell");
   endtask
 
+  // Sixteen pages of 4,095 values in blocks of 16
+  function automatic void pages_4095(output int unsigned blocks[$]);
+    blocks = {};
+    for (int p = 0; p < 16; p++) begin
+      for (int b = 0; b < 255; b++) blocks.push_back(16);
+      blocks.push_back(15);
+    end
+  endfunction
+
   // Paced stream of the given blocks. The lanes write one quad a cycle, so the
   // store can deliver at most the stream's values per quad, and four a cycle.
   // Without null rows the rate is counted in values, with them in rows.
@@ -566,10 +575,7 @@ module tb_pagedec_store;
       // page runs through every residue mod 4. The lanes allow 4,095 values
       // in 1,024 cycles, and 3.9 leaves 2.5% for filling and draining.
       "perf_pages": begin
-        for (int p = 0; p < 16; p++) begin
-          for (int b = 0; b < 255; b++) blocks.push_back(16);
-          blocks.push_back(15);
-        end
+        pages_4095(blocks);
         test_perf("perf_pagedec_store_pages", blocks, 0, 3.9);
       end
 
@@ -577,10 +583,7 @@ module tb_pagedec_store;
       // average and never more than the four that the lanes write a cycle, so
       // the store should hold no beat, and 3.9 rows a cycle leaves 2.5%.
       "perf_nulls": begin
-        for (int p = 0; p < 16; p++) begin
-          for (int b = 0; b < 255; b++) blocks.push_back(16);
-          blocks.push_back(15);
-        end
+        pages_4095(blocks);
         test_perf("perf_pagedec_store_nulls", blocks, 30, 3.9);
       end
 
