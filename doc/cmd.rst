@@ -117,17 +117,20 @@ one flag per condition, and the second picks the first failing condition in
 the order of the specification. Check 6 runs in ``qae_cmd_tbl`` while the
 table descriptor streams in. Each beat is registered and then checked entry
 by entry, the first misaligned column and the first column with a wrong row
-count are kept, and the referenced key and payload columns are captured. One
-cycle after the last beat the result is picked in this order:
+count are kept, and the referenced key, payload and predicate columns are
+captured. One cycle after the last beat the result is picked in this order:
 
 #. read error (``ERR_READ_RESP``)
 #. column count zero (detail 15)
-#. a referenced column index not below the count, key columns in key order
-   and then the payload column (detail: the index)
+#. a referenced column index not below the count, key columns in key order,
+   then the payload column when ``payload_en`` is set, then the predicate
+   columns of this side in predicate order (detail: the index)
 #. a column below the count with a misaligned page stream (lowest column)
 #. a column below the count whose row count differs from the table's
    (lowest column)
 #. a payload column wider than 8 bytes or with a type code above 9
+#. a predicate column of this side with a type code above 9 (the column of
+   the first such predicate)
 #. a key column whose type, or width for ``bytes``, differs from the
    descriptor (``ERR_KEY``, lowest key column)
 

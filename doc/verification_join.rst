@@ -37,8 +37,9 @@ counters. It works in the order the engine does.
    lines covering each column stream read, once per column use) and
    ``bytes_written`` are derived. A NOT IN job whose build side holds a null
    key reads no probe column. The column uses are the key columns in key
-   order, the payload column, and one per predicate. The lines that hold
-   bitmap words 64 and up of a nullable page are added once more for every
+   order, the payload column when ``payload_en`` is set, and one per
+   predicate. The lines that hold bitmap words 64 and up of a nullable page
+   are added once more for every
    use of the column. The page encoder records where those lines are.
 
 The features that the specification still lists as not built (sort, top-K,
