@@ -29,9 +29,22 @@ package qae_ref_pkg;
     return crc32c(data, seed);
   endfunction
 
-  // Column widths
+  // Column widths. A bytes value of w bytes is held in the smallest of 8, 16,
+  // 32, 64 and 128 bits that takes 8w.
   function automatic int unsigned type_value_bits(col_type_e col_type, int unsigned width);
-    return int'(value_bits(col_type, 4'(width - 1)));
+    int unsigned bits;
+    case (col_type)
+      TypeI8, TypeU8: return 8;
+      TypeI16, TypeU16: return 16;
+      TypeI32, TypeU32: return 32;
+      TypeI64, TypeU64, TypeF64: return 64;
+      TypeBytes: begin
+        bits = 8;
+        while (bits < 8 * width) bits *= 2;
+        return bits;
+      end
+      default: return 0;
+    endcase
   endfunction
 
   function automatic int unsigned column_key_bytes(col_type_e col_type, int unsigned width);
@@ -412,12 +425,12 @@ package qae_ref_pkg;
       end
 
       for (int k = 0; k <= int'(d.key_cols_m1); k++) begin
-        if (!is_valid_type(d.key_type[k])) begin
+        if (!type_code_ok(d.key_type[k])) begin
           status = ErrKey;
           detail = 64'(k);
           return;
         end
-        key_bytes += int'(key_col_bytes(col_type_e'(d.key_type[k]), d.key_width_m1[k]));
+        key_bytes += int'(column_key_bytes(col_type_e'(d.key_type[k]), int'(d.key_width_m1[k]) + 1));
       end
       if (key_bytes > KeyBytes) begin
         status = ErrKey;
@@ -890,7 +903,7 @@ package qae_ref_pkg;
       if ((rows + run_size - 1) / run_size > fan_in) need *= 2;
       if (64 * 64'(job.scratch_lines) < need) begin
         res.status = ErrScratchOverflow;
-        res.detail_free = 1'b1;
+        res.err_detail = '0;
         return res;
       end
 

@@ -383,7 +383,7 @@ run and the cells by module.
 | Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (59.5 Kbit), the windows of the 18 nodes of qae_rungen, the compare signatures of the qae_hash insert window, the bit windows of the page decode lanes and the spill field queues. The one-record merge nodes still shift their windows. Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.594 in the last release's run and 3.623 in this release's, where it passed unexpectedly, and it stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | Partition writes from pages of 1 to 4,096 rows meet the 0.90 target with little margin: 0.903 of cycles with WREADY in the CI run (`perf_part_write_pages`), 0.902 to 0.909 on seeds 1 to 8 in a run outside CI, against 0.936 on pages of 4,096 rows (`perf_part_write`). A quad that the value store reads ahead holds its entry one cycle longer, so off a quad boundary the parser sees one quad less of room, and with two columns it switches between them. In a trial outside CI a head ring of 16 values gave 0.927 to 0.937 on the same seeds and one of 12 gave 0.917 to 0.928, at about 100,000 and 50,000 cells for the unit by count (not synthesized). The value store RAM maps to register file macros of 32 rows of which it uses 16, so a store of 32 quads would need no new macro, but its quad index is shared with the spill reload decoder, and it was not tried. | qae_pagedec is already over its cell budget, and the read ahead adds 1,973 cells |
-| The reference model takes the valid type codes and column widths of checks 1 to 5 from the design package (`is_valid_type`, `key_col_bytes`, `value_bits`) and accepts any detail with `ERR_SCRATCH_OVERFLOW` of a sort in check 6, where the specification gives 0. Check 6 itself follows the specification (`sys_desc_check6`, `ref_checks`). The list of check 6 does not say that the payload column is a column of the build table, and nothing says what a probe-side predicate does in a sort, which reads no probe table. | found while check 6 was mended, and not yet changed |
+| The page encoder of the test environment and its self-test (`env_enc`) take value widths and signedness from the design package (`value_bits`, `is_signed_type`), so a wrong width there would reach the pages and the check alike. The reference model has its own, from the specification. The list of check 6 does not say that the payload column is a column of the build table, and nothing says what a probe-side predicate does in a sort, which reads no probe table. | found while check 6 was mended, and not yet changed |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
 | `.ci/run` from a clean clone of the last release's tree took 77 minutes 54 seconds on two cores and 8,190 s of CPU, within the 100-minute limit with 22 minutes to spare but far from the half hour CI aims at (84 minutes 11 seconds and 8,847 s for the tree before it). This release's tree used 8,335 s of CPU on 8 cores (18 minutes 39 seconds) and was not run on two cores. | the engine model simulates at about 5,300 to 5,500 cycles per CPU second (`make sim-rate`), and every mutant copy rebuilds its testbench |
