@@ -420,38 +420,39 @@ has one 8:1 select and the assembler only gates the value with the row's
 null bit. The read pointer then steps by the values the beat took.
 
 The RAM has one cycle of read latency, and its output is good only in the
-cycle after the read. A quad is freed when its read starts if it fits beside
-everything the ring will hold in the next cycle, so it is sure to be taken
-when it arrives. On a quad boundary at full rate that is 4 + 4 = 8 in every
-cycle. Any other quad is read before the beat that has to make room for it
-is known. When it arrives, it is taken if it fits beside the values that
-this cycle's beat leaves, and otherwise it is read again in the same cycle.
-Such a quad stays in the store until it is taken, and only the oldest quad
-is ever in flight. A beat that takes four values leaves at most four, so a
-full quad always fits, and a quad that does not fit leaves at least five
-values for the next beat. Every beat of four non-null rows therefore finds
-its values at any ring position. For example, after a page of 4,095 values
-the ring holds seven values at the start of each cycle: the beat takes four,
-and the quad that arrives fills it to seven again. Only a partial quad (the
-last of a page) can cost a beat.
+cycle after the read. A read frees the quad's store entry at once. When the
+quad arrives, it is written into the ring if it fits beside the values that
+this cycle's beat leaves. Otherwise it is caught in a one-quad hold register
+and written from there in a later cycle, ahead of any newer quad. No read is
+issued while a quad stays held, because the held quad fits in the next cycle
+only if that beat takes values, and a quad arriving beside it would have
+nowhere to go. A beat that takes four values leaves at most four, so a full
+quad always fits and such a beat always empties the hold register. A quad
+that does not fit leaves at least five values for the next beat, so the cycle
+without a read costs no beat. Every beat of four non-null rows therefore
+finds its values at any ring position. For example, after a page of 4,095
+values the ring holds seven values at the start of each cycle: the beat takes
+four, and the quad that arrives fills it to seven again. Only a partial quad
+(the last of a page) can cost a beat.
 
 No quad is read ahead of a ring that will be full in the next cycle, because
-its next two beats have their values anyway. On a quad boundary every read
-is then a sure one, and the store runs cycle for cycle as one that reads only
-what is sure to fit.
+its next two beats have their values anyway. On a quad boundary with four
+values taken every cycle, each quad that arrives fits, the hold register
+stays empty and the column reads one quad a cycle.
 
-We kept eight entries and read ahead rather than grow the ring. A read that
-must fit beside the quad in flight before the beat is known needs 3 + 4 + 4
-= 11 entries once three values are left over from a partial quad, and with
-eight the column then falls to one beat every two cycles. Twelve entries
-would cover that for about 5,600 cells more per store (512 flops with their
-hold select, and a 12:1 row read in place of 8:1), or 50,000 for the unit.
-The read ahead added 231 cells per store. Its price is that a quad read
-ahead holds its store entry for one more cycle, so off a quad boundary the
-parser sees one quad less of room. One column does not notice that
-(``perf_pagedec_pages``). With two columns, whose rate is set by the parser
-switching between them, ``perf_pagedec_2col`` gave 3.683 rows per cycle in
-place of 3.760 when we ran it once with pages of 1,023 rows.
+We kept eight entries and added the hold register rather than grow the ring.
+A read that must fit beside the quad in flight before the beat is known
+needs 3 + 4 + 4 = 11 entries once three values are left over from a partial
+quad, and with eight the column then falls to one beat every two cycles.
+Twelve entries would cover that for about 5,600 cells more per store (512
+flops with their hold select, and a 12:1 row read in place of 8:1), or
+50,000 for the unit. The hold register is 512 flops with their load select
+and a 2:1 select of 512 bits in front of the ring write, and it maps to
+about 2,500 cells per store, or 22,700 for the unit. Because every read
+frees its entry, the parser sees all 16 quads of the store off a quad
+boundary too. That matters with two columns, whose rate is set by the parser
+switching between them, as in the key and payload columns of a partitioning
+build.
 
 Two slots of one whole quad each would drop the turn, but they can end up
 holding one value each while the next beat needs three, and then the column
@@ -514,14 +515,18 @@ is about what the flow gives:
      - 4 rows x 128 bits, 8:1
      - 7,200
      -
+   * - hold register
+     - 512 flops and their load select, 512 bits 2:1
+     - 2,600
+     -
    * - pointers, quad flags, control
      -
      - 600
      -
    * - store
      -
-     - 14,000
-     - 15,324
+     - 16,600
+     - 15,903
 
 The head buffer of before shifted all eight entries by the values taken (an
 8:1 select per bit) and inserted the quad at any of eight positions, and the

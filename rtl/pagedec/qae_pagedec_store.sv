@@ -2,9 +2,10 @@
 // The parser reserves the quads of a block when it dispatches it, so a lane
 // never waits for space and blocks of one column may finish out of order.
 // Quads are read back in order into an eight-value head ring, where slot i of
-// a lane's turned quad only ever lands in entry i or i + 4. Each row of a beat
-// reads the ring at the offset that the null bits of the rows before it give,
-// so values never move once they are written.
+// a lane's turned quad only ever lands in entry i or i + 4, and a quad that
+// does not fit when it arrives waits in a one-quad hold register. Each row of
+// a beat reads the ring at the offset that the null bits of the rows before it
+// give, so values never move once they are written.
 `include "qae_assert.svh"
 
 module qae_pagedec_store
@@ -44,16 +45,16 @@ module qae_pagedec_store
   logic   [StoreQuads-1:0][2:0] count_q;
 
   logic                         inflight_q;
-  logic                         in_sure_q;
   logic   [           2:0]      in_count_q;
+  logic                         hold_q;
+  logic   [           2:0]      hold_count_q;
+  value_t [     Lanes-1:0]      hold_value_q;
+  logic                         pending;
+  logic   [           2:0]      pending_count;
   logic                         take;
-  logic                         spec_taken;
+  logic                         hold_d;
   logic   [     QuadW-1:0]      head_quad;
-  logic   [     QuadW-1:0]      next_quad;
-  logic   [     QuadW-1:0]      raddr;
-  logic   [           2:0]      rd_count;
   logic                         re;
-  logic                         sure;
   logic   [  QuadBits-1:0]      rdata;
 
   value_t [HeadValues-1:0]      head_q;
@@ -71,27 +72,25 @@ module qae_pagedec_store
   assign space_o = used <= PtrW'(StoreQuads - BlockValues / Lanes);
   assign resv_ptr_o = resv_q[QuadW-1:0];
 
-  // Quad arriving from the RAM
-  assign kept = hcnt_q - 4'(pop_i);
-  assign take = inflight_q && (kept + 4'(in_count_q) <= 4'(HeadValues));
-  assign spec_taken = take && !in_sure_q;
-  assign incoming = take ? 4'(in_count_q) : 4'd0;
-  assign hcnt_d = kept + incoming;
+  // Quad waiting for the ring. The hold register and the RAM output are
+  // never both full, and the held quad is the older one.
+  assign pending = hold_q || inflight_q;
+  assign pending_count = hold_q ? hold_count_q : in_count_q;
+  assign quad = hold_q ? hold_value_q : rdata;
 
-  // Next read. A quad that fits beside all that the ring holds next cycle is
-  // freed when its read starts. Any other is read before the beat that makes
-  // room for it is known, stays in the store until it is taken, and is read
-  // again when it does not fit, because the RAM output lasts one cycle. No
-  // quad is read ahead of a full ring, whose next two beats have their values
-  // anyway. On a quad boundary that leaves only sure reads, so the parser keeps
-  // the whole store there.
+  assign kept = hcnt_q - 4'(pop_i);
+  assign take = pending && (kept + 4'(pending_count) <= 4'(HeadValues));
+  assign incoming = take ? 4'(pending_count) : 4'd0;
+  assign hcnt_d = kept + incoming;
+  assign hold_d = pending && !take;
+
+  // Next read. Every read frees its store entry at once. We read nothing
+  // while a quad stays held, because the held quad fits next cycle only if
+  // that beat takes values, and the RAM output would then be lost. Nor do we
+  // read ahead of a ring that is full next cycle, since its next two beats
+  // have their values anyway.
   assign head_quad = rd_q[QuadW-1:0];
-  assign next_quad = head_quad + 1'b1;
-  assign raddr = spec_taken ? next_quad : head_quad;
-  assign rd_count = spec_taken ? count_q[next_quad] : count_q[head_quad];
-  assign re = (spec_taken ? written_q[next_quad] : written_q[head_quad]) &&
-              (hcnt_d < 4'(HeadValues));
-  assign sure = hcnt_d + 4'(rd_count) <= 4'(HeadValues);
+  assign re = written_q[head_quad] && (hcnt_d < 4'(HeadValues)) && !hold_d;
 
   qae_ram_1r1w #(
       .Width(QuadBits),
@@ -99,7 +98,7 @@ module qae_pagedec_store
   ) u_ram (
       .clk_i  (clk_i),
       .re_i   (re),
-      .raddr_i(raddr),
+      .raddr_i(head_quad),
       .rdata_o(rdata),
       .we_i   (wr_i),
       .waddr_i(wr_quad_i),
@@ -108,53 +107,57 @@ module qae_pagedec_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      resv_q     <= '0;
-      rd_q       <= '0;
-      written_q  <= '0;
-      count_q    <= '0;
-      inflight_q <= 1'b0;
-      in_sure_q  <= 1'b0;
-      in_count_q <= '0;
-      hcnt_q     <= '0;
-      head_rd_q  <= '0;
-      head_wr_q  <= '0;
+      resv_q       <= '0;
+      rd_q         <= '0;
+      written_q    <= '0;
+      count_q      <= '0;
+      inflight_q   <= 1'b0;
+      in_count_q   <= '0;
+      hold_q       <= 1'b0;
+      hold_count_q <= '0;
+      hcnt_q       <= '0;
+      head_rd_q    <= '0;
+      head_wr_q    <= '0;
     end else if (clear_i) begin
-      resv_q     <= '0;
-      rd_q       <= '0;
-      written_q  <= '0;
-      count_q    <= '0;
-      inflight_q <= 1'b0;
-      in_sure_q  <= 1'b0;
-      in_count_q <= '0;
-      hcnt_q     <= '0;
-      head_rd_q  <= '0;
-      head_wr_q  <= '0;
+      resv_q       <= '0;
+      rd_q         <= '0;
+      written_q    <= '0;
+      count_q      <= '0;
+      inflight_q   <= 1'b0;
+      in_count_q   <= '0;
+      hold_q       <= 1'b0;
+      hold_count_q <= '0;
+      hcnt_q       <= '0;
+      head_rd_q    <= '0;
+      head_wr_q    <= '0;
     end else begin
       if (resv_i) resv_q <= resv_q + PtrW'(resv_quads_i);
       if (wr_i) begin
         written_q[wr_quad_i] <= 1'b1;
         count_q[wr_quad_i]   <= wr_count_i;
       end
-      if (spec_taken) written_q[head_quad] <= 1'b0;
-      if (re && sure) written_q[raddr] <= 1'b0;
-      rd_q       <= rd_q + PtrW'(spec_taken) + PtrW'(re && sure);
+      if (re) written_q[head_quad] <= 1'b0;
+      rd_q       <= rd_q + PtrW'(re);
       inflight_q <= re;
-      in_sure_q  <= sure;
-      in_count_q <= rd_count;
-      hcnt_q     <= hcnt_d;
-      head_rd_q  <= head_rd_q + HeadW'(pop_i);
-      head_wr_q  <= head_wr_q + HeadW'(incoming);
+      in_count_q <= count_q[head_quad];
+      hold_q     <= hold_d;
+      if (inflight_q && !take) hold_count_q <= in_count_q;
+      hcnt_q    <= hcnt_d;
+      head_rd_q <= head_rd_q + HeadW'(pop_i);
+      head_wr_q <= head_wr_q + HeadW'(incoming);
     end
   end
 
-  assign quad = rdata;
+  always_ff @(posedge clk_i) begin
+    if (inflight_q && !take) hold_value_q <= rdata;
+  end
 
   // Ring write of the quad taken
   always_comb begin
     logic [HeadW-1:0] offset;
     for (int i = 0; i < HeadValues; i++) begin
       offset = HeadW'(i) - head_wr_q;
-      head_we[i] = take && (3'(offset) < in_count_q);
+      head_we[i] = take && (3'(offset) < pending_count);
     end
   end
 
@@ -178,19 +181,45 @@ module qae_pagedec_store
 
   // Checks
 `ifndef SYNTHESIS
-  // A quad must arrive turned to the ring position it is written at
+  // Turn and store position of the quads at the RAM output and in the hold
+  // register, and the position of the next quad due at the ring
   logic [StoreQuads-1:0][1:0] rot_q;
   logic [           1:0]      in_rot_q;
+  logic [           1:0]      hold_rot_q;
+  logic [     QuadW-1:0]      in_quad_q;
+  logic [     QuadW-1:0]      hold_quad_q;
+  logic [     QuadW-1:0]      due_quad_q;
+  logic [           1:0]      pending_rot;
+  logic [     QuadW-1:0]      pending_quad;
 
   always_ff @(posedge clk_i) begin
     if (wr_i) rot_q[wr_quad_i] <= wr_rot_i;
-    in_rot_q <= rot_q[raddr];
+    if (re) begin
+      in_rot_q  <= rot_q[head_quad];
+      in_quad_q <= head_quad;
+    end
+    if (inflight_q && !take) begin
+      hold_rot_q  <= in_rot_q;
+      hold_quad_q <= in_quad_q;
+    end
   end
 
-  `QAE_ASSERT(quad_turn_a, take |-> in_rot_q == head_wr_q[1:0])
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) due_quad_q <= '0;
+    else if (clear_i) due_quad_q <= '0;
+    else if (take) due_quad_q <= due_quad_q + 1'b1;
+  end
+
+  assign pending_rot  = hold_q ? hold_rot_q : in_rot_q;
+  assign pending_quad = hold_q ? hold_quad_q : in_quad_q;
+
+  // A quad must arrive turned to the ring position it is written at, and
+  // quads reach the ring in store order
+  `QAE_ASSERT(quad_turn_a, take |-> pending_rot == head_wr_q[1:0])
+  `QAE_ASSERT(quad_order_a, take |-> pending_quad == due_quad_q)
 `endif
-  `QAE_ASSERT(sure_taken_a, (inflight_q && in_sure_q) |-> take)
-  `QAE_ASSERT(spec_kept_a, (inflight_q && !in_sure_q) |-> written_q[head_quad])
+  `QAE_ASSERT(hold_free_a, inflight_q |-> !hold_q)
+  `QAE_ASSERT(hold_head_a, hold_d |-> hcnt_d > 4'(Lanes))
   `QAE_ASSERT(pop_bound_a, 4'(pop_i) <= hcnt_q)
   `QAE_ASSERT(head_bound_a, hcnt_q <= 4'(HeadValues))
   `QAE_ASSERT(resv_bound_a, used <= PtrW'(StoreQuads))
