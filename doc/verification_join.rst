@@ -416,6 +416,27 @@ and passes only when its results are correct and the figure meets its target.
      - ``perf_part_write`` with pages of 1 to 4,096 rows, drawn for each
        column on its own
      - at least 0.90
+   * - ``perf_part_write_pages_4096``
+     - grace join of 32,768 unique random u64 keys with u64 payloads at
+       ``capacity`` 4,096 and ``fmt`` 1, and 2,048 probe rows that each equal
+       a build key. Bit 63 is set in every key and payload, and every block is
+       bit-packed at 64 bits. Every page holds 4,096 rows. The figure is W
+       beats over the cycles with WREADY offered, from the first W beat into
+       scratch to the last before a gap of more than 150 cycles. The test
+       checks that this window is the build side's scatter. It must hold at
+       least 8,192 beats (16 bytes of key and payload per row) and at most the
+       build regions. The beats after it must lie between 256 (8 bytes of
+       key per probe row) and the probe regions, and the first of them must
+       come after the first data of the probe table.
+     - at least 0.90
+   * - ``perf_part_write_pages_4095``, ``perf_part_write_pages_2047``
+     - ``perf_part_write_pages_4096`` with every page 4,095 or 2,047 rows,
+       which end off a quad boundary
+     - at least 0.90
+   * - ``perf_part_write_pages_random_1`` to ``_3``
+     - ``perf_part_write_pages_4096`` with pages of 1 to 4,096 rows, drawn
+       for each column on its own, on three seeds
+     - at least 0.90
    * - ``perf_merge_rate``
      - sort of 64 runs of 8,192 random u64 keys, row-ID output, records per
        cycle from the first output W beat to the last. It runs under ``make

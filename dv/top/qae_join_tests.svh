@@ -1742,6 +1742,107 @@ task automatic join_perf_part_write(output real bandwidth, output bit measured,
            offered, cycles);
 endtask
 
+// Partition writes of a grace join of 32,768 build rows at capacity 4,096 and
+// 2,048 probe rows, on pages of page_rows rows or of 1 to page_rows. We set bit
+// 63 of every key and payload so that every block and every spilled key or
+// payload field packs at exactly 64 bits.
+task automatic join_perf_part_pages(input int unsigned page_rows, input bit random_rows,
+                                    output real bandwidth, output bit measured);
+  localparam int unsigned BuildRows = 32768;
+  localparam int unsigned ProbeRows = 2048;
+  bit              [63:0] build_keys      [$];
+  bit              [63:0] probe_keys      [$];
+  bit                     no_nulls        [$];
+  bit                     used            [bit [63:0]];
+  longint unsigned        part_rows       [2][PartFanout] = '{default: 0};
+  longint unsigned        bound           [2];
+  longint unsigned        least           [2];
+  qae_job                 job;
+  qae_sub                 sub;
+  qae_result              got;
+  qae_column              payload;
+  longint unsigned        beats;
+  longint unsigned        cycles;
+  longint unsigned        offered;
+  longint unsigned        after;
+  longint unsigned        probe_data = 0;
+  longint unsigned        first_line;
+  string                  what;
+
+  join_test_model.grace_built = 1'b1;
+  while (build_keys.size() < BuildRows) begin
+    bit [63:0] key = {1'b1, 31'($urandom()), $urandom()};
+    if (used.exists(key)) continue;
+    used[key] = 1'b1;
+    build_keys.push_back(key);
+  end
+  repeat (ProbeRows) probe_keys.push_back(build_keys[$urandom_range(BuildRows - 1, 0)]);
+  job = join_test_u64_job(OpJoinInner, build_keys, no_nulls, probe_keys, no_nulls);
+  payload = new(TypeU64, 8, 1'b0);
+  repeat (BuildRows) payload.push(128'({1'b1, 31'($urandom()), $urandom()}));
+  job.build.cols.push_back(payload);
+  job.payload_en = 1'b1;
+  job.payload_col = 1;
+  job.fmt = 1;
+  job.capacity = 4096;
+  job.page_rows = page_rows;
+  job.page_rows_random = random_rows;
+  job.enc_mode = 0;
+  join_test_give_scratch(job);
+
+  what = random_rows ? $sformatf("partition write, %0d build rows, pages of 1 to %0d rows",
+                                 BuildRows, page_rows) :
+      $sformatf("partition write, %0d build rows, pages of %0d rows", BuildRows, page_rows);
+  join_test_run_got(what, job, got);
+  sub = fw.find_job(job);
+  measured = 1'b0;
+  bandwidth = 0.0;
+  if (got.status != ErrNone || sub.scratch_watch < 0) return;
+  if (!join_perf_w_span(sub.scratch_watch, 150, beats, cycles, offered)) return;
+  after = longint'(mem.watches[sub.scratch_watch].w_cycle.size()) - beats;
+
+  // Lines of each side's scatter
+  for (int side = 0; side < 2; side++) begin
+    for (int unsigned r = 0; r < (side ? ProbeRows : BuildRows); r++) begin
+      bit [KeyW-1:0] key;
+      bit            key_null;
+      qae_ref_pkg::join_key(job, side[0], r, key, key_null);
+      part_rows[side][qae_ref_pkg::key_hash(key) >> 26]++;
+    end
+    bound[side] = 0;
+    foreach (part_rows[side][p])
+      bound[side] += join_test_model.region_bytes(part_rows[side][p]) / 64;
+  end
+  least[0] = BuildRows * 16 / 64;
+  least[1] = ProbeRows * 8 / 64;
+
+  // First data of the probe table
+  first_line = job.probe.cols[0].stream_addr >> 6;
+  foreach (mem.ar_log[i]) begin
+    longint unsigned line = mem.ar_log[i].addr >> 6;
+    if (first_line >= line && first_line < line + longint'(mem.ar_log[i].beats)) begin
+      probe_data = mem.ar_log[i].cycle + longint'(mem.rd_latency);
+      break;
+    end
+  end
+
+  // The window must be the build scatter alone. A spilled key takes 8 bytes and
+  // a build payload 8 more, no side exceeds its regions, and a probe record
+  // cannot be written before the probe table is read. A stall of over 150
+  // cycles inside the scatter or a short probe histogram pass fails here.
+  if (beats < least[0] || beats > bound[0] || after < least[1] || after > bound[1] ||
+      probe_data == 0 || mem.watches[sub.scratch_watch].w_cycle[beats] <= probe_data) begin
+    join_test_error($sformatf(
+                    "%s: the window of %0d W beats, %0d after it, is not the build scatter (%0d to %0d build lines, %0d to %0d probe lines, first probe data in cycle %0d)",
+                    what, beats, after, least[0], bound[0], least[1], bound[1], probe_data));
+    return;
+  end
+  bandwidth = real'(beats) / real'(offered);
+  measured = 1'b1;
+  $display("partition write: %0d of %0d W beats in the build scatter, %0d cycles with WREADY offered, %0d cycles",
+           beats, beats + after, offered, cycles);
+endtask
+
 // Final 64-way merge of random runs with row-ID output: records per cycle
 // from the first output beat to the last
 task automatic join_perf_merge(output real rate, output bit measured);
@@ -1889,6 +1990,16 @@ task automatic run_join_test(string name, qae_fw fw_h, qae_mem_store mem_h, outp
         if (measured) join_perf_print("perf_part_write_pages", probe_rate, ">=", 0.90);
         else
           join_test_error("perf_part_write_pages: no figure, the grace join wrote no partitions");
+        perf_missed = measured && probe_rate < 0.90;
+      end
+      "perf_part_write_pages_4096", "perf_part_write_pages_4095", "perf_part_write_pages_2047",
+          "perf_part_write_pages_random_1", "perf_part_write_pages_random_2",
+          "perf_part_write_pages_random_3": begin
+        bit random_rows = name.len() > 22 && name.substr(22, 27) == "random";
+        int unsigned page_rows = random_rows ? 4096 : name.substr(22, 25).atoi();
+        join_perf_part_pages(page_rows, random_rows, probe_rate, measured);
+        if (measured) join_perf_print(name, probe_rate, ">=", 0.90);
+        else join_test_error($sformatf("%s: no figure for the build scatter", name));
         perf_missed = measured && probe_rate < 0.90;
       end
       "perf_merge_rate": begin
