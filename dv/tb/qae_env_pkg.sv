@@ -362,7 +362,7 @@ package qae_env_pkg;
     int unsigned        bit_pos;
 
     static function int unsigned width_bits(col_type_e col_type, int unsigned width);
-      return int'(value_bits(col_type, (col_type == TypeBytes) ? 4'(width - 1) : 4'd0));
+      return qae_ref_pkg::type_value_bits(col_type, width);
     endfunction
 
     static function bit [127:0] mask(int unsigned w);
@@ -519,7 +519,7 @@ package qae_env_pkg;
 
       rows = col.value.size();
       w = width_bits(col.col_type, col.width);
-      is_signed = is_signed_type(col.col_type);
+      is_signed = qae_ref_pkg::type_is_signed(col.col_type);
       stream_words = 0;
       col.reread_first.delete();
       col.reread_last.delete();

@@ -47,6 +47,10 @@ package qae_ref_pkg;
     endcase
   endfunction
 
+  function automatic bit type_is_signed(col_type_e col_type);
+    return col_type inside {TypeI8, TypeI16, TypeI32, TypeI64};
+  endfunction
+
   function automatic int unsigned column_key_bytes(col_type_e col_type, int unsigned width);
     if (col_type == TypeBytes) return width;
     return type_value_bits(col_type, width) / 8;

@@ -21,7 +21,7 @@ function automatic qae_table key_table(string name, int unsigned rows, col_type_
   for (int unsigned r = 0; r < rows; r++) begin
     bit [127:0] v;
     v = 128'($urandom_range(key_range - 1, 0));
-    if (is_signed_type(key_type)) v = v - 128'(key_range / 2);
+    if (qae_ref_pkg::type_is_signed(key_type)) v = v - 128'(key_range / 2);
     key.push(v & qae_page_enc::mask(bits), $urandom_range(99, 0) < null_pct);
     payload.push(128'($urandom));
   end

@@ -110,9 +110,9 @@ module tb_qae_enc;
     addr = col.stream_addr;
     stream_end = col.stream_addr + col.stream_bytes;
     row = 0;
-    w = int'(value_bits(col.col_type, (col.col_type == TypeBytes) ? 4'(col.width - 1) : 4'd0));
+    w = qae_ref_pkg::type_value_bits(col.col_type, col.width);
     expect_width_m1 = (col.col_type == TypeBytes) ? 4'(col.width - 1) : 4'd0;
-    signed_values = is_signed_type(col.col_type);
+    signed_values = qae_ref_pkg::type_is_signed(col.col_type);
     if (col.stream_addr[5:0] != 0) qae_fail($sformatf("%s: stream not line aligned", what));
 
     while (addr < stream_end) begin
@@ -313,7 +313,7 @@ module tb_qae_enc;
     string                   what;
 
     col = new(col_type, width, null_pct > 0);
-    w = int'(value_bits(col_type, (col_type == TypeBytes) ? 4'(width - 1) : 4'd0));
+    w = qae_ref_pkg::type_value_bits(col_type, width);
     base = {$urandom, $urandom, $urandom, $urandom};
     for (int unsigned r = 0; r < rows; r++) begin
       bit is_null;

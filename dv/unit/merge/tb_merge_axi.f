@@ -5,6 +5,7 @@
 -f rtl/merge/merge.f
 dv/tb/qae_tb_pkg.sv
 dv/tb/qae_axil_if.sv
+dv/tb/qae_ref_pkg.sv
 dv/tb/qae_env_pkg.sv
 dv/tb/qae_axi_mem.sv
 dv/unit/merge/tb_merge_axi.sv

@@ -12,6 +12,7 @@ rtl/keynorm/qae_keynorm_crc.sv
 -f rtl/spill/spill.f
 dv/tb/qae_tb_pkg.sv
 dv/tb/qae_axil_if.sv
+dv/tb/qae_ref_pkg.sv
 dv/tb/qae_env_pkg.sv
 dv/tb/qae_axi_mem.sv
 dv/unit/axi/qae_axi_tb_pkg.sv
