@@ -820,7 +820,9 @@ Design review
    * - 3
      - partition write bandwidth
      - ``perf_part_write``, ``perf_part_write_pages`` (pages of 1 to 4,096
-       rows), ``perf_part_scatter_spill``
+       rows), ``perf_part_write_pages_4096``, ``_4095``, ``_2047`` and
+       ``_random_1`` to ``_3`` (a table that fills at 4,096 rows, on pages
+       that end on and off a quad boundary), ``perf_part_scatter_spill``
    * - 4
      - reload rate of spilled partitions
      - ``perf_spill_reload``, ``perf_spill_reload_key``,
