@@ -420,8 +420,10 @@ has one 8:1 select and the assembler only gates the value with the row's
 null bit. The read pointer then steps by the values the beat took.
 
 The RAM has one cycle of read latency, and its output is good only in the
-cycle after the read. A read frees the quad's store entry at once. When the
-quad arrives, it is written into the ring if it fits beside the values that
+cycle after the read. A read frees the quad's store entry at once, and the
+quad's value count goes along in a register beside the RAM output, so
+nothing of a quad is looked up in its entry after the read. When the quad
+arrives, it is written into the ring if it fits beside the values that
 this cycle's beat leaves. Otherwise it is caught in a one-quad hold register
 and written from there in a later cycle, ahead of any newer quad. No read is
 issued while a quad stays held, because the held quad fits in the next cycle
@@ -461,8 +463,10 @@ counted in values.
 
 The expander of each column keeps 68 null bits. It takes the next ring entry
 (up to 64 bits) when at most four bits are left after the cycle's beat, so a
-waiting entry always fits, the next beat always has its four bits, and the
-insert shift has only the offsets 0 to 4.
+waiting entry always fits and the insert shift has only the offsets 0 to 4.
+The next beat then has its four bits unless the entry holds fewer than four
+rows, as the bitmap word or run of a page of one to three rows does, and such
+a page can cost a beat.
 
 A page's bitmap comes before all of its values. Each column has a null ring
 of 64 entries in a shared RAM, and an entry is a bitmap word with its row
@@ -507,10 +511,6 @@ is about what the flow gives:
      - 1,024 flops and their hold select
      - 3,100
      -
-   * - quad turn
-     - 512 bits, 4:1
-     - 3,100
-     -
    * - row reads
      - 4 rows x 128 bits, 8:1
      - 7,200
@@ -525,7 +525,7 @@ is about what the flow gives:
      -
    * - store
      -
-     - 16,600
+     - 13,500
      - 15,903
 
 The head buffer of before shifted all eight entries by the values taken (an

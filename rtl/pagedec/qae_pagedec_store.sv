@@ -217,7 +217,11 @@ module qae_pagedec_store
   // quads reach the ring in store order
   `QAE_ASSERT(quad_turn_a, take |-> pending_rot == head_wr_q[1:0])
   `QAE_ASSERT(quad_order_a, take |-> pending_quad == due_quad_q)
+
+  // Held quad whose entry was reserved and written again
+  `QAE_COVER(HeldEntryRewritten, hold_q && written_q[hold_quad_q])
 `endif
+  `QAE_COVER(HeldPartialQuad, hold_d && pending_count < 3'(Lanes))
   `QAE_ASSERT(hold_free_a, inflight_q |-> !hold_q)
   `QAE_ASSERT(hold_head_a, hold_d |-> hcnt_d > 4'(Lanes))
   `QAE_ASSERT(pop_bound_a, 4'(pop_i) <= hcnt_q)
