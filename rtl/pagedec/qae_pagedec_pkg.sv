@@ -18,8 +18,15 @@ package qae_pagedec_pkg;
   localparam int unsigned LaneLines = 16;
   localparam int unsigned LaneDescs = 4;
   localparam int unsigned MaxPayloadWords = 32;
-  localparam int unsigned StoreQuads = 16;
+  // The store RAM maps to register files of 32 rows, so 32 quads take no more
+  // macros than 16.
+  localparam int unsigned StoreQuads = 32;
   localparam int unsigned QuadW = $clog2(StoreQuads);
+  // Quads a column may have reserved once its next block is dispatched. The
+  // parser stays on a column until this runs out. From 24 on, one column's
+  // blocks fill both lanes, which then take turns at its store's write port,
+  // and the scatter of a two-column build falls to about 0.75 of the port.
+  localparam int unsigned StoreLeadQuads = 20;
   localparam int unsigned HeadValues = 8;
   localparam int unsigned NullBits = 68;
   localparam int unsigned NullEntries = 3;

@@ -68,7 +68,7 @@ module qae_pagedec_store
   logic [     3:0] hcnt_d;
 
   assign used = resv_q - rd_q;
-  assign space_o = used <= PtrW'(StoreQuads - BlockValues / Lanes);
+  assign space_o = used <= PtrW'(StoreLeadQuads - BlockValues / Lanes);
   assign resv_ptr_o = resv_q[QuadW-1:0];
 
   // Quad arriving from the RAM

@@ -88,9 +88,9 @@ module qae_spill_dec
   logic [DecodeLanes-1:0] line_push2;
   logic [DecodeLanes-1:0] line_space;
   logic [DecodeLanes-1:0] line_space2;
-  logic [QuadW:0] quad_room;
-  logic [QuadW-1:0] quad_wr_q;
-  logic [QuadW:0] quad_used_q;
+  logic [ReloadQuadW:0] quad_room;
+  logic [ReloadQuadW-1:0] quad_wr_q;
+  logic [ReloadQuadW:0] quad_used_q;
   logic [2:0] quad_alloc;
   logic [GroupCountW-1:0] quad_count;
   logic [SpillFields-1:0] quad_zero;
@@ -133,11 +133,12 @@ module qae_spill_dec
   logic [DecodeLanes-1:0] wr_valid;
   logic [DecodeLanes-1:0] wr_ready;
   quad_wr_t [DecodeLanes-1:0] wr;
+  logic [DecodeLanes-1:0][ReloadQuadW-1:0] wr_quad;
 
-  logic [SpillFields-1:0][StoreQuads-1:0][Lanes-1:0][MaxFieldW-1:0] store_q;
-  logic [SpillFields-1:0][StoreQuads-1:0] filled_q;
-  logic [SpillFields-1:0][StoreQuads-1:0] zero_q;
-  logic [StoreQuads-1:0][2:0] store_count_q;
+  logic [SpillFields-1:0][ReloadQuads-1:0][Lanes-1:0][MaxFieldW-1:0] store_q;
+  logic [SpillFields-1:0][ReloadQuads-1:0] filled_q;
+  logic [SpillFields-1:0][ReloadQuads-1:0] zero_q;
+  logic [ReloadQuads-1:0][2:0] store_count_q;
 
   for (genvar n = 0; n < DecodeLanes; n++) begin : g_lane
     qae_pagedec_lane u_lane (
@@ -163,6 +164,11 @@ module qae_spill_dec
     );
   end
 
+  // Store quad of each lane
+  always_comb begin
+    for (int n = 0; n < DecodeLanes; n++) wr_quad[n] = ReloadQuadW'(wr[n].quad);
+  end
+
   // A store takes one quad per cycle, and the lowest lane that has one wins
   logic [SpillFields-1:0] store_wr;
   logic [SpillFields-1:0][DecodeLaneW-1:0] store_lane;
@@ -184,7 +190,7 @@ module qae_spill_dec
     always_ff @(posedge clk_i) begin
       if (store_wr[f]) begin
         for (int l = 0; l < Lanes; l++) begin
-          store_q[f][wr[store_lane[f]].quad][l] <= MaxFieldW'(wr[store_lane[f]].value[l]);
+          store_q[f][wr_quad[store_lane[f]]][l] <= MaxFieldW'(wr[store_lane[f]].value[l]);
         end
       end
     end
@@ -194,7 +200,7 @@ module qae_spill_dec
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < SpillGroup / Lanes; i++) begin
       if (3'(i) < quad_alloc) begin
-        store_count_q[quad_wr_q+QuadW'(i)] <=
+        store_count_q[quad_wr_q+ReloadQuadW'(i)] <=
             (quad_count > GroupCountW'(Lanes * (i + 1))) ? 3'(Lanes) : 3'(quad_count - GroupCountW'(Lanes * i));
       end
     end
@@ -204,7 +210,7 @@ module qae_spill_dec
   // Beats
   // ---------------------------------------------------------------------------
 
-  logic [QuadW-1:0] quad_rd_q;
+  logic [ReloadQuadW-1:0] quad_rd_q;
   logic [31:0] records_q;
   logic [31:0] emitted_q;
   logic eos_sent_q;
@@ -218,7 +224,7 @@ module qae_spill_dec
   logic [Lanes-1:0][31:0] hash;
 
   assign failed = fetch_err || parse_err || lane_err != '0;
-  assign quad_room = (QuadW + 1)'(StoreQuads) - quad_used_q;
+  assign quad_room = (ReloadQuadW + 1)'(ReloadQuads) - quad_used_q;
   assign en = !b_valid_q || out_ready_i;
 
   always_comb begin
@@ -278,18 +284,18 @@ module qae_spill_dec
     end else begin
       logic take_quad;
       take_quad = a_load && !failed && quad_ready;
-      quad_wr_q   <= quad_wr_q + QuadW'(quad_alloc);
-      quad_used_q <= quad_used_q + (QuadW + 1)'(quad_alloc) - (QuadW + 1)'(take_quad);
+      quad_wr_q   <= quad_wr_q + ReloadQuadW'(quad_alloc);
+      quad_used_q <= quad_used_q + (ReloadQuadW + 1)'(quad_alloc) - (ReloadQuadW + 1)'(take_quad);
       for (int f = 0; f < SpillFields; f++) begin
-        for (int q = 0; q < StoreQuads; q++) begin
+        for (int q = 0; q < ReloadQuads; q++) begin
           logic reserved;
-          reserved = QuadW'(q - int'(quad_wr_q)) < QuadW'(quad_alloc);
+          reserved = ReloadQuadW'(q - int'(quad_wr_q)) < ReloadQuadW'(quad_alloc);
           if (reserved) begin
             filled_q[f][q] <= quad_zero[f];
             zero_q[f][q]   <= quad_zero[f];
           end
-          if (store_wr[f] && wr[store_lane[f]].quad == QuadW'(q)) filled_q[f][q] <= 1'b1;
-          if (take_quad && quad_rd_q == QuadW'(q)) filled_q[f][q] <= 1'b0;
+          if (store_wr[f] && wr_quad[store_lane[f]] == ReloadQuadW'(q)) filled_q[f][q] <= 1'b1;
+          if (take_quad && quad_rd_q == ReloadQuadW'(q)) filled_q[f][q] <= 1'b0;
         end
       end
       if (take_quad) begin
@@ -348,7 +354,7 @@ module qae_spill_dec
   // Assertions
   `QAE_ASSERT_KNOWN(OutValidKnown, out_valid_o)
   `QAE_ASSERT_HANDSHAKE(OutBeat, out_valid_o, out_ready_i, out_o, clk_i, (rst_ni && !clear))
-  `QAE_ASSERT(QuadsReserved, quad_used_q <= (QuadW + 1)'(StoreQuads))
+  `QAE_ASSERT(QuadsReserved, quad_used_q <= (ReloadQuadW + 1)'(ReloadQuads))
   `QAE_ASSERT(RecordsNotExceeded, emitted_q <= records_q)
   `QAE_ASSERT(EosCountsAll, (done_o && !failed) |-> emitted_q == records_q)
   `QAE_ASSERT(LanesPacked, out_valid_o |-> ((out_o.valid + 1'b1) & out_o.valid) == '0)
@@ -356,10 +362,10 @@ module qae_spill_dec
   `QAE_ASSERT(AddWhenReady, add_i |-> add_ready_o)
   for (genvar n = 0; n < DecodeLanes; n++) begin : g_checks
     `QAE_ASSERT(FieldInRange, wr_valid[n] |-> 32'(wr[n].slot) < SpillFields)
-    `QAE_ASSERT(StoreFree, wr_valid[n] |-> !filled_q[wr[n].slot[1:0]][wr[n].quad])
-    `QAE_ASSERT(QuadCountAgrees, wr_valid[n] |-> wr[n].count == store_count_q[wr[n].quad])
+    `QAE_ASSERT(StoreFree, wr_valid[n] |-> !filled_q[wr[n].slot[1:0]][wr_quad[n]])
+    `QAE_ASSERT(QuadCountAgrees, wr_valid[n] |-> wr[n].count == store_count_q[wr_quad[n]])
   end
   `QAE_COVER(StoreWriteStalled, wr_valid != (wr_valid & wr_ready))
-  `QAE_COVER(FullStores, quad_used_q == (QuadW + 1)'(StoreQuads))
+  `QAE_COVER(FullStores, quad_used_q == (ReloadQuadW + 1)'(ReloadQuads))
 
 endmodule

@@ -33,8 +33,8 @@ module qae_spill_parse
     input  logic       [DecodeLanes-1:0] line_space_i,
     input  logic       [DecodeLanes-1:0] line_space2_i,
     // Value store quads
-    input  logic       [        QuadW:0] quad_room_i,
-    input  logic       [      QuadW-1:0] quad_base_i,
+    input  logic       [  ReloadQuadW:0] quad_room_i,
+    input  logic       [ReloadQuadW-1:0] quad_base_i,
     output logic       [            2:0] quad_alloc_o,
     output logic       [GroupCountW-1:0] quad_count_o,
     output logic       [SpillFields-1:0] quad_zero_o,
@@ -234,7 +234,7 @@ module qae_spill_parse
   end
 
   assign room = (desc_lanes & ~desc_space_i) == '0 &&
-                (split_cycle || (lines_fit && (!header_cycle || quad_room_i >= (QuadW + 1)'(quads))));
+                (split_cycle || (lines_fit && (!header_cycle || quad_room_i >= (ReloadQuadW + 1)'(quads))));
   assign active = line_valid_i && lines_left_q != '0;
   assign fire = active && !draining && room && !(header_cycle && bad_hdr) && !split_cycle;
   assign group_over = cur_end <= line_base + rel_t'(8);
@@ -279,7 +279,7 @@ module qae_spill_parse
       field_desc[f].lines = (hdr.blk[f].words == '0) ? 3'd0 :
           3'((6'(lo[f][2:0]) + 6'(hdr.blk[f].words) + 6'd7) >> 3);
       field_desc[f].width = 8'(FieldWidths[f]);
-      field_desc[f].quad = quad_base_i;
+      field_desc[f].quad = QuadW'(quad_base_i);
     end
   end
 

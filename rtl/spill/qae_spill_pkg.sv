@@ -15,6 +15,12 @@ package qae_spill_pkg;
   localparam int unsigned DecodeLaneW = $clog2(DecodeLanes);
   localparam int unsigned FieldWidths[SpillFields] = '{64, 64, 32, 64};
 
+  // Reload value stores are flops, so they keep their own depth apart from the
+  // page decoder's store RAM. Their quad numbers are the low bits of the
+  // lanes' quad fields.
+  localparam int unsigned ReloadQuads = 16;
+  localparam int unsigned ReloadQuadW = $clog2(ReloadQuads);
+
   // Options are bit-packed 0, constant 1 and Rice with parameter k as 2 + k
   localparam int unsigned OptPacked = 0;
   localparam int unsigned OptConst = 1;
