@@ -68,6 +68,10 @@ module qae_pagedec_store
   logic [     3:0] incoming;
   logic [     3:0] hcnt_d;
 
+  if (StoreLeadQuads > StoreQuads) begin : g_bad_lead
+    $error("qae_pagedec_store: StoreLeadQuads exceeds StoreQuads");
+  end
+
   assign used = resv_q - rd_q;
   assign space_o = used <= PtrW'(StoreLeadQuads - BlockValues / Lanes);
   assign resv_ptr_o = resv_q[QuadW-1:0];
