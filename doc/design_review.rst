@@ -1145,3 +1145,62 @@ left after the change and the group FIFO count.
        rate tests chose six.
      - ``hash_v_full_rate``, ``hash_perf_uniform``, ``hash_perf_skew``,
        ``perf_hash_chain_ready``, ``perf_probe_uniform``
+
+Review of the value store hold register
+---------------------------------------
+
+Each value store of the page decoder now frees a quad's entry at its read,
+and a quad that does not fit the head ring waits in a one-quad hold register
+(Value stores and nulls in the page decoder design note). A reader who had
+no part in it got the requirements and the note, and worked through page-end
+quads of one to three values, beats of zero to four values, long stalls with
+a held quad, a full and an empty store, reuse of a freed entry, flush and
+start, the last values of a table, and two and nine columns. The reader also
+ran a small model of the ring of its own, which lost no beat over 200,000
+cycles with 30% nulls and 30% stalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The note kept the quad's value count with its store entry. A page's
+       last quad of three values is read from entry 5 and held behind a
+       stall, the parser reserves entry 5 for the next block, and the held
+       quad would then be counted as four, so every later quad lands one
+       entry off.
+     - medium
+     - No change to the design. The store copies the count into a register
+       beside the RAM output at the read, and the hold register takes it
+       with the data. The note now says that nothing of a quad is looked up
+       in its entry after the read. A cover point marks a held quad whose
+       entry was written again.
+     - ``pagedec_store_random`` and ``pagedec_store_fill`` (cover point
+       ``HeldEntryRewritten`` hit, values checked row by row),
+       ``quad_order_a``, ``quad_turn_a``
+   * - 2
+     - The store's area estimate still counted a 4:1 quad turn of 512 bits,
+       which moved into the lanes.
+     - low
+     - The row is gone. The estimate is 13,500 cells against 15,903 mapped,
+       and the difference has not been traced.
+     - ``make synth SYNTH_TOP=qae_pagedec``
+   * - 3
+     - The unit figures of the note gave the stores of before.
+     - low
+     - Updated from the synthesis of this change.
+     - ``make synth SYNTH_TOP=qae_pagedec``
+   * - 4
+     - The note said that the null expander's next beat always has its four
+       bits. A page of one row gives an entry of one bit, so a beat of four
+       rows waits a cycle.
+     - low
+     - The note now says that a page of one to three rows can cost a beat,
+       which the rate bound of four cycles a page allows.
+     - ``perf_pagedec_pages`` (pages of 1 to 4,096 rows, with nulls)
+

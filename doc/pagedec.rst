@@ -22,7 +22,7 @@ Structure
                        blocks, lines   |           |  reservations                 |
                                        v           v                               v
                      qae_pagedec_lane x 2    qae_pagedec_store x 9      qae_pagedec_nulls x 9
-                     (+ qae_pagedec_recon)    (16 x 512 each)                       |
+                     (+ qae_pagedec_recon)    (32 x 512 each)                       |
                                        |           ^                               |
                                        +-- quads --+                               |
                                                    |                               |
@@ -405,10 +405,29 @@ span shifters.
 Value stores and nulls
 ----------------------
 
-Each column has a 16-quad value store. Because quads are reserved at
+Each column has a 32-quad value store. Because quads are reserved at
 dispatch, a lane never waits for space, and blocks of one column may be
 decoded out of order by the two lanes. Quads are read back in order into a
 head ring of eight values.
+
+A column may hold at most 20 quads reserved, about what one lane holds
+between dispatch and its store writes. That is four blocks in its
+descriptor queue, where the block in decode keeps its entry until its last
+group issues, and about one block's quads in the stages between issue and
+the store write. The parser stays on a
+column until the column has to wait, and the store's lead is usually what
+makes it wait, so the lead sets how long the parser stays. With more than one
+lane's worth, the parser hands the column's next block to the other lane
+too, both lanes then write the same store and take turns at its one write
+port, and the other column starves. With a lead of 24 or 28 quads the
+scatter of a partitioning build (key and payload columns) fell to 0.71 to
+0.77 of the write port. At the start of a table, or when the parser comes
+back to a column whose lane has emptied, the fifth block still passes the
+test while the lane's stages are empty and goes to the other lane. That
+costs the other column up to about a dozen cycles once, and we accepted it.
+The RAM maps to register file macros of 32 rows, so
+the 32 quads cost only their flags over the 16 of before. The spill reload
+decoder keeps stores of 16 quads in flops under a size of its own.
 
 The head ring is written in place. A quad read from the RAM arrives already
 turned by its lane, so slot i of the quad lands in entry i or i + 4, at the
@@ -428,7 +447,9 @@ this cycle's beat leaves. Otherwise it is caught in a one-quad hold register
 and written from there in a later cycle, ahead of any newer quad. No read is
 issued while a quad stays held, because the held quad fits in the next cycle
 only if that beat takes values, and a quad arriving beside it would have
-nowhere to go. A beat that takes four values leaves at most four, so a full
+nowhere to go. So a quad is read when its entry is written, no quad stays
+held after this cycle's beat, and the ring holds fewer than eight values after
+this cycle's write. The parser sees the freed entry in the next cycle. A beat that takes four values leaves at most four, so a full
 quad always fits and such a beat always empties the hold register. A quad
 that does not fit leaves at least five values for the next beat, so the cycle
 without a read costs no beat. Every beat of four non-null rows therefore
@@ -451,10 +472,17 @@ flops with their hold select, and a 12:1 row read in place of 8:1), or
 50,000 for the unit. The hold register is 512 flops with their load select
 and a 2:1 select of 512 bits in front of the ring write, and it maps to
 about 2,500 cells per store, or 22,700 for the unit. Because every read
-frees its entry, the parser sees all 16 quads of the store off a quad
-boundary too. That matters with two columns, whose rate is set by the parser
-switching between them, as in the key and payload columns of a partitioning
-build.
+frees its entry, the parser sees the whole lead off a quad boundary too.
+That matters with two columns, whose rate is set by the parser switching
+between them, as in the key and payload columns of a partitioning build.
+
+We measured both changes alone on the partition write tests of the engine
+(pages of 4,095 and 2,047 rows and of random row counts). The hold register
+with the lead of 16 quads of before gave 0.904 to 0.928 of the write port,
+and the lead of 20 quads without it 0.942 to 0.955. Both together give 0.941
+to 0.957, and the random-page probe rate of one column keeps more of its
+margin with the hold register (3.662 to 3.690 probes per cycle, against
+3.623 to 3.648 without it).
 
 Two slots of one whole quad each would drop the turn, but they can end up
 holding one value each while the next beat needs three, and then the column
@@ -613,8 +641,8 @@ Sizes
      - 128 Kbit
      - 256 x 512, one read and one write port
    * - value stores
-     - 72 Kbit
-     - 9 x (16 x 512), one read and one write port
+     - 144 Kbit
+     - 9 x (32 x 512), one read and one write port
    * - null rings
      - 40.5 Kbit
      - 576 x 72, one read and one write port
@@ -653,7 +681,7 @@ cycle and no other backpressure, on 40,000 rows in pages of 1,024 rows.
      - 3.6
    * - ``perf_pagedec_2col``
      - two ``u64`` columns, bit-packed, 32-bit values
-     - 3.760
+     - 3.906
      - 3.6
    * - ``perf_pagedec_rice1``
      - one ``u64`` column, every block DPCM plus Rice, a random walk
@@ -667,8 +695,9 @@ rows and pages of 1 to 4,096 rows, each without nulls and with 30% nulls.
 A table may take rows / 4 cycles, plus 250 for the start, 4 for each page
 and one for each bitmap word. The bitmap words are counted because the
 parser takes one per cycle before the page's first block and runs at most a
-value store ahead of the rows. A page of 4,095 rows with nulls took about
-55 cycles more than one without.
+column's lead of 20 quads ahead of the rows. A page of 4,095 rows with nulls
+takes about 50 cycles more than one without (8,806 against 8,410 cycles for
+eight pages).
 
 .. list-table::
    :header-rows: 1
@@ -681,22 +710,25 @@ value store ahead of the rows. A page of 4,095 rows with nulls took about
      - 3.895
      - 3.867
    * - 4,095 rows, nulls
-     - 3.699
+     - 3.720
      - 3.646
    * - 1 to 4,096 rows
-     - 3.894
-     - 3.856
+     - 3.891
+     - 3.850
    * - 1 to 4,096 rows, nulls
-     - 3.724
-     - 3.630
+     - 3.767
+     - 3.628
 
 The figures come from ``make perf`` (or ``make test``). With two columns the
-parser switches column about every two blocks, and the window refill after
+parser switches column every few blocks, and the window refill after
 each switch is what keeps the rate below 4. The word-granular window gives
 the same figures as the bit-level one, and the line FIFOs in RAM raise the
-two-column figure from 3.755 to 3.760. In the engine, the grace scatter of
-``perf_part_write`` reaches 0.935 of the write port with them (0.937 with
-eight lines in flops).
+two-column figure from 3.755 to 3.760. The store lead of 20 quads raises it
+to 3.906, because the parser then stays longer on each column. In the
+engine, the grace scatter of
+``perf_part_write`` reached 0.935 of the write port with them (0.937 with
+eight lines in flops), and 0.967 with the store lead of 20 quads and the
+hold register.
 
 Timing
 ------

@@ -22,11 +22,13 @@ package qae_pagedec_pkg;
   // macros than 16.
   localparam int unsigned StoreQuads = 32;
   localparam int unsigned QuadW = $clog2(StoreQuads);
-  // Quads a column may hold reserved, at most the blocks one lane takes (its
-  // queued descriptors and the block in decode). The parser stays on a column
-  // until this runs out. With one block more, a column's blocks go to both
-  // lanes, which then take turns at its store's write port, and the scatter
-  // of a two-column build fell to about 0.75 of the write port.
+  // Quads a column may hold reserved, about what one lane holds between
+  // dispatch and its store writes: four blocks in its descriptor queue, the
+  // one in decode among them, and a block's worth in the decode stages. The
+  // parser stays on a column until this runs out. With one block more, a
+  // column's blocks went to both lanes, which then took turns at its store's
+  // write port, and the scatter of a two-column build fell to about 0.75 of
+  // the write port.
   localparam int unsigned StoreLeadQuads = (LaneDescs + 1) * BlockValues / Lanes;
   localparam int unsigned HeadValues = 8;
   localparam int unsigned NullBits = 68;
