@@ -1204,3 +1204,56 @@ cycles with 30% nulls and 30% stalls.
        which the rate bound of four cycles a page allows.
      - ``perf_pagedec_pages`` (pages of 1 to 4,096 rows, with nulls)
 
+
+Review of the value store lead
+------------------------------
+
+The value stores of the page decoder grew from 16 to 32 quads, and a column
+may hold at most 20 quads reserved (Value stores and nulls in the page
+decoder design note). The spill reload decoder keeps stores of 16 quads and
+takes the low four bits of a lane's quad number. A reader who had no part in
+it got the requirements, the page decoder note and the reload part of the
+spill note, and worked through two columns of 8-, 32- and 64-bit values at
+a table start and in steady state, nine columns on two lanes, blocks of one
+to three quads, the space test at 16, 17 and 20 quads, blocks that start at
+quads 14, 15, 30 and 31, flush and start with reservations outstanding, and
+the progress of the parser and the row assembler. No fault of values or
+progress was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The note gave 20 quads as four queued blocks and one in decode, but
+       the block in decode keeps its queue entry until its last group
+       issues. At a table start with two columns of 32-bit values, the key
+       column holds 16 quads when its fifth block is tested, so the block
+       passes and goes to the other lane, where the payload column's first
+       blocks wait behind it for up to about a dozen cycles.
+     - low
+     - The note and the package now give the reason for 20 as four queued
+       blocks plus about one block's quads between issue and the store
+       write. The spill at a start, or when the parser comes back to a
+       column whose lane has emptied, costs about a dozen cycles once and
+       was accepted. Values stay correct, because a reserved quad may land
+       from either lane.
+     - ``perf_pagedec_2col``, the ``perf_part_write`` tests of the engine
+   * - 2
+     - The throughput section still said that the parser runs at most a
+       value store ahead of the rows.
+     - low
+     - It now gives the lead of 20 quads, and the cost of a nullable page
+       was measured again (about 50 cycles).
+     - ``perf_pagedec_pages``
+   * - 3
+     - The note gave two figures for the engine's write port, one from
+       before the change.
+     - low
+     - The older one is marked as such, next to the new one.
+     - ``perf_part_write``
