@@ -388,15 +388,15 @@ turn.
      - 750,951
      - 545,468
 
-The value stores now read ahead (Value stores and nulls), and the same
-target then gives 13,377 cells per store and 547,441 for the unit. The unit
-is still more than twice its budget of 250,000 cells. The two lanes are
-251,663 cells (the same logic, mapped 48 cells larger) and the rest of the
-unit is 295,778: nine value stores of 13,377 (a head ring of 1,024 flops and
-four 8:1 row reads of 128 bits each), nine null expanders of 3,910, the
-parser (45,442), the fetch with the bitmap refetch and its line FIFO
-(46,194), the row assembler (23,382) and the checker, null rings and glue
-(25,175). The next cuts need other structures, not narrower ones. A row
+The value stores now have a hold register and 32 quads (Value stores and
+nulls), and the same target then gives 16,400 cells per store and 574,817
+for the unit. The unit is more than twice its budget of 250,000 cells. The
+two lanes were 251,663 cells in the run before, and their logic changed only
+by a bit of quad number. The rest of the unit holds nine value stores of
+16,400 (a head ring of 1,024 flops, four 8:1 row reads of 128 bits each and
+a hold register of 512 flops), nine null expanders of 3,910, the parser
+(45,466), the fetch with the bitmap refetch and its line FIFO (46,194), the
+row assembler (23,382) and the checker, null rings and glue. The next cuts need other structures, not narrower ones. A row
 assembler that gathers two or three columns per cycle from value RAMs banked
 by value position would replace the nine heads and their 36 row reads, and a
 lane that cuts its tap spans from the group view would drop most of the four

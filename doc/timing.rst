@@ -112,13 +112,13 @@ paths that end at an output port.
      - ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``, 8 cells
      - ``make synth SYNTH_TOP=qae_axi``
    * - ``qae_pagedec``
-     - -481.6
-     - 22.4
-     - 22.4
-     - ``u_parse/free_slot_o[0]`` to ``u_nullbuf/wr_q[13]``, 44 cells, most
+     - -464.2
+     - 77.4
+     - 77.4
+     - ``u_parse/free_slot_o[0]`` to ``u_nullbuf/wr_q[13]``, 43 cells, most
        of them the buffer chain that ABC built for the loads of
-       ``free_slot_o[0]``. With the value stores reading ahead (547,599
-       instances, see below).
+       ``free_slot_o[0]``. With the hold registers and 32-quad value
+       stores (574,975 instances, see below).
      - ``make synth SYNTH_TOP=qae_pagedec``
    * - ``qae_spill``
      - 120.6
@@ -535,6 +535,20 @@ above:
      - 158
      - 22.4
      - 453.8
+   * - hold registers in the value stores
+     - 570,173
+     - 64,663.5
+     - 42,558
+     - 158
+     - 22.4
+     - 453.8
+   * - hold registers and 32-quad value stores
+     - 574,817
+     - 65,259.7
+     - 43,172
+     - 158
+     - 77.4
+     - 439.9
 
 The macros are those of before and the twelve ``fakeregfile_32x46`` of
 each lane's line RAM (20,786.3 µm² in all), which the area leaves out. The
@@ -553,6 +567,20 @@ are 120,395. The lanes, whose logic did not change, mapped to 251,663. The
 worst path and the worst lane endpoint are those of the
 run before. The worst endpoint in a store runs from ``cfg_i`` through the
 row assembler's pop to the store's read pointer, with 325.6 ps.
+
+The last two rows come from this release's value store changes. The hold
+register of each store adds 512 data flops, their load select and a 2:1
+select of 512 bits in front of the ring write, and the store mapped to
+15,903 cells. The store of 32 quads, whose RAM takes the same twelve
+``fakeregfile_32x46`` as the 16 of before, adds 16 written flags, 48 count
+bits and a pointer bit to each store (16,400 cells, 147,600 for the nine)
+and a quad bit to each lane's descriptors. The worst path is the same parser
+path in all three runs. ABC built its buffer chain one buffer shorter in the
+last run (-464.2 ps as mapped, +77.4 ps after the repair). The worst
+endpoint in a store now runs from a lane's line RAM read pointer through the
+parser's block dispatch to the store's reservation pointer, with 582.5 ps in
+the first run and 617.2 ps in the second. The RAM read address comes from
+the read pointer alone.
 
 By module (counts as the flow lists them, macros excluded):
 

@@ -44,8 +44,10 @@ below say which features have not yet been seen to pass at the top level.
   bit offset, in which the payloads of its blocks lie end to end. It takes
   payload lines from a 16-line RAM and decodes four values per cycle from
   either coding. The value store of each column reads its next quad ahead of
-  the beat, so a column keeps four values per cycle across page ends whose
-  value counts are not multiples of four. The null bitmap buffer is 40.5 Kbit.
+  the beat, and a quad that does not fit its head ring yet waits in a hold
+  register, so a column keeps four values per cycle across page ends whose
+  value counts are not multiples of four. A column may run 20 quads ahead of
+  the rows, one lane's worth. The null bitmap buffer is 40.5 Kbit.
 - Up to four column predicates per table with SQL null rules, compacted into
   full beats at four rows per cycle (qae_filter).
 - Order-preserving key normalization of one to four columns (integers,
@@ -307,10 +309,11 @@ The unit figures come from unit testbenches, the engine figures from
 | skewed probe rate, engine | 3.409 probes per cycle (uniform in the same run 3.676) | above half the uniform figure | `perf_probe_skewed` (`make perf`) |
 | probe of one key with 32,768 build rows, engine | 4.001 results per cycle after the first | at least 3.6 | `perf_probe_chain` (`make perf`) |
 | single-key build, engine | 1.979 rows per cycle | 2 inserts per cycle (test checks 1.8) | `perf_build_single` (`make perf`) |
-| partition writes of a grace join, engine | 0.936 of cycles with WREADY | at least 0.90 | `perf_part_write` (`make perf`) |
-| uniform probe rate, engine, pages of 1 to 4,096 rows, from the first probe line due to the last result beat | 3.671 probes per cycle (2.517 before the value store read ahead) | at least 3.6 | `perf_probe_pages` (`make perf`) |
-| the same with every page 4,095 rows | 3.674 probes per cycle (2.237 before) | at least 3.6 | `perf_probe_pages_4095` (`make perf`) |
-| partition writes of a grace join, engine, pages of 1 to 4,096 rows | 0.903 of cycles with WREADY (0.636 before; known issue) | at least 0.90 | `perf_part_write_pages` (`make perf`) |
+| partition writes of a grace join, engine | 0.967 of cycles with WREADY (0.936 in the last release) | at least 0.90 | `perf_part_write` (`make perf`) |
+| uniform probe rate, engine, pages of 1 to 4,096 rows, from the first probe line due to the last result beat | 3.687 probes per cycle (3.671 in the last release) | at least 3.6 | `perf_probe_pages` (`make perf`) |
+| the same with every page 4,095 rows | 3.644 probes per cycle (3.674 in the last release) | at least 3.6 | `perf_probe_pages_4095` (`make perf`) |
+| partition writes of a grace join, engine, pages of 1 to 4,096 rows | 0.963 of cycles with WREADY (0.903 in the last release) | at least 0.90 | `perf_part_write_pages` (`make perf`) |
+| partition writes of a grace join of 32,768 build rows at capacity 4,096, engine, every page 4,096, 4,095 and 2,047 rows, and pages of 1 to 4,096 rows on three seeds | 0.955, 0.945, 0.948, and 0.957, 0.947 and 0.947 of cycles with WREADY (0.933, 0.894, 0.894, and 0.909, 0.896 and 0.889 on the last release's design) | at least 0.90 | `perf_part_write_pages_4096`, `_4095`, `_2047`, `_random_1` to `_3` (`make perf`) |
 | 64-way merge of random runs, row-ID output, engine | 1.976 records per cycle with the prefetch pool (1.997 with the rings before it), with RVALID offered on every cycle | at least 1.8 | `perf_merge_rate` (`make test-long`, run on the pool before its last change, which keeps the logic) |
 | 64-way merge of random runs, row-ID output, qae_merge through qae_axi | 1.779 records per cycle on seed 12 in the CI run with the prefetch pool, 1.797 to 1.799 with the rings before it | at least 1.8 (missed, known issue) | `perf_merge_axi` (`make perf`) |
 | merge of ordered input, 64 runs lying one above the other and 64 runs taking turns in streaks of 50 keys, engine | 0.488 and 0.139 records per cycle in the CI run with the prefetch pool (0.142 and 0.193 with the rings before it) | at least 0.9 (missed, known issue) | `perf_merge_ordered` (`make perf`) |
@@ -319,8 +322,8 @@ The unit figures come from unit testbenches, the engine figures from
 | AXI write | 1.000 of cycles with WREADY | at least 0.90 | `perf_axi_wr` (`make perf`) |
 | page decode, one u64 column | 3.915 rows per cycle | at least 3.6 | `perf_pagedec_1col` (`make perf`) |
 | page decode, one u64 column of Rice blocks | 3.914 rows per cycle | at least 3.6 | `perf_pagedec_rice1` (`make perf`) |
-| page decode, two columns | 3.760 rows per cycle | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
-| page decode, one u64 column, pages of 4,095 rows and of 1 to 4,096 rows, without and with 30% nulls | 3.895, 3.699, 3.894 and 3.724 rows per cycle (2.252 on the first before the read ahead) | the rows over 4 plus page and bitmap overheads (3.867, 3.646, 3.856 and 3.630) | `perf_pagedec_pages` (`make perf`) |
+| page decode, two columns | 3.906 rows per cycle (3.760 in the last release) | at least 3.6 | `perf_pagedec_2col` (`make perf`) |
+| page decode, one u64 column, pages of 4,095 rows and of 1 to 4,096 rows, without and with 30% nulls | 3.895, 3.720, 3.891 and 3.767 rows per cycle (2.252 on the first before the read ahead of the last release) | the rows over 4 plus page and bitmap overheads (3.867, 3.646, 3.850 and 3.628) | `perf_pagedec_pages` (`make perf`) |
 | one value store alone, pages of 4,095 values, blocks of 15, 13, 3 and 16 values, and pages with 30% null rows | 3.998, 3.615 and 3.999 values per cycle (2.285, 2.292 and 3.297 before) | 3.9, 3.5 (one quad write per cycle caps it at 3.615) and 3.9 | `perf_pagedec_store_pages`, `_blocks`, `_nulls` (`make perf`) |
 | filter, 50% selectivity | 4.000 input rows per cycle, output beats full | at least 3.6 | `perf_filter_rate` (`make perf`) |
 | result writer, 16-byte records | 3.982 results per cycle | at least 3.6 | `perf_out_rate` (`make perf`) |
@@ -360,7 +363,7 @@ and none of the five is within its budget.
 
 | Unit | Budget | Before the rework | Earlier round | Now | Worst slack at 2,780 ps | Run |
 | --- | --- | --- | --- | --- | --- | --- |
-| qae_pagedec | 250,000 | 1,222,021 | 750,951 (with its eight-line FIFOs), then 545,468 in the last release | 547,441 (two lanes 251,663, value stores that read ahead) | +22.4 ps | `make synth SYNTH_TOP=qae_pagedec` |
+| qae_pagedec | 250,000 | 1,222,021 | 750,951 (with its eight-line FIFOs), then 545,468 and 547,441 in the last two releases | 574,817 (value stores of 16,400 cells with their hold registers and 32 quads) | +77.4 ps | `make synth SYNTH_TOP=qae_pagedec` |
 | qae_spill | 600,000 | about 2.7 million | 1,415,292 (first whole-unit mapping, this release, not timed) | 854,939 (three lanes of 54,418 cells of their own) | +120.6 ps | `make synth SYNTH_TOP=qae_spill` |
 | qae_hash | 800,000 | 1,354,949 | 1,135,632 (-1,107.9 ps) | 883,403 | +125.0 ps | `make synth SYNTH_TOP=qae_hash` |
 | qae_rungen | 600,000 | 1,944,013 | 1,593,340 (with the merge node of the last release, synthesized this release) | 1,079,249 | +506.2 ps | `make synth SYNTH_TOP=qae_rungen` |
@@ -380,11 +383,10 @@ run and the cells by module.
 | qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.456 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Descending keys are taken at 1.986 (`perf_rungen_sorted`, new, on the known list), the same with the one streaming node per level of this release as with the two nodes before it, because the last pick of a pair waits for the other side's next head. The level buffers are banks of one-port RAM with rows of two words, whose macros take about 199,900 µm² against 88,700 µm² of the register files before, because one-port macros hold fewer bits per area and the small levels fill only part of theirs. The streaming mode of the merge node is checked by its assertions in simulation only, because the node proofs of `make formal` run the node without it. | the read-address net of 136 register-file macros failed the clock, and the one-port banks meet it with +506.2 ps |
 | Ordered input merges at 0.488 records per cycle when each of 64 runs lies above the last and at 0.139 when runs take turns in streaks of 50 keys (`perf_merge_ordered`, engine, this release's CI run, on the known list), against 0.9, and gave 0.487 and 0.114 in the last release's CI run. The shared prefetch pool of `doc/sort.rst` is built (1,024 lines in blocks of four, one guaranteed block per run, the rest to the run whose fetched keys reach least far), and it took the first case from 0.142 but left the second below its old 0.193. The merge tree alone passes a lone run at 0.94 records per cycle, and the unit testbench reaches 0.80 to 0.89 on stacked runs. The results are correct. | runs fetch past the end of a streak before their keys show it and hold those blocks until their next turn, which is the suspect, not shown |
 | `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane changes of the last three releases, and it has not been run again. Each of the five reworked units now meets the clock alone (Area section), including qae_hash (+125.0 ps, with the write-set bank ports in registers) and qae_merge (+234.0 ps, every prefetch RAM address and enable from a register). The figures come before placement. | the full-size runs take up to an hour and up to 9.3 GB each, and this machine ran them beside the test builds |
-| Every unit reworked for area is still over its budget after its second attempt or more (Area section), so each miss is listed here with its best figure. qae_pagedec (four attempts) is 547,441 cells: the two lanes 251,663, nine value stores 120,395, fetch and refetch 46,194, parser 45,442; its next cut, a row assembler that reads banked value RAMs, is outlined in the page decoder note and not built. qae_spill (two) is 854,939: packer 121,406, code stage 136,562, cost pipelines 69,498, three lanes of 54,418 of their own, rest of the decoder about 94,000; the value stores of the decoder could move into RAM, designed and not built. qae_hash (two) is 883,403: walk lanes 230,379, reorder buffer 158,205, insert path 153,617, group FIFOs 110,704. qae_rungen (two) is 1,079,249: nine level nodes 517,783 (their windows 392,832), level buffers 262,278 (write queues 141,179); smaller node windows and shorter write queues each cost `perf_rungen` its 2.000. qae_merge (two for area, then the prefetch pool) is 1,026,188, of which the pool 231,586 and the windows of the 60 one-pick nodes about 424,000; the unit grew by 210,952 with the pool, more than its own modules explain, and the rest was not traced. | the designs of further cuts are not made, or did not keep the rates |
+| Every unit reworked for area is still over its budget after its second attempt or more (Area section), so each miss is listed here with its best figure. qae_pagedec (four attempts) is 574,817 cells: the two lanes 251,663 in the last release, nine value stores 147,600 (22,700 of them the hold registers of this release), fetch and refetch 46,194, parser 45,466; its next cut, a row assembler that reads banked value RAMs, is outlined in the page decoder note and not built. qae_spill (two) is 854,939: packer 121,406, code stage 136,562, cost pipelines 69,498, three lanes of 54,418 of their own, rest of the decoder about 94,000; the value stores of the decoder could move into RAM, designed and not built. qae_hash (two) is 883,403: walk lanes 230,379, reorder buffer 158,205, insert path 153,617, group FIFOs 110,704. qae_rungen (two) is 1,079,249: nine level nodes 517,783 (their windows 392,832), level buffers 262,278 (write queues 141,179); smaller node windows and shorter write queues each cost `perf_rungen` its 2.000. qae_merge (two for area, then the prefetch pool) is 1,026,188, of which the pool 231,586 and the windows of the 60 one-pick nodes about 424,000; the unit grew by 210,952 with the pool, more than its own modules explain, and the rest was not traced. | the designs of further cuts are not made, or did not keep the rates |
 | Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (59.5 Kbit), the windows of the 18 nodes of qae_rungen, the compare signatures of the qae_hash insert window, the bit windows of the page decode lanes and the spill field queues. The one-record merge nodes still shift their windows. Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.594 in the last release's run and 3.623 in this release's, where it passed unexpectedly, and it stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
-| Partition writes from pages of 1 to 4,096 rows meet the 0.90 target with little margin: 0.903 of cycles with WREADY in the CI run (`perf_part_write_pages`), 0.902 to 0.909 on seeds 1 to 8 in a run outside CI, against 0.936 on pages of 4,096 rows (`perf_part_write`). A quad that the value store reads ahead holds its entry one cycle longer, so off a quad boundary the parser sees one quad less of room, and with two columns it switches between them. In a trial outside CI a head ring of 16 values gave 0.927 to 0.937 on the same seeds and one of 12 gave 0.917 to 0.928, at about 100,000 and 50,000 cells for the unit by count (not synthesized). The value store RAM maps to register file macros of 32 rows of which it uses 16, so a store of 32 quads would need no new macro, but its quad index is shared with the spill reload decoder, and it was not tried. | qae_pagedec is already over its cell budget, and the read ahead adds 1,973 cells |
-| The page encoder of the test environment and its self-test (`env_enc`) take value widths and signedness from the design package (`value_bits`, `is_signed_type`), so a wrong width there would reach the pages and the check alike. The reference model has its own, from the specification. The list of check 6 does not say that the payload column is a column of the build table, and nothing says what a probe-side predicate does in a sort, which reads no probe table. | found while check 6 was mended, and not yet changed |
+| The list of check 6 does not say that the payload column is a column of the build table, and nothing says what a probe-side predicate does in a sort, which reads no probe table. | found while check 6 was mended, and not yet changed |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
 | `.ci/run` from a clean clone of the last release's tree took 77 minutes 54 seconds on two cores and 8,190 s of CPU, within the 100-minute limit with 22 minutes to spare but far from the half hour CI aims at (84 minutes 11 seconds and 8,847 s for the tree before it). This release's tree used 8,868 s of CPU on 8 cores (19 minutes 39 seconds) and was not run on two cores. | the engine model simulates at about 5,300 to 5,500 cycles per CPU second (`make sim-rate`), and every mutant copy rebuilds its testbench |
