@@ -125,7 +125,8 @@ paths that end at an output port.
      - 120.6
      - 120.6
      - In the packer, as in the run before it. With three decode lanes of
-       the word-granular window (855,018 instances, see below).
+       the word-granular window and the five-bit quad number of this
+       release (855,198 instances, see below).
      - ``make synth SYNTH_TOP=qae_spill``
    * - ``qae_filter``
      - 561.7
@@ -901,7 +902,11 @@ their runs did not finish:
   ``fakeregfile_64x64``), so 854,939 standard cells and 64,150 flops, in
   109,793.1 µm² as mapped with the macros. Each lane is now 54,418 cells of
   its own, and the unit meets the clock with 120.6 ps, again in the packer.
-  It is still 254,939 cells over its budget.
+  It is still 254,939 cells over its budget. The quad number of the lanes'
+  descriptors grew by a bit in this release (the page decoder's value stores
+  of 32 quads), while the reload stores keep 16. The same run then gives
+  855,119 standard cells, 64,180 flops and 109,825.1 µm² with the macros,
+  and the same slack.
 * qae_rungen. A run of the whole unit (``make synth SYNTH_TOP=qae_rungen``)
   was made on the run generator as it was before the level change below and
   before the merge node kept one window per input. Its mapping took 1 hour

@@ -364,7 +364,7 @@ and none of the five is within its budget.
 | Unit | Budget | Before the rework | Earlier round | Now | Worst slack at 2,780 ps | Run |
 | --- | --- | --- | --- | --- | --- | --- |
 | qae_pagedec | 250,000 | 1,222,021 | 750,951 (with its eight-line FIFOs), then 545,468 and 547,441 in the last two releases | 574,817 (value stores of 16,400 cells with their hold registers and 32 quads) | +77.4 ps | `make synth SYNTH_TOP=qae_pagedec` |
-| qae_spill | 600,000 | about 2.7 million | 1,415,292 (first whole-unit mapping, this release, not timed) | 854,939 (three lanes of 54,418 cells of their own) | +120.6 ps | `make synth SYNTH_TOP=qae_spill` |
+| qae_spill | 600,000 | about 2.7 million | 1,415,292 (first whole-unit mapping, this release, not timed) | 855,119 (three lanes of 54,462 cells of their own) | +120.6 ps | `make synth SYNTH_TOP=qae_spill` |
 | qae_hash | 800,000 | 1,354,949 | 1,135,632 (-1,107.9 ps) | 883,403 | +125.0 ps | `make synth SYNTH_TOP=qae_hash` |
 | qae_rungen | 600,000 | 1,944,013 | 1,593,340 (with the merge node of the last release, synthesized this release) | 1,079,249 | +506.2 ps | `make synth SYNTH_TOP=qae_rungen` |
 | qae_merge | 600,000 | 1,170,545 | 815,236 (-155.6 ps) | 1,026,188 (the prefetch pool takes 231,586) | +234.0 ps | `make synth SYNTH_TOP=qae_merge` |
@@ -383,7 +383,7 @@ run and the cells by module.
 | qae_rungen takes sort input at 2.000 records per cycle (`perf_rungen`) with the run write ready held high, and at 1.456 from start to done with write ready low on 10% of cycles, which can never reach 2 because a two-record write port under that backpressure carries at most 1.8. The test has no margin: one stall cycle fails it. Descending keys are taken at 1.986 (`perf_rungen_sorted`, new, on the known list), the same with the one streaming node per level of this release as with the two nodes before it, because the last pick of a pair waits for the other side's next head. The level buffers are banks of one-port RAM with rows of two words, whose macros take about 199,900 µm² against 88,700 µm² of the register files before, because one-port macros hold fewer bits per area and the small levels fill only part of theirs. The streaming mode of the merge node is checked by its assertions in simulation only, because the node proofs of `make formal` run the node without it. | the read-address net of 136 register-file macros failed the clock, and the one-port banks meet it with +506.2 ps |
 | Ordered input merges at 0.488 records per cycle when each of 64 runs lies above the last and at 0.139 when runs take turns in streaks of 50 keys (`perf_merge_ordered`, engine, this release's CI run, on the known list), against 0.9, and gave 0.487 and 0.114 in the last release's CI run. The shared prefetch pool of `doc/sort.rst` is built (1,024 lines in blocks of four, one guaranteed block per run, the rest to the run whose fetched keys reach least far), and it took the first case from 0.142 but left the second below its old 0.193. The merge tree alone passes a lone run at 0.94 records per cycle, and the unit testbench reaches 0.80 to 0.89 on stacked runs. The results are correct. | runs fetch past the end of a streak before their keys show it and hold those blocks until their next turn, which is the suspect, not shown |
 | `make synth` builds the engine from units synthesized one at a time and times the linked netlist at the slow corner (`doc/timing.rst`). The last linked run (-230.2 ps, 343 endpoints in the qae_pagedec lanes) had qae_hash, qae_spill, qae_merge and qae_rungen as black boxes and came before the lane changes of the last three releases, and it has not been run again. Each of the five reworked units now meets the clock alone (Area section), including qae_hash (+125.0 ps, with the write-set bank ports in registers) and qae_merge (+234.0 ps, every prefetch RAM address and enable from a register). The figures come before placement. | the full-size runs take up to an hour and up to 9.3 GB each, and this machine ran them beside the test builds |
-| Every unit reworked for area is still over its budget after its second attempt or more (Area section), so each miss is listed here with its best figure. qae_pagedec (four attempts) is 574,817 cells: the two lanes 251,663 in the last release, nine value stores 147,600 (22,700 of them the hold registers of this release), fetch and refetch 46,194, parser 45,466; its next cut, a row assembler that reads banked value RAMs, is outlined in the page decoder note and not built. qae_spill (two) is 854,939: packer 121,406, code stage 136,562, cost pipelines 69,498, three lanes of 54,418 of their own, rest of the decoder about 94,000; the value stores of the decoder could move into RAM, designed and not built. qae_hash (two) is 883,403: walk lanes 230,379, reorder buffer 158,205, insert path 153,617, group FIFOs 110,704. qae_rungen (two) is 1,079,249: nine level nodes 517,783 (their windows 392,832), level buffers 262,278 (write queues 141,179); smaller node windows and shorter write queues each cost `perf_rungen` its 2.000. qae_merge (two for area, then the prefetch pool) is 1,026,188, of which the pool 231,586 and the windows of the 60 one-pick nodes about 424,000; the unit grew by 210,952 with the pool, more than its own modules explain, and the rest was not traced. | the designs of further cuts are not made, or did not keep the rates |
+| Every unit reworked for area is still over its budget after its second attempt or more (Area section), so each miss is listed here with its best figure. qae_pagedec (four attempts) is 574,817 cells: the two lanes 251,663 in the last release, nine value stores 147,600 (22,700 of them the hold registers of this release), fetch and refetch 46,194, parser 45,466; its next cut, a row assembler that reads banked value RAMs, is outlined in the page decoder note and not built. qae_spill (two) is 855,119: packer 121,406, code stage 136,562, cost pipelines 69,498, three lanes of 54,462 of their own, rest of the decoder about 94,000; the value stores of the decoder could move into RAM, designed and not built. qae_hash (two) is 883,403: walk lanes 230,379, reorder buffer 158,205, insert path 153,617, group FIFOs 110,704. qae_rungen (two) is 1,079,249: nine level nodes 517,783 (their windows 392,832), level buffers 262,278 (write queues 141,179); smaller node windows and shorter write queues each cost `perf_rungen` its 2.000. qae_merge (two for area, then the prefetch pool) is 1,026,188, of which the pool 231,586 and the windows of the 60 one-pick nodes about 424,000; the unit grew by 210,952 with the pool, more than its own modules explain, and the rest was not traced. | the designs of further cuts are not made, or did not keep the rates |
 | Several units keep large state in flops: the key windows of the 63 merge nodes of qae_merge (59.5 Kbit), the windows of the 18 nodes of qae_rungen, the compare signatures of the qae_hash insert window, the bit windows of the page decode lanes and the spill field queues. The one-record merge nodes still shift their windows. Every flop array over 4,096 bits has its reason beside it in the RTL, and the qae_spill arrays are listed in `doc/spill.rst`. | the windows are read at several positions per cycle |
 | The unit test `perf_hash_chain` drops the result ready on 10% of cycles, which caps it at about 3.6 results per cycle. It measured 3.594 in the last release's run and 3.623 in this release's, where it passed unexpectedly, and it stays on the known list, because its margin depends on the random ready pattern. | the engine figure `perf_probe_chain` (4.001) is the one that counts |
 | The list of check 6 does not say that the payload column is a column of the build table, and nothing says what a probe-side predicate does in a sort, which reads no probe table. | found while check 6 was mended, and not yet changed |
