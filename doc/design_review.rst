@@ -1178,11 +1178,14 @@ cycles with 30% nulls and 30% stalls.
      - No change to the design. The store copies the count into a register
        beside the RAM output at the read, and the hold register takes it
        with the data. The note now says that nothing of a quad is looked up
-       in its entry after the read. A cover point marks a held quad whose
-       entry was written again.
-     - ``pagedec_store_random`` and ``pagedec_store_fill`` (cover point
-       ``HeldEntryRewritten`` hit, values checked row by row),
-       ``quad_order_a``, ``quad_turn_a``
+       in its entry after the read. With the 32-quad store and the lead of
+       20 quads that came after this review, the entry of a held quad can
+       no longer be reserved while the quad is held, and an assertion
+       checks that.
+     - ``held_entry_free_a``, ``quad_order_a`` and ``quad_turn_a`` in every
+       qae_pagedec and engine test. With 16 quads, before the lead,
+       ``pagedec_store_random`` and ``pagedec_store_fill`` reached the
+       reuse and passed their row-by-row value check.
    * - 2
      - The store's area estimate still counted a 4:1 quad turn of 512 bits,
        which moved into the lanes.

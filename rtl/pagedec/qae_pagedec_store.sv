@@ -222,8 +222,9 @@ module qae_pagedec_store
   `QAE_ASSERT(quad_turn_a, take |-> pending_rot == head_wr_q[1:0])
   `QAE_ASSERT(quad_order_a, take |-> pending_quad == due_quad_q)
 
-  // Held quad whose entry was reserved and written again
-  `QAE_COVER(HeldEntryRewritten, hold_q && written_q[hold_quad_q])
+  // A held quad's entry stays free, because the lead keeps the parser 12
+  // quads short of it while no read is made
+  `QAE_ASSERT(held_entry_free_a, hold_q |-> !written_q[hold_quad_q])
 `endif
   `QAE_COVER(HeldPartialQuad, hold_d && pending_count < 3'(Lanes))
   `QAE_ASSERT(hold_free_a, inflight_q |-> !hold_q)
