@@ -220,15 +220,18 @@ It gave 399 passed, 0 failed and 3 known failures, with one unexpected pass
 (`perf_hash_chain`), lint, elab and `make formal` clean, 99.2% of lines
 (5,811 of 5,858) and branches (4,585 of 4,624), 494 of 503 cover points, and
 91 mutant rows: 77 killed, 1 waived, 7 proved equivalent, 1 proof not run in
-CI, 5 pending and 0 not killed (1,392 s of wall time, 5,143 s of CPU). The
-same jobs took about 1.7 times the CPU time of the last release's run (the
-equivalence proof of M022 took 432 s, against at most 202 s before), and a
-synthesis ran beside it for its first 12 minutes, so the machine was slower
-in this run. The six new partition write tests add about 330 s of CPU. This
-tree was not run on two cores. After the run, one cover point of the value
-store that the final lead makes unreachable (a held quad whose entry is
-written again) became the assertion `held_entry_free_a`, and the page
-decoder unit tests and five engine tests were run again.
+CI, 5 pending and 0 not killed (1,392 s of wall time, 5,143 s of CPU). A
+synthesis ran beside it for its first 12 minutes. After the run, one cover
+point of the value store that the final lead makes unreachable (a held quad
+whose entry is written again) became the assertion `held_entry_free_a`, and
+the page decoder unit tests and five engine tests were run again.
+
+A clean-clone run of the final tree pinned to two cores (`taskset -c 0,1`,
+empty HOME, nothing else running) passed in 1 hour 59 minutes 27 seconds and
+12,524 s of CPU: 3,808 s in builds, 4,088 s in tests and 3,706 s in the
+mutant run, with the same results and 494 of 502 cover points. That is over
+the limit of 100 minutes on two cores (known issues). The six new partition
+write tests take about 330 s of it.
 
 `make sim-rate` measures the engine model on `join_inner`, `join_grace_2x`
 and `sort_random` of the reduced build without coverage counters, one test
@@ -395,7 +398,7 @@ run and the cells by module.
 | The list of check 6 does not say that the payload column is a column of the build table, and nothing says what a probe-side predicate does in a sort, which reads no probe table. | found while check 6 was mended, and not yet changed |
 | The Bloom filter keeps a key's three bits in one 64-bit word. Its false-positive rate at 32,768 keys is 0.0373 (`bloom_false_positives`), against 0.0306 for an unblocked filter of the same size and 0.0370 for the blocked one, which the test checks. | one access per row and bank |
 | The flattened Yosys check of the reduced engine (`reduced`) runs only under `make elab-long`, outside CI. It passed there in 348 s with 4.7 GB. The full engine (`full`, 464 s), qae_rungen and qae_merge now elaborate in CI, since the merge nodes of both keep their windows in packed arrays, where the unpacked windows had made Yosys build memories with hundreds of ports. | it repeats the check of the full engine at smaller sizes |
-| `.ci/run` from a clean clone of the tree of two releases ago took 77 minutes 54 seconds on two cores and 8,190 s of CPU, within the 100-minute limit with 22 minutes to spare but far from the half hour CI aims at (84 minutes 11 seconds and 8,847 s for the tree before it). This release's tree used 16,189 s of CPU on 8 cores (36 minutes 47 seconds) on a machine that ran the same jobs about 1.7 times slower than in the last release's runs, and was not run on two cores. At that speed two cores would need more than 100 minutes, and at the speed of the last release's runs about 85. | the engine model simulates at about 5,300 to 5,500 cycles per CPU second (`make sim-rate`), and every mutant copy rebuilds its testbench |
+| `.ci/run` from a clean clone of this release's tree took 1 hour 59 minutes 27 seconds on two cores and 12,524 s of CPU (3,808 s in builds, 4,088 s in tests, 3,706 s in the mutant run), over the limit of 100 minutes and just under the two hours past which a run never lands. The tree of two releases ago took 77 minutes 54 seconds and 8,190 s of CPU on two cores in an earlier session, and this release adds about 330 s of tests. How much of the rest comes from the changes of the last two releases and how much from the machine was not measured (an equivalence proof that took 27 s of CPU when it was written took 32 s alone today). On 8 cores the run takes 37 minutes. | the engine model simulates at about 5,300 to 5,500 cycles per CPU second (`make sim-rate`), every mutant copy rebuilds its testbench, and the two engine builds take about 1,600 s of CPU in a clean clone |
 | `make pnr` takes the units of the reduced engine one at a time, because the engine is past 40,000 cells, and `syn/check_pnr.py` fails a unit on a missing report, an unrouted net, a router DRC violation or negative slack. qae_grace_emit passed it (15,412 cells, setup and hold slack +820.7 and +30.8 ps at the slow corner, +962.8 and +46.0 ps at the fast one, 192 minutes, `make pnr PNR_TOP=qae_grace_emit`), and `make gate-reset` passed on its routed netlist, before the port delays were taken from the clock at a flop of the unit. With port delays from the clock port, qae_grace_route failed hold on every input after clock tree synthesis. With the new delays it reached detailed routing with +291.2 ps setup and +47.3 ps hold slack after global routing, and detailed routing had not ended when this was written. No other unit has been placed, and the reduced engine netlist has not been simulated. This release started the layout of qae_grace_route again and stopped it in detailed routing after 45 minutes, at 8.5 GB, to leave memory for the syntheses of the reworked units. | detailed routing takes hours and several GB per unit on this machine |
 | The merge nodes have bounded proofs with one-bit keys and two-record runs: one tree node at depth 12, the four-run tree at depth 13 and the run generator node at depth 12, all three now in `make formal` (33 s, 79 s and 34 s in the last runs). The hash reorder buffer takes its slot count as a parameter and is checked at 32 slots: its cover proof runs in `make formal`, and `make formal-faults` catches both of its planted faults. On the second hash area round its progress proof closed by k-induction in 676.1 s and its order proof in 654.2 s (undecided at 900 s before), both under `make formal-long`, and its slot proof was not run. Every partition buffer property is now proved by k-induction: buffer ownership, record rows and word placement take 35 s, 14 s and about 100 to 120 s of CPU alone, and their 17 planted faults are caught (`doc/formal.rst`). | the hash reorder buffer proofs take over ten minutes each, and pdr and k-induction did not close the merge node within 20 minutes |
 | `make mutants-ci` runs every row of the mutant table in CI, unit and top-level rows alike, and ends with the count of every outcome. The proofs of M008, M022, M026, M035, M047, M052 and M079 are Yosys equivalence runs of 1 to 202 s of CPU and run in CI. M029 is proved by an eqy run of about 22 minutes of CPU, which CI prints as "proof not run in CI". M018 is the one waived row. Five rows are open and wait in `dv/mutants/pending.txt` with their reasons: M050 (synthetic flag of an empty walk group) changes only result lanes whose valid bit is clear and needs walk lane invariants that the Yosys induction does not carry, M055 (one cycle between refetch requests) changes only read timing, which the specification does not state, M061 (a branch condition of the qae_rungen level output) survived every qae_rungen test on the level buffers, M085 (remainders of qae_spill_pack set in a flush) is most likely equivalent but its proof has not finished, and M094 (the merge pool's pick valid for one cycle after a clear, new) survived the 13 qae_merge unit tests, and its run against three top-level tests was stopped unfinished. M066 and M076 left the table because the second area round removed their lines, and a sixth draw added M087 to M100 (`doc/mutants.rst`). | more than two rows are left after this release's attempts |
